@@ -1,0 +1,196 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through it and reported only faults that
+they could show with a failing case. A second reading of the plan added the
+cases from row 17 on. The table keeps each fault, its severity, the change made
+to the design (or the reason for none) and the test or run that covers it. A
+row whose test has not been written yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 1
+     - Credit counted in words overfills a receive buffer that stores whole
+       rows. At LANES=4 with the sink stalled, 1-word packets take a 4-word
+       row each, so 1,024 words of credit admit 1,024 frames into 256 rows.
+     - high
+     - Credit, FCT limits and frame charges are counted in receive-buffer
+       rows, ceil(words / LANES) per frame.
+     - not yet covered (stalled sink with 1-, 3-, 5- and 20-byte packets at
+       LANES 3 and 4 with the credit invariant asserted)
+   * - 2
+     - Credit leaks when a frame is cut short. A replayed middle frame ends
+       as EEP after an uncorrectable retry-buffer row, the last frame is
+       dropped as a continuation and its rows are never freed.
+     - high
+     - The transmitter charges the rows it sends, rows of accepted frames
+       that are not stored count as freed at once, and a replay keeps the
+       original row count (row 21).
+     - not yet covered (repeated uncorrectable errors in the transmit and
+       retry buffers, then a full-rate run that must reach full credit)
+   * - 3
+     - A reset of one clock domain moves a crossing pointer. The user domain
+       of one end resets, its read pointer jumps to zero and the far end is
+       given about twice the region as credit.
+     - high
+     - A reset never moves a crossing pointer by itself. Both sides re-base
+       through a handshake with the ports closed, and the discarded rows are
+       added to the freed count.
+     - not yet covered (each domain reset alone in mid-traffic at both ends,
+       with an access in the first cycle after reset)
+   * - 4
+     - A one-bit NACK identifier aliases. Recovery 1 is acted on, recovery 2
+       (started by a lane error on an idle word) is ignored as out of window,
+       and recovery 3 carries the same identifier as 1 and is ignored until
+       the ACK timeout.
+     - medium
+     - A 4-bit recovery number, compared with the last NACK received whether
+       acted on or not, and a damaged word between frames raises no NACK.
+     - Murphi retry model (``make model``); directed test not yet covered
+   * - 5
+     - An automatic LSET loses a master-bit collision and is never sent
+       again, so one end keeps striping over a dead lane.
+     - high
+     - An automatic request beats a manual one whatever the master bit, and
+       failure handling follows state: while an active lane is down and no
+       LSET is pending, an automatic request is sent.
+     - not yet covered (manual change and lane failure at both ends at once)
+   * - 6
+     - LSET has no repeat. The answer to a lane swap is lost, one end
+       switches and powers a lane down, and the other keeps sending on it.
+     - high
+     - The request repeats with its tag until answered, a repeated tag gets
+       the same answer, and a retired lane is powered down only after the far
+       end's ALIGN rows show it has switched.
+     - not yet covered (every LSET word damaged once during a change)
+   * - 7
+     - A lone VC using spare bandwidth is isolated as babbling, because its
+       bucket runs below the threshold even on an idle link.
+     - high as raised
+     - No change. The reservation is the rate a VC is expected to use, so a
+       VC far past it is babbling even on an idle link. A threshold of zero
+       turns detection off, and the throughput test configures the VC for its
+       load.
+     - not yet covered (isolation past the reservation, none within it)
+   * - 8
+     - Clock correction in the PHY is counted as a lane error. Each ALIGN word
+       dropped by the elastic buffer forces a NACK and a replay, and payload
+       falls to 85 to 88%.
+     - high
+     - ALIGN goes out as a pair of words per lane, the PHY may drop or repeat
+       one, deskew releases on the last word of the pair, and only a pair
+       missing entirely is a lane error.
+     - lane unit test (dropped and repeated ALIGN words give no error)
+   * - 9
+     - An FCT on every freed row takes about a quarter of each direction with
+       both directions backlogged.
+     - medium
+     - FCT for a VC only when its limit has moved by a full frame of rows, or
+       once per FCT_REFRESH, and ACK at most once per ACK_GAP.
+     - not yet covered (throughput with both directions backlogged)
+   * - 10
+     - The end word and LSET can't hold their fields with a CRC-8 in every
+       control word.
+     - medium
+     - The END word carries the CRC-16 and its byte count in a byte the CRC-16
+       covers. LSET is a header word and two map words, each with its own
+       CRC-8, on three K codes.
+     - not yet covered (packets of every length mod 4 and LSET at LANES=8)
+   * - 11
+     - Frames end in the middle of a row at LANES 3, 5, 6 and 7, so the
+       receive AXI port shows a partial beat inside a packet.
+     - medium
+     - FRAME_WORDS is rounded down to a multiple of LANES, so only the last
+       frame of a packet can end mid-row.
+     - not yet covered (long packets at LANES 3, 5, 6 and 7)
+   * - 12
+     - A one-way lane can't finish the INIT handshake, which needs both
+       directions.
+     - medium
+     - Every lane initializes in both directions, and the unused direction of
+       a one-way lane goes quiet only once it is up.
+     - not yet covered (reinitialization of a one-way lane)
+   * - 13
+     - With 64-word frames the LANES=1 retry loop comes to 240 to 244 cycles
+       against 234.
+     - high
+     - FRAME_WORDS is 32 at LANES=1, which brings the worst case to about 184
+       cycles.
+     - not yet covered (recovery sweep over the error position, CRC-only
+       detection, LANES 1 and 4)
+   * - 14
+     - A stuck lane is not disconnected within 4 us, because the error
+       threshold must let a 4-word burst pass.
+     - high
+     - ALIGN pairs missing at two ALIGN positions in a row disconnect at once.
+     - lane unit test (stuck lane); takeover time not yet covered
+   * - 15
+     - The retry window of 16 frames is about one round trip at LANES=8, not
+       two.
+     - medium
+     - No change. The buffer is fixed at 16 frames, which can't also be twice
+       the round trip with 256-byte frames. The shortfall is a known issue and
+       its effect is measured.
+     - not yet covered (throughput at LANES=8 with maximum skew)
+   * - 16
+     - A replay sent over a dead lane leaves the receiver waiting in the same
+       recovery, whose repeated NACKs are ignored.
+     - high
+     - After an automatic switch the transmitter replays from the oldest
+       unacknowledged frame, and a receiver in recovery starts a new one when
+       the awaited frame arrives damaged or RECOVERY_TIMEOUT passes.
+     - Murphi retry model (``make model``); directed test not yet covered
+   * - 17
+     - A hot spare can't take over when only one lane is active. Both
+       directions of the active lane are down, and LSET travels on active
+       lanes only, so neither the request nor the answer can cross.
+     - high
+     - LSET requests and answers go on every active and hot lane, and hot
+       lanes are decoded for LSET.
+     - not yet covered (LANES=2, one active lane and one hot spare, active
+       lane lost)
+   * - 18
+     - After a far-end reset, the credit limit ignores unread packets in the
+       receive buffer, and the far end may overwrite them.
+     - high
+     - At a link reset the freed count restarts at minus the rows still held,
+       error-end rows included.
+     - not yet covered (far-end reset with the sink stalled and 200 rows held)
+   * - 19
+     - After a user-domain reset, the tail of a packet emptied from the
+       receive buffer is delivered as a good packet.
+     - high
+     - A VC emptied in mid-packet discards continuation frames until a frame
+       with the first bit, as after an EEP, and counts them.
+     - not yet covered (user-domain reset during a four-frame packet)
+   * - 20
+     - No CRC protects the K character that tells EOF, EOP and EEP apart, so
+       a two-bit error can turn EEP into EOP undetected.
+     - high
+     - All end kinds share one K code, the kind is a field of byte 1, and the
+       CRC-16 covers bytes 0 and 1 of the END word.
+     - not yet covered (END kind and count bits flipped silently)
+   * - 21
+     - A replay cut short by an uncorrectable row loses credit for good,
+       because the receiver frees fewer rows than were charged.
+     - high
+     - A replayed frame keeps its original row count, with the damaged row
+       sent as read, and only its end kind becomes EEP.
+     - not yet covered (uncorrectable retry-buffer row during a replay at
+       RX_FRAMES=2)
+   * - 22
+     - A four-lane link degraded to one lane still sends 64-word frames and
+       misses the 234-cycle recovery target.
+     - medium
+     - New frames are limited to the smaller of FRAME_WORDS and 32 times the
+       active lanes, rounded down to whole rows, and the scheduler's credit
+       check uses that limit.
+     - not yet covered (recovery sweep at LANES=4 with one active lane)

@@ -1,0 +1,957 @@
+Ledger-MLI interface specification
+==================================
+
+Ledger-MLI joins a local device to a remote one over one to eight serial lanes.
+Each lane is an 8b/10b PHY that presents one 32-bit word per cycle of the link
+clock. User data enters and leaves on one AXI4-Stream port per virtual channel
+(VC) in each direction. Packets are cut into frames, numbered, protected by
+CRC-16 and kept in a retry buffer until the far end acknowledges them. Frames
+are striped word by word over the active lanes, and a damaged or lost frame is
+sent again, so a transient error costs time but never data.
+
+This document gives everything that can be seen at the ports and registers.
+Both ends of a link run the same design, so every rule below applies to both.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``LANES``
+     - 1 to 8
+     - 4
+     - lanes, and AXI width in 32-bit words
+   * - ``VCS``
+     - 1 to 8
+     - 4
+     - virtual channels
+   * - ``RX_FRAMES``
+     - 2 to 16
+     - 16
+     - receive buffer per VC, in units of 256 bytes
+   * - ``TX_FRAMES``
+     - 2 to 8
+     - 4
+     - transmit buffer per VC, in units of 256 bytes
+
+Derived sizes:
+
+* A row is ``LANES`` words. A buffer unit of 256 bytes is
+  ``UNIT_ROWS = ceil(64 / LANES)`` rows.
+* ``FRAME_WORDS`` is the smaller of 64 and ``32 * LANES``, rounded down to a
+  multiple of ``LANES`` (32, 64, 63, 64, 60, 60, 63 and 64 words for ``LANES``
+  1 to 8). ``FRAME_ROWS = FRAME_WORDS / LANES``.
+* ``RX_REGION_ROWS = RX_FRAMES * UNIT_ROWS`` and
+  ``TX_REGION_ROWS = TX_FRAMES * UNIT_ROWS`` rows per VC.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_link_clk``
+     - in
+     - link word clock, 78.125 MHz (3.125 Gbit/s lanes, 40-bit coded words)
+   * - ``i_link_rst_n``
+     - in
+     - synchronous active-low reset of the link domain
+   * - ``i_user_clk``
+     - in
+     - user and management clock, 96 MHz
+   * - ``i_user_rst_n``
+     - in
+     - synchronous active-low reset of the user domain
+
+The two clocks are unrelated. The PHY interface, the lane, multi-lane and retry
+layers, the scheduler and the link side of every buffer run on ``i_link_clk``.
+The AXI ports, the broadcast port, APB and the interrupt run on
+``i_user_clk``. Each reset must be held for at least four cycles of its own
+clock.
+
+Ports
+-----
+
+Arrays are packed, lane or VC index outermost (``o_phy_tx_data[lane][31:0]``,
+``i_tx_tdata[vc][32*LANES-1:0]``).
+
+PHY interface (link clock)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``o_phy_tx_data``
+     - LANES x 32
+     - word to send. Byte 0 is bits [7:0] and is sent first.
+   * - ``o_phy_tx_k``
+     - LANES x 4
+     - bit i set: byte i is a K character
+   * - ``o_phy_tx_quiet``
+     - LANES
+     - transmitter in electrical idle. The far receiver loses signal.
+   * - ``o_phy_pd``
+     - LANES
+     - lane PHY powered down in both directions
+   * - ``i_phy_rx_data``
+     - LANES x 32
+     - received word, bytes in the order received
+   * - ``i_phy_rx_k``
+     - LANES x 4
+     - K flag per received byte
+   * - ``i_phy_rx_cv``
+     - LANES x 4
+     - code violation or running-disparity error per received byte
+   * - ``i_phy_rx_lol``
+     - LANES
+     - loss of lock. Data, K and code-violation flags are ignored while it is
+       asserted.
+
+The PHY keeps 10-bit symbol alignment but not word alignment, so a received
+word may start at any byte of a sent word. Its elastic buffer may drop or
+repeat one word of an ALIGN pair and nothing else.
+
+AXI4-Stream ports (user clock)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_tx_tvalid``, ``o_tx_tready``
+     - VCS
+     - transmit handshake per VC
+   * - ``i_tx_tdata``
+     - VCS x 32*LANES
+     - transmit data. Packet byte n is beat n / (4*LANES), byte n mod
+       (4*LANES) of ``tdata``, byte b at bits [8b+7:8b].
+   * - ``i_tx_tkeep``
+     - VCS x 4*LANES
+     - byte enables, read on the beat with ``tlast`` only
+   * - ``i_tx_tlast``
+     - VCS
+     - last beat of a packet
+   * - ``i_tx_tuser``
+     - VCS
+     - on the last beat: the packet is in error and ends with an error end
+   * - ``o_rx_tvalid``, ``i_rx_tready``
+     - VCS
+     - receive handshake per VC
+   * - ``o_rx_tdata``, ``o_rx_tkeep``, ``o_rx_tlast``
+     - as above
+     - received data, same layout
+   * - ``o_rx_tuser``
+     - VCS
+     - on the last beat: the packet ended with an error end
+
+Every transmit beat without ``tlast`` carries ``4*LANES`` bytes whatever its
+``tkeep``. On the last beat the packet ends at the highest byte whose ``tkeep``
+bit is set, and a last beat with ``tkeep`` zero carries one byte. A packet is
+1 byte or longer, with no upper limit.
+
+Every receive beat without ``tlast`` is full (``tkeep`` all ones). The last
+beat of a good packet has ``tkeep`` set for exactly the bytes of the packet in
+that beat. The last beat of a packet that ended in error has ``tuser`` set. An
+error end that replaces lost data (see Error outcomes) is a beat with
+``tlast`` and ``tuser`` set and ``tkeep`` zero, and its data is undefined.
+
+Broadcast port (user clock)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_bc_tx_valid``, ``o_bc_tx_ready``
+     - 1
+     - send a broadcast message
+   * - ``i_bc_tx_channel``, ``i_bc_tx_data``
+     - 8, 64
+     - its channel and data
+   * - ``o_bc_rx_valid``, ``i_bc_rx_ready``
+     - 1
+     - a received message
+   * - ``o_bc_rx_channel``, ``o_bc_rx_data``
+     - 8, 64
+     - its channel and data
+
+APB4 port (user clock) and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``, ``i_apb_paddr[11:0]``,
+``i_apb_pwdata[31:0]``, ``i_apb_pstrb[3:0]``, ``i_apb_pprot[2:0]``,
+``o_apb_pready``, ``o_apb_prdata[31:0]`` and ``o_apb_pslverr`` follow AMBA APB4.
+Registers are 32 bits at word addresses. ``pstrb`` is ignored and every write
+writes the whole register. ``pprot`` is ignored. An address with no register
+reads zero, ignores writes and completes without error. ``o_irq`` is a level
+interrupt, high while any enabled status bit is set.
+
+Words
+-----
+
+A lane carries 32-bit words with four K flags. A control word has a K
+character in byte 0 and data bytes elsewhere (K flags ``4'b0001``). A data word
+has no K flags. Every control word except IDLE and the frame end word protects
+bytes 0 to 2 with a CRC-8 in byte 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Byte 0
+     - Byte 1
+     - Byte 2
+     - Byte 3
+   * - IDLE
+     - K28.5 (0xBC)
+     - 0x00
+     - 0x00
+     - 0x00
+   * - INIT1, INIT2, INIT3
+     - K28.5 (0xBC)
+     - [1:0] step 1, 2 or 3, [2] link-reset flag, others zero
+     - [2:0] sender lane number, others zero
+     - CRC-8
+   * - ALIGN
+     - K28.1 (0x3C)
+     - sender TX lane map, bit per lane
+     - [7] second word of the pair, [3:0] lane-set tag, others zero
+     - CRC-8
+   * - SOF
+     - K27.7 (0xFB)
+     - [2:0] VC, [6] first frame of a packet, [7] broadcast, others zero
+     - [5:0] sequence number, others zero
+     - CRC-8
+   * - END
+     - K29.7 (0xFD)
+     - [7:6] kind (01 EOF, 10 EOP, 11 EEP, 00 invalid), [1:0] valid bytes of
+       the last payload word minus one, others zero
+     - CRC-16 [15:8]
+     - CRC-16 [7:0]
+   * - ACK
+     - K28.0 (0x1C)
+     - [5:0] next expected sequence number
+     - 0x00
+     - CRC-8
+   * - NACK
+     - K28.2 (0x5C)
+     - [5:0] expected sequence number
+     - [3:0] recovery number
+     - CRC-8
+   * - FCT
+     - K28.3 (0x7C)
+     - [6:4] VC, [3:0] credit limit [11:8]
+     - credit limit [7:0]
+     - CRC-8
+   * - LSET
+     - K28.4 (0x9C)
+     - [1:0] 1 request, 2 accept, 3 refuse, [2] automatic, [3] master
+     - [7:0] tag
+     - CRC-8
+   * - LSET roles
+     - K28.6 (0xDC)
+     - roles of lanes 0 to 3, two bits each, lane 0 in [1:0]
+     - roles of lanes 4 to 7
+     - CRC-8
+   * - LSET directions
+     - K23.7 (0xF7)
+     - directions of lanes 0 to 3, two bits each
+     - directions of lanes 4 to 7
+     - CRC-8
+
+K28.5 and K28.1 contain the comma. Any other K character, a K flag on bytes 1
+to 3, a K28.5 word that is neither exactly IDLE nor an INIT word, or an ALIGN or
+INIT word whose CRC-8 fails is a lane error.
+
+Roles are 0 active, 1 hot spare, 2 cold spare, 3 off. Directions are 0 both,
+1 outbound only, 2 inbound only.
+
+CRC-8 uses the polynomial x^8 + x^2 + x + 1 (0x07), initial value 0xFF, no
+reflection and no final XOR. It runs over bytes 0, 1 and 2 in that order, most
+significant bit of each byte first.
+
+CRC-16 uses the polynomial x^16 + x^12 + x^5 + 1 (0x1021), initial value
+0xFFFF, no reflection and no final XOR, most significant bit of each byte
+first. It runs over the four bytes of the SOF word, the four bytes of every
+payload word (unused bytes of the last word are sent as zero and included),
+then bytes 0 and 1 of the END word, each word byte 0 first. The result is
+placed in bytes 2 and 3 of the END word. Because bytes 0 and 1 of the END word
+are covered, a change of the end kind or of the byte count fails the CRC.
+
+Frames
+------
+
+A data frame is a SOF word, 1 to ``FRAME_WORDS`` payload words and an END
+word. A packet is carried by one or more frames of its VC. The first has the
+first-of-packet bit, all but the last end with EOF, and the last ends with EOP
+or, for a packet in error, EEP. A frame ending with EOF carries exactly the
+current frame limit in words (below), so frames fill whole rows and only the
+last frame of a packet can end in the middle of a row. Frames of different VCs
+interleave at frame boundaries.
+
+The frame limit is the smaller of ``FRAME_WORDS`` and ``32 * K``, where K is
+the number of active lanes in the transmit direction, rounded down to a
+multiple of ``LANES``. It keeps a degraded link inside its recovery budget.
+
+A broadcast frame has the broadcast bit, VC 0, the first-of-packet bit, exactly
+three payload words and EOP. Word 0 carries the channel in bits [7:0] and zero
+elsewhere, word 1 data bits [31:0] and word 2 data bits [63:32].
+
+Every data and broadcast frame carries the next 6-bit sequence number of the
+sender. Data and broadcast frames share one sequence.
+
+Control words (ACK, NACK, FCT, LSET) are placed between frames or between rows
+of a frame, never between the words of one row.
+
+Lane layer
+----------
+
+Lane states
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Transmitter
+     - Leaves when
+   * - OFF
+     - quiet, PHY powered down
+     - the lane is given a role other than off or cold spare
+   * - STANDBY
+     - quiet
+     - a good INIT word is received (to INIT1)
+   * - INIT1
+     - INIT1
+     - 8 good INIT words of any step in a row (to INIT2)
+   * - INIT2
+     - INIT2
+     - 8 good INIT2 or INIT3 words in a row (to INIT3)
+   * - INIT3
+     - INIT3
+     - 8 good words in a row that are INIT3 or words of an active lane
+       (to ACTIVE)
+   * - ACTIVE
+     - IDLE, ALIGN and link words
+     - a disconnect (to QUIET)
+   * - QUIET
+     - quiet
+     - after ``QUIET_TIME`` cycles (to INIT1)
+
+Out of reset a lane enters OFF if its role is off or cold spare, STANDBY if its
+standby bit is set and INIT1 otherwise. A lane error or an INIT word with
+another lane number restarts the run count of the INIT states. Loss of lock in
+INIT2 or INIT3 returns the lane to INIT1. A lane that spends 4,096 cycles in
+INIT2 or INIT3 without moving on returns to INIT1.
+
+INIT words carry the link-reset flag from a reset of the link domain until the
+lane first reaches ACTIVE. When a good INIT word with the flag arrives while no
+lane of the receiving end is ACTIVE, the receiving end performs a link reset of
+its link layer (see Resets).
+
+Word alignment
+~~~~~~~~~~~~~~
+
+Outside ACTIVE the receiver looks for K28.5 or K28.1 in any byte position and
+rotates the byte stream so that the comma lands in byte 0. The rotation is
+taken from the latest comma seen before ACTIVE and is kept in ACTIVE, where a
+comma in any other position is a lane error. Loss of lock clears it.
+
+Lane errors and disconnection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ACTIVE, a cycle is a lane error if its word has a code violation, a K flag
+outside byte 0, an unknown K character, a bad K28.5 word, a bad ALIGN CRC-8 or
+a misplaced comma, or if an ALIGN pair is missing. A pair is missing when no
+ALIGN word arrives within ``ALIGN_INTERVAL + 4`` words of the start of the
+previous ALIGN pair. Each lane-error cycle counts once in that lane's RX_ERROR
+and marks the word as damaged for the layers above.
+
+Errors are counted in consecutive windows of ``ERROR_WINDOW`` cycles. A count
+above ``ERROR_THRESHOLD`` within one window disconnects the lane. The default
+threshold lets a burst of four damaged words pass. Loss of lock in ACTIVE, and
+missing ALIGN pairs at two ALIGN positions in a row (a stuck lane), disconnect
+at once. Each disconnect counts once in LANE_DISCONNECT and takes the lane to
+QUIET, so the far end loses lock too. A lane-only reinitialization keeps all
+link-layer state.
+
+Multi-lane layer
+----------------
+
+Striping
+~~~~~~~~
+
+The transmitter sends one lane row per cycle on the K lanes that are active in
+its transmit direction. Word j of a lane row goes to the j-th active lane in
+ascending lane order. Frame words are taken in order, K per cycle, and IDLE
+fills the row when fewer are ready. After every ``ALIGN_INTERVAL`` lane rows it
+sends two ALIGN rows on every active and hot lane. Hot spares send IDLE in all
+other rows. Cold spares and off lanes are powered down.
+
+NACK words are sent as a whole lane row, the same word on every active lane.
+LSET words are sent as whole lane rows on every active and hot lane. ACK and
+FCT words take one slot of a lane row like frame words.
+
+Deskew
+~~~~~~
+
+Each receiving lane that is active or hot writes its words into a deskew FIFO
+of 32 words. ALIGN words are not written, and the first word after an ALIGN run
+is marked. All lanes of the receive set are read together, and they are
+released together at the marked words, so up to 16 words of skew and one ALIGN
+word slipped by clock correction are absorbed. A lane that reaches its mark
+more than 16 words away from the others has a lane error, and it is realigned
+at its next ALIGN pair.
+
+The lane map in the ALIGN words applies to the rows that follow them. Words
+from the lanes in the map are read in ascending lane order. IDLE words are
+dropped, control words are taken out and decoded, and frame words are
+reassembled into rows.
+
+Retry layer
+-----------
+
+Transmitter
+~~~~~~~~~~~
+
+The transmitter numbers frames with a 6-bit sequence number and keeps every
+frame that is not yet acknowledged in a retry buffer of 16 frames, so at most 16
+frames are outstanding and the transmitter stalls at that point. The oldest
+unacknowledged number is A and the next new number is N, so the window is A to
+N modulo 64, both included.
+
+An ACK carries the receiver's next expected number. An ACK whose number lies in
+the window moves A to it. Others are ignored.
+
+A NACK carries the receiver's expected number and a 4-bit recovery number. The
+transmitter acts on a NACK whose recovery number differs from that of the last
+NACK it received, whether acted on or not, and whose number lies in the window.
+It records the recovery number of every NACK with a good CRC-8. Acting on a
+NACK, it sets A to the named number, abandons the frame in progress at once,
+and sends again every frame from A up to N, then continues with new frames. An
+abandoned frame is not ended. The receiver ends it at the next SOF.
+
+When frames are outstanding and A has not moved for ``ACK_TIMEOUT`` cycles,
+the transmitter sends again every frame from A. Each replay, by NACK or by
+timeout, counts once in RETRY.
+
+A replayed frame is the same frame again: the same SOF, the same payload rows
+and the same end kind. A row of the retry buffer with an uncorrectable error
+is sent with the data read, and that frame then ends with EEP and a correct
+CRC-16, with the same number of rows as the original. EDAC_FAIL counts it once.
+
+Receiver
+~~~~~~~~
+
+The receiver holds the expected sequence number E and accepts only a frame
+numbered E.
+
+* A good frame numbered E is accepted, and E advances.
+* A frame whose number is 1 to 16 behind E is a duplicate. It is dropped and
+  acknowledged again.
+* Any other number, a bad SOF CRC-8, a bad CRC-16, a damaged word inside the
+  frame, an END with kind 00, an EOF frame whose word count is not a multiple of
+  ``LANES``, a frame longer than ``FRAME_WORDS``, a payload word outside a
+  frame or a SOF inside a frame puts the receiver in recovery. A broadcast frame
+  that is not exactly as described under Frames does too.
+
+On entering recovery the receiver increments its recovery number, drops the
+frame in progress and sends NACK with E and that number. A lane error inside a
+frame raises recovery at once, without waiting for the END. A damaged word
+between frames raises nothing, because a lost SOF shows up at the next frame or
+as an ACK timeout.
+
+While in recovery the receiver drops every frame, repeats its NACK every
+``NACK_REPEAT`` cycles with the same recovery number, and leaves recovery when
+a good frame numbered E is accepted. It starts a new recovery (the next
+recovery number) when a frame numbered E arrives damaged, when a damaged SOF
+arrives, or when ``RECOVERY_TIMEOUT`` cycles pass without frame E.
+
+The receiver sends ACK with E when E has moved since its last ACK or a
+duplicate has arrived since then, and at most once every ``ACK_GAP`` cycles.
+
+A control word with a bad CRC-8 is dropped and counts once in CRC8_ERR, and so
+does a SOF with a bad CRC-8. CRC16_ERR counts each frame that is numbered E, has
+a good SOF, reaches its END with no damaged word and fails its CRC-16.
+
+The recovery number and the last received recovery number both reset to 0 on a
+link reset, and the first recovery after it uses 1.
+
+Packet state at the receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each VC has an open packet from a first frame that ends with EOF until a frame
+ending with EOP or EEP. A frame without the first bit that arrives while no
+packet is open, or while the VC is discarding, is accepted, not stored, and
+counts once in DROP_CONTINUATION. A VC discards after an EEP frame and after its
+receive buffer was emptied in the middle of a packet, until a frame with the
+first bit. A frame with the first bit that arrives while a packet is open ends
+the open packet with an error end beat and counts once in DROP_RX_RESET.
+
+Credit
+------
+
+Credit is counted per VC in rows of the receive buffer, because a frame takes
+whole rows there. A frame of w payload words takes ceil(w / ``LANES``) rows.
+Broadcast frames use no credit.
+
+The receiver advertises a cumulative credit limit, modulo 4,096, in FCT words.
+The limit equals the rows freed since the last link reset plus
+``RX_REGION_ROWS - 1``, where rows freed are rows read by the user, rows
+discarded by a flush and rows of accepted frames that were not stored. One row
+of each region is held back for an error end. After a link reset the rows still
+held in the buffer count as negative freed rows, so the first limit is
+``RX_REGION_ROWS - 1`` minus the rows held.
+
+The receiver sends FCT for a VC when its limit has moved by ``FRAME_ROWS`` or
+more since the last FCT it sent for that VC, and each VC once every
+``FCT_REFRESH`` cycles. Right after a link reset it sends FCT for every VC.
+
+The transmitter keeps the rows sent per VC, modulo 4,096, from zero at a link
+reset, and a limit of zero until the first FCT. It starts a frame on a VC only
+if the limit minus the rows sent is at least the current frame limit in rows,
+whatever the frame's length, and it adds the rows it actually sends. Replays
+add nothing, because the receiver rewound the rows of the frames it dropped.
+
+Frame scheduler
+---------------
+
+At every frame boundary the transmitter picks the next frame. Replays go
+first. Then a waiting broadcast message goes first unless the broadcast channel
+is held by isolation. Then the VCs are picked. A VC is eligible when its
+transmit buffer holds a full frame or a packet end, its credit covers a full
+frame, the current time slot is set in its slot mask, and it is not held by
+isolation. Among eligible VCs those with a positive bucket go first, then the
+higher ``PRIORITY`` value, then round-robin from the VC after the last one
+served.
+
+Each VC has a token bucket in 1/256 words. Every link cycle it gains
+``RESERVATION * LANES`` and every frame sent takes ``256`` per payload word.
+It is capped at ``512 * FRAME_WORDS``. A VC whose bucket falls below
+``-256 * THRESHOLD`` is isolated, counted once in BABBLE and flagged in
+ISOLATION. An isolated VC is eligible only while its bucket is positive, until
+software clears its flag. A threshold of zero turns detection off. The
+reservation is the rate a VC is expected to use, so a lone VC that runs far past
+it is isolated even on an idle link. The broadcast channel has its own bucket,
+reservation and threshold in the same form.
+
+The time-slot index advances every ``SLOT_PERIOD`` cycles through 64 slots.
+Scheduler settings take effect at the first frame boundary after a commit
+reaches the link side.
+
+VC buffers
+----------
+
+The transmit buffer holds ``TX_REGION_ROWS`` rows per VC and the receive buffer
+``RX_REGION_ROWS``. Each row carries its data and a sideband (last flag, valid
+bytes, error flag and a packet toggle bit that flips at every packet), each
+protected by SECDED.
+
+SECDED is an extended Hamming code over each 32-bit word and over the sideband.
+Hamming positions 1 to N hold check bits at the powers of two and data bits in
+ascending order elsewhere. The check bit at position 2^i is the even parity of
+the data positions whose index has bit i set. Bit 0 of the stored code is the
+even parity of positions 1 to N. A single-bit error is corrected and counts
+once in EDAC_CORRECT per row. A double-bit error is uncorrectable and counts
+once in EDAC_FAIL per row.
+
+An uncorrectable row in the receive buffer ends the packet with an error end
+beat in its place and discards the rest of the packet, row by row, until the
+toggle bit changes. The discard goes on while the user stalls, it works when
+the damaged row was the packet's last, and every discarded row is freed.
+
+An uncorrectable row in the transmit buffer is sent as read and its frame ends
+with EEP right after it. The rest of the packet is discarded from the transmit
+buffer until the toggle bit changes.
+
+A transmit port accepts a beat when its buffer has a free row. A receive port
+presents beats in order, and a stalled port holds up no other VC.
+
+Broadcast channel
+-----------------
+
+A broadcast message is sent as a broadcast frame, numbered and retried like
+data, and needs no credit. Received messages enter a receive FIFO of 4
+messages. A message that arrives while the FIFO is full is dropped and counts
+once in BCAST_DROP. The transmit FIFO holds 4 messages.
+
+Lane sets
+---------
+
+Each lane has a role (active, hot spare, cold spare, off) and a direction
+(both, outbound only, inbound only). The committed table is agreed with the far
+end by LSET. A commit that changes roles or directions sends an LSET request
+(the LSET word with a new tag, then the roles word and the directions word)
+and repeats it every 64 cycles until answered. The far end accepts if every
+lane it must receive on is up and deskewed, and refuses otherwise. It answers a
+repeated tag again with the same answer. The table in a request is written from
+the sender's side, and the receiver applies its mirror image (a lane outbound at
+one end is inbound at the other).
+
+On accept, each end switches its transmitter at its next ALIGN rows, sent at
+once, and its receiver at the far end's ALIGN rows that carry the new map. A
+lane that leaves the set is powered down only after the far end's ALIGN rows
+show that it has switched too.
+
+A request that meets a request from the far end is settled by the master bit,
+which must differ at the two ends: the master's request wins and the other is
+refused. An automatic request beats a manual one whatever the master bit says.
+
+While an active lane is down and no LSET is pending, the end that sees it
+sends an automatic request that replaces the lane with the lowest hot spare, or
+drops it when there is none. The far end must accept an automatic request. A
+lane that comes back becomes a hot spare, or rejoins the active set when the set
+is below its committed size. A replay waits until a pending switch is done, and
+after an automatic switch the transmitter replays from A.
+
+Promoting a cold spare first brings it up as a hot lane while traffic stays on
+the old set, then switches.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - What the block does
+   * - link domain alone
+     - Lanes go quiet for ``QUIET_TIME`` and reinitialize with the link-reset
+       flag. Sequence numbers, retry buffer and credit restart. A partly
+       written transmit packet is dropped up to its ``tlast``, and every packet
+       in the transmit buffer is dropped, each counted in DROP_TX_RESET. A
+       partly delivered receive packet ends with an error end beat and counts
+       in DROP_RX_RESET. Both buffers are emptied. Statistics clear, and the
+       link side uses the register reset values until the next commit.
+   * - user domain alone
+     - The link stays up. The receive buffers are emptied and their rows
+       freed. A partly sent transmit packet ends with an EEP frame. The
+       buffers stay empty until the user domain leaves reset. Registers return
+       to their reset values, and the link keeps its committed configuration
+       until the next commit.
+   * - far end link domain
+     - Seen as the link-reset flag in INIT words. Sequence numbers, retry
+       buffer and credit restart. The rest of a partly sent transmit packet is
+       discarded from the transmit buffer and counted in DROP_TX_RESET. A
+       packet whose frames were sent but not all acknowledged may or may not
+       have been delivered, and also counts in DROP_TX_RESET. A partly received
+       packet ends with an error end beat and counts in DROP_RX_RESET. Whole
+       packets waiting in the transmit buffer are sent after the link is back,
+       and complete packets in the receive buffer are delivered.
+
+While either side of a buffer is in reset or being emptied after one, its AXI
+ports neither accept nor present a transfer (``tready`` and ``tvalid`` low). A
+reset never moves a crossing pointer by itself. The two sides re-base their
+pointers together by a handshake while the ports are closed, and the link side
+adds the discarded rows to the freed count. The first AXI transfer can happen
+in the first cycle after the ports open again.
+
+Registers
+---------
+
+Registers in the user domain answer with no wait state. Registers marked link
+are read and written through a crossing to the link domain and take a few wait
+states. If the link domain does not answer within 64 user cycles (it is in
+reset) the access completes with ``pslverr`` set and reads zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C44_4701
+     - identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [3:0] LANES, [7:4] VCS, [12:8] RX_FRAMES, [19:16] TX_FRAMES,
+       [30:24] FRAME_WORDS
+   * - 0x008
+     - LINK_CFG
+     - RW
+     - 0x0000_4000
+     - [0] master, [15:8] ALIGN_INTERVAL (rows, 16 to 255)
+   * - 0x00C
+     - COMMIT
+     - WO
+     - 
+     - write 1 to [0] to commit every RW register of 0x008 to 0x0FF
+   * - 0x010
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - [1:0] 0 none, 1 pending, 2 done, 3 refused
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] commit done, [1] commit refused, [2] lane disconnect, [3] link up,
+       [4] link down, [5] EDAC failure, [6] babbling isolation, [7] broadcast
+       drop
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - enables for IRQ_STATUS bits
+   * - 0x01C
+     - ERROR_CFG
+     - RW
+     - 0x0008_4000
+     - [15:0] ERROR_WINDOW (cycles), [23:16] ERROR_THRESHOLD
+   * - 0x020
+     - QUIET_CFG
+     - RW
+     - 128
+     - [11:0] QUIET_TIME (cycles)
+   * - 0x024
+     - ACK_CFG
+     - RW
+     - 0x0200_0008
+     - [7:0] ACK_GAP, [27:16] ACK_TIMEOUT (cycles)
+   * - 0x028
+     - NACK_CFG
+     - RW
+     - 0x0100_0020
+     - [7:0] NACK_REPEAT, [27:16] RECOVERY_TIMEOUT (cycles)
+   * - 0x02C
+     - FCT_CFG
+     - RW
+     - 256
+     - [11:0] FCT_REFRESH (cycles)
+   * - 0x030
+     - SLOT_CFG
+     - RW
+     - 64
+     - [11:0] SLOT_PERIOD (cycles)
+   * - 0x034
+     - BCAST_CFG
+     - RW
+     - 0x0000_0010
+     - [7:0] broadcast RESERVATION, [31:16] broadcast THRESHOLD
+   * - 0x040 + 4l
+     - LANE_CFG[l]
+     - RW
+     - 0 for l < LANES, 0xC otherwise
+     - [1:0] role, [3:2] direction, [4] standby
+   * - 0x080 + 16v
+     - VC_CFG[v]
+     - RW
+     - 0x0000_4000
+     - [2:0] PRIORITY, [15:8] RESERVATION
+   * - 0x084 + 16v
+     - VC_THRESHOLD[v]
+     - RW
+     - 0
+     - [15:0] THRESHOLD (words)
+   * - 0x088 + 16v
+     - VC_SLOTS_LO[v]
+     - RW
+     - 0xFFFF_FFFF
+     - slot mask, slots 0 to 31
+   * - 0x08C + 16v
+     - VC_SLOTS_HI[v]
+     - RW
+     - 0xFFFF_FFFF
+     - slot mask, slots 32 to 63
+   * - 0x100
+     - LINK_STATUS
+     - RO, link
+     - 0
+     - [7:0] lanes ACTIVE, [15:8] TX map, [23:16] RX map, [24] link up
+   * - 0x104
+     - LANE_STATE
+     - RO, link
+     - 0
+     - three bits per lane, lane 0 in [2:0]: 0 OFF, 1 STANDBY, 2 INIT1,
+       3 INIT2, 4 INIT3, 5 ACTIVE, 6 QUIET
+   * - 0x108
+     - ISOLATION
+     - W1C, link
+     - 0
+     - [7:0] VC isolated, [8] broadcast isolated
+   * - 0x180 + 4l
+     - RX_ERROR[l]
+     - RC, link
+     - 0
+     - lane error cycles of lane l
+   * - 0x1A0 + 4l
+     - LANE_DISCONNECT[l]
+     - RC, link
+     - 0
+     - disconnects of lane l
+   * - 0x1C0
+     - RETRY
+     - RC, link
+     - 0
+     - replays
+   * - 0x1C4
+     - CRC8_ERR
+     - RC, link
+     - 0
+     - control words and SOF words with a bad CRC-8
+   * - 0x1C8
+     - CRC16_ERR
+     - RC, link
+     - 0
+     - frames with a bad CRC-16
+   * - 0x1CC
+     - EDAC_CORRECT
+     - RC, link
+     - 0
+     - corrected rows, all buffers
+   * - 0x1D0
+     - EDAC_FAIL
+     - RC, link
+     - 0
+     - uncorrectable rows, all buffers
+   * - 0x1D4
+     - DROP_TX_RESET
+     - RC, link
+     - 0
+     - transmit packets dropped by a reset
+   * - 0x1D8
+     - DROP_RX_RESET
+     - RC, link
+     - 0
+     - receive packets ended with an error end by a reset or a first frame
+   * - 0x1DC
+     - DROP_CONTINUATION
+     - RC, link
+     - 0
+     - continuation frames dropped
+   * - 0x1E0
+     - BCAST_DROP
+     - RC, link
+     - 0
+     - broadcast messages dropped at a full receive FIFO
+   * - 0x1E4
+     - BABBLE
+     - RC, link
+     - 0
+     - isolations of a VC or the broadcast channel
+
+RW registers at 0x008 to 0x0FF are shadows. Writing them changes nothing until
+a commit. RC counters are 32-bit, saturate at 0xFFFF_FFFF and clear when
+written with any value. A counter event in the same link cycle as the clear is
+counted after it.
+
+The default LANE_CFG makes every lane of the build active, bidirectional and
+started, so a link comes up without software.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - COMMIT written while a commit is pending
+     - ignored, and the pending commit completes
+   * - shadow register written while a commit is pending
+     - allowed. The pending commit carries the values captured at its COMMIT
+       write.
+   * - counter cleared in the cycle of an event
+     - the counter reads 1 afterwards
+   * - IRQ_STATUS bit cleared in the cycle of a new event
+     - the bit stays set
+   * - ISOLATION cleared in the cycle of a new isolation
+     - the VC stays isolated
+   * - ACK and NACK in the same lane row
+     - the ACK is applied first, then the NACK
+   * - two ACKs, NACKs or FCTs of one VC in the same lane row
+     - only the one in the highest slot is used
+   * - beats on several transmit ports in one cycle
+     - the order between VCs is free
+   * - frames of different VCs and broadcast
+     - the order between channels is free. Within one VC, and within the
+       broadcast channel, the order is kept.
+   * - LSET requests from both ends
+     - settled by the automatic bit, then the master bit
+
+Error outcomes
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - lane error inside a frame
+     - RX_ERROR, NACK, replay, nothing lost
+   * - bad SOF CRC-8, bad CRC-16, sequence gap, frame structure error
+     - CRC8_ERR or CRC16_ERR where stated, NACK, replay, nothing lost
+   * - duplicate frame
+     - dropped, acknowledged again
+   * - control word with a bad CRC-8
+     - dropped, CRC8_ERR. A lost ACK or FCT is repaired by the next one and a
+       lost NACK by its repeat.
+   * - error count above threshold, loss of lock, stuck lane
+     - LANE_DISCONNECT, the lane reinitializes, nothing lost
+   * - correctable SECDED error
+     - corrected, EDAC_CORRECT
+   * - uncorrectable error in the receive buffer
+     - error end beat, rest of the packet discarded, EDAC_FAIL
+   * - uncorrectable error in the transmit buffer or retry buffer
+     - the frame ends with EEP, EDAC_FAIL
+   * - link reset at either end
+     - partly sent and partly received packets end in error and are counted
+   * - broadcast receive FIFO full
+     - message dropped, BCAST_DROP
+
+Every packet accepted at a transmit port is delivered exactly once, in order,
+on its VC, or ends with an error end and a counted cause.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured from
+     - Measured to
+     - Limit
+   * - payload rate, 4 lanes, one backlogged VC of 256-byte packets
+     - long run
+     - RX AXI port
+     - 90% of 10 Gbit/s
+   * - recovery from a single-word error or a burst of 2 to 4 words, 40-cycle
+       channel
+     - damaged word at the receiving PHY port
+     - first resent beat at the RX AXI port
+     - 234 link cycles (3 us)
+   * - hot-spare takeover after a lane failure
+     - failure at the PHY port
+     - first new beat at the RX AXI port
+     - 312 link cycles (4 us)
+   * - single-lane reinitialization
+     - disconnect
+     - lane ACTIVE again
+     - 2,343 link cycles (30 us)
+   * - live lane-set or reservation change
+     - longest gap in delivery of a backlogged VC
+     - 
+     - 156 link cycles (2 us)

@@ -1,0 +1,237 @@
+// Channel between two linked devices
+
+module ldg_tb_link_channel
+  import ldg_tb_8b10b_pkg::*;
+#(
+    parameter int LANES = 4,
+    parameter int LATENCY = 40,
+    parameter int MAX_SKEW = 16,
+    parameter int LOCK_CYCLES = 16,
+    parameter int unsigned SEED = 1
+) (
+    input logic i_clk,
+
+    input logic [LANES-1:0][WORD_BITS-1:0] i_a_tx_data,
+    input logic [LANES-1:0][WORD_BYTES-1:0] i_a_tx_k,
+    input logic [LANES-1:0] i_a_tx_quiet,
+    input logic [LANES-1:0] i_a_pd,
+    output logic [LANES-1:0][WORD_BITS-1:0] o_a_rx_data,
+    output logic [LANES-1:0][WORD_BYTES-1:0] o_a_rx_k,
+    output logic [LANES-1:0][WORD_BYTES-1:0] o_a_rx_cv,
+    output logic [LANES-1:0] o_a_rx_lol,
+
+    input logic [LANES-1:0][WORD_BITS-1:0] i_b_tx_data,
+    input logic [LANES-1:0][WORD_BYTES-1:0] i_b_tx_k,
+    input logic [LANES-1:0] i_b_tx_quiet,
+    input logic [LANES-1:0] i_b_pd,
+    output logic [LANES-1:0][WORD_BITS-1:0] o_b_rx_data,
+    output logic [LANES-1:0][WORD_BYTES-1:0] o_b_rx_k,
+    output logic [LANES-1:0][WORD_BYTES-1:0] o_b_rx_cv,
+    output logic [LANES-1:0] o_b_rx_lol
+);
+
+  localparam int A_TO_B = 0;
+  localparam int B_TO_A = 1;
+
+  typedef enum int {
+    ACTION_FLIP,
+    ACTION_BURST,
+    ACTION_SILENT,
+    ACTION_LOSE_LOCK,
+    ACTION_STUCK
+  } action_e;
+
+  typedef struct {
+    action_e action;
+    int count;
+    int bits;
+    word_kind_e kind;
+    int data_index;
+  } request_t;
+
+  int unsigned seed = SEED;
+
+  // Per lane direction, indexed [direction][lane]
+  request_t requests[2][LANES];
+  bit request_valid[2][LANES];
+  event request_event;
+  phy_stats_t stats[2][LANES];
+  bit damage_seen[2][LANES];
+  longint unsigned damage_cycle[2][LANES];
+  realtime damage_time[2][LANES];
+  int hits[2][LANES];
+  realtime hit_time[2][LANES];
+  word_kind_e hit_kind[2][LANES];
+  bit fault_idle[2][LANES];
+  int rotation[2][LANES];
+  int skew[2][LANES];
+
+  // Replace the seed, at time zero only
+  function automatic void set_seed(input int unsigned value);
+    seed = value;
+  endfunction
+
+  // Give every lane direction its own seed
+  function automatic int unsigned lane_seed(input int unsigned base, input int lane,
+                                            input int direction);
+    logic [31:0] value;
+    value = base ^ (32'(lane) * 32'h9E37_79B9) ^ (32'(direction) * 32'h85EB_CA6B);
+    value ^= value >> 16;
+    value *= 32'h7FEB_352D;
+    value ^= value >> 15;
+    return value;
+  endfunction
+
+  // Pass a fault call to the lane direction named by index
+  task automatic post(input int direction, input int lane, input request_t request);
+    if (lane < 0 || lane >= LANES || direction < A_TO_B || direction > B_TO_A) begin
+      $error("%m: no lane %0d in direction %0d", lane, direction);
+      return;
+    end
+    requests[direction][lane] = request;
+    request_valid[direction][lane] = 1'b1;
+    ->request_event;
+  endtask
+
+  task automatic flip_bits(input int direction, input int lane, input int n_words,
+                           input int bits_per_word, input word_kind_e kind = KIND_ANY,
+                           input int data_index = 0);
+    post(direction, lane, '{ACTION_FLIP, n_words, bits_per_word, kind, data_index});
+  endtask
+
+  task automatic burst(input int direction, input int lane, input int len,
+                       input word_kind_e kind = KIND_ANY, input int data_index = 0);
+    post(direction, lane, '{ACTION_BURST, len, 0, kind, data_index});
+  endtask
+
+  task automatic silent_byte(input int direction, input int lane, input int byte_index,
+                             input word_kind_e kind = KIND_DATA, input int data_index = 0);
+    post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index});
+  endtask
+
+  task automatic lose_lock(input int direction, input int lane, input int cycles);
+    post(direction, lane, '{ACTION_LOSE_LOCK, cycles, 0, KIND_ANY, 0});
+  endtask
+
+  // Set clock correction on every lane direction
+  real clock_correction = 0.0;
+  event clock_correction_event;
+
+  task automatic set_clock_correction(input real probability);
+    clock_correction = probability;
+    ->clock_correction_event;
+  endtask
+
+  task automatic stuck(input int direction, input int lane, input bit on);
+    post(direction, lane, '{ACTION_STUCK, int'(on), 0, KIND_ANY, 0});
+  endtask
+
+  // Each lane direction is gen_lane[i].u_a_to_b or gen_lane[i].u_b_to_a. A test
+  // with a constant lane calls the lane model directly, for example
+  // gen_lane[2].u_a_to_b.burst(3), and one with a lane in a variable uses the
+  // tasks above. Skews are drawn from the seed at the first clock edge unless
+  // set_skew is called on the lane model at time zero.
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+    ldg_tb_phy_channel #(
+        .LATENCY(LATENCY),
+        .MAX_SKEW(MAX_SKEW),
+        .LOCK_CYCLES(LOCK_CYCLES)
+    ) u_a_to_b (
+        .i_clk(i_clk),
+        .i_seed(lane_seed(seed, lane, 0)),
+        .i_tx_data(i_a_tx_data[lane]),
+        .i_tx_k(i_a_tx_k[lane]),
+        .i_tx_quiet(i_a_tx_quiet[lane]),
+        .i_tx_pd(i_a_pd[lane]),
+        .i_rx_pd(i_b_pd[lane]),
+        .o_rx_data(o_b_rx_data[lane]),
+        .o_rx_k(o_b_rx_k[lane]),
+        .o_rx_cv(o_b_rx_cv[lane]),
+        .o_rx_lol(o_b_rx_lol[lane])
+    );
+
+    ldg_tb_phy_channel #(
+        .LATENCY(LATENCY),
+        .MAX_SKEW(MAX_SKEW),
+        .LOCK_CYCLES(LOCK_CYCLES)
+    ) u_b_to_a (
+        .i_clk(i_clk),
+        .i_seed(lane_seed(seed, lane, 1)),
+        .i_tx_data(i_b_tx_data[lane]),
+        .i_tx_k(i_b_tx_k[lane]),
+        .i_tx_quiet(i_b_tx_quiet[lane]),
+        .i_tx_pd(i_b_pd[lane]),
+        .i_rx_pd(i_a_pd[lane]),
+        .o_rx_data(o_a_rx_data[lane]),
+        .o_rx_k(o_a_rx_k[lane]),
+        .o_rx_cv(o_a_rx_cv[lane]),
+        .o_rx_lol(o_a_rx_lol[lane])
+    );
+
+    // Carry out posted calls
+    always @(request_event) begin
+      if (request_valid[A_TO_B][lane]) begin
+        request_valid[A_TO_B][lane] = 1'b0;
+        case (requests[A_TO_B][lane].action)
+          ACTION_FLIP:
+          u_a_to_b.flip_bits(requests[A_TO_B][lane].count, requests[A_TO_B][lane].bits,
+                             requests[A_TO_B][lane].kind, requests[A_TO_B][lane].data_index);
+          ACTION_BURST:
+          u_a_to_b.burst(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
+                         requests[A_TO_B][lane].data_index);
+          ACTION_SILENT:
+          u_a_to_b.silent_byte(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
+                               requests[A_TO_B][lane].data_index);
+          ACTION_LOSE_LOCK: u_a_to_b.lose_lock(requests[A_TO_B][lane].count);
+          default: u_a_to_b.stuck(requests[A_TO_B][lane].count != 0);
+        endcase
+      end
+      if (request_valid[B_TO_A][lane]) begin
+        request_valid[B_TO_A][lane] = 1'b0;
+        case (requests[B_TO_A][lane].action)
+          ACTION_FLIP:
+          u_b_to_a.flip_bits(requests[B_TO_A][lane].count, requests[B_TO_A][lane].bits,
+                             requests[B_TO_A][lane].kind, requests[B_TO_A][lane].data_index);
+          ACTION_BURST:
+          u_b_to_a.burst(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
+                         requests[B_TO_A][lane].data_index);
+          ACTION_SILENT:
+          u_b_to_a.silent_byte(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
+                               requests[B_TO_A][lane].data_index);
+          ACTION_LOSE_LOCK: u_b_to_a.lose_lock(requests[B_TO_A][lane].count);
+          default: u_b_to_a.stuck(requests[B_TO_A][lane].count != 0);
+        endcase
+      end
+    end
+
+    always @(clock_correction_event) begin
+      u_a_to_b.set_clock_correction(clock_correction);
+      u_b_to_a.set_clock_correction(clock_correction);
+    end
+
+    // Mirror results into indexable arrays
+    always @(posedge i_clk) begin
+      stats[A_TO_B][lane] = u_a_to_b.stats;
+      stats[B_TO_A][lane] = u_b_to_a.stats;
+      damage_seen[A_TO_B][lane] = u_a_to_b.damage_seen;
+      damage_seen[B_TO_A][lane] = u_b_to_a.damage_seen;
+      damage_cycle[A_TO_B][lane] = u_a_to_b.damage_cycle;
+      damage_cycle[B_TO_A][lane] = u_b_to_a.damage_cycle;
+      skew[A_TO_B][lane] = u_a_to_b.skew;
+      skew[B_TO_A][lane] = u_b_to_a.skew;
+      damage_time[A_TO_B][lane] = u_a_to_b.damage_time;
+      damage_time[B_TO_A][lane] = u_b_to_a.damage_time;
+      hits[A_TO_B][lane] = u_a_to_b.hits;
+      hits[B_TO_A][lane] = u_b_to_a.hits;
+      hit_time[A_TO_B][lane] = u_a_to_b.hit_time;
+      hit_time[B_TO_A][lane] = u_b_to_a.hit_time;
+      hit_kind[A_TO_B][lane] = u_a_to_b.hit_kind;
+      hit_kind[B_TO_A][lane] = u_b_to_a.hit_kind;
+      fault_idle[A_TO_B][lane] = u_a_to_b.fault_idle() && !request_valid[A_TO_B][lane];
+      fault_idle[B_TO_A][lane] = u_b_to_a.fault_idle() && !request_valid[B_TO_A][lane];
+      rotation[A_TO_B][lane] = u_a_to_b.rotation;
+      rotation[B_TO_A][lane] = u_b_to_a.rotation;
+    end
+  end
+
+endmodule

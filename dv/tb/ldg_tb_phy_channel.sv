@@ -1,0 +1,511 @@
+// PHY and channel model, one lane direction
+
+module ldg_tb_phy_channel
+  import ldg_tb_8b10b_pkg::*;
+#(
+    parameter int LATENCY = 40,
+    parameter int SKEW = -1,
+    parameter int MAX_SKEW = 16,
+    parameter int LOCK_CYCLES = 16
+) (
+    input logic i_clk,
+    input int unsigned i_seed,
+
+    input logic [WORD_BITS-1:0] i_tx_data,
+    input logic [WORD_BYTES-1:0] i_tx_k,
+    input logic i_tx_quiet,
+    input logic i_tx_pd,
+
+    input logic i_rx_pd,
+    output logic [WORD_BITS-1:0] o_rx_data,
+    output logic [WORD_BYTES-1:0] o_rx_k,
+    output logic [WORD_BYTES-1:0] o_rx_cv,
+    output logic o_rx_lol
+);
+
+  localparam int DEPTH_BITS = $clog2(LATENCY + MAX_SKEW + 8);
+  localparam int DEPTH = 1 << DEPTH_BITS;
+  localparam int MAX_BURST = 8;
+
+  typedef enum int {
+    FAULT_FLIP,
+    FAULT_BURST,
+    FAULT_SILENT
+  } fault_e;
+
+  typedef struct packed {
+    logic present;
+    logic [WORD_BITS-1:0] data;
+    logic [WORD_BYTES-1:0] k;
+    logic [LINE_BITS-1:0] symbols;
+    logic [WORD_BYTES-1:0] rd_after;
+    logic [WORD_BYTES-1:0] mark;
+    logic flipped;
+    logic [3:0] burst_words;
+  } line_word_t;
+
+  typedef struct packed {
+    logic present;
+    logic [WORD_BITS-1:0] data;
+    logic [WORD_BYTES-1:0] k;
+    logic [WORD_BYTES-1:0] cv;
+    logic [WORD_BYTES-1:0] mark;
+  } rx_word_t;
+
+  // Results the test reads
+  phy_stats_t stats = '{default: 0};
+  int skew = 0;
+  int rotation = 0;
+  longint unsigned cycle = 0;
+  bit damage_seen = 1'b0;
+  longint unsigned damage_cycle;
+  realtime damage_time;
+  int hits = 0;
+  realtime hit_time;
+  word_kind_e hit_kind;
+  logic [WORD_BITS-1:0] hit_data;
+
+  // Configuration
+  bit started = 1'b0;
+  bit skew_set = 1'b0;
+  int unsigned align_threshold = 0;
+  logic [63:0] random_state;
+
+  // Armed fault
+  bit fault_armed = 1'b0;
+  fault_e fault_type;
+  word_kind_e fault_kind;
+  int fault_data_index;
+  int fault_words;
+  int fault_bits;
+  int fault_byte;
+  int flip_words_left = 0;
+  bit damage_pending = 1'b0;
+  bit damage_report = 1'b0;
+
+  // Transmitter
+  bit tx_rd = 1'b0;
+  bit tx_in_frame = 1'b0;
+  int tx_frame_data = 0;
+
+  // Delay line and elastic buffer
+  line_word_t line[DEPTH];
+  logic [DEPTH_BITS-1:0] write_pointer;
+  logic [DEPTH_BITS-1:0] read_pointer;
+  int nominal_fill;
+  bit last_read_align = 1'b0;
+  bit repeat_pending = 1'b0;
+  int burst_symbols_left = 0;
+
+  // Receiver
+  bit rx_rd = 1'b0;
+  bit rx_rd_known = 1'b0;
+  bit locked = 1'b0;
+  int lock_wait;
+  bit stuck_on = 1'b0;
+  rx_word_t rx_previous = '0;
+  rx_word_t rx_current = '0;
+  logic [WORD_BITS-1:0] out_data = '0;
+  logic [WORD_BYTES-1:0] out_k = '0;
+  logic [WORD_BYTES-1:0] out_cv = '0;
+  logic out_lol = 1'b1;
+
+  // Draw from the lane's own xorshift generator
+  function automatic logic [31:0] draw();
+    random_state ^= random_state >> 12;
+    random_state ^= random_state << 25;
+    random_state ^= random_state >> 27;
+    return 32'((random_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  function automatic int draw_below(input int unsigned limit);
+    return int'((64'(draw()) * 64'(limit)) >> 32);
+  endfunction
+
+  // Configuration calls
+  function automatic void set_skew(input int words);
+    if (started) $error("%m: skew must be set before the first clock edge");
+    else if (words < 0 || words > MAX_SKEW) $error("%m: skew %0d outside 0..%0d", words, MAX_SKEW);
+    else begin
+      skew = words;
+      skew_set = 1'b1;
+    end
+  endfunction
+
+  // Give the chance per ALIGN pair of a dropped or repeated word
+  function automatic void set_clock_correction(input real probability);
+    if (probability >= 1.0) align_threshold = 32'hFFFF_FFFF;
+    else if (probability <= 0.0) align_threshold = 0;
+    else align_threshold = int'(probability * 4294967296.0);
+  endfunction
+
+  // Fault calls
+  function automatic bit arm(input fault_e kind_of_fault, input word_kind_e kind,
+                             input int data_index);
+    if (fault_armed || flip_words_left != 0 || burst_symbols_left != 0) begin
+      $error("%m: a fault is already in progress");
+      return 1'b0;
+    end
+    fault_armed = 1'b1;
+    fault_type = kind_of_fault;
+    fault_kind = kind;
+    fault_data_index = data_index;
+    damage_seen = 1'b0;
+    damage_pending = 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void flip_bits(input int n_words, input int bits_per_word,
+                                    input word_kind_e kind = KIND_ANY, input int data_index = 0);
+    if (n_words < 1 || bits_per_word < 1 || bits_per_word > LINE_BITS) begin
+      $error("%m: flip_bits(%0d, %0d) out of range", n_words, bits_per_word);
+      return;
+    end
+    if (!arm(FAULT_FLIP, kind, data_index)) return;
+    fault_words = n_words;
+    fault_bits  = bits_per_word;
+  endfunction
+
+  function automatic void burst(input int len, input word_kind_e kind = KIND_ANY,
+                                input int data_index = 0);
+    if (len < 1 || len > MAX_BURST) begin
+      $error("%m: burst(%0d) out of range", len);
+      return;
+    end
+    if (!arm(FAULT_BURST, kind, data_index)) return;
+    fault_words = len;
+  endfunction
+
+  function automatic void silent_byte(input int byte_index, input word_kind_e kind = KIND_DATA,
+                                      input int data_index = 0);
+    if (byte_index < 0 || byte_index >= WORD_BYTES) begin
+      $error("%m: silent_byte(%0d) out of range", byte_index);
+      return;
+    end
+    if (!arm(FAULT_SILENT, kind, data_index)) return;
+    fault_byte = byte_index;
+  endfunction
+
+  function automatic void cancel_fault();
+    fault_armed = 1'b0;
+  endfunction
+
+  // No fault armed or still in progress, so a new one can be armed
+  function automatic bit fault_idle();
+    return !fault_armed && flip_words_left == 0 && burst_symbols_left == 0;
+  endfunction
+
+  function automatic void lose_lock(input int cycles);
+    locked = 1'b0;
+    lock_wait = cycles;
+    stats.forced_lock_losses++;
+  endfunction
+
+  function automatic void stuck(input bit on);
+    stuck_on = on;
+  endfunction
+
+  // Wait until the damaged word has reached the receive port
+  task automatic wait_damage(output longint unsigned at_cycle);
+    wait (damage_seen);
+    at_cycle = damage_cycle;
+  endtask
+
+  // Check a sent word against the armed target
+  function automatic bit target_hit(input word_kind_e kind, input logic [WORD_BYTES-1:0] k);
+    if (fault_kind != KIND_ANY && fault_kind != kind) return 1'b0;
+    if (fault_kind == KIND_DATA && fault_data_index > 0 &&
+        !(tx_in_frame && tx_frame_data == fault_data_index))
+      return 1'b0;
+    if (fault_type == FAULT_SILENT && k[fault_byte]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit clean_align(input line_word_t word);
+    return word.present && word.k == CONTROL_K && word.data[7:0] == CODE_ALIGN &&
+        word.mark == '0 && word.burst_words == '0;
+  endfunction
+
+  function automatic void start();
+    random_state = {i_seed, ~i_seed} ^ 64'h9E37_79B9_7F4A_7C15;
+    if (random_state == '0) random_state = 64'h1;
+    if (!skew_set) skew = (SKEW >= 0) ? SKEW : draw_below(MAX_SKEW + 1);
+    nominal_fill = LATENCY + skew - 1;
+    for (int i = 0; i < DEPTH; i++) line[i] = '0;
+    read_pointer = '0;
+    write_pointer = DEPTH_BITS'(nominal_fill - 1);
+    lock_wait = LOCK_CYCLES;
+    started = 1'b1;
+  endfunction
+
+  // Encode, damage and store one sent word
+  function automatic void transmit();
+    line_word_t word;
+    logic [WORD_BITS-1:0] data;
+    logic [LINE_BITS-1:0] flips;
+    word_kind_e kind;
+    bit valid;
+    bit hit;
+    bit rd;
+    int position;
+
+    word = '0;
+    data = i_tx_data;
+    word.present = !(i_tx_quiet || i_tx_pd);
+    if (!word.present) begin
+      tx_rd = 1'b0;
+      tx_in_frame = 1'b0;
+    end else begin
+      stats.words_sent++;
+
+      // Track the position inside a frame
+      kind = classify_word(data, i_tx_k);
+      if (kind == KIND_SOF) begin
+        tx_in_frame   = 1'b1;
+        tx_frame_data = 0;
+      end else if (kind == KIND_DATA && tx_in_frame) begin
+        tx_frame_data++;
+      end
+
+      // Fire the armed fault
+      hit = fault_armed && target_hit(kind, i_tx_k);
+      if (hit) begin
+        fault_armed = 1'b0;
+        damage_pending = 1'b1;
+        hits++;
+        hit_time = $realtime;
+        hit_kind = kind;
+        hit_data = data;
+        case (fault_type)
+          FAULT_FLIP: flip_words_left = fault_words;
+          FAULT_BURST: begin
+            word.burst_words = 4'(fault_words);
+            stats.words_burst += longint'(fault_words);
+          end
+          default: begin
+            data[fault_byte*BYTE_BITS+:BYTE_BITS] ^= 8'(draw_below(255) + 1);
+            word.mark[fault_byte] = 1'b1;
+            stats.silent_planted++;
+          end
+        endcase
+      end
+      if (kind == KIND_END) tx_in_frame = 1'b0;
+
+      // Encode byte 0 first
+      rd = tx_rd;
+      for (int i = 0; i < WORD_BYTES; i++) begin
+        word.symbols[i*SYMBOL_BITS+:SYMBOL_BITS] =
+            encode(data[i*BYTE_BITS+:BYTE_BITS], i_tx_k[i], rd, valid);
+        word.rd_after[i] = rd;
+        if (!valid) begin
+          stats.invalid_k_sent++;
+          $warning("%m: invalid K character %02x in byte %0d", data[i*BYTE_BITS+:BYTE_BITS], i);
+        end
+      end
+      tx_rd = rd;
+
+      // Flip bits on the line
+      if (flip_words_left > 0) begin
+        flips = '0;
+        for (int n = 0; n < fault_bits; n++) begin
+          do position = draw_below(LINE_BITS); while (flips[position]);
+          flips[position] = 1'b1;
+        end
+        word.symbols ^= flips;
+        for (int i = 0; i < WORD_BYTES; i++) word.mark[i] = |flips[i*SYMBOL_BITS+:SYMBOL_BITS];
+        word.flipped = 1'b1;
+        flip_words_left--;
+        stats.words_flipped++;
+      end
+    end
+    word.data = data;
+    word.k = i_tx_k;
+    line[write_pointer] = word;
+    write_pointer++;
+  endfunction
+
+  // Decode one line word, starting a burst where it is due
+  function automatic rx_word_t decode_word(input line_word_t word, input bit burst_ahead,
+                                           input int burst_words_ahead);
+    rx_word_t result;
+    symbol_t symbol;
+    logic [7:0] value;
+    bit k;
+    bit code_violation;
+    bit disparity_error;
+    bit rd;
+    bit rd_known;
+
+    result = '0;
+    result.present = word.present;
+    if (!word.present) begin
+      rx_rd_known = 1'b0;
+      result.data = draw();
+      result.k = 4'(draw());
+      result.cv = '1;
+      return result;
+    end
+    if (word.burst_words != 0 && rotation == 0) burst_symbols_left = WORD_BYTES * word.burst_words;
+
+    rd = rx_rd;
+    rd_known = rx_rd_known;
+    for (int i = 0; i < WORD_BYTES; i++) begin
+      if (burst_ahead && i == rotation) burst_symbols_left = WORD_BYTES * burst_words_ahead;
+      symbol = word.symbols[i*SYMBOL_BITS+:SYMBOL_BITS];
+      result.mark[i] = word.mark[i];
+      if (burst_symbols_left > 0) begin
+        symbol = invalid_symbol(word.rd_after[i], draw());
+        result.mark[i] = 1'b1;
+        burst_symbols_left--;
+      end
+      decode(symbol, rd, rd_known, value, k, code_violation, disparity_error);
+      rd_known = 1'b1;
+      result.data[i*BYTE_BITS+:BYTE_BITS] = value;
+      result.k[i] = k;
+      result.cv[i] = code_violation || disparity_error;
+    end
+    rx_rd = rd;
+    rx_rd_known = rd_known;
+
+    // Sort flipped words by what the receiver made of them
+    if (word.flipped) begin
+      if (result.cv != '0) stats.flipped_detected++;
+      else if (result.data != word.data || result.k != word.k) stats.flipped_silent++;
+      else stats.flipped_masked++;
+    end
+    return result;
+  endfunction
+
+  // Read the delay line through the elastic buffer
+  function automatic void receive();
+    line_word_t head;
+    line_word_t next;
+    int fill;
+    bit burst_ahead;
+    bit drop;
+
+    if (repeat_pending) begin
+      repeat_pending = 1'b0;
+      stats.align_repeated++;
+      return;
+    end
+
+    fill = int'(DEPTH_BITS'(write_pointer - read_pointer));
+    head = line[read_pointer];
+    next = line[read_pointer+1'b1];
+
+    // Correct the clock on the first word of a clean ALIGN pair
+    if (align_threshold != 0 && burst_symbols_left == 0 && !last_read_align && clean_align(
+            head
+        ) && clean_align(
+            next
+        ) && draw() <= align_threshold) begin
+      drop = (fill > nominal_fill) || (fill == nominal_fill && draw() >= 32'h8000_0000);
+      if (drop) begin
+        void'(decode_word(head, 1'b0, 0));
+        read_pointer++;
+        head = next;
+        next = line[read_pointer+1'b1];
+        stats.align_dropped++;
+      end else begin
+        repeat_pending = 1'b1;
+      end
+    end
+
+    // Start a burst in this word when the target straddles the word boundary
+    burst_ahead = next.burst_words != 0 && rotation != 0;
+    rx_current  = decode_word(head, burst_ahead, int'(next.burst_words));
+    if (burst_ahead) line[read_pointer+1'b1].burst_words = '0;
+    last_read_align = clean_align(head);
+    read_pointer++;
+  endfunction
+
+  // Lock, rotate and drive the receive port
+  function automatic void present();
+    logic [2*WORD_BITS-1:0] data_pair;
+    logic [2*WORD_BYTES-1:0] k_pair;
+    logic [2*WORD_BYTES-1:0] cv_pair;
+    logic [2*WORD_BYTES-1:0] mark_pair;
+    logic [WORD_BITS-1:0] data;
+    logic [WORD_BYTES-1:0] k;
+    logic [WORD_BYTES-1:0] cv;
+    logic [WORD_BYTES-1:0] mark;
+
+    // Follow signal and lock
+    if (!rx_previous.present || i_rx_pd) begin
+      locked = 1'b0;
+      lock_wait = LOCK_CYCLES;
+    end else if (!locked) begin
+      if (lock_wait > 0) begin
+        lock_wait--;
+      end else begin
+        locked = 1'b1;
+        rotation = draw_below(WORD_BYTES);
+        rx_rd_known = 1'b0;
+        stats.locks_acquired++;
+      end
+    end
+
+    // Rotate across the word boundary
+    data_pair = {rx_current.data, rx_previous.data} >> (rotation * BYTE_BITS);
+    k_pair = {rx_current.k, rx_previous.k} >> rotation;
+    cv_pair = {rx_current.cv, rx_previous.cv} >> rotation;
+    mark_pair = {rx_current.mark, rx_previous.mark} >> rotation;
+    data = data_pair[WORD_BITS-1:0];
+    k = k_pair[WORD_BYTES-1:0];
+    cv = cv_pair[WORD_BYTES-1:0];
+    mark = mark_pair[WORD_BYTES-1:0];
+    if (damage_pending && mark != '0) begin
+      damage_pending = 1'b0;
+      damage_report  = 1'b1;
+    end
+
+    if (stuck_on) begin
+      stats.stuck_cycles++;
+      out_cv  = '0;
+      out_lol = 1'b0;
+    end else if (!locked) begin
+      out_data = draw();
+      out_k = 4'(draw());
+      out_cv = 4'(draw());
+      out_lol = 1'b1;
+    end else begin
+      stats.cv_bytes += longint'($countones(cv));
+      out_data = data;
+      out_k = k;
+      out_cv = cv;
+      out_lol = 1'b0;
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!started) start();
+    cycle++;
+
+    // Report a damaged word seen on the port since the last edge
+    if (damage_report) begin
+      damage_report = 1'b0;
+      damage_cycle  = cycle;
+      damage_time   = $realtime;
+      damage_seen   = 1'b1;
+    end
+
+    rx_previous = rx_current;
+    transmit();
+    receive();
+    present();
+    o_rx_data <= out_data;
+    o_rx_k <= out_k;
+    o_rx_cv <= out_cv;
+    o_rx_lol <= out_lol;
+  end
+
+  // Latency must leave room for the elastic buffer
+  initial begin
+    assert (LATENCY >= 4)
+    else $fatal(1, "%m: LATENCY %0d below 4", LATENCY);
+    assert (SKEW <= MAX_SKEW)
+    else $fatal(1, "%m: SKEW %0d above MAX_SKEW %0d", SKEW, MAX_SKEW);
+  end
+
+endmodule

@@ -1,0 +1,31 @@
+# Ledger-MLI OpenROAD flow configuration, IHP SG13G2
+
+export DESIGN_NAME = ldg_top
+export DESIGN_NICKNAME = ldg
+export PLATFORM = ihp-sg13g2
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+export VERILOG_FILES = $(shell sed -e 's|^rtl/|$(RTL_DIR)/|' $(RTL_DIR)/ldg.f)
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# SRAM macros used by the RAM wrappers at the default build
+SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+MACROS = RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist \
+         RM_IHPSG13_1P_256x64_c2_bm_bist
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(SRAM)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(MACROS),$(SRAM)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(MACROS),$(SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(MACROS),$(SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(MACROS),$(SRAM)/lib/$(m)_typ_1p20V_25C.lib)
+
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.6
+export MACRO_PLACE_HALO = 20 20
