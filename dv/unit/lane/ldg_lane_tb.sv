@@ -1,0 +1,1029 @@
+// Lane layer unit test
+
+module ldg_lane_tb;
+  import ldg_pkg::*;
+
+  parameter int LANE_INDEX = 0;
+
+  localparam int CROSSED_INDEX = (LANE_INDEX + 1) % MAX_LANES;
+  localparam int CHANNEL_LATENCY = 40;
+  localparam int REINIT_LIMIT = 2343;
+  localparam int INIT_TIMEOUT = 4096;
+  localparam int RUN_LENGTH = 8;
+  localparam longint unsigned MAX_CYCLES = 600_000;
+
+  logic clk;
+  longint unsigned cycle;
+  int unsigned seed;
+  string failure;
+
+  // Configuration shared by every lane
+  logic [7:0] align_interval;
+  logic [15:0] error_window;
+  logic [7:0] error_threshold;
+  logic [11:0] quiet_time;
+
+  // End controls
+  logic rst_a_n;
+  logic rst_b_n;
+  logic rst_cross_n;
+  logic [1:0] role_a;
+  logic [1:0] role_b;
+  logic standby_a;
+  logic standby_b;
+
+  // End A
+  logic [31:0] a_tx_data;
+  logic [3:0] a_tx_k;
+  logic a_tx_quiet;
+  logic a_pd;
+  logic [31:0] a_rx_data;
+  logic [3:0] a_rx_k;
+  logic [3:0] a_rx_cv;
+  logic a_rx_lol;
+  logic [31:0] a_tx_word;
+  logic [3:0] a_tx_word_k;
+  logic a_rx_valid;
+  logic [31:0] a_rx_word;
+  logic [3:0] a_rx_word_k;
+  logic a_rx_damaged;
+  logic [2:0] a_state;
+  logic a_active;
+  logic a_far_reset;
+  logic a_rx_error;
+  logic a_disconnect;
+
+  // End B
+  logic [31:0] b_tx_data;
+  logic [3:0] b_tx_k;
+  logic b_tx_quiet;
+  logic b_pd;
+  logic [31:0] b_rx_data;
+  logic [3:0] b_rx_k;
+  logic [3:0] b_rx_cv;
+  logic b_rx_lol;
+  logic [31:0] b_tx_word;
+  logic [3:0] b_tx_word_k;
+  logic b_rx_valid;
+  logic [31:0] b_rx_word;
+  logic [3:0] b_rx_word_k;
+  logic b_rx_damaged;
+  logic [2:0] b_state;
+  logic b_active;
+  logic b_far_reset;
+  logic b_rx_error;
+  logic b_disconnect;
+
+  // Channel records
+  logic ab_record_valid;
+  logic [31:0] ab_record_data;
+  logic [3:0] ab_record_k;
+  logic ab_record_damaged;
+  logic ba_record_valid;
+  logic [31:0] ba_record_data;
+  logic [3:0] ba_record_k;
+  logic ba_record_damaged;
+
+  // Crossed pair
+  logic [31:0] c_tx_data;
+  logic [3:0] c_tx_k;
+  logic c_tx_quiet;
+  logic c_pd;
+  logic [31:0] c_rx_data;
+  logic [3:0] c_rx_k;
+  logic [3:0] c_rx_cv;
+  logic c_rx_lol;
+  logic [2:0] c_state;
+  logic [31:0] d_tx_data;
+  logic [3:0] d_tx_k;
+  logic d_tx_quiet;
+  logic d_pd;
+  logic [31:0] d_rx_data;
+  logic [3:0] d_rx_k;
+  logic [3:0] d_rx_cv;
+  logic d_rx_lol;
+  logic [2:0] d_state;
+
+  // B state history
+  logic [2:0] b_state_last;
+  longint unsigned b_state_entry;
+  longint unsigned b_state_dwell;
+  logic [2:0] b_state_left;
+  bit a_seen_standby;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Lanes under test
+  ldg_lane #(
+      .LANE_INDEX(LANE_INDEX)
+  ) u_lane_a (
+      .i_clk(clk),
+      .i_rst_n(rst_a_n),
+      .o_phy_tx_data(a_tx_data),
+      .o_phy_tx_k(a_tx_k),
+      .o_phy_tx_quiet(a_tx_quiet),
+      .o_phy_pd(a_pd),
+      .i_phy_rx_data(a_rx_data),
+      .i_phy_rx_k(a_rx_k),
+      .i_phy_rx_cv(a_rx_cv),
+      .i_phy_rx_lol(a_rx_lol),
+      .i_role(role_a),
+      .i_standby(standby_a),
+      .i_align_interval(align_interval),
+      .i_error_window(error_window),
+      .i_error_threshold(error_threshold),
+      .i_quiet_time(quiet_time),
+      .i_tx_word(a_tx_word),
+      .i_tx_k(a_tx_word_k),
+      .o_rx_valid(a_rx_valid),
+      .o_rx_word(a_rx_word),
+      .o_rx_k(a_rx_word_k),
+      .o_rx_damaged(a_rx_damaged),
+      .o_state(a_state),
+      .o_active(a_active),
+      .o_far_link_reset(a_far_reset),
+      .o_rx_error(a_rx_error),
+      .o_disconnect(a_disconnect)
+  );
+
+  ldg_lane #(
+      .LANE_INDEX(LANE_INDEX)
+  ) u_lane_b (
+      .i_clk(clk),
+      .i_rst_n(rst_b_n),
+      .o_phy_tx_data(b_tx_data),
+      .o_phy_tx_k(b_tx_k),
+      .o_phy_tx_quiet(b_tx_quiet),
+      .o_phy_pd(b_pd),
+      .i_phy_rx_data(b_rx_data),
+      .i_phy_rx_k(b_rx_k),
+      .i_phy_rx_cv(b_rx_cv),
+      .i_phy_rx_lol(b_rx_lol),
+      .i_role(role_b),
+      .i_standby(standby_b),
+      .i_align_interval(align_interval),
+      .i_error_window(error_window),
+      .i_error_threshold(error_threshold),
+      .i_quiet_time(quiet_time),
+      .i_tx_word(b_tx_word),
+      .i_tx_k(b_tx_word_k),
+      .o_rx_valid(b_rx_valid),
+      .o_rx_word(b_rx_word),
+      .o_rx_k(b_rx_word_k),
+      .o_rx_damaged(b_rx_damaged),
+      .o_state(b_state),
+      .o_active(b_active),
+      .o_far_link_reset(b_far_reset),
+      .o_rx_error(b_rx_error),
+      .o_disconnect(b_disconnect)
+  );
+
+  // Channels
+  ldg_lane_tb_channel #(
+      .LATENCY(CHANNEL_LATENCY)
+  ) u_channel_ab (
+      .i_clk(clk),
+      .i_seed(seed * 4 + 1),
+      .i_tx_data(a_tx_data),
+      .i_tx_k(a_tx_k),
+      .i_tx_quiet(a_tx_quiet),
+      .i_tx_pd(a_pd),
+      .i_rx_pd(b_pd),
+      .o_rx_data(b_rx_data),
+      .o_rx_k(b_rx_k),
+      .o_rx_cv(b_rx_cv),
+      .o_rx_lol(b_rx_lol),
+      .o_record_valid(ab_record_valid),
+      .o_record_data(ab_record_data),
+      .o_record_k(ab_record_k),
+      .o_record_damaged(ab_record_damaged)
+  );
+
+  ldg_lane_tb_channel #(
+      .LATENCY(CHANNEL_LATENCY)
+  ) u_channel_ba (
+      .i_clk(clk),
+      .i_seed(seed * 4 + 2),
+      .i_tx_data(b_tx_data),
+      .i_tx_k(b_tx_k),
+      .i_tx_quiet(b_tx_quiet),
+      .i_tx_pd(b_pd),
+      .i_rx_pd(a_pd),
+      .o_rx_data(a_rx_data),
+      .o_rx_k(a_rx_k),
+      .o_rx_cv(a_rx_cv),
+      .o_rx_lol(a_rx_lol),
+      .o_record_valid(ba_record_valid),
+      .o_record_data(ba_record_data),
+      .o_record_k(ba_record_k),
+      .o_record_damaged(ba_record_damaged)
+  );
+
+  // Word sources acting as the multi-lane layer
+  ldg_lane_tb_source #(
+      .LANE_INDEX(LANE_INDEX)
+  ) u_source_a (
+      .i_clk(clk),
+      .i_rst_n(rst_a_n),
+      .i_seed(seed * 4 + 3),
+      .i_align_interval(align_interval),
+      .i_quiet_time(quiet_time),
+      .i_state(a_state),
+      .i_active(a_active),
+      .o_tx_word(a_tx_word),
+      .o_tx_k(a_tx_word_k),
+      .i_phy_tx_data(a_tx_data),
+      .i_phy_tx_k(a_tx_k),
+      .i_phy_tx_quiet(a_tx_quiet),
+      .i_phy_pd(a_pd)
+  );
+
+  ldg_lane_tb_source #(
+      .LANE_INDEX(LANE_INDEX)
+  ) u_source_b (
+      .i_clk(clk),
+      .i_rst_n(rst_b_n),
+      .i_seed(seed * 4 + 4),
+      .i_align_interval(align_interval),
+      .i_quiet_time(quiet_time),
+      .i_state(b_state),
+      .i_active(b_active),
+      .o_tx_word(b_tx_word),
+      .o_tx_k(b_tx_word_k),
+      .i_phy_tx_data(b_tx_data),
+      .i_phy_tx_k(b_tx_k),
+      .i_phy_tx_quiet(b_tx_quiet),
+      .i_phy_pd(b_pd)
+  );
+
+  // Receive monitors
+  ldg_lane_tb_monitor #(
+      .NAME("B"),
+      .LANE_INDEX(LANE_INDEX)
+  ) u_monitor_b (
+      .i_clk(clk),
+      .i_rst_n(rst_b_n),
+      .i_cycle(cycle),
+      .i_align_interval(align_interval),
+      .i_error_window(error_window),
+      .i_error_threshold(error_threshold),
+      .i_phy_rx_lol(b_rx_lol),
+      .i_record_valid(ab_record_valid),
+      .i_record_data(ab_record_data),
+      .i_record_k(ab_record_k),
+      .i_record_damaged(ab_record_damaged),
+      .i_rx_valid(b_rx_valid),
+      .i_rx_word(b_rx_word),
+      .i_rx_k(b_rx_word_k),
+      .i_rx_damaged(b_rx_damaged),
+      .i_state(b_state),
+      .i_active(b_active),
+      .i_far_link_reset(b_far_reset),
+      .i_rx_error(b_rx_error),
+      .i_disconnect(b_disconnect)
+  );
+
+  ldg_lane_tb_monitor #(
+      .NAME("A"),
+      .LANE_INDEX(LANE_INDEX)
+  ) u_monitor_a (
+      .i_clk(clk),
+      .i_rst_n(rst_a_n),
+      .i_cycle(cycle),
+      .i_align_interval(align_interval),
+      .i_error_window(error_window),
+      .i_error_threshold(error_threshold),
+      .i_phy_rx_lol(a_rx_lol),
+      .i_record_valid(ba_record_valid),
+      .i_record_data(ba_record_data),
+      .i_record_k(ba_record_k),
+      .i_record_damaged(ba_record_damaged),
+      .i_rx_valid(a_rx_valid),
+      .i_rx_word(a_rx_word),
+      .i_rx_k(a_rx_word_k),
+      .i_rx_damaged(a_rx_damaged),
+      .i_state(a_state),
+      .i_active(a_active),
+      .i_far_link_reset(a_far_reset),
+      .i_rx_error(a_rx_error),
+      .i_disconnect(a_disconnect)
+  );
+
+  // Crossed pair, lane numbers differ
+  ldg_lane #(
+      .LANE_INDEX(LANE_INDEX)
+  ) u_lane_c (
+      .i_clk(clk),
+      .i_rst_n(rst_cross_n),
+      .o_phy_tx_data(c_tx_data),
+      .o_phy_tx_k(c_tx_k),
+      .o_phy_tx_quiet(c_tx_quiet),
+      .o_phy_pd(c_pd),
+      .i_phy_rx_data(c_rx_data),
+      .i_phy_rx_k(c_rx_k),
+      .i_phy_rx_cv(c_rx_cv),
+      .i_phy_rx_lol(c_rx_lol),
+      .i_role(ROLE_ACTIVE),
+      .i_standby(1'b0),
+      .i_align_interval(align_interval),
+      .i_error_window(error_window),
+      .i_error_threshold(error_threshold),
+      .i_quiet_time(quiet_time),
+      .i_tx_word(WORD_IDLE),
+      .i_tx_k(K_CONTROL),
+      .o_rx_valid(),
+      .o_rx_word(),
+      .o_rx_k(),
+      .o_rx_damaged(),
+      .o_state(c_state),
+      .o_active(),
+      .o_far_link_reset(),
+      .o_rx_error(),
+      .o_disconnect()
+  );
+
+  ldg_lane #(
+      .LANE_INDEX(CROSSED_INDEX)
+  ) u_lane_d (
+      .i_clk(clk),
+      .i_rst_n(rst_cross_n),
+      .o_phy_tx_data(d_tx_data),
+      .o_phy_tx_k(d_tx_k),
+      .o_phy_tx_quiet(d_tx_quiet),
+      .o_phy_pd(d_pd),
+      .i_phy_rx_data(d_rx_data),
+      .i_phy_rx_k(d_rx_k),
+      .i_phy_rx_cv(d_rx_cv),
+      .i_phy_rx_lol(d_rx_lol),
+      .i_role(ROLE_ACTIVE),
+      .i_standby(1'b0),
+      .i_align_interval(align_interval),
+      .i_error_window(error_window),
+      .i_error_threshold(error_threshold),
+      .i_quiet_time(quiet_time),
+      .i_tx_word(WORD_IDLE),
+      .i_tx_k(K_CONTROL),
+      .o_rx_valid(),
+      .o_rx_word(),
+      .o_rx_k(),
+      .o_rx_damaged(),
+      .o_state(d_state),
+      .o_active(),
+      .o_far_link_reset(),
+      .o_rx_error(),
+      .o_disconnect()
+  );
+
+  ldg_lane_tb_channel #(
+      .LATENCY(CHANNEL_LATENCY)
+  ) u_channel_cd (
+      .i_clk(clk),
+      .i_seed(seed * 4 + 5),
+      .i_tx_data(c_tx_data),
+      .i_tx_k(c_tx_k),
+      .i_tx_quiet(c_tx_quiet),
+      .i_tx_pd(c_pd),
+      .i_rx_pd(d_pd),
+      .o_rx_data(d_rx_data),
+      .o_rx_k(d_rx_k),
+      .o_rx_cv(d_rx_cv),
+      .o_rx_lol(d_rx_lol),
+      .o_record_valid(),
+      .o_record_data(),
+      .o_record_k(),
+      .o_record_damaged()
+  );
+
+  ldg_lane_tb_channel #(
+      .LATENCY(CHANNEL_LATENCY)
+  ) u_channel_dc (
+      .i_clk(clk),
+      .i_seed(seed * 4 + 6),
+      .i_tx_data(d_tx_data),
+      .i_tx_k(d_tx_k),
+      .i_tx_quiet(d_tx_quiet),
+      .i_tx_pd(d_pd),
+      .i_rx_pd(c_pd),
+      .o_rx_data(c_rx_data),
+      .o_rx_k(c_rx_k),
+      .o_rx_cv(c_rx_cv),
+      .o_rx_lol(c_rx_lol),
+      .o_record_valid(),
+      .o_record_data(),
+      .o_record_k(),
+      .o_record_damaged()
+  );
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endtask
+
+  // Crossed lanes must never pass INIT1
+  always @(posedge clk) begin
+    if (rst_cross_n && (cycle > 4)) begin
+      if (c_state inside {3'(LANE_INIT2), 3'(LANE_INIT3), 3'(LANE_ACTIVE)} ||
+          d_state inside {3'(LANE_INIT2), 3'(LANE_INIT3), 3'(LANE_ACTIVE)}) begin
+        fail("crossed lanes left INIT1");
+      end
+    end
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > MAX_CYCLES) fail("cycle watchdog");
+  end
+
+  // Record how long B stays in each state
+  always @(posedge clk) begin
+    if (b_state != b_state_last) begin
+      b_state_dwell = cycle - b_state_entry;
+      b_state_left  = b_state_last;
+      b_state_entry = cycle;
+    end
+    b_state_last = b_state;
+    if (a_state == 3'(LANE_STANDBY)) a_seen_standby = 1'b1;
+  end
+
+  task automatic step(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_active(int limit, string what);
+    int waited;
+    waited = 0;
+    while (!(a_active && b_active && u_monitor_a.synced && u_monitor_b.synced)) begin
+      if (waited >= limit) fail($sformatf("%s: link not up after %0d cycles", what, limit));
+      step(1);
+      waited++;
+    end
+  endtask
+
+  task automatic reset_all();
+    rst_a_n = 1'b0;
+    rst_b_n = 1'b0;
+    step(8);
+    rst_a_n = 1'b1;
+    rst_b_n = 1'b1;
+  endtask
+
+  task automatic check_equal(string what, int seen, int expected);
+    if (seen != expected) fail($sformatf("%s: %0d, expected %0d", what, seen, expected));
+    $display("[%0d]   %s: %0d", cycle, what, seen);
+  endtask
+
+  // Damage words on A to B and wait for them to pass
+  task automatic inject_ab(int words, bit at_align);
+    u_channel_ab.damage_at_align = at_align;
+    u_channel_ab.damage_left = words;
+    while (u_channel_ab.damage_left > 0) step(1);
+    step(20);
+  endtask
+
+  task automatic inject_ba(int words);
+    u_channel_ba.damage_left = words;
+    while (u_channel_ba.damage_left > 0) step(1);
+    step(20);
+  endtask
+
+  task automatic wait_disconnect_b(int count_before, int limit, string what);
+    int waited;
+    waited = 0;
+    while (u_monitor_b.disconnects == count_before) begin
+      if (waited >= limit) fail($sformatf("%s: no disconnect after %0d cycles", what, limit));
+      step(1);
+      waited++;
+    end
+  endtask
+
+  task automatic check_reinit(string what);
+    if (u_monitor_b.reinit_cycles_last >= REINIT_LIMIT) begin
+      fail($sformatf("%s: reinitialization took %0d cycles", what, u_monitor_b.reinit_cycles_last));
+    end
+  endtask
+
+  // Case: both ends started out of reset
+  task automatic case_both_started();
+    $display("[%0d] case: both ends started", cycle);
+    standby_a = 1'b0;
+    standby_b = 1'b0;
+    reset_all();
+    wait_active(3000, "both started");
+    $display("[%0d]   link up", cycle);
+    step(4000);
+    check_equal("far link resets at A", u_monitor_a.far_resets, 1);
+    check_equal("far link resets at B", u_monitor_b.far_resets, 1);
+    check_equal("lane errors at B", u_monitor_b.errors_seen, 0);
+    check_equal("lane errors at A", u_monitor_a.errors_seen, 0);
+  endtask
+
+  // Case: the PHY drops and repeats single ALIGN words
+  task automatic case_elastic();
+    int drops;
+    int repeats;
+    int errors_a;
+    int errors_b;
+    $display("[%0d] case: ALIGN word dropped or repeated", cycle);
+    drops = u_channel_ab.drops + u_channel_ba.drops;
+    repeats = u_channel_ab.repeats + u_channel_ba.repeats;
+    errors_a = u_monitor_a.errors_seen;
+    errors_b = u_monitor_b.errors_seen;
+    u_channel_ab.elastic_percent = 60;
+    u_channel_ba.elastic_percent = 60;
+    step(12000);
+    u_channel_ab.elastic_percent = 10;
+    u_channel_ba.elastic_percent = 10;
+    drops = u_channel_ab.drops + u_channel_ba.drops - drops;
+    repeats = u_channel_ab.repeats + u_channel_ba.repeats - repeats;
+    $display("[%0d]   %0d drops, %0d repeats", cycle, drops, repeats);
+    if (drops < 10 || repeats < 10) fail("too few ALIGN drops or repeats");
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors_b, 0);
+    check_equal("lane errors at A", u_monitor_a.errors_seen - errors_a, 0);
+  endtask
+
+  // Case: single errors and bursts within the threshold
+  task automatic case_bursts_pass();
+    int errors;
+    int disconnects;
+    int injected;
+    $display("[%0d] case: bursts of 4, 1 and 3 words pass", cycle);
+    wait_active(3000, "bursts");
+    errors = u_monitor_b.errors_seen;
+    disconnects = u_monitor_b.disconnects + u_monitor_a.disconnects;
+    injected = u_channel_ab.injected;
+    inject_ab(4, 1'b0);
+    check_equal("lane errors at B after a burst of 4", u_monitor_b.errors_seen - errors, 4);
+    step(500);
+    inject_ab(1, 1'b0);
+    step(500);
+    inject_ab(3, 1'b0);
+    step(500);
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 8);
+    check_equal("injected words", u_channel_ab.injected - injected, 8);
+    check_equal("disconnects", u_monitor_b.disconnects + u_monitor_a.disconnects - disconnects, 0);
+    errors = u_monitor_a.errors_seen;
+    inject_ba(4);
+    step(500);
+    check_equal("lane errors at A after a burst of 4", u_monitor_a.errors_seen - errors, 4);
+    check_equal("disconnects", u_monitor_b.disconnects + u_monitor_a.disconnects - disconnects, 0);
+  endtask
+
+  // Case: a long burst disconnects
+  task automatic case_long_burst();
+    int disconnects;
+    int far_resets;
+    $display("[%0d] case: long burst disconnects", cycle);
+    wait_active(3000, "long burst");
+    disconnects = u_monitor_b.disconnects;
+    far_resets = u_monitor_a.far_resets + u_monitor_b.far_resets;
+    u_channel_ab.damage_left = 16;
+    wait_disconnect_b(disconnects, 200, "long burst");
+    u_channel_ab.damage_left = 0;
+    wait_active(REINIT_LIMIT + 500, "after long burst");
+    check_reinit("long burst");
+    check_equal("far link resets after a disconnect",
+                u_monitor_a.far_resets + u_monitor_b.far_resets - far_resets, 0);
+  endtask
+
+  // Case: both ALIGN words of a pair damaged
+  task automatic case_align_pair_lost();
+    int errors;
+    int missing;
+    $display("[%0d] case: damaged ALIGN pair is missing", cycle);
+    wait_active(3000, "ALIGN pair");
+    u_channel_ab.elastic_percent = 0;
+    step(300);
+    errors  = u_monitor_b.errors_seen;
+    missing = u_monitor_b.missing_pairs;
+    inject_ab(2, 1'b1);
+    step(2 * int'(align_interval) + 100);
+    check_equal("missing pairs", u_monitor_b.missing_pairs - missing, 1);
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 3);
+    u_channel_ab.elastic_percent = 10;
+  endtask
+
+  // Case: loss of lock disconnects
+  task automatic case_loss_of_lock();
+    int disconnects;
+    int far_resets;
+    $display("[%0d] case: loss of lock", cycle);
+    wait_active(3000, "loss of lock");
+    step(200);
+    disconnects = u_monitor_b.disconnects;
+    far_resets = u_monitor_a.far_resets + u_monitor_b.far_resets;
+    u_channel_ab.lol_force = 1'b1;
+    step(10);
+    u_channel_ab.lol_force = 1'b0;
+    check_equal("disconnects at B", u_monitor_b.disconnects - disconnects, 1);
+    wait_active(REINIT_LIMIT + 500, "after loss of lock");
+    check_reinit("loss of lock");
+    check_equal("far link resets after a disconnect",
+                u_monitor_a.far_resets + u_monitor_b.far_resets - far_resets, 0);
+  endtask
+
+  // Case: stuck lane
+  task automatic case_stuck();
+    int errors;
+    int missing;
+    longint unsigned start;
+    $display("[%0d] case: stuck lane", cycle);
+    wait_active(3000, "stuck lane");
+    step(300);
+    errors = u_monitor_b.errors_seen;
+    missing = u_monitor_b.missing_pairs;
+    start = cycle;
+    u_channel_ab.stuck = 1'b1;
+    wait_disconnect_b(u_monitor_b.disconnects, 3 * int'(align_interval) + 100, "stuck lane");
+    u_channel_ab.stuck = 1'b0;
+    $display("[%0d]   disconnected %0d cycles after the lane stuck", cycle, cycle - start);
+    check_equal("missing pairs", u_monitor_b.missing_pairs - missing, 2);
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 2);
+    wait_active(REINIT_LIMIT + 500, "after stuck lane");
+    check_reinit("stuck lane");
+  endtask
+
+  // Case: role changes
+  task automatic case_roles();
+    int disconnects_a;
+    int disconnects_b;
+    $display("[%0d] case: cold spare and hot spare roles", cycle);
+    wait_active(3000, "roles");
+    step(200);
+    disconnects_a = u_monitor_a.disconnects;
+    disconnects_b = u_monitor_b.disconnects;
+    u_monitor_a.reinit_ignore = 1'b1;
+    u_monitor_b.reinit_ignore = 1'b1;
+    role_a = ROLE_COLD;
+    step(2);
+    if (a_state != 3'(LANE_OFF) || !a_pd) fail("cold spare did not power down at once");
+    step(600);
+    check_equal("disconnects at A", u_monitor_a.disconnects - disconnects_a, 0);
+    check_equal("disconnects at B", u_monitor_b.disconnects - disconnects_b, 1);
+    role_a = ROLE_ACTIVE;
+    wait_active(REINIT_LIMIT + 500, "after cold spare");
+    u_monitor_a.reinit_ignore = 1'b0;
+    u_monitor_b.reinit_ignore = 1'b0;
+    disconnects_a = u_monitor_a.disconnects;
+    disconnects_b = u_monitor_b.disconnects;
+    role_a = ROLE_HOT;
+    role_b = ROLE_HOT;
+    step(3000);
+    if (!a_active || !b_active) fail("hot spare role left ACTIVE");
+    role_a = ROLE_ACTIVE;
+    role_b = ROLE_ACTIVE;
+    check_equal("disconnects",
+                u_monitor_a.disconnects + u_monitor_b.disconnects - disconnects_a - disconnects_b,
+                0);
+  endtask
+
+  // Case: reset of one end in mid-traffic
+  task automatic case_reset_one_end();
+    int far_resets_a;
+    int far_resets_b;
+    $display("[%0d] case: reset of end A alone", cycle);
+    wait_active(3000, "reset A");
+    step(300);
+    far_resets_a = u_monitor_a.far_resets;
+    far_resets_b = u_monitor_b.far_resets;
+    rst_a_n = 1'b0;
+    step(6);
+    rst_a_n = 1'b1;
+    wait_active(REINIT_LIMIT + 500, "after reset of A");
+    check_equal("far link resets at B", u_monitor_b.far_resets - far_resets_b, 1);
+    check_equal("far link resets at A", u_monitor_a.far_resets - far_resets_a, 0);
+
+    // Turn A off in the first cycle after its reset
+    step(300);
+    far_resets_b = u_monitor_b.far_resets;
+    u_monitor_b.reinit_ignore = 1'b1;
+    rst_a_n = 1'b0;
+    step(6);
+    rst_a_n = 1'b1;
+    role_a  = ROLE_COLD;
+    step(2);
+    if (a_state != 3'(LANE_OFF) || !a_pd) fail("A not off after a role change right after reset");
+    step(300);
+    role_a = ROLE_ACTIVE;
+    wait_active(REINIT_LIMIT + 500, "after reset of A with a role change");
+    u_monitor_b.reinit_ignore = 1'b0;
+    check_equal("far link resets at B", u_monitor_b.far_resets - far_resets_b, 1);
+  endtask
+
+  // Case: INIT loss of lock and timeout
+  task automatic case_init_timeout();
+    int waited;
+    $display("[%0d] case: loss of lock and timeout in INIT2", cycle);
+    wait_active(3000, "INIT timeout");
+    u_monitor_a.reinit_ignore = 1'b1;
+    u_monitor_b.reinit_ignore = 1'b1;
+    u_channel_ab.lol_force = 1'b1;
+    step(10);
+    u_channel_ab.lol_force = 1'b0;
+    waited = 0;
+    while (b_state != 3'(LANE_INIT2)) begin
+      if (waited > 3000) fail("B never reached INIT2");
+      step(1);
+      waited++;
+    end
+    u_channel_ab.lol_force = 1'b1;
+    step(8);
+    u_channel_ab.lol_force = 1'b0;
+    if (b_state != 3'(LANE_INIT1)) fail("loss of lock in INIT2 did not return to INIT1");
+    waited = 0;
+    while (b_state != 3'(LANE_INIT2)) begin
+      if (waited > 3000) fail("B never reached INIT2 again");
+      step(1);
+      waited++;
+    end
+    u_channel_ab.damage_all = 1'b1;
+    waited = 0;
+    while (b_state == 3'(LANE_INIT2)) begin
+      if (waited > INIT_TIMEOUT + 100) fail("INIT2 did not time out");
+      step(1);
+      waited++;
+    end
+    if (b_state != 3'(LANE_INIT1)) fail("INIT2 timeout did not return to INIT1");
+    step(2);
+    check_equal("cycles in INIT2 before the timeout", int'(b_state_dwell), INIT_TIMEOUT);
+    u_channel_ab.damage_all = 1'b0;
+    wait_active(3 * INIT_TIMEOUT, "after INIT timeout");
+    u_monitor_a.reinit_ignore = 1'b0;
+    u_monitor_b.reinit_ignore = 1'b0;
+  endtask
+
+  // Case: runs of 7 good INIT words never advance, runs of 8 do
+  task automatic case_run_length();
+    int waited;
+    $display("[%0d] case: INIT run length", cycle);
+    wait_active(3000, "run length");
+    u_monitor_a.reinit_ignore = 1'b1;
+    u_monitor_b.reinit_ignore = 1'b1;
+    u_channel_ab.lol_force = 1'b1;
+    step(10);
+    u_channel_ab.lol_force = 1'b0;
+    u_channel_ab.damage_period = RUN_LENGTH;
+    for (int i = 0; i < 3000; i++) begin
+      if (b_state inside {3'(LANE_INIT2), 3'(LANE_INIT3), 3'(LANE_ACTIVE)}) begin
+        fail("runs of 7 good INIT words advanced the handshake");
+      end
+      step(1);
+    end
+    if (b_state != 3'(LANE_INIT1)) fail("B not in INIT1 with runs of 7 good words");
+    $display("[%0d]   runs of 7 good words held B in INIT1", cycle);
+    u_channel_ab.damage_period = RUN_LENGTH + 1;
+    waited = 0;
+    while (b_state != 3'(LANE_INIT2)) begin
+      if (waited > 500) fail("runs of 8 good INIT words did not advance");
+      step(1);
+      waited++;
+    end
+    u_channel_ab.damage_period = 0;
+    $display("[%0d]   runs of 8 good words moved B to INIT2", cycle);
+    wait_active(3 * INIT_TIMEOUT, "after run length");
+    u_monitor_a.reinit_ignore = 1'b0;
+    u_monitor_b.reinit_ignore = 1'b0;
+  endtask
+
+  // Case: one end in standby
+  task automatic case_standby();
+    int far_resets_a;
+    int far_resets_b;
+    $display("[%0d] case: end A in standby", cycle);
+    far_resets_a = u_monitor_a.far_resets;
+    far_resets_b = u_monitor_b.far_resets;
+    standby_a = 1'b1;
+    a_seen_standby = 1'b0;
+    reset_all();
+    wait_active(3000, "standby");
+    if (!a_seen_standby) fail("A never waited in STANDBY");
+    check_equal("far link resets at A", u_monitor_a.far_resets - far_resets_a, 1);
+    check_equal("far link resets at B", u_monitor_b.far_resets - far_resets_b, 1);
+    step(2000);
+  endtask
+
+  // Case: both ends in standby, then B started by a role change
+  task automatic case_both_standby();
+    int far_resets_a;
+    int far_resets_b;
+    $display("[%0d] case: both ends in standby", cycle);
+    far_resets_a = u_monitor_a.far_resets;
+    far_resets_b = u_monitor_b.far_resets;
+    standby_a = 1'b1;
+    standby_b = 1'b1;
+    reset_all();
+    step(1000);
+    u_channel_ab.noise = 1'b1;
+    u_channel_ba.noise = 1'b1;
+    step(2000);
+    u_channel_ab.noise = 1'b0;
+    u_channel_ba.noise = 1'b0;
+    if (a_state != 3'(LANE_STANDBY) || b_state != 3'(LANE_STANDBY)) begin
+      fail("both ends in standby must wait, even with line noise");
+    end
+    role_a = ROLE_COLD;
+    step(8);
+    if (a_state != 3'(LANE_OFF)) fail("cold spare role did not turn A off");
+    role_a = ROLE_ACTIVE;
+    step(8);
+    if (a_state != 3'(LANE_STANDBY)) fail("A left OFF for another state than STANDBY");
+    standby_b = 1'b0;
+    role_b = ROLE_OFF;
+    step(8);
+    if (b_state != 3'(LANE_OFF) || !b_pd) fail("off role did not power down");
+    role_b = ROLE_ACTIVE;
+    wait_active(3000, "standby wake-up");
+    check_equal("far link resets at A", u_monitor_a.far_resets - far_resets_a, 1);
+    check_equal("far link resets at B", u_monitor_b.far_resets - far_resets_b, 1);
+    standby_a = 1'b0;
+    step(2000);
+  endtask
+
+  // Case: short error windows, with single errors at random gaps
+  task automatic case_error_window(int errors);
+    logic [15:0] saved_window;
+    logic [7:0] saved_threshold;
+    int disconnects;
+    $display("[%0d] case: error window of 64 cycles, threshold 2", cycle);
+    wait_active(3000, "error window");
+    saved_window = error_window;
+    saved_threshold = error_threshold;
+    disconnects = u_monitor_b.disconnects;
+    u_monitor_a.reinit_ignore = 1'b1;
+    u_monitor_b.reinit_ignore = 1'b1;
+
+    // Change the configuration while the lanes are down
+    u_channel_ab.lol_force = 1'b1;
+    step(10);
+    u_channel_ab.lol_force = 1'b0;
+    error_window = 64;
+    error_threshold = 2;
+    wait_active(REINIT_LIMIT + 500, "error window");
+    disconnects = u_monitor_b.disconnects;
+    for (int i = 0; i < errors; i++) begin
+      wait_active(REINIT_LIMIT + 500, "error window");
+      step(1 + int'($urandom_range(40)));
+      u_channel_ab.damage_left = 1;
+      while (u_channel_ab.damage_left > 0) step(1);
+    end
+    step(20);
+    $display("[%0d]   %0d disconnects at B", cycle, u_monitor_b.disconnects - disconnects);
+    if (u_monitor_b.disconnects - disconnects < 2) fail("short windows never disconnected");
+
+    u_channel_ab.lol_force = 1'b1;
+    step(10);
+    u_channel_ab.lol_force = 1'b0;
+    error_window = saved_window;
+    error_threshold = saved_threshold;
+    wait_active(REINIT_LIMIT + 500, "after error window");
+    u_monitor_a.reinit_ignore = 1'b0;
+    u_monitor_b.reinit_ignore = 1'b0;
+  endtask
+
+  // Case: one end falls back from INIT3 to INIT1 while the other is already ACTIVE
+  task automatic case_far_restart();
+    int waited;
+    bit b_behind;
+    $display("[%0d] case: far end back in INIT1 while the near end is ACTIVE", cycle);
+    reset_all();
+
+    // Hold B back so that the two ends reach ACTIVE apart
+    waited = 0;
+    while (b_state != 3'(LANE_INIT3)) begin
+      if (waited > 3000) fail("B never reached INIT3");
+      step(1);
+      waited++;
+    end
+    u_channel_ab.damage_period = RUN_LENGTH;
+
+    waited = 0;
+    while (!(a_active && b_state == 3'(LANE_INIT3)) &&
+           !(b_active && a_state == 3'(LANE_INIT3))) begin
+      if (waited > 3000) fail("the ends never reached ACTIVE apart");
+      step(1);
+      waited++;
+    end
+    u_channel_ab.damage_period = 0;
+    b_behind = a_active;
+    if (b_behind) u_channel_ab.lol_force = 1'b1;
+    else u_channel_ba.lol_force = 1'b1;
+    step(5);
+    u_channel_ab.lol_force = 1'b0;
+    u_channel_ba.lol_force = 1'b0;
+    if ((b_behind ? b_state : a_state) != 3'(LANE_INIT1)) begin
+      fail("loss of lock in INIT3 did not return to INIT1");
+    end
+    $display("[%0d]   end %s back in INIT1, the other end in state %0d", cycle,
+             b_behind ? "B" : "A", b_behind ? a_state : b_state);
+    wait_active(REINIT_LIMIT + 3 * INIT_TIMEOUT, "after one end fell back to INIT1");
+  endtask
+
+  // Case: random faults under traffic
+  task automatic case_random(int events);
+    int choice;
+    int count_before;
+    $display("[%0d] case: %0d random fault events", cycle, events);
+    u_channel_ab.elastic_percent = 20;
+    u_channel_ba.elastic_percent = 20;
+    for (int event_index = 0; event_index < events; event_index++) begin
+      wait_active(REINIT_LIMIT + 3 * INIT_TIMEOUT, "random phase");
+      step(500 + int'($urandom_range(3000)));
+      choice = int'($urandom_range(99));
+      if (choice < 45) begin
+        if ($urandom_range(1) == 0) inject_ab(1 + int'($urandom_range(3)), 1'b0);
+        else inject_ba(1 + int'($urandom_range(3)));
+      end else if (choice < 60) begin
+        inject_ab(1 + int'($urandom_range(3)), 1'b1);
+      end else if (choice < 70) begin
+        u_channel_ba.lol_force = 1'b1;
+        step(1 + int'($urandom_range(20)));
+        u_channel_ba.lol_force = 1'b0;
+      end else if (choice < 80) begin
+        count_before = u_monitor_b.disconnects;
+        u_channel_ab.stuck = 1'b1;
+        wait_disconnect_b(count_before, 3 * int'(align_interval) + 100, "random stuck lane");
+        u_channel_ab.stuck = 1'b0;
+      end else begin
+        u_channel_ab.damage_left = 5 + int'($urandom_range(12));
+        while (u_channel_ab.damage_left > 0 && b_active) step(1);
+        u_channel_ab.damage_left = 0;
+      end
+    end
+    wait_active(REINIT_LIMIT + 3 * INIT_TIMEOUT, "end of random phase");
+    step(1000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("align_interval=%d", align_interval)) align_interval = 64;
+    if (!$value$plusargs("error_window=%d", error_window)) error_window = 16384;
+    if (!$value$plusargs("error_threshold=%d", error_threshold)) error_threshold = 8;
+    if (!$value$plusargs("quiet_time=%d", quiet_time)) quiet_time = 128;
+    void'($urandom(seed));
+    $display("lane test: lane %0d, crossed with %0d, seed %0d", LANE_INDEX, CROSSED_INDEX, seed);
+    $display("ALIGN interval %0d, error window %0d, threshold %0d, quiet %0d", align_interval,
+             error_window, error_threshold, quiet_time);
+
+    rst_a_n = 1'b0;
+    rst_b_n = 1'b0;
+    role_a = ROLE_ACTIVE;
+    role_b = ROLE_ACTIVE;
+    standby_a = 1'b0;
+    standby_b = 1'b0;
+    rst_cross_n = 1'b0;
+    step(8);
+    rst_cross_n = 1'b1;
+    u_channel_ab.elastic_percent = 10;
+    u_channel_ba.elastic_percent = 10;
+
+    if ($test$plusargs("far_restart")) begin
+      case_far_restart();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    case_both_started();
+    case_elastic();
+    case_bursts_pass();
+    case_long_burst();
+    case_align_pair_lost();
+    case_loss_of_lock();
+    case_stuck();
+    case_roles();
+    case_reset_one_end();
+    case_init_timeout();
+    case_run_length();
+    case_error_window(60);
+    case_standby();
+    case_both_standby();
+    case_random(40);
+
+    $display("summary: B checked %0d words, %0d lane errors, %0d disconnects",
+             u_monitor_b.words_checked, u_monitor_b.errors_seen, u_monitor_b.disconnects);
+    $display("summary: A checked %0d words, %0d lane errors, %0d disconnects",
+             u_monitor_a.words_checked, u_monitor_a.errors_seen, u_monitor_a.disconnects);
+    $display("summary: longest reinitialization %0d cycles at B, %0d at A (limit %0d)",
+             u_monitor_b.reinit_cycles_max, u_monitor_a.reinit_cycles_max, REINIT_LIMIT);
+    $display("summary: crossed lanes in states %0d and %0d", c_state, d_state);
+    $display("summary: %0d relocks from A to B with rotations %b, %0d from B to A with %b",
+             u_channel_ab.relocks, u_channel_ab.rotations_seen, u_channel_ba.relocks,
+             u_channel_ba.rotations_seen);
+    if ((u_channel_ab.rotations_seen & u_channel_ba.rotations_seen) != 4'hF) begin
+      fail("not every byte rotation was used in both directions");
+    end
+    if (u_monitor_b.reinit_cycles_max >= REINIT_LIMIT ||
+        u_monitor_a.reinit_cycles_max >= REINIT_LIMIT) begin
+      fail("reinitialization over the limit");
+    end
+    if (u_monitor_b.errors_seen != u_monitor_b.errors_expected ||
+        u_monitor_a.errors_seen != u_monitor_a.errors_expected) begin
+      fail("lane error count differs from the model");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,328 @@
+// Lane test receive monitor and reference model
+
+module ldg_lane_tb_monitor
+  import ldg_pkg::*;
+#(
+    parameter string NAME = "B",
+    parameter int LANE_INDEX = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input longint unsigned i_cycle,
+
+    // Configuration of the receiving lane
+    input logic [ 7:0] i_align_interval,
+    input logic [15:0] i_error_window,
+    input logic [ 7:0] i_error_threshold,
+
+    // Channel into the receiving lane
+    input logic i_phy_rx_lol,
+    input logic i_record_valid,
+    input logic [31:0] i_record_data,
+    input logic [3:0] i_record_k,
+    input logic i_record_damaged,
+
+    // Receiving lane
+    input logic i_rx_valid,
+    input logic [31:0] i_rx_word,
+    input logic [3:0] i_rx_k,
+    input logic i_rx_damaged,
+    input logic [2:0] i_state,
+    input logic i_active,
+    input logic i_far_link_reset,
+    input logic i_rx_error,
+    input logic i_disconnect
+);
+
+  // A disconnect must follow its cause within this many cycles
+  localparam int DISCONNECT_DELAY = 4;
+  localparam int HISTORY = 256;
+
+  // A state change must be explained by a run among this many recent words
+  localparam int RUN_LENGTH = 8;
+  localparam int RUN_WINDOW = 20;
+
+  typedef struct packed {
+    logic [31:0] data;
+    logic [3:0] k;
+    logic damaged;
+  } record_t;
+
+  // Results read by the test
+  int words_checked;
+  int errors_seen;
+  int errors_expected;
+  int injected_seen;
+  int missing_pairs;
+  int disconnects;
+  int far_resets;
+  int activations;
+  int reinit_cycles_last;
+  int reinit_cycles_max;
+  bit synced;
+  longint unsigned disconnect_cycle;
+
+  // Set by the test while it holds the link down on purpose
+  bit reinit_ignore;
+
+  record_t delivered[$];
+  record_t pending[$];
+  record_t recent[$];
+  logic [2:0] last_state;
+
+  // Expected disconnect
+  bit disconnect_expected;
+  longint unsigned disconnect_deadline;
+  string disconnect_cause;
+
+  // ALIGN pair model
+  longint unsigned word_index;
+  longint unsigned pair_start_index;
+  bit pair_armed;
+  bit last_align;
+  bit pair_missed;
+
+  // Error window model
+  longint unsigned active_start;
+  longint unsigned window_index;
+  int window_errors;
+  bit was_active;
+  bit reinit_pending;
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: monitor %s at cycle %0d: %s", NAME, i_cycle, reason);
+    $fatal(1, reason);
+  endtask
+
+  task automatic expect_disconnect(string cause);
+    if (!disconnect_expected) begin
+      disconnect_expected = 1'b1;
+      disconnect_deadline = i_cycle + DISCONNECT_DELAY;
+      disconnect_cause = cause;
+    end
+  endtask
+
+  function automatic bit good_align(record_t word);
+    return !word.damaged && (word.k == K_CONTROL) && (word.data[7:0] == CODE_ALIGN) &&
+        crc8_ok(word.data);
+  endfunction
+
+  function automatic bit good_init(record_t word, int min_step);
+    return !word.damaged && (word.k == K_CONTROL) && (word.data[7:0] == CODE_IDLE_INIT) &&
+        crc8_ok(word.data) && (word.data[15:11] == 0) && (int'(word.data[9:8]) >= min_step) &&
+        (word.data[23:19] == 0) && (int'(word.data[18:16]) == LANE_INDEX);
+  endfunction
+
+  // INIT words of another lane or of an earlier step don't count in INIT3
+  function automatic bit active_word(record_t word);
+    return !word.damaged && !((word.k == K_CONTROL) && (word.data[7:0] == CODE_IDLE_INIT) &&
+                              (word.data[15:8] != 0) && !good_init(word, 3));
+  endfunction
+
+  function automatic bit qualifies(lane_state_e state, record_t word);
+    unique case (state)
+      LANE_INIT1: return good_init(word, 1);
+      LANE_INIT2: return good_init(word, 2);
+      default: return active_word(word);
+    endcase
+  endfunction
+
+  // Check that a handshake step follows a run of good words
+  task automatic check_run(lane_state_e state);
+    int run;
+    int longest;
+    run = 0;
+    longest = 0;
+    foreach (recent[i]) begin
+      run = qualifies(state, recent[i]) ? run + 1 : 0;
+      if (run > longest) longest = run;
+    end
+    if (longest < RUN_LENGTH) begin
+      fail($sformatf("left state %0d after a run of only %0d good words", state, longest));
+    end
+  endtask
+
+  // Compare one presented word with the next delivered word
+  task automatic compare(record_t seen);
+    record_t want;
+    bit missing;
+    if (delivered.size() == 0) fail("word presented that the channel never delivered");
+    want = delivered.pop_front();
+
+    // Missing ALIGN pair rule
+    missing = 1'b0;
+    if (good_align(want) && !last_align) begin
+      pair_armed = 1'b1;
+      pair_missed = 1'b0;
+      pair_start_index = word_index;
+    end else if (pair_armed &&
+                 (word_index >= pair_start_index + longint'(i_align_interval) + 4)) begin
+      missing = 1'b1;
+      missing_pairs++;
+      if (pair_missed) expect_disconnect("stuck lane");
+      pair_missed = 1'b1;
+      pair_start_index = pair_start_index + longint'(i_align_interval) + 2;
+    end
+    last_align = good_align(want);
+    word_index++;
+
+    if (want.damaged) begin
+      injected_seen++;
+      if (!seen.damaged) fail($sformatf("injected damage on %08h not flagged", want.data));
+    end else begin
+      if (seen.data !== want.data || seen.k !== want.k) begin
+        fail($sformatf("received %08h/%h, expected %08h/%h", seen.data, seen.k, want.data, want.k));
+      end
+      if (seen.damaged !== missing) begin
+        fail($sformatf("damage flag %0d on %08h, expected %0d", seen.damaged, seen.data, missing));
+      end
+    end
+    if (want.damaged || missing) errors_expected++;
+    words_checked++;
+  endtask
+
+  // Find the first presented data word among the delivered words
+  task automatic synchronize(record_t seen);
+    int found;
+    found = -1;
+    for (int i = pending.size(); i < delivered.size(); i++) begin
+      if (delivered[i] == seen) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) fail($sformatf("data word %08h was never delivered", seen.data));
+    for (int i = 0; i < found - pending.size(); i++) begin
+      void'(delivered.pop_front());
+    end
+    synced = 1'b1;
+    while (pending.size() > 0) begin
+      compare(pending.pop_front());
+    end
+    compare(seen);
+  endtask
+
+  always @(posedge i_clk) begin
+    record_t seen;
+
+    if (i_record_valid) begin
+      delivered.push_back('{data: i_record_data, k: i_record_k, damaged: i_record_damaged});
+    end
+
+    // Keep recent words, with a gap marked as damage
+    recent.push_back('{data: i_record_data, k: i_record_k,
+                     damaged: i_record_damaged || !i_record_valid});
+    if (recent.size() > RUN_WINDOW) void'(recent.pop_front());
+    if (!synced) begin
+      while (delivered.size() > HISTORY) void'(delivered.pop_front());
+    end
+
+    if (!i_rst_n) begin
+      synced = 1'b0;
+      pending.delete();
+      disconnect_expected = 1'b0;
+      was_active = 1'b0;
+      reinit_pending = 1'b0;
+    end else begin
+      // Start the models at ACTIVE entry
+      if (i_active && !was_active) begin
+        activations++;
+        active_start = i_cycle;
+        window_index = 0;
+        window_errors = 0;
+        word_index = 0;
+        pair_armed = 1'b0;
+        pair_missed = 1'b0;
+        last_align = 1'b0;
+        if (reinit_pending && !reinit_ignore) begin
+          reinit_cycles_last = int'(i_cycle - disconnect_cycle);
+          if (reinit_cycles_last > reinit_cycles_max) reinit_cycles_max = reinit_cycles_last;
+          reinit_pending = 1'b0;
+          $display("[%0d] %s: active again %0d cycles after the disconnect", i_cycle, NAME,
+                   reinit_cycles_last);
+        end
+        reinit_pending = 1'b0;
+      end
+
+      // Handshake steps
+      if (i_state != last_state) begin
+        unique case (lane_state_e'(last_state))
+          LANE_INIT1: if (i_state == 3'(LANE_INIT2)) check_run(LANE_INIT1);
+          LANE_INIT2: if (i_state == 3'(LANE_INIT3)) check_run(LANE_INIT2);
+          LANE_INIT3: if (i_state == 3'(LANE_ACTIVE)) check_run(LANE_INIT3);
+          LANE_STANDBY: begin
+            if (i_state == 3'(LANE_INIT1)) begin
+              bit found;
+              found = 1'b0;
+              foreach (recent[i]) found |= good_init(recent[i], 1);
+              if (!found) fail("left STANDBY without a good INIT word");
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // Presented words
+      if (i_rx_valid && !i_active) fail("word presented outside ACTIVE");
+      if (i_rx_error !== (i_rx_valid && i_rx_damaged)) fail("rx_error differs from damage");
+      if (i_rx_valid) begin
+        seen = '{data: i_rx_word, k: i_rx_k, damaged: i_rx_damaged};
+        // A good INIT1 or INIT2 word in ACTIVE: the far end restarted its handshake
+        if (good_init(seen, 1) && (int'(seen.data[9:8]) <= 2)) expect_disconnect("far end restart");
+        if (synced) begin
+          compare(seen);
+        end else if (i_rx_k == K_DATA && !i_rx_damaged) begin
+          synchronize(seen);
+        end else begin
+          pending.push_back(seen);
+          if (pending.size() > HISTORY) fail("no data word in ACTIVE");
+        end
+      end
+
+      // Error window
+      if (i_active) begin
+        longint unsigned index;
+        index = (i_cycle - active_start) / longint'((i_error_window == 0) ? 1 : i_error_window);
+        if (index != window_index) begin
+          window_index  = index;
+          window_errors = 0;
+        end
+        if (i_rx_error) begin
+          errors_seen++;
+          window_errors++;
+          if (window_errors > int'(i_error_threshold)) expect_disconnect("error threshold");
+        end
+        if (i_phy_rx_lol) expect_disconnect("loss of lock");
+      end
+
+      // Disconnects
+      if (i_disconnect) begin
+        if (!disconnect_expected) fail("disconnect without a cause");
+        $display("[%0d] %s: disconnect on %s", i_cycle, NAME, disconnect_cause);
+        disconnect_expected = 1'b0;
+        disconnects++;
+        disconnect_cycle = i_cycle;
+        reinit_pending   = 1'b1;
+      end else if (disconnect_expected && (i_state == 3'(LANE_OFF))) begin
+        disconnect_expected = 1'b0;
+      end else if (disconnect_expected && (i_cycle > disconnect_deadline)) begin
+        fail($sformatf("no disconnect on %s", disconnect_cause));
+      end
+      if (was_active && !i_active && (i_state == 3'(LANE_QUIET)) && !i_disconnect) begin
+        fail("left ACTIVE for QUIET without a disconnect pulse");
+      end
+      if (!i_active) begin
+        synced = 1'b0;
+        pending.delete();
+      end
+
+      if (i_far_link_reset) begin
+        far_resets++;
+        $display("[%0d] %s: far-end link reset seen", i_cycle, NAME);
+      end
+      was_active = i_active;
+    end
+    last_state = i_state;
+  end
+
+endmodule

@@ -1,0 +1,168 @@
+// Lane test word source and transmit check
+
+module ldg_lane_tb_source
+  import ldg_pkg::*;
+#(
+    parameter int LANE_INDEX = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input int unsigned i_seed,
+    input logic [7:0] i_align_interval,
+    input logic [11:0] i_quiet_time,
+
+    // Lane under test
+    input logic [2:0] i_state,
+    input logic i_active,
+    output logic [31:0] o_tx_word,
+    output logic [3:0] o_tx_k,
+    input logic [31:0] i_phy_tx_data,
+    input logic [3:0] i_phy_tx_k,
+    input logic i_phy_tx_quiet,
+    input logic i_phy_pd
+);
+
+  int words_sent;
+  int checks;
+
+  logic [31:0] random_state;
+  bit started;
+  int rows;
+  int align_words;
+  bit link_reset_expected;
+  logic [2:0] last_state;
+  int quiet_cycles;
+  logic [31:0] last_word;
+  logic [3:0] last_k;
+  bit last_valid;
+
+  function automatic logic [31:0] next_random();
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
+    return random_state;
+  endfunction
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: lane %0d transmit: %s", LANE_INDEX, reason);
+    $fatal(1, reason);
+  endtask
+
+  // Pick a control word that the lane layer passes through untouched
+  function automatic logic [31:0] control_word();
+    logic [31:0] kind;
+    logic [31:0] field;
+    kind  = next_random();
+    field = next_random();
+    unique case (kind % 8)
+      0: return make_sof(1'b0, field[0], field[3:1], field[9:4]);
+      1: return make_end(end_kind_e'(field[1:0]), field[3:2], field[31:16]);
+      2: return make_ack(field[5:0]);
+      3: return make_nack(field[5:0], field[11:8]);
+      4: return make_fct(field[2:0], field[15:4]);
+      5: return seal_control(CODE_LSET, {6'h00, field[1:0]}, field[15:8]);
+      6: return seal_control(CODE_LSET_DIRS, field[7:0], field[15:8]);
+      default: return seal_control(CODE_LSET_ROLES, field[7:0], field[15:8]);
+    endcase
+  endfunction
+
+  // Generate the next word as the multi-lane layer would
+  always @(posedge i_clk) begin
+    if (!started) begin
+      random_state = i_seed | 32'h1;
+      started = 1'b1;
+    end
+    if (!i_active) begin
+      rows = 0;
+      align_words = 0;
+      o_tx_word <= WORD_IDLE;
+      o_tx_k <= K_CONTROL;
+    end else if (align_words > 0 || rows >= int'(i_align_interval)) begin
+      logic [31:0] tag;
+      tag = next_random();
+      o_tx_word <= make_align(8'(1 << LANE_INDEX), align_words == 1, tag[3:0]);
+      o_tx_k <= K_CONTROL;
+      align_words = (align_words == 0) ? 1 : 0;
+      rows = 0;
+      words_sent++;
+    end else begin
+      int choice;
+      choice = int'(next_random() % 100);
+      if (choice < 25) begin
+        o_tx_word <= WORD_IDLE;
+        o_tx_k <= K_CONTROL;
+      end else if (choice < 35) begin
+        o_tx_word <= control_word();
+        o_tx_k <= K_CONTROL;
+      end else begin
+        o_tx_word <= next_random();
+        o_tx_k <= K_DATA;
+      end
+      rows++;
+      words_sent++;
+    end
+  end
+
+  // Check the PHY outputs against the state of the cycle before
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_reset_expected = 1'b1;
+      last_valid = 1'b0;
+      quiet_cycles = 0;
+    end else begin
+      if (last_valid) begin
+        checks++;
+        unique case (lane_state_e'(last_state))
+          LANE_OFF: begin
+            if (!i_phy_tx_quiet || !i_phy_pd) fail("OFF must be quiet and powered down");
+          end
+          LANE_STANDBY, LANE_QUIET: begin
+            if (!i_phy_tx_quiet || i_phy_pd) fail("STANDBY and QUIET must be quiet and powered");
+          end
+          LANE_INIT1, LANE_INIT2, LANE_INIT3: begin
+            init_step_e step;
+            step = init_step_e'(last_state - 3'(LANE_INIT1) + 3'd1);
+            if (i_phy_tx_quiet || i_phy_pd) fail("INIT state must send");
+            if (i_phy_tx_data !== make_init(
+                    step, link_reset_expected, 3'(LANE_INDEX)
+                ) || i_phy_tx_k !== K_CONTROL) begin
+              fail($sformatf(
+                   "INIT word %08h, expected %08h",
+                   i_phy_tx_data,
+                   make_init(
+                       step, link_reset_expected, 3'(LANE_INDEX)
+                   )
+                   ));
+            end
+          end
+          LANE_ACTIVE: begin
+            if (i_phy_tx_quiet || i_phy_pd) fail("ACTIVE must send");
+            if (i_phy_tx_data !== last_word || i_phy_tx_k !== last_k) begin
+              fail($sformatf(
+                   "sent %08h/%h, expected %08h/%h", i_phy_tx_data, i_phy_tx_k, last_word, last_k));
+            end
+          end
+          default: fail($sformatf("illegal state %0d", last_state));
+        endcase
+      end
+      if ((i_state == 3'(LANE_ACTIVE)) != i_active) fail("o_active disagrees with o_state");
+
+      // Time the quiet period
+      if (i_state == 3'(LANE_QUIET)) begin
+        quiet_cycles++;
+      end else begin
+        if (last_valid && (last_state == 3'(LANE_QUIET)) && (i_state != 3'(LANE_OFF)) &&
+            (quiet_cycles != int'(i_quiet_time))) begin
+          fail($sformatf("QUIET lasted %0d cycles", quiet_cycles));
+        end
+        quiet_cycles = 0;
+      end
+      if (i_active) link_reset_expected = 1'b0;
+      last_valid = 1'b1;
+    end
+    last_state = i_state;
+    last_word  = o_tx_word;
+    last_k     = o_tx_k;
+  end
+
+endmodule

@@ -1,0 +1,570 @@
+// Ledger-MLI lane layer
+
+module ldg_lane
+  import ldg_pkg::*;
+#(
+    parameter int LANE_INDEX = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // PHY
+    output logic [WORD_BITS-1:0] o_phy_tx_data,
+    output logic [BYTES_PER_WORD-1:0] o_phy_tx_k,
+    output logic o_phy_tx_quiet,
+    output logic o_phy_pd,
+    input logic [WORD_BITS-1:0] i_phy_rx_data,
+    input logic [BYTES_PER_WORD-1:0] i_phy_rx_k,
+    input logic [BYTES_PER_WORD-1:0] i_phy_rx_cv,
+    input logic i_phy_rx_lol,
+
+    // Role and configuration
+    input logic [1:0] i_role,
+    input logic i_standby,
+    input logic [7:0] i_align_interval,
+    input logic [15:0] i_error_window,
+    input logic [7:0] i_error_threshold,
+    input logic [11:0] i_quiet_time,
+
+    // Multi-lane layer
+    input logic [WORD_BITS-1:0] i_tx_word,
+    input logic [BYTES_PER_WORD-1:0] i_tx_k,
+    output logic o_rx_valid,
+    output logic [WORD_BITS-1:0] o_rx_word,
+    output logic [BYTES_PER_WORD-1:0] o_rx_k,
+    output logic o_rx_damaged,
+
+    // Status and events
+    output logic [2:0] o_state,
+    output logic o_active,
+    output logic o_far_link_reset,
+    output logic o_rx_error,
+    output logic o_disconnect
+);
+
+  localparam int BYTE_BITS = 8;
+  localparam int ROTATION_BITS = 2;
+  localparam int OFFSET_BITS = ROTATION_BITS + 1;
+  localparam int RUN_LENGTH = 8;
+  localparam int RUN_BITS = $clog2(RUN_LENGTH);
+  localparam int TIMER_BITS = 12;
+  localparam int INTERVAL_BITS = 8;
+  localparam int ALIGN_COUNT_BITS = INTERVAL_BITS + 1;
+  localparam int WINDOW_BITS = 16;
+  localparam int ERROR_COUNT_BITS = 8;
+
+  // Words allowed past the interval before a pair counts as missing
+  localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_SLACK = 4;
+
+  // A missing pair moves the reference to where it should have started, which
+  // leaves the current word at offset 2, so the next word is at offset 3.
+  localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_RESTART = 3;
+
+  localparam logic [LANE_BITS-1:0] LANE_NUMBER = LANE_BITS'(LANE_INDEX);
+
+  // INIT word fields
+  typedef struct packed {
+    logic [BYTE_BITS-1:0] crc;
+    logic [BYTE_BITS-LANE_BITS-1:0] reserved2;
+    logic [LANE_BITS-1:0] lane;
+    logic [4:0] reserved1;
+    logic link_reset;
+    init_step_e step;
+    logic [BYTE_BITS-1:0] code;
+  } init_word_t;
+
+  lane_state_e state_r;
+  lane_state_e state_nxt;
+  logic role_on;
+  logic init_phase;
+
+  // Input stage
+  word_t in_data_r;
+  kflags_t in_k_r;
+  kflags_t in_cv_r;
+  logic in_lol_r;
+  logic [WORD_BITS-1:BYTE_BITS] hist_data_r;
+  logic [BYTES_PER_WORD-1:1] hist_k_r;
+  logic [BYTES_PER_WORD-1:1] hist_cv_r;
+
+  // Comma alignment
+  logic [BYTES_PER_WORD-1:0] comma_at;
+  logic [ROTATION_BITS-1:0] comma_position;
+  logic [ROTATION_BITS-1:0] rotation_r;
+  logic [ROTATION_BITS-1:0] rotation_nxt;
+  logic [2*WORD_BITS-1:0] window_data;
+  logic [2*BYTES_PER_WORD-1:0] window_k;
+  logic [2*BYTES_PER_WORD-1:0] window_cv;
+  logic [OFFSET_BITS-1:0] window_offset;
+  word_t aligned_data;
+  kflags_t aligned_k;
+  kflags_t aligned_cv;
+
+  // Word checks
+  init_word_t aligned_init;
+  logic [BYTE_BITS-1:0] aligned_code;
+  logic known_code;
+  logic crc_good;
+  logic comma_code;
+  logic align_code;
+  logic idle_word;
+  logic init_shape;
+  logic word_error;
+  logic align_good;
+  logic init_good;
+  logic valid_nxt;
+
+  // ALIGN pair tracking
+  logic align_armed_r;
+  logic align_last_r;
+  logic align_missed_r;
+  logic [ALIGN_COUNT_BITS-1:0] align_count_r;
+  logic [ALIGN_COUNT_BITS-1:0] align_limit;
+  logic pair_start;
+  logic pair_missing;
+  logic stuck_lane;
+
+  // Receive outputs and classification
+  logic rx_valid_r;
+  word_t rx_word_r;
+  kflags_t rx_k_r;
+  logic rx_damaged_r;
+  logic stuck_r;
+  logic cls_lol_r;
+  logic cls_init_good_r;
+  init_step_e cls_init_step_r;
+  logic cls_link_reset_r;
+  logic cls_word_ok_r;
+
+  // Handshake
+  logic [RUN_BITS-1:0] run_count_r;
+  logic run_qualifies;
+  logic run_done;
+  logic [TIMER_BITS-1:0] state_cycles_r;
+  logic init_timeout;
+  logic quiet_done;
+  logic link_reset_flag_r;
+  logic far_reset_seen_r;
+  logic far_reset_hit;
+  logic far_link_reset_r;
+
+  // Error window
+  logic [WINDOW_BITS-1:0] window_cycles_r;
+  logic [ERROR_COUNT_BITS-1:0] window_errors_r;
+  logic [ERROR_COUNT_BITS:0] error_total;
+  logic window_end;
+  logic over_threshold;
+  logic far_restart;
+  logic disconnect;
+  logic disconnect_r;
+
+  // Transmitter
+  word_t tx_data_nxt;
+  kflags_t tx_k_nxt;
+  logic tx_quiet_nxt;
+  word_t tx_data_r;
+  kflags_t tx_k_r;
+  logic tx_quiet_r;
+  logic pd_r;
+
+  assign role_on = (i_role == ROLE_ACTIVE) || (i_role == ROLE_HOT);
+  assign init_phase = (state_r == LANE_STANDBY) || (state_r == LANE_INIT1) ||
+      (state_r == LANE_INIT2) || (state_r == LANE_INIT3);
+
+  // Register the PHY word and keep one word of history
+  always_ff @(posedge i_clk) begin
+    in_data_r   <= i_phy_rx_data;
+    hist_data_r <= in_data_r[WORD_BITS-1:BYTE_BITS];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_k_r    <= '0;
+      in_cv_r   <= '0;
+      in_lol_r  <= 1'b1;
+      hist_k_r  <= '0;
+      hist_cv_r <= '0;
+    end else begin
+      in_k_r    <= i_phy_rx_k;
+      in_cv_r   <= i_phy_rx_cv;
+      in_lol_r  <= i_phy_rx_lol;
+      hist_k_r  <= in_k_r[BYTES_PER_WORD-1:1];
+      hist_cv_r <= in_cv_r[BYTES_PER_WORD-1:1];
+    end
+  end
+
+  // Find a comma in any byte, lowest byte first
+  always_comb begin
+    comma_position = '0;
+    for (int b = BYTES_PER_WORD - 1; b >= 0; b--) begin
+      comma_at[b] = in_k_r[b] && !in_cv_r[b] &&
+          ((in_data_r[b*BYTE_BITS+:BYTE_BITS] == K28_5) ||
+           (in_data_r[b*BYTE_BITS+:BYTE_BITS] == K28_1));
+      if (comma_at[b]) begin
+        comma_position = ROTATION_BITS'(b);
+      end
+    end
+  end
+
+  // Track the comma position outside ACTIVE and keep it in ACTIVE
+  always_comb begin
+    rotation_nxt = rotation_r;
+    if (in_lol_r) begin
+      rotation_nxt = '0;
+    end else if ((state_r != LANE_ACTIVE) && (|comma_at)) begin
+      rotation_nxt = comma_position;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rotation_r <= '0;
+    end else begin
+      rotation_r <= rotation_nxt;
+    end
+  end
+
+  // Rotate bytes so the comma lands in byte 0. Byte 0 of the previous word
+  // never reaches the aligned word, so it is not kept.
+  assign window_data = {in_data_r, hist_data_r, BYTE_BITS'(0)};
+  assign window_k = {in_k_r, hist_k_r, 1'b0};
+  assign window_cv = {in_cv_r, hist_cv_r, 1'b0};
+  assign window_offset = (rotation_r == '0) ? OFFSET_BITS'(BYTES_PER_WORD) :
+      OFFSET_BITS'(rotation_r);
+  assign aligned_data = window_data[window_offset*BYTE_BITS+:WORD_BITS];
+  assign aligned_k = window_k[window_offset+:BYTES_PER_WORD];
+  assign aligned_cv = window_cv[window_offset+:BYTES_PER_WORD];
+
+  // Classify the aligned word
+  assign aligned_init = init_word_t'(aligned_data);
+  assign aligned_code = aligned_init.code;
+  assign crc_good = (crc8_word(aligned_data) == aligned_init.crc);
+  assign comma_code = aligned_k[0] && (aligned_code == K28_5);
+  assign align_code = aligned_k[0] && (aligned_code == K28_1);
+  assign idle_word = (aligned_k == K_CONTROL) && (aligned_data == WORD_IDLE);
+
+  always_comb begin
+    unique case (aligned_code)
+      K28_5, K28_1, K27_7, K29_7, K28_0, K28_2, K28_3, K28_4, K28_6, K23_7: known_code = 1'b1;
+      default: known_code = 1'b0;
+    endcase
+  end
+
+  assign init_shape = comma_code && crc_good && (aligned_init.step != INIT_NONE) &&
+      (aligned_init.reserved1 == '0) && (aligned_init.reserved2 == '0);
+
+  assign word_error = (|aligned_cv) || (|aligned_k[BYTES_PER_WORD-1:1]) ||
+      (aligned_k[0] && !known_code) || (comma_code && !idle_word && !init_shape) ||
+      (align_code && !crc_good);
+
+  assign align_good = align_code && !word_error;
+  assign init_good = init_shape && !word_error && (aligned_init.lane == LANE_NUMBER);
+
+  // Pass a word up in ACTIVE while the PHY is locked. The next state is used so
+  // that no word is presented in the cycle after a disconnect.
+  assign valid_nxt = (state_nxt == LANE_ACTIVE) && !in_lol_r;
+
+  // Check for missing ALIGN pairs
+  assign align_limit = ALIGN_COUNT_BITS'(i_align_interval) + ALIGN_SLACK;
+  assign pair_start = align_good && !align_last_r;
+  assign pair_missing = valid_nxt && align_armed_r && !pair_start && (align_count_r >= align_limit);
+  assign stuck_lane = pair_missing && align_missed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      align_armed_r  <= 1'b0;
+      align_last_r   <= 1'b0;
+      align_missed_r <= 1'b0;
+      align_count_r  <= '0;
+    end else if (state_nxt != LANE_ACTIVE) begin
+      align_armed_r  <= 1'b0;
+      align_last_r   <= 1'b0;
+      align_missed_r <= 1'b0;
+      align_count_r  <= '0;
+    end else if (valid_nxt) begin
+      align_last_r <= align_good;
+      if (pair_start) begin
+        align_armed_r  <= 1'b1;
+        align_missed_r <= 1'b0;
+        align_count_r  <= ALIGN_COUNT_BITS'(1);
+      end else if (pair_missing) begin
+        align_missed_r <= 1'b1;
+        align_count_r  <= ALIGN_RESTART;
+      end else if (align_armed_r) begin
+        align_count_r <= align_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Present the word to the multi-lane layer
+  always_ff @(posedge i_clk) begin
+    rx_word_r <= aligned_data;
+    rx_k_r    <= aligned_k;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_valid_r       <= 1'b0;
+      rx_damaged_r     <= 1'b0;
+      stuck_r          <= 1'b0;
+      cls_lol_r        <= 1'b1;
+      cls_init_good_r  <= 1'b0;
+      cls_init_step_r  <= INIT_NONE;
+      cls_link_reset_r <= 1'b0;
+      cls_word_ok_r    <= 1'b0;
+    end else begin
+      rx_valid_r       <= valid_nxt;
+      rx_damaged_r     <= valid_nxt && (word_error || pair_missing);
+      stuck_r          <= stuck_lane;
+      cls_lol_r        <= in_lol_r;
+      cls_init_good_r  <= init_good && !in_lol_r;
+      cls_init_step_r  <= aligned_init.step;
+      cls_link_reset_r <= aligned_init.link_reset;
+      cls_word_ok_r    <= !word_error && !init_shape && !in_lol_r;
+    end
+  end
+
+  // Count good words for the INIT handshake
+  always_comb begin
+    unique case (state_r)
+      LANE_INIT1: run_qualifies = cls_init_good_r;
+      LANE_INIT2: run_qualifies = cls_init_good_r && (cls_init_step_r != INIT_1);
+      LANE_INIT3: run_qualifies = (cls_init_good_r && (cls_init_step_r == INIT_3)) || cls_word_ok_r;
+      default: run_qualifies = 1'b0;
+    endcase
+  end
+
+  assign run_done = run_qualifies && (run_count_r == RUN_BITS'(RUN_LENGTH - 1));
+  assign init_timeout = (state_cycles_r == '1);
+  assign quiet_done = ({1'b0, state_cycles_r} + 1'b1) >= {1'b0, i_quiet_time};
+
+  // Count lane errors in windows from ACTIVE entry
+  assign window_end = ({1'b0, window_cycles_r} + 1'b1) >= {1'b0, i_error_window};
+  assign error_total = {1'b0, window_errors_r} + (ERROR_COUNT_BITS + 1)'(rx_damaged_r);
+  assign over_threshold = rx_damaged_r && (error_total > {1'b0, i_error_threshold});
+  // A good INIT1 or INIT2 word in ACTIVE means the far end has restarted its handshake
+  assign far_restart = cls_init_good_r && (cls_init_step_r inside {INIT_1, INIT_2});
+  assign disconnect = cls_lol_r || stuck_r || over_threshold || far_restart;
+
+  // Choose the next lane state
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      LANE_OFF: begin
+        state_nxt = i_standby ? LANE_STANDBY : LANE_INIT1;
+      end
+      LANE_STANDBY: begin
+        if (cls_init_good_r) begin
+          state_nxt = LANE_INIT1;
+        end
+      end
+      LANE_INIT1: begin
+        if (run_done) begin
+          state_nxt = LANE_INIT2;
+        end
+      end
+      LANE_INIT2: begin
+        if (run_done) begin
+          state_nxt = LANE_INIT3;
+        end else if (cls_lol_r || init_timeout) begin
+          state_nxt = LANE_INIT1;
+        end
+      end
+      LANE_INIT3: begin
+        if (run_done) begin
+          state_nxt = LANE_ACTIVE;
+        end else if (cls_lol_r || init_timeout) begin
+          state_nxt = LANE_INIT1;
+        end
+      end
+      LANE_ACTIVE: begin
+        if (disconnect) begin
+          state_nxt = LANE_QUIET;
+        end
+      end
+      LANE_QUIET: begin
+        // Only the quiet period after a reset may end in STANDBY. After a
+        // disconnect both ends restart, so neither can wait for the other.
+        if (quiet_done) begin
+          state_nxt = (link_reset_flag_r && i_standby) ? LANE_STANDBY : LANE_INIT1;
+        end
+      end
+      default: begin
+        state_nxt = LANE_OFF;
+      end
+    endcase
+
+    if (!role_on) begin
+      state_nxt = LANE_OFF;
+    end
+  end
+
+  // Start from QUIET after a reset, so that a far end still in ACTIVE loses lock
+  // and reinitializes too
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= LANE_QUIET;
+      state_cycles_r <= '0;
+      run_count_r    <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (state_nxt != state_r) begin
+        state_cycles_r <= '0;
+        run_count_r    <= '0;
+      end else begin
+        if (!init_timeout) begin
+          state_cycles_r <= state_cycles_r + 1'b1;
+        end
+        run_count_r <= run_qualifies ? run_count_r + 1'b1 : '0;
+      end
+    end
+  end
+
+  // Advance the error window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_cycles_r <= '0;
+      window_errors_r <= '0;
+    end else if (state_r != LANE_ACTIVE) begin
+      window_cycles_r <= '0;
+      window_errors_r <= '0;
+    end else if (window_end) begin
+      window_cycles_r <= '0;
+      window_errors_r <= '0;
+    end else begin
+      window_cycles_r <= window_cycles_r + 1'b1;
+      window_errors_r <= error_total[ERROR_COUNT_BITS-1:0];
+    end
+  end
+
+  // Track the link-reset flags
+  assign far_reset_hit = init_phase && cls_init_good_r && cls_link_reset_r && !far_reset_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_reset_flag_r <= 1'b1;
+      far_reset_seen_r  <= 1'b0;
+      far_link_reset_r  <= 1'b0;
+      disconnect_r      <= 1'b0;
+    end else begin
+      if (state_nxt == LANE_ACTIVE) begin
+        link_reset_flag_r <= 1'b0;
+      end
+      far_reset_seen_r <= init_phase && (far_reset_seen_r || far_reset_hit);
+      far_link_reset_r <= far_reset_hit;
+      disconnect_r     <= (state_r == LANE_ACTIVE) && (state_nxt == LANE_QUIET);
+    end
+  end
+
+  // Select the transmit word
+  always_comb begin
+    tx_data_nxt  = WORD_IDLE;
+    tx_k_nxt     = K_CONTROL;
+    tx_quiet_nxt = 1'b0;
+    unique case (state_r)
+      LANE_INIT1: tx_data_nxt = make_init(INIT_1, link_reset_flag_r, LANE_NUMBER);
+      LANE_INIT2: tx_data_nxt = make_init(INIT_2, link_reset_flag_r, LANE_NUMBER);
+      LANE_INIT3: tx_data_nxt = make_init(INIT_3, link_reset_flag_r, LANE_NUMBER);
+      LANE_ACTIVE: begin
+        tx_data_nxt = i_tx_word;
+        tx_k_nxt    = i_tx_k;
+      end
+      default: tx_quiet_nxt = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_data_r  <= WORD_IDLE;
+      tx_k_r     <= K_CONTROL;
+      tx_quiet_r <= 1'b1;
+      pd_r       <= 1'b0;
+    end else begin
+      tx_data_r  <= tx_data_nxt;
+      tx_k_r     <= tx_k_nxt;
+      tx_quiet_r <= tx_quiet_nxt;
+      pd_r       <= (state_r == LANE_OFF);
+    end
+  end
+
+  // Drive the outputs
+  assign o_phy_tx_data = tx_data_r;
+  assign o_phy_tx_k = tx_k_r;
+  assign o_phy_tx_quiet = tx_quiet_r;
+  assign o_phy_pd = pd_r;
+  assign o_rx_valid = rx_valid_r;
+  assign o_rx_word = rx_word_r;
+  assign o_rx_k = rx_k_r;
+  assign o_rx_damaged = rx_damaged_r;
+  assign o_state = state_r;
+  assign o_active = (state_r == LANE_ACTIVE);
+  assign o_far_link_reset = far_link_reset_r;
+  assign o_rx_error = rx_damaged_r;
+  assign o_disconnect = disconnect_r;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {LANE_OFF, LANE_STANDBY, LANE_INIT1, LANE_INIT2, LANE_INIT3, LANE_ACTIVE,
+                      LANE_QUIET})
+  else $error("lane state out of range");
+
+  a_quiet_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {LANE_OFF, LANE_STANDBY, LANE_QUIET} |=> o_phy_tx_quiet)
+  else $error("transmitter not quiet in OFF, STANDBY or QUIET");
+
+  a_send_when_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {LANE_INIT1, LANE_INIT2, LANE_INIT3, LANE_ACTIVE} |=> !o_phy_tx_quiet)
+  else $error("transmitter quiet in an INIT state or ACTIVE");
+
+  a_pd_only_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == LANE_OFF) |=> o_phy_pd)
+  else $error("PHY not powered down in OFF");
+
+  a_pd_not_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != LANE_OFF) |=> !o_phy_pd)
+  else $error("PHY powered down outside OFF");
+
+  a_role_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !role_on |=> (state_r == LANE_OFF))
+  else $error("cold spare or off role did not turn the lane off");
+
+  a_rx_valid_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_valid |-> (state_r == LANE_ACTIVE))
+  else $error("word presented outside ACTIVE");
+
+  a_damaged_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_damaged |-> o_rx_valid)
+  else $error("damage flag without a word");
+
+  a_disconnect_from_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disconnect |-> (state_r == LANE_QUIET) && ($past(
+      state_r
+  ) == LANE_ACTIVE))
+  else $error("disconnect pulse without leaving ACTIVE");
+
+  a_lol_disconnects :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == LANE_ACTIVE) && cls_lol_r && role_on |=> o_disconnect)
+  else $error("loss of lock in ACTIVE did not disconnect");
+
+  a_flag_cleared_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == LANE_ACTIVE) |-> !link_reset_flag_r)
+  else $error("link-reset flag still set in ACTIVE");
+
+  a_far_reset_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_far_link_reset |=> !o_far_link_reset)
+  else $error("far-end link reset pulse longer than a cycle");
+
+  a_align_armed_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      align_armed_r |-> (state_r == LANE_ACTIVE))
+  else $error("ALIGN check armed outside ACTIVE");
+`endif
+
+endmodule
