@@ -1,0 +1,1 @@
+dv/unit/mlane/ldg_mlane_test.sv

@@ -1,0 +1,540 @@
+// Multi-lane receiver
+
+module ldg_mlane_rx
+  import ldg_pkg::*;
+#(
+    parameter int LANES = 4,
+    parameter int VCS   = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Lanes
+    input logic [LANES-1:0] i_lane_valid,
+    input logic [LANES-1:0][WORD_BITS-1:0] i_lane_word,
+    input logic [LANES-1:0][BYTES_PER_WORD-1:0] i_lane_k,
+    input logic [LANES-1:0] i_lane_damaged,
+
+    // Deskew and lane map
+    input logic [LANES-1:0] i_rx_set,
+    output logic [LANES-1:0] o_deskewed,
+    output logic [LANES-1:0] o_rx_map,
+    output logic o_align_seen,
+    output logic [3:0] o_align_tag,
+    output logic [LANES-1:0] o_deskew_error,
+
+    // Frame rows
+    output logic o_row_valid,
+    output logic o_row_sof_valid,
+    output logic [WORD_BITS-1:0] o_row_sof,
+    output logic [$clog2(LANES+1)-1:0] o_row_count,
+    output logic [LANES-1:0][WORD_BITS-1:0] o_row_data,
+    output logic o_row_end_valid,
+    output logic [WORD_BITS-1:0] o_row_end,
+    output logic o_row_damaged,
+
+    // Link control
+    output ack_t o_ack,
+    output nack_t o_nack,
+    output fct_t [VCS-1:0] o_fct,
+    output logic o_lset_valid,
+    output logic [2:0][WORD_BITS-1:0] o_lset_words,
+    output logic [3:0] o_crc8_errors
+);
+
+  localparam int TIME_BITS = 7;
+  localparam int AGE_BITS = TIME_BITS + 1;
+  localparam int COUNT_BITS = $clog2(LANES + 1);
+
+  // Marks up to 16 words of skew and one slipped ALIGN word apart are one release
+  localparam int MARK_SPREAD = 17;
+
+  // A seeking lane drops a held mark this old so its FIFO cannot fill
+  localparam int HOLD_LIMIT = 28;
+
+  // Frame word kinds
+  localparam logic [1:0] KIND_DATA = 2'd0;
+  localparam logic [1:0] KIND_SOF = 2'd1;
+  localparam logic [1:0] KIND_END = 2'd2;
+
+  // LSET assembly
+  typedef enum logic [1:0] {
+    LSET_WAIT_HEADER = 2'd0,
+    LSET_WAIT_ROLES  = 2'd1,
+    LSET_WAIT_DIRS   = 2'd2
+  } lset_state_e;
+
+  logic [TIME_BITS-1:0] now_r;
+
+  // Deskew FIFO heads
+  logic [LANES-1:0] flush;
+  logic [LANES-1:0] pop;
+  logic [LANES-1:0] skip;
+  logic [LANES-1:0] head_valid;
+  logic [LANES-1:0] head_mark;
+  word_t [LANES-1:0] head_word;
+  kflags_t [LANES-1:0] head_k;
+  logic [LANES-1:0] head_damaged;
+  logic [LANES-1:0] mark_pending;
+  logic [LANES-1:0][TIME_BITS-1:0] mark_time;
+  logic [LANES-1:0] mark_good;
+  logic [LANES-1:0][LANES-1:0] mark_map;
+  logic [LANES-1:0][3:0] mark_tag;
+  logic [LANES-1:0] overflow;
+
+  // Release control
+  logic [LANES-1:0] live;
+  logic [LANES-1:0] aligned_r;
+  logic [LANES-1:0][AGE_BITS-1:0] age;
+  logic [LANES-1:0] late;
+  logic [LANES-1:0] kept;
+  logic [LANES-1:0] held_marked;
+  logic [LANES-1:0] held_unmarked;
+  logic [LANES-1:0] held_empty;
+  logic [LANES-1:0] seek_marked;
+  logic [LANES-1:0] seek_unmarked;
+  logic [LANES-1:0] joiners;
+  logic [LANES-1:0] rejects;
+  logic [LANES-1:0] stale;
+  logic [LANES-1:0] present;
+  logic [LANES-1:0] releasing;
+  logic expired;
+  logic seekers_ready;
+  logic read_row;
+  logic release_row;
+  logic [AGE_BITS-1:0] ref_min;
+  logic [AGE_BITS-1:0] ref_max;
+  logic [AGE_BITS-1:0] pending_max;
+  logic map_update;
+  logic [LANES-1:0] map_new;
+  logic [3:0] tag_new;
+  logic [LANES-1:0] rx_map_r;
+  logic [3:0] align_tag_r;
+  logic align_seen_r;
+  logic [LANES-1:0] deskew_error_r;
+
+  // Lane row after deskew
+  logic row_valid_r;
+  logic [LANES-1:0] row_present_r;
+  logic [LANES-1:0] row_map_r;
+  word_t [LANES-1:0] row_word_r;
+  kflags_t [LANES-1:0] row_k_r;
+  logic [LANES-1:0] row_damaged_r;
+
+  // Word classes
+  logic [LANES-1:0] slot_damaged;
+  logic [LANES-1:0] frame_word;
+  logic [LANES-1:0][1:0] frame_kind;
+  logic [LANES-1:0] crc_good;
+  logic [LANES-1:0] checked;
+  logic [LANES-1:0] crc_bad;
+  logic [LANES-1:0] is_ack;
+  logic [LANES-1:0] is_nack;
+  logic [LANES-1:0] is_fct;
+  logic [LANES-1:0] is_lset_header;
+  logic [LANES-1:0] is_lset_roles;
+  logic [LANES-1:0] is_lset_dirs;
+  logic [LANES-1:0] lset_scope;
+
+  // Frame words packed for the row former
+  logic [COUNT_BITS-1:0] push_count;
+  logic [LANES-1:0][1:0] push_kind;
+  logic [LANES-1:0] push_damaged;
+  logic [LANES-1:0][WORD_BITS-1:0] push_words;
+
+  // Decoded control
+  ack_t ack_nxt;
+  nack_t nack_nxt;
+  fct_t [VCS-1:0] fct_nxt;
+  logic [3:0] crc8_errors_nxt;
+  ack_t ack_r;
+  nack_t nack_r;
+  fct_t [VCS-1:0] fct_r;
+  logic [3:0] crc8_errors_r;
+  logic row_header;
+  logic row_roles;
+  logic row_dirs;
+  logic row_suspect;
+  word_t header_word;
+  word_t roles_word;
+  word_t dirs_word;
+  lset_state_e lset_state_r;
+  word_t [2:0] lset_words_r;
+  logic lset_valid_r;
+
+  // Time stamps for marks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + TIME_BITS'(1);
+    end
+  end
+
+  assign live  = i_rx_set & i_lane_valid;
+  assign flush = ~live | overflow;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    ldg_mlane_deskew_lane #(
+        .LANES(LANES),
+        .TIME_BITS(TIME_BITS)
+    ) u_deskew (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(flush[lane]),
+        .i_now(now_r),
+        .i_valid(i_lane_valid[lane]),
+        .i_word(i_lane_word[lane]),
+        .i_k(i_lane_k[lane]),
+        .i_damaged(i_lane_damaged[lane]),
+        .i_pop(pop[lane]),
+        .i_skip(skip[lane]),
+        .o_head_valid(head_valid[lane]),
+        .o_head_mark(head_mark[lane]),
+        .o_head_word(head_word[lane]),
+        .o_head_k(head_k[lane]),
+        .o_head_damaged(head_damaged[lane]),
+        .o_mark_pending(mark_pending[lane]),
+        .o_mark_time(mark_time[lane]),
+        .o_mark_good(mark_good[lane]),
+        .o_mark_map(mark_map[lane]),
+        .o_mark_tag(mark_tag[lane]),
+        .o_overflow(overflow[lane])
+    );
+
+    assign age[lane] = AGE_BITS'(TIME_BITS'(now_r - mark_time[lane]));
+  end
+
+  // Decide the read of this cycle
+  always_comb begin
+    logic any_held;
+    logic any_seek_marked;
+    expired = 1'b0;
+    any_seek_marked = 1'b0;
+
+    // Lanes of the running set that missed the release window
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (aligned_r[lane] && mark_pending[lane] && (age[lane] > AGE_BITS'(MARK_SPREAD))) begin
+        expired = 1'b1;
+      end
+    end
+    late = expired ? (aligned_r & live & ~mark_pending) : '0;
+    kept = aligned_r & live & ~late;
+    any_held = |kept;
+
+    held_marked   = kept & head_valid & head_mark;
+    held_unmarked = kept & head_valid & ~head_mark;
+    held_empty    = kept & ~head_valid;
+    seek_unmarked = live & ~kept & head_valid & ~head_mark;
+
+    // A seeker's mark older than every pending mark of the set by more than the spread is stale
+    pending_max = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (kept[lane] && mark_pending[lane] && (age[lane] > pending_max)) pending_max = age[lane];
+    end
+    stale = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (live[lane] && !kept[lane] && head_valid[lane] && head_mark[lane] &&
+          ((any_held && (age[lane] > pending_max + AGE_BITS'(MARK_SPREAD))) ||
+           (age[lane] > AGE_BITS'(HOLD_LIMIT)))) begin
+        stale[lane] = 1'b1;
+      end
+    end
+    seek_marked   = live & ~kept & head_valid & head_mark & ~stale;
+    seekers_ready = ((live & ~kept) & ~seek_marked) == '0;
+
+    // With no running set the seekers time their own window
+    if (!any_held) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (seek_marked[lane] && (age[lane] > AGE_BITS'(MARK_SPREAD))) begin
+          expired = 1'b1;
+        end
+      end
+    end
+    any_seek_marked = |seek_marked;
+
+    read_row = any_held && (held_empty == '0) && (held_unmarked != '0);
+    if (any_held) begin
+      release_row = (held_empty == '0) && (held_unmarked == '0) && (expired || seekers_ready);
+    end else begin
+      release_row = any_seek_marked && (expired || seekers_ready);
+    end
+
+    // Reference ages of the release
+    ref_min = '1;
+    ref_max = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (any_held ? kept[lane] : seek_marked[lane]) begin
+        if (age[lane] < ref_min) ref_min = age[lane];
+        if (any_held && (age[lane] > ref_max)) ref_max = age[lane];
+      end
+    end
+
+    // Seekers join when their mark is close to the others
+    joiners = '0;
+    rejects = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (seek_marked[lane] && release_row) begin
+        if ((age[lane] <= ref_min + AGE_BITS'(MARK_SPREAD)) &&
+            (age[lane] + AGE_BITS'(MARK_SPREAD) >= ref_max)) begin
+          joiners[lane] = 1'b1;
+        end else begin
+          rejects[lane] = 1'b1;
+        end
+      end
+    end
+
+    releasing = release_row ? (held_marked | joiners) : '0;
+    present   = (read_row ? held_unmarked : '0) | releasing;
+    pop       = present | rejects | stale;
+    skip      = seek_unmarked;
+  end
+
+  // ALIGN contents of the release, from the lowest lane with a good pair
+  always_comb begin
+    map_update = 1'b0;
+    map_new = rx_map_r;
+    tag_new = align_tag_r;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (releasing[lane] && mark_good[lane]) begin
+        map_update = 1'b1;
+        map_new = mark_map[lane];
+        tag_new = mark_tag[lane];
+      end
+    end
+  end
+
+  // Set membership, map and errors
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aligned_r      <= '0;
+      rx_map_r       <= '0;
+      align_tag_r    <= '0;
+      align_seen_r   <= 1'b0;
+      deskew_error_r <= '0;
+    end else begin
+      aligned_r      <= (kept | joiners) & ~overflow;
+      align_seen_r   <= map_update;
+      deskew_error_r <= late | rejects | (overflow & aligned_r);
+      if (map_update) begin
+        rx_map_r    <= map_new;
+        align_tag_r <= tag_new;
+      end
+    end
+  end
+
+  // Lane row register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r   <= 1'b0;
+      row_present_r <= '0;
+    end else begin
+      row_valid_r   <= read_row || release_row;
+      row_present_r <= present;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_row || release_row) begin
+      row_map_r     <= map_new;
+      row_word_r    <= head_word;
+      row_k_r       <= head_k;
+      row_damaged_r <= head_damaged;
+    end
+  end
+
+  // Classify the words of the lane row
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic control;
+      logic [7:0] code;
+      logic known;
+      control = row_k_r[lane] == K_CONTROL;
+      code = row_word_r[lane][7:0];
+      known = control && (code inside {CODE_IDLE_INIT, CODE_SOF, CODE_END, CODE_ACK, CODE_NACK,
+          CODE_FCT, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS});
+
+      // A map lane that gave no word leaves a damaged slot
+      slot_damaged[lane] = row_valid_r && row_map_r[lane] &&
+          (!row_present_r[lane] || row_damaged_r[lane] || !((row_k_r[lane] == K_DATA) || known));
+
+      checked[lane] = row_valid_r && row_present_r[lane] && !row_damaged_r[lane] && control &&
+          (code inside {CODE_ACK, CODE_NACK, CODE_FCT, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS});
+      lset_scope[lane] = row_valid_r && row_present_r[lane] &&
+          (code inside {CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS});
+      crc_good[lane] = crc8_ok(row_word_r[lane]);
+
+      // Link control from map lanes, LSET from every lane of the set
+      crc_bad[lane] = checked[lane] && !crc_good[lane] && (row_map_r[lane] || lset_scope[lane]);
+      is_ack[lane] = checked[lane] && crc_good[lane] && row_map_r[lane] && (code == CODE_ACK);
+      is_nack[lane] = checked[lane] && crc_good[lane] && row_map_r[lane] && (code == CODE_NACK);
+      is_fct[lane] = checked[lane] && crc_good[lane] && row_map_r[lane] && (code == CODE_FCT);
+      is_lset_header[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET);
+      is_lset_roles[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET_ROLES);
+      is_lset_dirs[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET_DIRS);
+
+      frame_word[lane] = slot_damaged[lane] || (row_valid_r && row_map_r[lane] &&
+          ((row_k_r[lane] == K_DATA) || (control && ((code == CODE_SOF) || (code == CODE_END)))));
+      if (slot_damaged[lane] || !control) begin
+        frame_kind[lane] = KIND_DATA;
+      end else if (code == CODE_SOF) begin
+        frame_kind[lane] = KIND_SOF;
+      end else begin
+        frame_kind[lane] = KIND_END;
+      end
+    end
+  end
+
+  // Pack frame words in lane order
+  always_comb begin
+    int slot;
+    slot         = 0;
+    push_kind    = '0;
+    push_damaged = '0;
+    push_words   = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (frame_word[lane]) begin
+        push_kind[slot]    = frame_kind[lane];
+        push_damaged[slot] = slot_damaged[lane];
+        push_words[slot]   = row_word_r[lane];
+        slot               = slot + 1;
+      end
+    end
+    push_count = COUNT_BITS'(slot);
+  end
+
+  ldg_mlane_row_former #(
+      .LANES(LANES)
+  ) u_row_former (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_count(push_count),
+      .i_push_kind(push_kind),
+      .i_push_damaged(push_damaged),
+      .i_push_words(push_words),
+      .o_row_valid(o_row_valid),
+      .o_row_sof_valid(o_row_sof_valid),
+      .o_row_sof(o_row_sof),
+      .o_row_count(o_row_count),
+      .o_row_data(o_row_data),
+      .o_row_end_valid(o_row_end_valid),
+      .o_row_end(o_row_end),
+      .o_row_damaged(o_row_damaged)
+  );
+
+  // Decode control words, highest slot wins
+  always_comb begin
+    int errors;
+    ack_nxt = '0;
+    nack_nxt = '0;
+    fct_nxt = '0;
+    row_header = 1'b0;
+    row_roles = 1'b0;
+    row_dirs = 1'b0;
+    header_word = '0;
+    roles_word = '0;
+    dirs_word = '0;
+    errors = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (is_ack[lane]) begin
+        ack_nxt.valid = 1'b1;
+        ack_nxt.seq   = row_word_r[lane][8+:SEQ_BITS];
+      end
+      if (is_nack[lane]) begin
+        nack_nxt.valid = 1'b1;
+        nack_nxt.seq = row_word_r[lane][8+:SEQ_BITS];
+        nack_nxt.recovery = row_word_r[lane][16+:RECOVERY_BITS];
+      end
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (is_fct[lane] && (32'(row_word_r[lane][14:12]) == vc)) begin
+          fct_nxt[vc].valid = 1'b1;
+          fct_nxt[vc].limit = {row_word_r[lane][11:8], row_word_r[lane][23:16]};
+        end
+      end
+      if (is_lset_header[lane]) begin
+        row_header  = 1'b1;
+        header_word = row_word_r[lane];
+      end
+      if (is_lset_roles[lane]) begin
+        row_roles  = 1'b1;
+        roles_word = row_word_r[lane];
+      end
+      if (is_lset_dirs[lane]) begin
+        row_dirs  = 1'b1;
+        dirs_word = row_word_r[lane];
+      end
+      errors = errors + int'(crc_bad[lane]);
+    end
+    crc8_errors_nxt = 4'(errors);
+    row_suspect = |(crc_bad & lset_scope) || |(slot_damaged);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r         <= '0;
+      nack_r        <= '0;
+      fct_r         <= '0;
+      crc8_errors_r <= '0;
+    end else begin
+      ack_r         <= ack_nxt;
+      nack_r        <= nack_nxt;
+      fct_r         <= fct_nxt;
+      crc8_errors_r <= crc8_errors_nxt;
+    end
+  end
+
+  // Assemble header, roles and directions from consecutive LSET rows
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lset_state_r <= LSET_WAIT_HEADER;
+      lset_valid_r <= 1'b0;
+      lset_words_r <= '0;
+    end else begin
+      lset_valid_r <= 1'b0;
+      if (row_header) begin
+        lset_state_r    <= LSET_WAIT_ROLES;
+        lset_words_r[0] <= header_word;
+      end else if (row_roles && (lset_state_r == LSET_WAIT_ROLES)) begin
+        lset_state_r    <= LSET_WAIT_DIRS;
+        lset_words_r[1] <= roles_word;
+      end else if (row_dirs && (lset_state_r == LSET_WAIT_DIRS)) begin
+        lset_state_r    <= LSET_WAIT_HEADER;
+        lset_words_r[2] <= dirs_word;
+        lset_valid_r    <= 1'b1;
+      end else if (row_roles || row_dirs || row_suspect) begin
+        lset_state_r <= LSET_WAIT_HEADER;
+      end
+    end
+  end
+
+  assign o_deskewed     = aligned_r;
+  assign o_rx_map       = rx_map_r;
+  assign o_align_seen   = align_seen_r;
+  assign o_align_tag    = align_tag_r;
+  assign o_deskew_error = deskew_error_r;
+  assign o_ack          = ack_r;
+  assign o_nack         = nack_r;
+  assign o_fct          = fct_r;
+  assign o_lset_valid   = lset_valid_r;
+  assign o_lset_words   = lset_words_r;
+  assign o_crc8_errors  = crc8_errors_r;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_read_or_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_row && release_row));
+
+  a_pop_only_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop & ~live) == '0);
+
+  a_deskewed_in_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_deskewed & ~i_rx_set) == '0 ||
+      $changed(
+      i_rx_set
+  ));
+
+  a_lset_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lset_valid |=> !o_lset_valid);
+`endif
+
+endmodule
