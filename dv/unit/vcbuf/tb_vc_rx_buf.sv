@@ -1,0 +1,855 @@
+// Receive VC buffer unit test
+
+`timescale 1ns / 1ps
+
+module tb_vc_rx_buf #(
+    parameter int LANES = 4,
+    parameter int VCS = 4,
+    parameter int RX_FRAMES = 4
+);
+
+  // Sizes restated from the specification
+  localparam int ROW_BYTES = 4 * LANES;
+  localparam int UNIT_ROWS = (64 + LANES - 1) / LANES;
+  localparam int REGION_ROWS = RX_FRAMES * UNIT_ROWS;
+  localparam int FRAME_WORDS_RAW = (32 * LANES < 64) ? 32 * LANES : 64;
+  localparam int FRAME_ROWS = (FRAME_WORDS_RAW - FRAME_WORDS_RAW % LANES) / LANES;
+  localparam int BYTES_BITS = $clog2(ROW_BYTES + 1);
+  localparam int OUTPUT_FIFO_BEATS = 4;
+  localparam int CYCLE_LIMIT = 600000;
+
+  // RAM geometry, from the row layout and the two-port wrapper's documentation
+  localparam int WORD_CODE_BITS = 39;
+  localparam int SIDEBAND_BITS = BYTES_BITS + 3;
+  localparam int SIDEBAND_CODE_BITS = ldg_pkg::secded_width(SIDEBAND_BITS);
+  localparam int RAM_WORDS = VCS * REGION_ROWS;
+  localparam int RAM_WIDTH = LANES * WORD_CODE_BITS + SIDEBAND_CODE_BITS;
+  localparam bit MACRO = RAM_WORDS * RAM_WIDTH > 4096;
+  localparam int MACRO_DEPTH = (RAM_WORDS <= 256) ? 256 : (RAM_WORDS <= 512) ? 512 : 1024;
+  localparam int MACRO_ROWS = (RAM_WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int MACRO_COLUMNS = (RAM_WIDTH + 31) / 32;
+
+  typedef enum {
+    END_GOOD,
+    END_USER,
+    END_CUT
+  } end_e;
+
+  // A packet as the far end sends it, and how it must come out
+  typedef struct {
+    int id;
+    int length;
+    bit user;
+    int cut_bytes;
+    int first_row;
+  } packet_t;
+
+  // Clocks and resets
+  logic user_clk = 1'b0;
+  logic link_clk = 1'b0;
+  logic user_rst_n = 1'b0;
+  logic link_rst_n = 1'b0;
+
+  always #5.208 user_clk = !user_clk;
+  initial begin
+    #2.3;
+    forever #6.4 link_clk = !link_clk;
+  end
+
+  // DUT ports
+  logic link_reset;
+  logic wr_valid;
+  logic [2:0] wr_vc;
+  logic [LANES-1:0][31:0] wr_data;
+  logic wr_last;
+  logic [BYTES_BITS-1:0] wr_bytes;
+  logic wr_error;
+  logic commit;
+  logic rewind;
+  logic [2:0] frame_vc;
+  logic free_valid;
+  logic [2:0] free_vc;
+  logic [5:0] free_rows;
+  logic [VCS-1:0][11:0] credit_limit;
+  logic [VCS-1:0] emptied;
+  logic [VCS-1:0] rx_tvalid;
+  logic [VCS-1:0] rx_tready;
+  logic [VCS-1:0][LANES*32-1:0] rx_tdata;
+  logic [VCS-1:0][LANES*4-1:0] rx_tkeep;
+  logic [VCS-1:0] rx_tlast;
+  logic [VCS-1:0] rx_tuser;
+  logic [1:0] edac_correct;
+  logic [1:0] edac_fail;
+
+  ldg_vc_rx_buf #(
+      .LANES(LANES),
+      .VCS(VCS),
+      .RX_FRAMES(RX_FRAMES)
+  ) u_dut (
+      .i_user_clk    (user_clk),
+      .i_user_rst_n  (user_rst_n),
+      .i_link_clk    (link_clk),
+      .i_link_rst_n  (link_rst_n),
+      .i_link_reset  (link_reset),
+      .i_wr_valid    (wr_valid),
+      .i_wr_vc       (wr_vc),
+      .i_wr_data     (wr_data),
+      .i_wr_last     (wr_last),
+      .i_wr_bytes    (wr_bytes),
+      .i_wr_error    (wr_error),
+      .i_commit      (commit),
+      .i_rewind      (rewind),
+      .i_frame_vc    (frame_vc),
+      .i_free_valid  (free_valid),
+      .i_free_vc     (free_vc),
+      .i_free_rows   (free_rows),
+      .o_credit_limit(credit_limit),
+      .o_emptied     (emptied),
+      .o_rx_tvalid   (rx_tvalid),
+      .i_rx_tready   (rx_tready),
+      .o_rx_tdata    (rx_tdata),
+      .o_rx_tkeep    (rx_tkeep),
+      .o_rx_tlast    (rx_tlast),
+      .o_rx_tuser    (rx_tuser),
+      .o_edac_correct(edac_correct),
+      .o_edac_fail   (edac_fail)
+  );
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endfunction
+
+  // Cycle watchdog
+  int link_cycles;
+  always @(posedge link_clk) begin
+    link_cycles++;
+    if (link_cycles > CYCLE_LIMIT) fail("watchdog expired");
+  end
+
+  // Packet contents
+  function automatic logic [7:0] packet_byte(int vc, int id, int index);
+    int unsigned mix;
+    mix = (vc * 32'h9E3779B1) ^ (id * 32'h85EBCA77) ^ (index * 32'hC2B2AE3D) ^ 32'h5bd1e995;
+    mix ^= mix >> 15;
+    mix *= 32'h2C1B3C6D;
+    mix ^= mix >> 12;
+    return mix[7:0];
+  endfunction
+
+  // Model state
+  packet_t expected[VCS][$];
+  int skippable_below[VCS];
+  int next_id[VCS];
+  logic [11:0] rows_sent[VCS];
+  int rows_committed[VCS];
+  int delivered_packets;
+  int cut_packets;
+  int lost_packets;
+  int injected_correctable;
+  int injected_uncorrectable;
+  int seen_correct;
+  int seen_fail;
+  int emptied_count[VCS];
+  bit cut_pending[VCS];
+
+  // Far end: packets cut into frames of whole rows
+  bit sender_enable;
+  bit sender_pause;
+  int rewind_percent;
+  int abandon_percent;
+  int free_percent;
+  int gap_percent;
+  bit send_busy;
+  bit packet_open[VCS];
+  int packet_id[VCS];
+  int packet_length[VCS];
+  bit packet_user[VCS];
+  int packet_sent_rows[VCS];
+  bit discard_continuation[VCS];
+
+  function automatic logic [11:0] credit_left(int vc);
+    return credit_limit[vc] - rows_sent[vc];
+  endfunction
+
+  // Write one row of a VC
+  task automatic write_row(int vc, int id, int row_index, int length, bit error, bit error_end);
+    int remaining;
+    @(posedge link_clk);
+    while ($urandom_range(
+        99
+    ) < gap_percent) begin
+      wr_valid <= 1'b0;
+      @(posedge link_clk);
+    end
+    remaining = length - row_index * ROW_BYTES;
+    wr_valid <= 1'b1;
+    wr_vc <= 3'(vc);
+    for (int b = 0; b < ROW_BYTES; b++) begin
+      wr_data[b/4][8*(b%4)+:8] <= (b < remaining) ? packet_byte(vc, id, row_index * ROW_BYTES + b) :
+          8'h00;
+    end
+    if (error_end) begin
+      wr_last  <= 1'b1;
+      wr_bytes <= '0;
+      wr_error <= 1'b1;
+    end else begin
+      wr_last  <= (remaining <= ROW_BYTES);
+      wr_bytes <= BYTES_BITS'((remaining < ROW_BYTES) ? remaining : ROW_BYTES);
+      wr_error <= error && (remaining <= ROW_BYTES);
+    end
+  endtask
+
+  task automatic end_frame(int vc, bit keep);
+    @(posedge link_clk);
+    wr_valid <= 1'b0;
+    commit   <= keep;
+    rewind   <= !keep;
+    frame_vc <= 3'(vc);
+    @(posedge link_clk);
+    commit <= 1'b0;
+    rewind <= 1'b0;
+  endtask
+
+  // Report rows of a frame accepted but not stored
+  task automatic free_frame(int vc, int rows);
+    @(posedge link_clk);
+    wr_valid <= 1'b0;
+    free_valid <= 1'b1;
+    free_vc <= 3'(vc);
+    free_rows <= 6'(rows);
+    rows_sent[vc] += 12'(rows);
+    @(posedge link_clk);
+    free_valid <= 1'b0;
+  endtask
+
+  // Send the next frame of a VC, replaying it after a rewind
+  task automatic send_frame(int vc);
+    int rows;
+    int first;
+    int total_rows;
+    bit keep;
+    if (!packet_open[vc]) begin
+      int kind;
+      kind = $urandom_range(9);
+      packet_open[vc] = 1'b1;
+      packet_id[vc] = next_id[vc];
+      next_id[vc]++;
+      if (kind < 3) packet_length[vc] = $urandom_range(ROW_BYTES, 1);
+      else if (kind < 5) packet_length[vc] = ROW_BYTES * $urandom_range(2 * FRAME_ROWS, 1);
+      else packet_length[vc] = $urandom_range(ROW_BYTES * FRAME_ROWS * 3, 1);
+      packet_user[vc] = ($urandom_range(15) == 0);
+      packet_sent_rows[vc] = 0;
+      discard_continuation[vc] = 1'b0;
+      expected[vc].push_back('{packet_id[vc], packet_length[vc], packet_user[vc], -1,
+                             rows_committed[vc]});
+      if (trace)
+        $display(
+            "%0t packet VC %0d id %0d length %0d first row %0d",
+            $time,
+            vc,
+            packet_id[vc],
+            packet_length[vc],
+            rows_committed[vc]
+        );
+    end
+    total_rows = (packet_length[vc] + ROW_BYTES - 1) / ROW_BYTES;
+    first = packet_sent_rows[vc];
+    if (trace)
+      $display(
+          "%0t frame VC %0d id %0d from row %0d of %0d discard %0b",
+          $time,
+          vc,
+          packet_id[vc],
+          first,
+          total_rows,
+          discard_continuation[vc]
+      );
+    rows = total_rows - first;
+    if (rows > FRAME_ROWS) rows = FRAME_ROWS;
+    rows_sent[vc] += 12'(rows);
+
+    // A continuation after the buffer was emptied is accepted and not stored
+    if (discard_continuation[vc]) begin
+      free_frame(vc, rows);
+      packet_sent_rows[vc] += rows;
+      if (packet_sent_rows[vc] == total_rows) packet_open[vc] = 1'b0;
+      rows_sent[vc] -= 12'(rows);
+      return;
+    end
+
+    forever begin
+      for (int r = 0; r < rows; r++) begin
+        write_row(vc, packet_id[vc], first + r, packet_length[vc], packet_user[vc], 1'b0);
+      end
+      keep = ($urandom_range(99) >= rewind_percent);
+      // A continuation whose buffer was emptied while it arrived is not stored
+      @(posedge link_clk);
+      wr_valid <= 1'b0;
+      if (discard_continuation[vc] && first != 0) begin
+        end_frame(vc, 1'b0);
+        free_frame(vc, rows);
+        rows_sent[vc] -= 12'(rows);
+        packet_sent_rows[vc] += rows;
+        if (packet_sent_rows[vc] == total_rows) packet_open[vc] = 1'b0;
+        return;
+      end
+      end_frame(vc, keep);
+      if (keep) break;
+    end
+    // A first frame stored after the buffer was emptied opens the packet again
+    if (first == 0) discard_continuation[vc] = 1'b0;
+    rows_committed[vc] += rows;
+    packet_sent_rows[vc] += rows;
+    if (packet_sent_rows[vc] == total_rows) begin
+      packet_open[vc] = 1'b0;
+    end else if ($urandom_range(99) < abandon_percent) begin
+      abandon(vc);
+    end
+  endtask
+
+  // End an open packet with an error end row, as the receiver does
+  task automatic abandon(int vc);
+    foreach (expected[vc][i]) begin
+      if (expected[vc][i].id == packet_id[vc]) begin
+        expected[vc][i].cut_bytes = packet_sent_rows[vc] * ROW_BYTES;
+      end
+    end
+    write_row(vc, packet_id[vc], 0, packet_length[vc], 1'b1, 1'b1);
+    end_frame(vc, 1'b1);
+    rows_committed[vc]++;
+    packet_open[vc] = 1'b0;
+  endtask
+
+  // Pick VCs with credit for a full frame
+  initial begin
+    wr_valid = 1'b0;
+    commit = 1'b0;
+    rewind = 1'b0;
+    free_valid = 1'b0;
+    link_reset = 1'b0;
+    wr_vc = '0;
+    frame_vc = '0;
+    free_vc = '0;
+    free_rows = '0;
+    wr_data = '0;
+    wr_last = 1'b0;
+    wr_bytes = '0;
+    wr_error = 1'b0;
+    forever begin
+      @(posedge link_clk);
+      send_busy = 1'b0;
+      if (link_rst_n && !sender_pause) begin
+        int vc;
+        vc = $urandom_range(VCS - 1);
+        // Open packets are finished even when no new packet may start
+        if ((sender_enable || packet_open[vc]) && credit_left(
+                vc
+            ) >= 12'(FRAME_ROWS) && credit_left(
+                vc
+            ) < 12'h800) begin
+          send_busy = 1'b1;
+          if ($urandom_range(99) < free_percent && !packet_open[vc]) begin
+            free_frame(vc, $urandom_range(FRAME_ROWS, 1));
+          end else begin
+            send_frame(vc);
+          end
+        end
+      end
+    end
+  end
+
+  // Credit never offers more than the region
+  int credit_check_hold;
+
+  always @(posedge link_clk) begin
+    if (credit_check_hold > 0) begin
+      credit_check_hold--;
+    end else if (link_rst_n) begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (credit_left(vc) > 12'(REGION_ROWS - 1) && credit_left(vc) < 12'h800) begin
+          fail($sformatf("VC %0d credit %0d rows past the sent rows", vc, credit_left(vc)));
+        end
+      end
+    end
+  end
+
+  // Sink with random stalls
+  int ready_percent[VCS];
+  logic [7:0] partial[VCS][$];
+  bit sink_stalled[VCS];
+
+  always @(posedge user_clk) begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      rx_tready[vc] <= !sink_stalled[vc] && ($urandom_range(99) < ready_percent[vc]);
+    end
+  end
+
+  // Match a received packet to the expected head, skipping lost packets
+  function automatic void deliver(int vc, end_e kind);
+    packet_t head;
+    bit match;
+    forever begin
+      if (expected[vc].size() == 0) fail($sformatf("VC %0d received a packet nobody sent", vc));
+      head  = expected[vc][0];
+      match = 1'b1;
+      if (kind == END_CUT) begin
+        // Only a damaged row, an abandoned packet or a reset may cut a packet
+        if (head.id < skippable_below[vc]) begin
+          // A reset may cut a packet anywhere
+          if (head.cut_bytes >= 0 && partial[vc].size() > head.cut_bytes) match = 1'b0;
+        end else if (head.cut_bytes < 0 || partial[vc].size() != head.cut_bytes) begin
+          match = 1'b0;
+        end
+        if (partial[vc].size() > head.length) match = 1'b0;
+      end else begin
+        if (head.cut_bytes >= 0 || partial[vc].size() != head.length) match = 1'b0;
+        if ((kind == END_USER) != head.user) match = 1'b0;
+      end
+      for (int b = 0; b < partial[vc].size() && match; b++) begin
+        if (partial[vc][b] != packet_byte(vc, head.id, b)) match = 1'b0;
+      end
+      if (match) break;
+      if (head.id < skippable_below[vc]) begin
+        if (trace)
+          $display(
+              "%0t VC %0d skips packet %0d (%0d bytes, cut %0d) for %0d bytes %s",
+              $time,
+              vc,
+              head.id,
+              head.length,
+              head.cut_bytes,
+              partial[vc].size(),
+              kind.name()
+          );
+        void'(expected[vc].pop_front());
+        lost_packets++;
+      end else begin
+        fail($sformatf(
+             "VC %0d packet %0d: received %0d bytes (%s), expected %0d bytes, user %0b, cut at %0d",
+             vc,
+             head.id,
+             partial[vc].size(),
+             kind.name(),
+             head.length,
+             head.user,
+             head.cut_bytes
+             ));
+      end
+    end
+    void'(expected[vc].pop_front());
+    if (kind == END_CUT) cut_packets++;
+    else delivered_packets++;
+    partial[vc].delete();
+  endfunction
+
+  always @(posedge user_clk) begin
+    if (!user_rst_n) begin
+      for (int vc = 0; vc < VCS; vc++) partial[vc].delete();
+    end else begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (rx_tvalid[vc] && rx_tready[vc]) begin
+          if (trace)
+            $display(
+                "%0t beat VC %0d last %0b keep %h user %0b data %h",
+                $time,
+                vc,
+                rx_tlast[vc],
+                rx_tkeep[vc],
+                rx_tuser[vc],
+                rx_tdata[vc][31:0]
+            );
+          if (!rx_tlast[vc] && rx_tkeep[vc] != '1) fail("beat inside a packet not full");
+          if (!rx_tlast[vc] && rx_tuser[vc]) fail("tuser before the last beat");
+          if (rx_tlast[vc] && rx_tkeep[vc] == '0) begin
+            if (!rx_tuser[vc]) fail("empty last beat without tuser");
+            deliver(vc, END_CUT);
+          end else begin
+            for (int b = 0; b < ROW_BYTES; b++) begin
+              if (rx_tkeep[vc][b]) partial[vc].push_back(rx_tdata[vc][8*b+:8]);
+              if (b > 0 && rx_tkeep[vc][b] && !rx_tkeep[vc][b-1]) fail("tkeep not contiguous");
+            end
+            if (rx_tlast[vc]) deliver(vc, rx_tuser[vc] ? END_USER : END_GOOD);
+          end
+        end
+      end
+    end
+  end
+
+  // Count error corrections and failures
+  always @(posedge user_clk) begin
+    if (user_rst_n) begin
+      seen_correct += int'(edac_correct);
+      seen_fail += int'(edac_fail);
+    end
+  end
+
+  // Empty buffers drop their open packet's continuations
+  always @(posedge link_clk) begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (link_rst_n && emptied[vc]) begin
+        if (trace)
+          $display("%0t emptied VC %0d open %0b id %0d", $time, vc, packet_open[vc], packet_id[vc]);
+        emptied_count[vc]++;
+        if (packet_open[vc] && packet_sent_rows[vc] != 0) discard_continuation[vc] = 1'b1;
+        skippable_below[vc] = next_id[vc];
+        rows_committed[vc]  = 0;
+        injected_rows[vc].delete();
+      end
+    end
+  end
+
+  // Inject errors into committed rows not yet read
+  int inject_address;
+  int inject_bits[2];
+  int inject_count;
+  bit injected_rows[VCS][int];
+  event inject_request;
+
+  if (!MACRO) begin : g_inject_flop
+    always @(inject_request) begin
+      for (int i = 0; i < inject_count; i++) begin
+        u_dut.u_ram.g_flop.memory[inject_address][inject_bits[i]] ^= 1'b1;
+      end
+    end
+  end else begin : g_inject_macro
+    for (genvar r = 0; r < MACRO_ROWS; r++) begin : g_row
+      for (genvar c = 0; c < MACRO_COLUMNS; c++) begin : g_column
+        always @(inject_request) begin
+          for (int i = 0; i < inject_count; i++) begin
+            if (inject_address / MACRO_DEPTH == r && inject_bits[i] / 32 == c) begin
+              u_dut.u_ram.g_macro.g_row[r].g_column[c].g_shape.u_macro.memory[inject_address % MACRO_DEPTH][inject_bits[i] % 32] ^= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Cut the expected packet that holds a damaged row
+  function automatic bit cut_packet(int vc, int row);
+    foreach (expected[vc][i]) begin
+      int rows;
+      rows = (expected[vc][i].length + ROW_BYTES - 1) / ROW_BYTES;
+      if (expected[vc][i].cut_bytes >= 0) rows = expected[vc][i].cut_bytes / ROW_BYTES + 1;
+      if (row >= expected[vc][i].first_row && row < expected[vc][i].first_row + rows) begin
+        if (expected[vc][i].cut_bytes >= 0 && expected[vc][i].cut_bytes / ROW_BYTES <= row - expected[vc][i].first_row) begin
+          return 1'b0;
+        end
+        expected[vc][i].cut_bytes = (row - expected[vc][i].first_row) * ROW_BYTES;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic inject(bit uncorrectable, bit on_last);
+    int vc;
+    int low;
+    int high;
+    int row;
+    int position;
+    vc = $urandom_range(VCS - 1);
+    if (uncorrectable && cut_pending[vc]) return;
+    low  = int'(u_dut.u_read.read_r[vc]) + 4;
+    high = rows_committed[vc] - 2;
+    if (high < low) return;
+    row = $urandom_range(high, low);
+    if (on_last) begin
+      // Move to the last row of its packet
+      foreach (expected[vc][i]) begin
+        int rows;
+        rows = (expected[vc][i].length + ROW_BYTES - 1) / ROW_BYTES;
+        if (expected[vc][i].cut_bytes < 0 && row >= expected[vc][i].first_row &&
+            expected[vc][i].first_row + rows - 1 <= high && expected[vc][i].first_row + rows - 1 >= row) begin
+          row = expected[vc][i].first_row + rows - 1;
+          break;
+        end
+      end
+    end
+    if (injected_rows[vc].exists(row)) return;
+    inject_address = vc * REGION_ROWS + row % REGION_ROWS;
+    position = $urandom_range(LANES);
+    for (int i = 0; i < 2; i++) begin
+      inject_bits[i] = (position == LANES) ? LANES * WORD_CODE_BITS + $urandom_range(
+          SIDEBAND_CODE_BITS - 1) : position * WORD_CODE_BITS + $urandom_range(WORD_CODE_BITS - 1);
+    end
+    if (uncorrectable) begin
+      if (inject_bits[0] == inject_bits[1]) return;
+      if (!cut_packet(vc, row)) return;
+      cut_pending[vc] = 1'b1;
+      injected_uncorrectable++;
+      inject_count = 2;
+    end else begin
+      injected_correctable++;
+      inject_count = 1;
+    end
+    injected_rows[vc][row] = 1'b1;
+    if (trace)
+      $display(
+          "%0t inject %0b VC %0d row %0d address %0d bits %0d %0d (read %0d committed %0d)",
+          $time,
+          uncorrectable,
+          vc,
+          row,
+          inject_address,
+          inject_bits[0],
+          inject_bits[1],
+          u_dut.u_read.read_r[vc],
+          rows_committed[vc]
+      );
+    ->inject_request;
+    // Let the flip land before the next request reuses the address
+    #0.01;
+  endtask
+
+  // Wait until every packet has come out and all credit is back
+  task automatic drain(int limit);
+    int waited;
+    sender_enable = 1'b0;
+    for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
+    waited = 0;
+    forever begin
+      bit busy;
+      @(posedge link_clk);
+      busy = send_busy;
+      for (int vc = 0; vc < VCS; vc++) begin
+        foreach (expected[vc][i]) if (expected[vc][i].id >= skippable_below[vc]) busy = 1'b1;
+        if (credit_left(vc) != 12'(REGION_ROWS - 1)) busy = 1'b1;
+        if (rx_tvalid[vc] || partial[vc].size() != 0) busy = 1'b1;
+      end
+      if (!busy) break;
+      waited++;
+      if (waited > limit) begin
+        for (int vc = 0; vc < VCS; vc++) begin
+          $display("  VC %0d: %0d packets waiting, credit %0d of %0d", vc, expected[vc].size(),
+                   credit_left(vc), REGION_ROWS - 1);
+        end
+        fail("packets or credit not returned");
+      end
+    end
+    for (int vc = 0; vc < VCS; vc++) begin
+      lost_packets += expected[vc].size();
+      expected[vc].delete();
+      cut_pending[vc] = 1'b0;
+    end
+  endtask
+
+  task automatic run_traffic(int cycles, int errors_per_thousand);
+    sender_enable = 1'b1;
+    for (int c = 0; c < cycles; c++) begin
+      @(posedge user_clk);
+      if ($urandom_range(999) < errors_per_thousand) inject(1'b0, 1'b0);
+      if ($urandom_range(999) < errors_per_thousand) inject(1'b1, $urandom_range(2) == 0);
+      for (int vc = 0; vc < VCS; vc++) begin
+        if ($urandom_range(299) == 0) sink_stalled[vc] = !sink_stalled[vc];
+      end
+    end
+    for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
+  endtask
+
+  task automatic wait_open(int limit);
+    for (int c = 0; c < limit; c++) begin
+      @(posedge user_clk);
+      if (u_dut.user_open) return;
+    end
+    fail("ports did not open");
+  endtask
+
+  string mode;
+  int seed;
+  bit trace;
+
+  initial begin
+    seed = 1;
+    mode = "traffic";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("mode=%s", mode));
+    void'($urandom(seed));
+    trace = $test$plusargs("trace");
+    $display("vc_rx_buf: LANES=%0d VCS=%0d RX_FRAMES=%0d region %0d rows, mode %s, seed %0d",
+             LANES, VCS, RX_FRAMES, REGION_ROWS, mode, seed);
+    rx_tready = '0;
+    sender_enable = 1'b0;
+    sender_pause = 1'b0;
+    rewind_percent = 10;
+    abandon_percent = 3;
+    free_percent = 5;
+    gap_percent = 10;
+    for (int vc = 0; vc < VCS; vc++) begin
+      ready_percent[vc] = 50 + 15 * vc;
+      rows_sent[vc] = '0;
+      sink_stalled[vc] = 1'b0;
+    end
+
+    repeat (6) @(posedge link_clk);
+    link_rst_n = 1'b1;
+    @(posedge user_clk);
+    user_rst_n = 1'b1;
+    wait_open(200);
+    @(posedge link_clk);
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (credit_left(vc) != 12'(REGION_ROWS - 1))
+        fail("first credit limit is not the region less one");
+    end
+    $display("ports open, credit %0d rows per VC", REGION_ROWS - 1);
+
+    // Random traffic with commits, rewinds, stalls and errors
+    run_traffic(8000, 6);
+    drain(40000);
+    $display("random traffic: %0d packets, %0d cut, credit back", delivered_packets, cut_packets);
+
+    // Flush on uncorrectable rows while the user stalls
+    for (int i = 0; i < 6; i++) begin
+      for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
+      sender_enable = 1'b1;
+      repeat (400) @(posedge user_clk);
+      sender_enable = 1'b0;
+      repeat (100) @(posedge user_clk);
+      for (int j = 0; j < 4; j++) inject(1'b1, j[0]);
+      repeat (200) @(posedge user_clk);
+      for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
+      drain(40000);
+    end
+    if (seen_fail != injected_uncorrectable) begin
+      fail($sformatf(
+           "%0d rows counted uncorrectable, %0d injected", seen_fail, injected_uncorrectable));
+    end
+    if (seen_correct != injected_correctable) begin
+      fail($sformatf("%0d rows counted corrected, %0d injected", seen_correct, injected_correctable
+           ));
+    end
+    $display("error flushes: %0d corrected, %0d uncorrectable rows, %0d packets cut", seen_correct,
+             seen_fail, cut_packets);
+
+    if (mode == "link_reset" || mode == "all") begin
+      // Link reset with rows held by a stalled user
+      for (int i = 0; i < 3; i++) begin
+        int held[VCS];
+        int committed_base[VCS];
+        int popped_base[VCS];
+        for (int vc = 0; vc < VCS; vc++) begin
+          committed_base[vc] = rows_committed[vc];
+          popped_base[vc] = popped_rows[vc];
+        end
+        for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
+        sender_enable = 1'b1;
+        repeat (300 + $urandom_range(300)) @(posedge user_clk);
+        sender_enable = 1'b0;
+        sender_pause  = 1'b1;
+        do @(posedge link_clk); while (send_busy);
+        repeat (100) @(posedge link_clk);
+        @(posedge link_clk);
+        credit_check_hold = 4;
+        link_reset <= 1'b1;
+        @(posedge link_clk);
+        link_reset <= 1'b0;
+        for (int vc = 0; vc < VCS; vc++) begin
+          int unread;
+          unread = (rows_committed[vc] - committed_base[vc]) - (popped_rows[vc] - popped_base[vc]);
+          held[vc] = unread - ((unread < OUTPUT_FIFO_BEATS) ? unread : OUTPUT_FIFO_BEATS);
+          rows_sent[vc] = '0;
+        end
+        // The receiver ends every open packet with an error end row
+        for (int vc = 0; vc < VCS; vc++) begin
+          if (packet_open[vc]) begin
+            abandon(vc);
+            held[vc]++;
+          end
+        end
+        repeat (4) @(posedge link_clk);
+        for (int vc = 0; vc < VCS; vc++) begin
+          if (credit_limit[vc] != 12'(REGION_ROWS - 1 - held[vc])) begin
+            fail($sformatf(
+                 "VC %0d limit %0d after link reset, expected %0d with %0d rows held",
+                 vc,
+                 credit_limit[vc],
+                 REGION_ROWS - 1 - held[vc],
+                 held[vc]
+                 ));
+          end
+        end
+        sender_pause = 1'b0;
+        $display("link reset %0d: limits re-based with rows held", i);
+        drain(40000);
+      end
+    end
+
+    if (seen_fail != injected_uncorrectable || seen_correct != injected_correctable) begin
+      fail("EDAC counts differ from the injected errors");
+    end
+
+    if (mode == "user_reset" || mode == "all") begin
+      // Reset of the user domain alone, the link keeps sending
+      for (int i = 0; i < 3; i++) begin
+        int emptied_before[VCS];
+        for (int vc = 0; vc < VCS; vc++) emptied_before[vc] = emptied_count[vc];
+        run_traffic(600 + $urandom_range(600), 0);
+        sender_enable = 1'b1;
+        @(posedge user_clk);
+        user_rst_n <= 1'b0;
+        for (int vc = 0; vc < VCS; vc++) skippable_below[vc] = next_id[vc];
+        repeat (4 + $urandom_range(
+            40
+        )) begin
+          @(posedge user_clk);
+          if (rx_tvalid != '0) fail("receive port valid during its reset");
+        end
+        user_rst_n <= 1'b1;
+        @(posedge user_clk);
+        if (rx_tvalid != '0) fail("receive port valid in the first cycle after reset");
+        wait_open(4000);
+        for (int vc = 0; vc < VCS; vc++) begin
+          if (emptied_count[vc] != emptied_before[vc] + 1)
+            fail($sformatf("VC %0d not emptied once", vc));
+        end
+        $display("user reset %0d: buffers emptied, ports open again", i);
+      end
+      drain(40000);
+      $display("user domain resets: %0d packets, %0d lost, credit back", delivered_packets,
+               lost_packets);
+    end
+
+    if (mode == "link_rst" || mode == "all") begin
+      // Reset of the link domain alone, between frames but inside packets
+      for (int i = 0; i < 3; i++) begin
+        run_traffic(600 + $urandom_range(600), 0);
+        sender_pause = 1'b1;
+        do @(posedge link_clk); while (send_busy);
+        @(posedge link_clk);
+        credit_check_hold = 40;
+        link_rst_n <= 1'b0;
+        for (int vc = 0; vc < VCS; vc++) begin
+          skippable_below[vc] = next_id[vc];
+          packet_open[vc] = 1'b0;
+          rows_sent[vc] = '0;
+          rows_committed[vc] = 0;
+          injected_rows[vc].delete();
+        end
+        repeat (4 + $urandom_range(20)) @(posedge link_clk);
+        link_rst_n <= 1'b1;
+        sender_pause = 1'b0;
+        wait (!u_dut.user_open);
+        wait_open(4000);
+        $display("link reset %0d: ports open again", i);
+      end
+      drain(40000);
+      $display("link domain resets: %0d packets, %0d cut, %0d lost", delivered_packets,
+               cut_packets, lost_packets);
+    end
+    $display("%0d packets received, %0d cut, %0d lost to resets", delivered_packets, cut_packets,
+             lost_packets);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Rows taken out of the output FIFO by the user, from the model
+  int popped_rows[VCS];
+
+  always @(posedge user_clk) begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (user_rst_n && rx_tvalid[vc] && rx_tready[vc]) popped_rows[vc]++;
+    end
+  end
+
+endmodule

@@ -1,0 +1,748 @@
+// Transmit VC buffer unit test
+
+`timescale 1ns / 1ps
+
+module tb_vc_tx_buf #(
+    parameter int LANES = 4,
+    parameter int VCS = 4,
+    parameter int TX_FRAMES = 4
+);
+
+  // Sizes restated from the specification
+  localparam int ROW_BYTES = 4 * LANES;
+  localparam int UNIT_ROWS = (64 + LANES - 1) / LANES;
+  localparam int REGION_ROWS = TX_FRAMES * UNIT_ROWS;
+  localparam int FRAME_WORDS_RAW = (32 * LANES < 64) ? 32 * LANES : 64;
+  localparam int FRAME_ROWS = (FRAME_WORDS_RAW - FRAME_WORDS_RAW % LANES) / LANES;
+  localparam int BYTES_BITS = $clog2(ROW_BYTES + 1);
+  localparam int CYCLE_LIMIT = 400000;
+
+  // RAM geometry, from the row layout and the two-port wrapper's documentation
+  localparam int WORD_CODE_BITS = 39;
+  localparam int SIDEBAND_BITS = $clog2(ROW_BYTES) + 2;
+  localparam int SIDEBAND_CODE_BITS = ldg_pkg::secded_width(SIDEBAND_BITS);
+  localparam int RAM_WORDS = VCS * REGION_ROWS;
+  localparam int RAM_WIDTH = LANES * WORD_CODE_BITS + SIDEBAND_CODE_BITS;
+  localparam bit MACRO = RAM_WORDS * RAM_WIDTH > 4096;
+  localparam int MACRO_DEPTH = (RAM_WORDS <= 256) ? 256 : (RAM_WORDS <= 512) ? 512 : 1024;
+  localparam int MACRO_ROWS = (RAM_WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int MACRO_COLUMNS = (RAM_WIDTH + 31) / 32;
+
+  typedef enum {
+    INJECT_NONE,
+    INJECT_CORRECTABLE,
+    INJECT_UNCORRECTABLE
+  } inject_e;
+
+  typedef struct {
+    int id;
+    int length;
+    bit user;
+    int first_row;
+  } packet_t;
+
+  // Clocks and resets
+  logic user_clk = 1'b0;
+  logic link_clk = 1'b0;
+  logic user_rst_n = 1'b0;
+  logic link_rst_n = 1'b0;
+
+  always #5.208 user_clk = !user_clk;
+  initial begin
+    #1.7;
+    forever #6.4 link_clk = !link_clk;
+  end
+
+  // DUT ports
+  logic [VCS-1:0] tx_tvalid;
+  logic [VCS-1:0] tx_tready;
+  logic [VCS-1:0][LANES*32-1:0] tx_tdata;
+  logic [VCS-1:0][LANES*4-1:0] tx_tkeep;
+  logic [VCS-1:0] tx_tlast;
+  logic [VCS-1:0] tx_tuser;
+  logic link_reset;
+  logic [5:0] frame_rows;
+  logic [VCS-1:0] vc_ready;
+  logic rd_en;
+  logic [2:0] rd_vc;
+  logic rd_last_ahead;
+  logic rd_valid;
+  logic [LANES-1:0][31:0] rd_data;
+  logic rd_last;
+  logic [BYTES_BITS-1:0] rd_bytes;
+  logic rd_user_error;
+  logic rd_corrected;
+  logic rd_fail;
+  logic [VCS-1:0] drop_event;
+
+  ldg_vc_tx_buf #(
+      .LANES(LANES),
+      .VCS(VCS),
+      .TX_FRAMES(TX_FRAMES)
+  ) u_dut (
+      .i_user_clk     (user_clk),
+      .i_user_rst_n   (user_rst_n),
+      .i_link_clk     (link_clk),
+      .i_link_rst_n   (link_rst_n),
+      .i_tx_tvalid    (tx_tvalid),
+      .o_tx_tready    (tx_tready),
+      .i_tx_tdata     (tx_tdata),
+      .i_tx_tkeep     (tx_tkeep),
+      .i_tx_tlast     (tx_tlast),
+      .i_tx_tuser     (tx_tuser),
+      .i_link_reset   (link_reset),
+      .i_frame_rows   (frame_rows),
+      .o_vc_ready     (vc_ready),
+      .i_rd_en        (rd_en),
+      .i_rd_vc        (rd_vc),
+      .o_rd_last_ahead(rd_last_ahead),
+      .o_rd_valid     (rd_valid),
+      .o_rd_data      (rd_data),
+      .o_rd_last      (rd_last),
+      .o_rd_bytes     (rd_bytes),
+      .o_rd_user_error(rd_user_error),
+      .o_rd_corrected (rd_corrected),
+      .o_rd_fail      (rd_fail),
+      .o_drop_event   (drop_event)
+  );
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endfunction
+
+  // Cycle watchdog
+  int link_cycles;
+  always @(posedge link_clk) begin
+    link_cycles++;
+    if (link_cycles > CYCLE_LIMIT) fail("watchdog expired");
+  end
+
+  // Packet contents
+  function automatic logic [7:0] packet_byte(int vc, int id, int index);
+    int unsigned mix;
+    mix = (vc * 32'h9E3779B1) ^ (id * 32'h85EBCA77) ^ (index * 32'hC2B2AE3D);
+    mix ^= mix >> 15;
+    mix *= 32'h2C1B3C6D;
+    mix ^= mix >> 12;
+    return mix[7:0];
+  endfunction
+
+  // Expected packets per VC, in the order accepted at the port
+  packet_t expected[VCS][$];
+  int skippable_below[VCS];
+  int next_id[VCS];
+  int rows_accepted[VCS];
+  int delivered_packets;
+  int lost_packets;
+  int error_packets;
+  int expected_drops;
+  int seen_drops;
+  int corrected_rows;
+  int failed_rows;
+  int injected_correctable;
+  int injected_uncorrectable;
+  int stall_cycles;
+
+  // Source, one packet generator per port
+  bit source_enable[VCS];
+  int source_gap_percent;
+  int max_packet_bytes;
+  int source_id[VCS];
+  int source_length[VCS];
+  bit source_user[VCS];
+  int source_beat[VCS];
+  bit source_active[VCS];
+  bit source_dropping[VCS];
+
+  function automatic void new_packet(int vc);
+    int kind;
+    kind = $urandom_range(9);
+    source_id[vc] = next_id[vc];
+    next_id[vc]++;
+    if (kind < 3) source_length[vc] = $urandom_range(ROW_BYTES, 1);
+    else if (kind < 5) source_length[vc] = ROW_BYTES * $urandom_range(FRAME_ROWS + 1, 1);
+    else source_length[vc] = $urandom_range(max_packet_bytes, 1);
+    source_user[vc]   = ($urandom_range(15) == 0);
+    source_beat[vc]   = 0;
+    source_active[vc] = 1'b1;
+  endfunction
+
+  // Build the next beat of a port into the next_* values
+  logic [LANES*32-1:0] next_data;
+  logic [LANES*4-1:0] next_keep;
+  logic next_last;
+  logic next_user;
+
+  function automatic void build_beat(int vc);
+    int beats;
+    int remaining;
+    beats = (source_length[vc] + ROW_BYTES - 1) / ROW_BYTES;
+    for (int b = 0; b < ROW_BYTES; b++) begin
+      next_data[8*b+:8] = packet_byte(vc, source_id[vc], source_beat[vc] * ROW_BYTES + b);
+    end
+    next_last = (source_beat[vc] == beats - 1);
+    remaining = source_length[vc] - source_beat[vc] * ROW_BYTES;
+    next_keep = $urandom;
+    if (next_last) begin
+      // Highest kept byte marks the end, lower bits are free
+      next_keep = $urandom & ((1 << (remaining - 1)) - 1);
+      if (remaining > 1 || $urandom_range(1)) next_keep[remaining-1] = 1'b1;
+      if (remaining == 1 && !next_keep[0]) next_keep = '0;
+    end
+    next_user = next_last ? source_user[vc] : 1'($urandom_range(1));
+  endfunction
+
+  always @(posedge user_clk) begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (!user_rst_n) begin
+        // The port's own packet is abandoned with the reset of its domain
+        tx_tvalid[vc] <= 1'b0;
+        source_active[vc]   = 1'b0;
+        source_dropping[vc] = 1'b0;
+      end else begin
+        if (tx_tvalid[vc] && tx_tready[vc]) begin
+          if (source_beat[vc] == 0) begin
+            expected[vc].push_back('{source_id[vc], source_length[vc], source_user[vc],
+                                   rows_accepted[vc]});
+          end
+          if (trace && vc == 2) begin
+            $display("%0t accept VC %0d id %0d beat %0d last %0b keep %h drop %0b open %0b", $time,
+                     vc, source_id[vc], source_beat[vc], tx_tlast[vc], tx_tkeep[vc],
+                     u_dut.u_write.drop_until_last_r[vc], u_dut.user_open);
+          end
+          if (!source_dropping[vc]) rows_accepted[vc]++;
+          if (tx_tlast[vc]) source_dropping[vc] = 1'b0;
+          source_beat[vc]++;
+          if (tx_tlast[vc]) source_active[vc] = 1'b0;
+          tx_tvalid[vc] <= 1'b0;
+        end else if (tx_tvalid[vc] && !tx_tready[vc]) begin
+          stall_cycles++;
+        end
+        if (!tx_tvalid[vc] || tx_tready[vc]) begin
+          if (!source_active[vc] && source_enable[vc]) new_packet(vc);
+          if (source_active[vc] && $urandom_range(99) >= source_gap_percent) begin
+            build_beat(vc);
+            tx_tdata[vc]  <= next_data;
+            tx_tkeep[vc]  <= next_keep;
+            tx_tlast[vc]  <= next_last;
+            tx_tuser[vc]  <= next_user;
+            tx_tvalid[vc] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Framer model
+  typedef struct {
+    int vc;
+    int row;
+    bit dropped;
+  } flight_t;
+
+  flight_t flight[$];
+  bit framer_enable;
+  int framer_gap_percent;
+  bit in_frame;
+  int frame_vc;
+  int frame_count;
+  int next_row[VCS];
+  int idle_wait;
+  logic [7:0] partial[VCS][$];
+  bit partial_open[VCS];
+  int partial_first_row[VCS];
+  inject_e injected[VCS][int];
+
+  // Find the row after the packet that holds a given row
+  function automatic int row_after_packet(int vc, int row);
+    foreach (expected[vc][i]) begin
+      if (row >= expected[vc][i].first_row &&
+          row < expected[vc][i].first_row + (expected[vc][i].length + ROW_BYTES - 1) / ROW_BYTES) begin
+        return expected[vc][i].first_row + (expected[vc][i].length + ROW_BYTES - 1) / ROW_BYTES;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Match a delivered packet to the expected head, skipping lost packets
+  // A packet that ends with the user error flag is either a packet sent with
+  // tuser or one cut by a reset of the user domain, which counts as a drop.
+  typedef enum {
+    END_GOOD,
+    END_USER,
+    END_FAIL
+  } end_e;
+
+  function automatic void deliver(int vc, end_e kind, int compare_bytes);
+    packet_t head;
+    bit whole;
+    bit prefix;
+    forever begin
+      if (expected[vc].size() == 0) fail($sformatf("VC %0d delivered a packet nobody sent", vc));
+      head   = expected[vc][0];
+      prefix = (partial_first_row[vc] == head.first_row) && (compare_bytes <= head.length);
+      for (int b = 0; b < compare_bytes && prefix; b++) begin
+        if (partial[vc][b] != packet_byte(vc, head.id, b)) prefix = 1'b0;
+      end
+      whole = prefix && (partial[vc].size() == head.length) && (head.user == (kind == END_USER));
+      if (kind == END_FAIL && prefix) break;
+      if (kind != END_FAIL && whole) break;
+      if (kind == END_USER && prefix) begin
+        expected_drops++;
+        break;
+      end
+      if (head.id < skippable_below[vc]) begin
+        void'(expected[vc].pop_front());
+        lost_packets++;
+      end else begin
+        foreach (expected[vc][i]) begin
+          $display("  expected VC %0d id %0d length %0d first row %0d", vc, expected[vc][i].id,
+                   expected[vc][i].length, expected[vc][i].first_row);
+          if (i > 4) break;
+        end
+        $display("  delivered from row %0d, lost below id %0d", partial_first_row[vc],
+                 skippable_below[vc]);
+        fail($sformatf(
+             "VC %0d packet %0d: delivered %0d bytes (%s), expected %0d bytes user %0b",
+             vc,
+             head.id,
+             partial[vc].size(),
+             kind.name(),
+             head.length,
+             head.user
+             ));
+      end
+    end
+    void'(expected[vc].pop_front());
+    if (kind == END_FAIL || !whole) error_packets++;
+    else delivered_packets++;
+    partial[vc].delete();
+    partial_open[vc] = 1'b0;
+  endfunction
+
+  // Take rows coming back two cycles after issue
+  function automatic void take_row();
+    flight_t row;
+    if (rd_valid) begin
+      if (flight.size() == 0) fail("row returned with nothing in flight");
+      row = flight.pop_front();
+      if (trace)
+        $display(
+            "%0t return VC %0d row %0d dropped %0b fail %0b corrected %0b last %0b",
+            $time,
+            row.vc,
+            row.row,
+            row.dropped,
+            rd_fail,
+            rd_corrected,
+            rd_last
+        );
+      if (!row.dropped) begin
+        inject_e kind;
+        kind = injected[row.vc].exists(row.row) ? injected[row.vc][row.row] : INJECT_NONE;
+        if (rd_corrected) corrected_rows++;
+        if (rd_fail) failed_rows++;
+        if (rd_fail != (kind == INJECT_UNCORRECTABLE)) begin
+          fail($sformatf(
+               "VC %0d row %0d: fail %0b, injected %s", row.vc, row.row, rd_fail, kind.name()));
+        end
+        if (rd_corrected != (kind == INJECT_CORRECTABLE)) begin
+          fail($sformatf(
+               "VC %0d row %0d: corrected %0b, injected %s",
+               row.vc,
+               row.row,
+               rd_corrected,
+               kind.name()
+               ));
+        end
+        if (!partial_open[row.vc]) begin
+          partial_open[row.vc] = 1'b1;
+          partial_first_row[row.vc] = row.row;
+        end
+        if (rd_fail) begin
+          // Rows issued after the failed one are dropped, as the framer does
+          foreach (flight[i]) if (flight[i].vc == row.vc) flight[i].dropped = 1'b1;
+          next_row[row.vc] = row_after_packet(row.vc, row.row);
+          if (next_row[row.vc] < 0) fail("failed row outside every packet");
+          deliver(row.vc, END_FAIL, partial[row.vc].size());
+          if (in_frame && frame_vc == row.vc) begin
+            in_frame  = 1'b0;
+            idle_wait = 1;
+          end
+        end else begin
+          if (!rd_last && rd_bytes != BYTES_BITS'(ROW_BYTES)) fail("row inside a packet not full");
+          for (int b = 0; b < int'(rd_bytes); b++)
+          partial[row.vc].push_back(rd_data[b/4][8*(b%4)+:8]);
+          if (rd_last && rd_user_error) begin
+            deliver(row.vc, END_USER, partial[row.vc].size());
+          end else if (rd_last) begin
+            deliver(row.vc, END_GOOD, partial[row.vc].size());
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Issue reads like the framer: a frame of up to FRAME_ROWS rows of one VC
+  always @(posedge link_clk) begin
+    if (!link_rst_n) begin
+      rd_en <= 1'b0;
+      in_frame  = 1'b0;
+      idle_wait = 1;
+      flight.delete();
+      for (int vc = 0; vc < VCS; vc++) begin
+        partial[vc].delete();
+        partial_open[vc] = 1'b0;
+      end
+    end else begin
+      if (rd_en) begin
+        flight.push_back('{int'(rd_vc), next_row[rd_vc], 1'b0});
+        next_row[rd_vc]++;
+        frame_count++;
+        if (rd_last_ahead || frame_count == int'(frame_rows)) begin
+          in_frame  = 1'b0;
+          idle_wait = 1 + $urandom_range(framer_gap_percent / 20);
+        end
+      end
+      if (trace && (rd_en || rd_valid)) begin
+        $display("%0t issue %0b vc %0d ahead %0b unread %0d ready %b | ret %0b last %0b fail %0b",
+                 $time, rd_en, rd_vc, rd_last_ahead, u_dut.u_read.unread[rd_vc], vc_ready,
+                 rd_valid, rd_last, rd_fail);
+      end
+      take_row();
+      rd_en <= 1'b0;
+      link_reset <= 1'b0;
+      if (link_reset_request) begin
+        link_reset_request = 1'b0;
+        link_reset <= 1'b1;
+        cut_partly_sent();
+        in_frame  = 1'b0;
+        idle_wait = 2;
+      end else if (in_frame) begin
+        if ($urandom_range(99) >= framer_gap_percent) begin
+          rd_en <= 1'b1;
+          rd_vc <= 3'(frame_vc);
+        end
+      end else if (idle_wait > 0) begin
+        idle_wait--;
+      end else if (framer_enable && vc_ready != '0) begin
+        int pick;
+        pick = $urandom_range(VCS - 1);
+        while (!vc_ready[pick]) pick = (pick + 1) % VCS;
+        in_frame = 1'b1;
+        frame_vc = pick;
+        frame_count = 0;
+        rd_en <= 1'b1;
+        rd_vc <= 3'(pick);
+      end
+    end
+  end
+
+  // Cut the packets the framer has partly sent
+  // Rows in flight are dropped as the framer abandons its frame. A packet
+  // with some rows issued is lost, and it counts as a drop when its last row
+  // was not issued yet.
+  bit link_reset_request;
+
+  function automatic void cut_partly_sent();
+    foreach (flight[i]) flight[i].dropped = 1'b1;
+    for (int vc = 0; vc < VCS; vc++) begin
+      packet_t head;
+      int end_row;
+      partial[vc].delete();
+      partial_open[vc] = 1'b0;
+      if (expected[vc].size() == 0) continue;
+      head = expected[vc][0];
+      end_row = head.first_row + (head.length + ROW_BYTES - 1) / ROW_BYTES;
+      if (next_row[vc] > head.first_row) begin
+        if (next_row[vc] < end_row) expected_drops++;
+        void'(expected[vc].pop_front());
+        lost_packets++;
+        next_row[vc] = end_row;
+      end
+    end
+  endfunction
+
+  // Count drop events
+  always @(posedge link_clk) begin
+    if (link_rst_n) seen_drops += $countones(drop_event);
+    if (trace && link_rst_n && drop_event != 0) $display("%0t drop event %b", $time, drop_event);
+  end
+
+  // Inject errors into rows written but not yet read
+  int inject_address;
+  int inject_bits[2];
+  int inject_count;
+  event inject_request;
+
+  if (!MACRO) begin : g_inject_flop
+    always @(inject_request) begin
+      for (int i = 0; i < inject_count; i++) begin
+        u_dut.u_ram.g_flop.memory[inject_address][inject_bits[i]] ^= 1'b1;
+      end
+    end
+  end else begin : g_inject_macro
+    for (genvar r = 0; r < MACRO_ROWS; r++) begin : g_row
+      for (genvar c = 0; c < MACRO_COLUMNS; c++) begin : g_column
+        always @(inject_request) begin
+          for (int i = 0; i < inject_count; i++) begin
+            if (inject_address / MACRO_DEPTH == r && inject_bits[i] / 32 == c) begin
+              u_dut.u_ram.g_macro.g_row[r].g_column[c].g_shape.u_macro.memory[inject_address % MACRO_DEPTH][inject_bits[i] % 32] ^= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic inject(inject_e kind);
+    int vc;
+    int written;
+    int low;
+    int row;
+    int position;
+    vc = $urandom_range(VCS - 1);
+    written = int'(u_dut.u_write.written_r[vc]);
+    low = next_row[vc] + 4;
+    if (written - 3 < low) return;
+    row = $urandom_range(written - 3, low);
+    if (injected[vc].exists(row)) return;
+    inject_address = vc * REGION_ROWS + row % REGION_ROWS;
+    position = $urandom_range(LANES);
+    if (position == LANES) begin
+      inject_bits[0] = LANES * WORD_CODE_BITS + $urandom_range(SIDEBAND_CODE_BITS - 1);
+      inject_bits[1] = LANES * WORD_CODE_BITS + $urandom_range(SIDEBAND_CODE_BITS - 1);
+    end else begin
+      inject_bits[0] = position * WORD_CODE_BITS + $urandom_range(WORD_CODE_BITS - 1);
+      inject_bits[1] = position * WORD_CODE_BITS + $urandom_range(WORD_CODE_BITS - 1);
+    end
+    if (kind == INJECT_UNCORRECTABLE && inject_bits[0] == inject_bits[1]) return;
+    inject_count = (kind == INJECT_UNCORRECTABLE) ? 2 : 1;
+    injected[vc][row] = kind;
+    if (trace)
+      $display(
+          "%0t inject %s VC %0d row %0d (next %0d written %0d) bits %0d %0d",
+          $time,
+          kind.name(),
+          vc,
+          row,
+          next_row[vc],
+          written,
+          inject_bits[0],
+          inject_bits[1]
+      );
+    if (kind == INJECT_UNCORRECTABLE) injected_uncorrectable++;
+    else injected_correctable++;
+    ->inject_request;
+    // Let the flip land before the next request reuses the address
+    #0.01;
+  endtask
+
+  // Wait for every accepted packet to come out
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    for (int vc = 0; vc < VCS; vc++) source_enable[vc] = 1'b0;
+    framer_enable = 1'b1;
+    forever begin
+      bit busy;
+      @(posedge link_clk);
+      busy = 1'b0;
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (source_active[vc] || tx_tvalid[vc]) busy = 1'b1;
+        foreach (expected[vc][i]) if (expected[vc][i].id >= skippable_below[vc]) busy = 1'b1;
+      end
+      if (!busy && flight.size() == 0) begin
+        for (int vc = 0; vc < VCS; vc++) begin
+          lost_packets += expected[vc].size();
+          expected[vc].delete();
+        end
+        break;
+      end
+      waited++;
+      if (waited > limit) begin
+        for (int vc = 0; vc < VCS; vc++) begin
+          $display("  VC %0d: %0d packets waiting, source active %0b, ready %0b", vc,
+                   expected[vc].size(), source_active[vc], vc_ready[vc]);
+        end
+        fail("packets not delivered");
+      end
+    end
+  endtask
+
+  // Mark everything accepted so far as possibly lost
+  function automatic void allow_loss();
+    for (int vc = 0; vc < VCS; vc++) begin
+      skippable_below[vc] = next_id[vc];
+    end
+  endfunction
+
+  // Start a new row numbering after a re-base
+  function automatic void restart_rows();
+    for (int vc = 0; vc < VCS; vc++) begin
+      next_row[vc] = 0;
+      rows_accepted[vc] = 0;
+      injected[vc].delete();
+      foreach (expected[vc][i]) expected[vc][i].first_row = -1000000;
+    end
+  endfunction
+
+  task automatic run_traffic(int cycles, bit errors);
+    for (int vc = 0; vc < VCS; vc++) source_enable[vc] = 1'b1;
+    for (int c = 0; c < cycles; c++) begin
+      @(posedge user_clk);
+      if (errors && $urandom_range(199) == 0) inject(INJECT_CORRECTABLE);
+      if (errors && $urandom_range(299) == 0) inject(INJECT_UNCORRECTABLE);
+    end
+  endtask
+
+  task automatic wait_open(int limit);
+    for (int c = 0; c < limit; c++) begin
+      @(posedge user_clk);
+      if (u_dut.user_open) return;
+    end
+    fail("ports did not open");
+  endtask
+
+  task automatic wait_rebase(int limit);
+    for (int c = 0; c < limit; c++) begin
+      @(posedge user_clk);
+      if (u_dut.user_rebase) begin
+        // Let the ports stay closed for a whole cycle first
+        @(posedge user_clk);
+        return;
+      end
+    end
+    fail("no re-base after reset");
+  endtask
+
+  string mode;
+  int seed;
+  bit trace;
+
+  initial begin
+    seed = 1;
+    mode = "traffic";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("mode=%s", mode));
+    void'($urandom(seed));
+    trace = $test$plusargs("trace");
+    $display("vc_tx_buf: LANES=%0d VCS=%0d TX_FRAMES=%0d region %0d rows, mode %s, seed %0d",
+             LANES, VCS, TX_FRAMES, REGION_ROWS, mode, seed);
+    tx_tvalid = '0;
+    tx_tdata = '0;
+    tx_tkeep = '0;
+    tx_tlast = '0;
+    tx_tuser = '0;
+    link_reset = 1'b0;
+    link_reset_request = 1'b0;
+    frame_rows = 6'(FRAME_ROWS);
+    rd_vc = '0;
+    framer_enable = 1'b1;
+    framer_gap_percent = 10;
+    source_gap_percent = 20;
+    max_packet_bytes = ROW_BYTES * FRAME_ROWS * 3;
+    for (int vc = 0; vc < VCS; vc++) begin
+      source_enable[vc]   = 1'b0;
+      skippable_below[vc] = 0;
+    end
+
+    repeat (6) @(posedge link_clk);
+    link_rst_n = 1'b1;
+    @(posedge user_clk);
+    user_rst_n = 1'b1;
+    wait_open(200);
+    $display("ports open after reset");
+
+    // Random traffic with errors
+    run_traffic(6000, 1'b1);
+    drain(20000);
+    $display("random traffic: %0d packets, %0d corrected, %0d failed rows", delivered_packets,
+             corrected_rows, failed_rows);
+
+    // Fill every region, then let the framer empty it
+    framer_enable = 1'b0;
+    run_traffic(REGION_ROWS * VCS * 3, 1'b0);
+    if (stall_cycles == 0) fail("ports never stalled on a full region");
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (tx_tready[vc]) fail($sformatf("VC %0d ready with its region full", vc));
+    end
+    $display("regions full, %0d stalled beat cycles", stall_cycles);
+    framer_enable = 1'b1;
+    run_traffic(3000, 1'b1);
+    drain(20000);
+    $display("refilled and drained: %0d packets", delivered_packets);
+
+    if (mode == "link_reset" || mode == "all") begin
+      // Link reset pulses in mid-traffic
+      for (int i = 0; i < 8; i++) begin
+        run_traffic(300 + $urandom_range(400), 1'b0);
+        link_reset_request = 1'b1;
+        @(posedge link_clk);
+        @(posedge link_clk);
+      end
+      drain(20000);
+      $display("link reset pulses: %0d packets, %0d cut", delivered_packets, lost_packets);
+    end
+
+    if (mode == "user_reset" || mode == "all") begin
+      for (int i = 0; i < 3; i++) begin
+        run_traffic(500 + $urandom_range(500), 1'b0);
+        @(posedge user_clk);
+        user_rst_n <= 1'b0;
+        allow_loss();
+        repeat (4 + $urandom_range(20)) @(posedge user_clk);
+        if (tx_tready != '0) fail("port ready during its reset");
+        user_rst_n <= 1'b1;
+        @(posedge user_clk);
+        if (tx_tready != '0) fail("port ready in the first cycle after reset");
+        // The framer sends what was written and ends cut packets
+        wait_rebase(20000);
+        if (flight.size() != 0) fail("rows in flight at the re-base");
+        restart_rows();
+        wait_open(2000);
+        $display("user reset %0d: ports open again", i);
+      end
+      drain(20000);
+      $display("user domain resets: %0d packets, %0d lost, %0d ended in error", delivered_packets,
+               lost_packets, error_packets);
+    end
+
+    if (mode == "link_rst" || mode == "all") begin
+      for (int i = 0; i < 3; i++) begin
+        run_traffic(500 + $urandom_range(500), 1'b0);
+        @(posedge link_clk);
+        link_rst_n <= 1'b0;
+        repeat (4 + $urandom_range(20)) @(posedge link_clk);
+        link_rst_n <= 1'b1;
+        @(posedge user_clk);
+        // Ports close, the buffer empties and the cut port packets are dropped
+        wait_rebase(2000);
+        allow_loss();
+        for (int vc = 0; vc < VCS; vc++) begin
+          if (source_active[vc] && source_beat[vc] != 0 && !source_dropping[vc]) begin
+            expected_drops++;
+            source_dropping[vc] = 1'b1;
+            if (trace) $display("%0t expect port drop VC %0d id %0d", $time, vc, source_id[vc]);
+          end
+        end
+        restart_rows();
+        wait_open(2000);
+        $display("link reset %0d: ports open again", i);
+      end
+      drain(20000);
+      $display("link domain resets: %0d packets, %0d lost", delivered_packets, lost_packets);
+    end
+
+    if (seen_drops != expected_drops) begin
+      fail($sformatf("%0d drop events, expected %0d", seen_drops, expected_drops));
+    end
+    if (corrected_rows == 0 || failed_rows == 0) fail("error injection did not reach the output");
+    $display("%0d packets delivered, %0d ended in error, %0d lost to resets, %0d drops counted",
+             delivered_packets, error_packets, lost_packets, seen_drops);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,315 @@
+// Receive VC buffer
+
+module ldg_vc_rx_buf
+  import ldg_pkg::*;
+#(
+    parameter int LANES = 4,
+    parameter int VCS = 4,
+    parameter int RX_FRAMES = 16
+) (
+    input logic i_user_clk,
+    input logic i_user_rst_n,
+    input logic i_link_clk,
+    input logic i_link_rst_n,
+
+    // Retry layer
+    input  logic                                                        i_link_reset,
+    input  logic                                                        i_wr_valid,
+    input  vc_t                                                         i_wr_vc,
+    input  logic    [                         LANES-1:0][WORD_BITS-1:0] i_wr_data,
+    input  logic                                                        i_wr_last,
+    input  logic    [$clog2(LANES*BYTES_PER_WORD+1)-1:0]                i_wr_bytes,
+    input  logic                                                        i_wr_error,
+    input  logic                                                        i_commit,
+    input  logic                                                        i_rewind,
+    input  vc_t                                                         i_frame_vc,
+    input  logic                                                        i_free_valid,
+    input  vc_t                                                         i_free_vc,
+    input  logic    [                               5:0]                i_free_rows,
+    output credit_t [                           VCS-1:0]                o_credit_limit,
+    output logic    [                           VCS-1:0]                o_emptied,
+
+    // AXI4-Stream receive ports
+    output logic [VCS-1:0]                           o_rx_tvalid,
+    input  logic [VCS-1:0]                           i_rx_tready,
+    output logic [VCS-1:0][     LANES*WORD_BITS-1:0] o_rx_tdata,
+    output logic [VCS-1:0][LANES*BYTES_PER_WORD-1:0] o_rx_tkeep,
+    output logic [VCS-1:0]                           o_rx_tlast,
+    output logic [VCS-1:0]                           o_rx_tuser,
+
+    // Statistics, user clock
+    output logic [1:0] o_edac_correct,
+    output logic [1:0] o_edac_fail
+);
+
+  localparam int REGION_ROWS = RX_FRAMES * unit_rows(LANES);
+  localparam int RAM_WORDS = VCS * REGION_ROWS;
+  localparam int RAM_ADDR_BITS = $clog2(RAM_WORDS);
+  localparam int VC_INDEX_BITS = (VCS > 1) ? $clog2(VCS) : 1;
+  localparam int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1);
+  localparam int WORD_CODE_BITS = secded_width(WORD_BITS);
+  localparam int SIDEBAND_BITS = ROW_BYTES_BITS + 3;
+  localparam int SIDEBAND_CODE_BITS = secded_width(SIDEBAND_BITS);
+  localparam int RAM_WIDTH = LANES * WORD_CODE_BITS + SIDEBAND_CODE_BITS;
+
+  typedef logic [CREDIT_BITS-1:0] count_t;
+
+  typedef struct packed {
+    logic toggle;
+    logic error;
+    logic [ROW_BYTES_BITS-1:0] bytes;
+    logic last;
+  } sideband_t;
+
+  // Session
+  logic user_req;
+  logic user_open;
+  logic user_up;
+  logic user_rebase;
+  logic user_rebase_r;
+  logic link_ack;
+  logic link_open;
+  logic link_flush;
+  logic link_flush_settled;
+  logic link_flush_done;
+  logic link_rebase_done;
+  logic link_release;
+  logic link_user_back;
+
+  // Crossing counts
+  count_t [VCS-1:0] link_visible;
+  logic [VCS-1:0] link_visible_clear;
+  count_t [VCS-1:0] user_visible;
+  count_t [VCS-1:0] user_retired;
+  count_t [VCS-1:0] link_retired;
+
+  // RAM ports
+  logic [RAM_ADDR_BITS-1:0] ram_wr_addr;
+  sideband_t ram_wr_sideband;
+  logic [RAM_WIDTH-1:0] ram_wr_data;
+  logic ram_rd_en;
+  logic [RAM_ADDR_BITS-1:0] ram_rd_addr;
+  logic [RAM_WIDTH-1:0] ram_rd_data;
+  logic [LANES-1:0][WORD_BITS-1:0] dec_words;
+  sideband_t dec_sideband;
+  logic [LANES:0] dec_corrected;
+  logic [LANES:0] dec_fail;
+
+  // Sessions
+  ldg_vc_session_user u_session_user (
+      .i_clk       (i_user_clk),
+      .i_rst_n     (i_user_rst_n),
+      .i_link_rst_n(i_link_rst_n),
+      .i_ack       (link_ack),
+      .o_req       (user_req),
+      .o_open      (user_open),
+      .o_up        (user_up),
+      .o_rebase    (user_rebase)
+  );
+
+  // The settle start is used by the transmit buffer only
+  /* verilator lint_off PINCONNECTEMPTY */
+  ldg_vc_session_link u_session_link (
+      .i_clk          (i_link_clk),
+      .i_rst_n        (i_link_rst_n),
+      .i_req          (user_req),
+      .i_flush_done   (link_flush_done),
+      .i_rebase_done  (link_rebase_done),
+      .o_ack          (link_ack),
+      .o_open         (link_open),
+      .o_flush        (link_flush),
+      .o_flush_settled(link_flush_settled),
+      .o_release      (link_release),
+      .o_user_back    (link_user_back),
+      .o_settle_start ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Hold the read count crossing in reset for a cycle after each re-base
+  always_ff @(posedge i_user_clk) begin
+    user_rebase_r <= user_rebase;
+  end
+
+  // Link side
+  ldg_vc_rx_write #(
+      .LANES(LANES),
+      .VCS(VCS),
+      .REGION_ROWS(REGION_ROWS),
+      .COUNT_BITS(CREDIT_BITS),
+      .VC_INDEX_BITS(VC_INDEX_BITS),
+      .RAM_ADDR_BITS(RAM_ADDR_BITS),
+      .ROW_BYTES_BITS(ROW_BYTES_BITS)
+  ) u_write (
+      .i_clk          (i_link_clk),
+      .i_rst_n        (i_link_rst_n),
+      .i_open         (link_open),
+      .i_flush        (link_flush),
+      .i_flush_settled(link_flush_settled),
+      .i_release      (link_release),
+      .i_user_back    (link_user_back),
+      .o_flush_done   (link_flush_done),
+      .o_rebase_done  (link_rebase_done),
+      .i_link_reset   (i_link_reset),
+      .i_wr_valid     (i_wr_valid),
+      .i_wr_vc        (VC_INDEX_BITS'(i_wr_vc)),
+      .i_wr_last      (i_wr_last),
+      .i_wr_bytes     (i_wr_bytes),
+      .i_commit       (i_commit),
+      .i_rewind       (i_rewind),
+      .i_frame_vc     (VC_INDEX_BITS'(i_frame_vc)),
+      .i_free_valid   (i_free_valid),
+      .i_free_vc      (VC_INDEX_BITS'(i_free_vc)),
+      .i_free_rows    (i_free_rows),
+      .i_retired      (link_retired),
+      .o_visible      (link_visible),
+      .o_visible_clear(link_visible_clear),
+      .o_credit_limit (o_credit_limit),
+      .o_emptied      (o_emptied),
+      .o_ram_wr_addr  (ram_wr_addr),
+      .o_ram_wr_toggle(ram_wr_sideband.toggle)
+  );
+
+  // Encode the row
+  assign ram_wr_sideband.error = i_wr_error;
+  assign ram_wr_sideband.bytes = i_wr_bytes;
+  assign ram_wr_sideband.last  = i_wr_last;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_encode
+    ldg_secded_enc #(
+        .DATA_BITS(WORD_BITS)
+    ) u_enc (
+        .i_data(i_wr_data[lane]),
+        .o_code(ram_wr_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS])
+    );
+  end
+
+  ldg_secded_enc #(
+      .DATA_BITS(SIDEBAND_BITS)
+  ) u_sideband_enc (
+      .i_data(ram_wr_sideband),
+      .o_code(ram_wr_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS])
+  );
+
+  // Shared RAM
+  ldg_ram_2p #(
+      .WORDS(RAM_WORDS),
+      .WIDTH(RAM_WIDTH)
+  ) u_ram (
+      .i_wr_clk (i_link_clk),
+      .i_wr_en  (i_wr_valid),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data),
+      .i_rd_clk (i_user_clk),
+      .i_rd_en  (ram_rd_en),
+      .i_rd_addr(ram_rd_addr),
+      .o_rd_data(ram_rd_data)
+  );
+
+  // Cross the counts
+  for (genvar v = 0; v < VCS; v++) begin : g_cross
+    ldg_cdc_count #(
+        .WIDTH(CREDIT_BITS)
+    ) u_visible_cross (
+        .i_src_clk  (i_link_clk),
+        .i_src_rst_n(!link_visible_clear[v]),
+        .i_src_count(link_visible[v]),
+        .i_dst_clk  (i_user_clk),
+        .i_dst_rst_n(i_user_rst_n),
+        .o_dst_count(user_visible[v])
+    );
+
+    ldg_cdc_count #(
+        .WIDTH(CREDIT_BITS)
+    ) u_retired_cross (
+        .i_src_clk  (i_user_clk),
+        .i_src_rst_n(!user_rebase_r),
+        .i_src_count(user_retired[v]),
+        .i_dst_clk  (i_link_clk),
+        .i_dst_rst_n(i_link_rst_n),
+        .o_dst_count(link_retired[v])
+    );
+  end
+
+  // Decode the row
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_decode
+    ldg_secded_dec #(
+        .DATA_BITS(WORD_BITS)
+    ) u_dec (
+        .i_code         (ram_rd_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS]),
+        .o_data         (dec_words[lane]),
+        .o_corrected    (dec_corrected[lane]),
+        .o_uncorrectable(dec_fail[lane])
+    );
+  end
+
+  ldg_secded_dec #(
+      .DATA_BITS(SIDEBAND_BITS)
+  ) u_sideband_dec (
+      .i_code         (ram_rd_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS]),
+      .o_data         (dec_sideband),
+      .o_corrected    (dec_corrected[LANES]),
+      .o_uncorrectable(dec_fail[LANES])
+  );
+
+  // User side
+  ldg_vc_rx_read #(
+      .LANES(LANES),
+      .VCS(VCS),
+      .REGION_ROWS(REGION_ROWS),
+      .COUNT_BITS(CREDIT_BITS),
+      .VC_INDEX_BITS(VC_INDEX_BITS),
+      .RAM_ADDR_BITS(RAM_ADDR_BITS),
+      .ROW_BYTES_BITS(ROW_BYTES_BITS)
+  ) u_read (
+      .i_clk              (i_user_clk),
+      .i_rst_n            (i_user_rst_n),
+      .i_open             (user_open),
+      .i_up               (user_up),
+      .i_rebase           (user_rebase),
+      .i_visible          (user_visible),
+      .o_retired          (user_retired),
+      .o_ram_rd_en        (ram_rd_en),
+      .o_ram_rd_addr      (ram_rd_addr),
+      .i_dec_words        (dec_words),
+      .i_dec_last         (dec_sideband.last),
+      .i_dec_bytes        (dec_sideband.bytes),
+      .i_dec_error        (dec_sideband.error),
+      .i_dec_toggle       (dec_sideband.toggle),
+      .i_dec_corrected    (|dec_corrected),
+      .i_dec_word_fail    (|dec_fail[LANES-1:0]),
+      .i_dec_sideband_fail(dec_fail[LANES]),
+      .o_rx_tvalid        (o_rx_tvalid),
+      .i_rx_tready        (i_rx_tready),
+      .o_rx_tdata         (o_rx_tdata),
+      .o_rx_tkeep         (o_rx_tkeep),
+      .o_rx_tlast         (o_rx_tlast),
+      .o_rx_tuser         (o_rx_tuser),
+      .o_edac_correct     (o_edac_correct),
+      .o_edac_fail        (o_edac_fail)
+  );
+
+`ifndef SYNTHESIS
+  // Rows and frames name existing VCs
+  a_wr_vc_range :
+  assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+      i_wr_valid |-> 32'(i_wr_vc) < VCS)
+  else $error("write to VC %0d past the last VC", i_wr_vc);
+
+  a_frame_vc_range :
+  assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+      (i_commit || i_rewind) |-> 32'(i_frame_vc) < VCS)
+  else $error("frame end for VC %0d past the last VC", i_frame_vc);
+
+  a_free_vc_range :
+  assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+      i_free_valid |-> 32'(i_free_vc) < VCS)
+  else $error("free for VC %0d past the last VC", i_free_vc);
+
+  // Row byte counts within a row
+  a_wr_bytes_range :
+  assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+      i_wr_valid |-> 32'(i_wr_bytes) <= LANES * BYTES_PER_WORD)
+  else $error("row of %0d bytes", i_wr_bytes);
+`endif
+
+endmodule

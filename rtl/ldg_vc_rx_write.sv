@@ -1,0 +1,298 @@
+// Receive VC buffer, link side
+
+module ldg_vc_rx_write
+  import ldg_pkg::*;
+#(
+    parameter int LANES = 4,
+    parameter int VCS = 4,
+    parameter int REGION_ROWS = 256,
+    parameter int COUNT_BITS = CREDIT_BITS,
+    parameter int VC_INDEX_BITS = (VCS > 1) ? $clog2(VCS) : 1,
+    parameter int RAM_ADDR_BITS = $clog2(VCS * REGION_ROWS),
+    parameter int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Session
+    input  logic i_open,
+    input  logic i_flush,
+    input  logic i_flush_settled,
+    input  logic i_release,
+    input  logic i_user_back,
+    output logic o_flush_done,
+    output logic o_rebase_done,
+
+    // Rows from the retry layer
+    input logic                      i_link_reset,
+    input logic                      i_wr_valid,
+    input logic [ VC_INDEX_BITS-1:0] i_wr_vc,
+    input logic                      i_wr_last,
+    input logic [ROW_BYTES_BITS-1:0] i_wr_bytes,
+    input logic                      i_commit,
+    input logic                      i_rewind,
+    input logic [ VC_INDEX_BITS-1:0] i_frame_vc,
+    input logic                      i_free_valid,
+    input logic [ VC_INDEX_BITS-1:0] i_free_vc,
+    input logic [               5:0] i_free_rows,
+
+    // Credit and crossing counts
+    input  logic [VCS-1:0][COUNT_BITS-1:0] i_retired,
+    output logic [VCS-1:0][COUNT_BITS-1:0] o_visible,
+    output logic [VCS-1:0]                 o_visible_clear,
+    output logic [VCS-1:0][COUNT_BITS-1:0] o_credit_limit,
+    output logic [VCS-1:0]                 o_emptied,
+
+    // RAM write address and row toggle
+    output logic [RAM_ADDR_BITS-1:0] o_ram_wr_addr,
+    output logic                     o_ram_wr_toggle
+);
+
+  localparam int ROW_BITS = $clog2(REGION_ROWS);
+  localparam logic [ROW_BITS-1:0] LAST_ROW = ROW_BITS'(REGION_ROWS - 1);
+  localparam logic [COUNT_BITS-1:0] REGION_COUNT = COUNT_BITS'(REGION_ROWS);
+  localparam logic [COUNT_BITS-1:0] INITIAL_LIMIT = COUNT_BITS'(REGION_ROWS - 1);
+
+  typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [ROW_BITS-1:0] row_t;
+
+  // Write pointers, tentative and committed
+  count_t [VCS-1:0] tentative_r;
+  row_t [VCS-1:0] tentative_local_r;
+  logic [VCS-1:0] tentative_toggle_r;
+  count_t [VCS-1:0] committed_r;
+  row_t [VCS-1:0] committed_local_r;
+  logic [VCS-1:0] committed_toggle_r;
+  row_t [VCS-1:0] uncharged_r;
+
+  // Visibility and credit
+  count_t [VCS-1:0] visible_r;
+  logic [VCS-1:0] live_r;
+  logic [VCS-1:0] visible_clear;
+  logic [VCS-1:0] visible_clear_r;
+  logic [VCS-1:0] emptying_r;
+  count_t [VCS-1:0] credit_base_r;
+  count_t [VCS-1:0] discarded_r;
+  count_t [VCS-1:0] freed;
+
+  // Per-VC events
+  logic [VCS-1:0] write_here;
+  logic [VCS-1:0] commit_here;
+  logic [VCS-1:0] rewind_here;
+  logic [VCS-1:0] free_here;
+  logic [VCS-1:0] zero_here;
+  logic [VCS-1:0] frame_idle;
+  count_t [VCS-1:0] tentative_nxt;
+  row_t [VCS-1:0] tentative_local_nxt;
+  logic [VCS-1:0] tentative_toggle_nxt;
+  row_t [VCS-1:0] uncharged_nxt;
+  logic fold;
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      write_here[v] = i_wr_valid && (i_wr_vc == VC_INDEX_BITS'(v));
+      commit_here[v] = i_commit && (i_frame_vc == VC_INDEX_BITS'(v));
+      rewind_here[v] = i_rewind && (i_frame_vc == VC_INDEX_BITS'(v));
+      free_here[v] = i_free_valid && (i_free_vc == VC_INDEX_BITS'(v));
+      frame_idle[v] = (tentative_r[v] == committed_r[v]) && !write_here[v] &&
+          !commit_here[v] && !rewind_here[v];
+    end
+  end
+
+  // Write the row at the tentative address
+  assign o_ram_wr_addr = RAM_ADDR_BITS'(i_wr_vc * REGION_ROWS) +
+      RAM_ADDR_BITS'(tentative_local_r[i_wr_vc]);
+  assign o_ram_wr_toggle = tentative_toggle_r[i_wr_vc];
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      tentative_nxt[v] = tentative_r[v];
+      tentative_local_nxt[v] = tentative_local_r[v];
+      tentative_toggle_nxt[v] = tentative_toggle_r[v];
+      uncharged_nxt[v] = uncharged_r[v];
+      if (write_here[v]) begin
+        tentative_nxt[v] = tentative_r[v] + 1'b1;
+        tentative_local_nxt[v] = (tentative_local_r[v] == LAST_ROW) ? '0 :
+            tentative_local_r[v] + 1'b1;
+        tentative_toggle_nxt[v] = tentative_toggle_r[v] ^ i_wr_last;
+        uncharged_nxt[v] = uncharged_r[v] + row_t'(i_wr_bytes == '0);
+      end
+    end
+  end
+
+  // Commit or rewind at the end of each frame
+  // A write in the same cycle belongs to the frame being closed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tentative_r <= '0;
+      tentative_local_r <= '0;
+      tentative_toggle_r <= '0;
+      committed_r <= '0;
+      committed_local_r <= '0;
+      committed_toggle_r <= '0;
+      uncharged_r <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        if (zero_here[v]) begin
+          tentative_r[v] <= '0;
+          tentative_local_r[v] <= '0;
+          tentative_toggle_r[v] <= 1'b0;
+          committed_r[v] <= '0;
+          committed_local_r[v] <= '0;
+          committed_toggle_r[v] <= 1'b0;
+          uncharged_r[v] <= '0;
+        end else if (rewind_here[v]) begin
+          tentative_r[v] <= committed_r[v];
+          tentative_local_r[v] <= committed_local_r[v];
+          tentative_toggle_r[v] <= committed_toggle_r[v];
+          uncharged_r[v] <= '0;
+        end else begin
+          tentative_r[v] <= tentative_nxt[v];
+          tentative_local_r[v] <= tentative_local_nxt[v];
+          tentative_toggle_r[v] <= tentative_toggle_nxt[v];
+          if (commit_here[v]) begin
+            committed_r[v] <= tentative_nxt[v];
+            committed_local_r[v] <= tentative_local_nxt[v];
+            committed_toggle_r[v] <= tentative_toggle_nxt[v];
+            uncharged_r[v] <= '0;
+          end else begin
+            uncharged_r[v] <= uncharged_nxt[v];
+          end
+        end
+      end
+    end
+  end
+
+  // Empty each VC after a reset of the user domain
+  // A VC is zeroed between frames once the user side is back, so rows that
+  // arrive while the user domain is in reset are freed as they commit.
+  assign fold = i_flush_settled && !(&emptying_r);
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      zero_here[v] = emptying_r[v] && i_user_back && frame_idle[v];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      emptying_r <= '0;
+      live_r <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        if (fold) begin
+          emptying_r[v] <= 1'b1;
+          live_r[v] <= 1'b0;
+        end else if (visible_clear[v]) begin
+          emptying_r[v] <= 1'b0;
+          live_r[v] <= 1'b1;
+        end else if (i_flush) begin
+          live_r[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_emptied = zero_here;
+  assign o_rebase_done = &live_r;
+  assign o_flush_done = &emptying_r;
+
+  // Chase the committed pointer by at most one row per cycle
+  // The count is cleared only when the user side is known to be closed, never
+  // by this domain's reset.
+  assign visible_clear = zero_here | (i_release ? ~emptying_r : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      visible_clear_r <= '0;
+    end else begin
+      visible_clear_r <= visible_clear;
+    end
+  end
+
+  assign o_visible_clear = visible_clear_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int v = 0; v < VCS; v++) begin
+      if (visible_clear[v]) begin
+        visible_r[v] <= '0;
+      end else if (i_rst_n && live_r[v] && (visible_r[v] != committed_r[v])) begin
+        visible_r[v] <= visible_r[v] + 1'b1;
+      end
+    end
+  end
+
+  assign o_visible = visible_r;
+
+  // Track freed rows
+  // Rows read by the user side count through its crossed count while the
+  // session is up. Otherwise this side keeps its own count, which frees every
+  // committed row while the user domain is being emptied.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      freed[v] = (!emptying_r[v] && (i_open || i_flush)) ? i_retired[v] : discarded_r[v];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discarded_r <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        if (zero_here[v]) begin
+          discarded_r[v] <= '0;
+        end else if (fold || emptying_r[v]) begin
+          discarded_r[v] <= commit_here[v] ? tentative_nxt[v] : committed_r[v];
+        end
+      end
+    end
+  end
+
+  // Move the credit base
+  // A row written with no bytes is an error end made by the receiver. No
+  // frame paid for it, so its row is taken out of the limit when it commits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_base_r <= {VCS{INITIAL_LIMIT}};
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        if (i_link_reset) begin
+          credit_base_r[v] <= INITIAL_LIMIT - (commit_here[v] ? tentative_nxt[v] : committed_r[v]);
+        end else begin
+          credit_base_r[v] <= credit_base_r[v] +
+              (free_here[v] ? count_t'(i_free_rows) : '0) -
+              (commit_here[v] ? count_t'(uncharged_nxt[v]) : '0) +
+              (zero_here[v] ? discarded_r[v] : '0);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      o_credit_limit[v] = credit_base_r[v] + freed[v];
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar v = 0; v < VCS; v++) begin : g_check
+    // Credit keeps every write inside the region
+    a_region_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_open)
+        (tentative_r[v] - freed[v]) <= REGION_COUNT)
+    else $error("receive region %0d overfilled", v);
+
+    // The visible count never passes the committed one
+    a_visible_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !live_r[v])
+        (committed_r[v] - visible_r[v]) <= REGION_COUNT)
+    else $error("visible count of VC %0d ahead of its commits", v);
+  end
+
+  // Commit and rewind are exclusive
+  a_commit_or_rewind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_commit && i_rewind))
+  else $error("commit and rewind in the same cycle");
+`endif
+
+endmodule

@@ -1,0 +1,374 @@
+// Transmit VC buffer, link side
+
+module ldg_vc_tx_read
+  import ldg_pkg::*;
+#(
+    parameter int LANES = 4,
+    parameter int VCS = 4,
+    parameter int REGION_ROWS = 64,
+    parameter int COUNT_BITS = CREDIT_BITS,
+    parameter int VC_INDEX_BITS = (VCS > 1) ? $clog2(VCS) : 1,
+    parameter int RAM_ADDR_BITS = $clog2(VCS * REGION_ROWS),
+    parameter int BYTE_INDEX_BITS = $clog2(LANES * BYTES_PER_WORD),
+    parameter int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Session
+    input  logic i_open,
+    input  logic i_flush,
+    input  logic i_flush_settled,
+    input  logic i_release,
+    input  logic i_settle_start,
+    output logic o_flush_done,
+
+    // User side state
+    input  logic [VCS-1:0][ COUNT_BITS-1:0] i_written,
+    input  logic [VCS-1:0][REGION_ROWS-1:0] i_last_flags,
+    input  logic [VCS-1:0]                  i_drop_mask,
+    output logic [VCS-1:0][ COUNT_BITS-1:0] o_retired,
+
+    // Framer
+    input  logic                                     i_link_reset,
+    input  logic [               5:0]                i_frame_rows,
+    output logic [           VCS-1:0]                o_vc_ready,
+    input  logic                                     i_rd_en,
+    input  logic [ VC_INDEX_BITS-1:0]                i_rd_vc,
+    output logic                                     o_rd_last_ahead,
+    output logic                                     o_rd_valid,
+    output logic [         LANES-1:0][WORD_BITS-1:0] o_rd_data,
+    output logic                                     o_rd_last,
+    output logic [ROW_BYTES_BITS-1:0]                o_rd_bytes,
+    output logic                                     o_rd_user_error,
+    output logic                                     o_rd_corrected,
+    output logic                                     o_rd_fail,
+    output logic [           VCS-1:0]                o_drop_event,
+
+    // RAM read, decoded one cycle after the address
+    output logic                                      o_ram_rd_en,
+    output logic [  RAM_ADDR_BITS-1:0]                o_ram_rd_addr,
+    input  logic [          LANES-1:0][WORD_BITS-1:0] i_dec_words,
+    input  logic                                      i_dec_last,
+    input  logic [BYTE_INDEX_BITS-1:0]                i_dec_bytes_m1,
+    input  logic                                      i_dec_user,
+    input  logic                                      i_dec_corrected,
+    input  logic                                      i_dec_fail
+);
+
+  localparam int ROW_BITS = $clog2(REGION_ROWS);
+  localparam logic [ROW_BITS-1:0] LAST_ROW = ROW_BITS'(REGION_ROWS - 1);
+
+  typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [ROW_BITS-1:0] row_t;
+
+  // Row in flight, with what is needed to rewind to it
+  typedef struct packed {
+    logic valid;
+    logic cancel;
+    logic [VC_INDEX_BITS-1:0] vc;
+    logic last;
+    logic orphan_end;
+    count_t count;
+    row_t local_row;
+    count_t packets;
+  } flight_t;
+
+  // Scanner over committed rows
+  count_t [VCS-1:0] seen_r;
+  row_t [VCS-1:0] seen_local_r;
+  count_t [VCS-1:0] packets_seen_r;
+  logic [VCS-1:0] scan_open_r;
+  logic [VCS-1:0] scan_caught_up;
+
+  // Read state
+  count_t [VCS-1:0] issued_r;
+  row_t [VCS-1:0] issue_local_r;
+  count_t [VCS-1:0] packets_issued_r;
+  logic [VCS-1:0] sending_r;
+  logic [VCS-1:0] discarding_r;
+  logic [VCS-1:0] orphan_r;
+  logic orphans_marked_r;
+  count_t [VCS-1:0] retired_r;
+
+  // Per-VC views
+  count_t [VCS-1:0] unread;
+  logic [VCS-1:0] head_valid;
+  logic [VCS-1:0] head_last_flag;
+  logic [VCS-1:0] head_orphan_end;
+  logic [VCS-1:0] head_last;
+  logic [VCS-1:0] in_flight;
+  logic [VCS-1:0] issue_here;
+  logic [VCS-1:0] rewind_here;
+  logic [VCS-1:0] discard_step;
+  logic [VCS-1:0] return_here;
+  logic [VCS-1:0] reset_drop;
+  logic [VCS-1:0] orphan_drop;
+  logic [VCS-1:0] mask_drop;
+  logic active;
+  logic mark_orphans;
+
+  // Pipeline
+  flight_t s1_r;
+  flight_t s2_r;
+  flight_t s1_nxt;
+  logic rewind;
+  logic [LANES-1:0][WORD_BITS-1:0] s2_words_r;
+  logic [BYTE_INDEX_BITS-1:0] s2_bytes_m1_r;
+  logic s2_user_r;
+  logic s2_corrected_r;
+  logic s2_fail_r;
+  logic s2_sideband_last_r;
+
+  assign active = i_open || i_flush;
+
+  // Look at the head row of every VC
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      unread[v] = seen_r[v] - issued_r[v];
+      head_valid[v] = (unread[v] != '0);
+      head_last_flag[v] = i_last_flags[v][issue_local_r[v]];
+      head_orphan_end[v] = orphan_r[v] && (unread[v] == count_t'(1));
+      head_last[v] = head_last_flag[v] || head_orphan_end[v];
+      scan_caught_up[v] = (seen_r[v] == i_written[v]);
+    end
+  end
+
+  // Find rows of each VC in flight
+  assign rewind = s2_r.valid && !s2_r.cancel && s2_fail_r;
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      issue_here[v] = i_rd_en && (i_rd_vc == VC_INDEX_BITS'(v));
+      rewind_here[v] = rewind && (s2_r.vc == VC_INDEX_BITS'(v));
+      return_here[v] = s2_r.valid && !s2_r.cancel && (s2_r.vc == VC_INDEX_BITS'(v));
+      in_flight[v] = issue_here[v] || (s1_r.valid && (s1_r.vc == VC_INDEX_BITS'(v))) ||
+          (s2_r.valid && (s2_r.vc == VC_INDEX_BITS'(v)));
+      discard_step[v] = active && discarding_r[v] && head_valid[v] && !in_flight[v];
+    end
+  end
+
+  // Report readiness to the scheduler
+  // A packet still open keeps its newest row back, so a reset of the user
+  // domain always finds a row to end the packet on. Ready falls already in the
+  // cycle of a failed row, so a frame picked then never starts on a VC that
+  // is about to discard.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      o_vc_ready[v] = active && !discarding_r[v] && !rewind_here[v] &&
+          ((unread[v] > count_t'(i_frame_rows)) || (packets_seen_r[v] != packets_issued_r[v]) ||
+           (orphan_r[v] && head_valid[v]));
+    end
+  end
+
+  assign o_rd_last_ahead = head_valid[i_rd_vc] && head_last[i_rd_vc];
+
+  // Issue the read
+  assign o_ram_rd_en = i_rd_en;
+  assign o_ram_rd_addr = RAM_ADDR_BITS'(i_rd_vc * REGION_ROWS) +
+      RAM_ADDR_BITS'(issue_local_r[i_rd_vc]);
+
+  always_comb begin
+    s1_nxt.valid = i_rd_en;
+    s1_nxt.cancel = rewind && (i_rd_vc == s2_r.vc);
+    s1_nxt.vc = i_rd_vc;
+    s1_nxt.last = head_last[i_rd_vc];
+    s1_nxt.orphan_end = head_orphan_end[i_rd_vc];
+    s1_nxt.count = issued_r[i_rd_vc];
+    s1_nxt.local_row = issue_local_r[i_rd_vc];
+    s1_nxt.packets = packets_issued_r[i_rd_vc] + count_t'(head_last_flag[i_rd_vc]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_release) begin
+      s1_r.valid <= 1'b0;
+      s2_r.valid <= 1'b0;
+    end else begin
+      s1_r.valid <= s1_nxt.valid;
+      s2_r.valid <= s1_r.valid;
+    end
+  end
+
+  // Drop rows of a failed VC that were issued after the failed row
+  always_ff @(posedge i_clk) begin
+    s1_r.cancel <= s1_nxt.cancel;
+    s1_r.vc <= s1_nxt.vc;
+    s1_r.last <= s1_nxt.last;
+    s1_r.orphan_end <= s1_nxt.orphan_end;
+    s1_r.count <= s1_nxt.count;
+    s1_r.local_row <= s1_nxt.local_row;
+    s1_r.packets <= s1_nxt.packets;
+    s2_r.cancel <= s1_r.cancel || (rewind && (s1_r.vc == s2_r.vc));
+    s2_r.vc <= s1_r.vc;
+    s2_r.last <= s1_r.last;
+    s2_r.orphan_end <= s1_r.orphan_end;
+    s2_r.count <= s1_r.count;
+    s2_r.local_row <= s1_r.local_row;
+    s2_r.packets <= s1_r.packets;
+  end
+
+  // Register the decoded row
+  always_ff @(posedge i_clk) begin
+    s2_words_r <= i_dec_words;
+    s2_bytes_m1_r <= i_dec_bytes_m1;
+    s2_user_r <= i_dec_user;
+    s2_corrected_r <= i_dec_corrected;
+    s2_fail_r <= i_dec_fail;
+    s2_sideband_last_r <= i_dec_last;
+  end
+
+  // Return the row
+  assign o_rd_valid = s2_r.valid;
+  assign o_rd_data = s2_words_r;
+  assign o_rd_last = s2_r.last;
+  assign o_rd_bytes = ROW_BYTES_BITS'(s2_bytes_m1_r) + 1'b1;
+  assign o_rd_user_error = (s2_user_r && s2_r.last) || s2_r.orphan_end;
+  assign o_rd_fail = s2_r.valid && !s2_r.cancel && s2_fail_r;
+  assign o_rd_corrected = s2_r.valid && !s2_r.cancel && s2_corrected_r && !s2_fail_r;
+
+  // Scan committed rows for packet ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_release) begin
+      seen_r <= '0;
+      seen_local_r <= '0;
+      packets_seen_r <= '0;
+      scan_open_r <= '0;
+    end else if (active) begin
+      for (int v = 0; v < VCS; v++) begin
+        if (!scan_caught_up[v]) begin
+          seen_r[v] <= seen_r[v] + 1'b1;
+          seen_local_r[v] <= (seen_local_r[v] == LAST_ROW) ? '0 : seen_local_r[v] + 1'b1;
+          packets_seen_r[v] <= packets_seen_r[v] + count_t'(i_last_flags[v][seen_local_r[v]]);
+          scan_open_r[v] <= !i_last_flags[v][seen_local_r[v]];
+        end
+      end
+    end
+  end
+
+  // Mark packets cut by a reset of the user domain
+  assign mark_orphans = i_flush_settled && !orphans_marked_r && (&scan_caught_up);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_release) begin
+      orphans_marked_r <= 1'b0;
+    end else if (mark_orphans) begin
+      orphans_marked_r <= 1'b1;
+    end
+  end
+
+  // Move the read state of each VC
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_release) begin
+      issued_r <= '0;
+      issue_local_r <= '0;
+      packets_issued_r <= '0;
+      sending_r <= '0;
+      discarding_r <= '0;
+      orphan_r <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        if (rewind_here[v]) begin
+          issued_r[v] <= s2_r.count + 1'b1;
+          issue_local_r[v] <= (s2_r.local_row == LAST_ROW) ? '0 : s2_r.local_row + 1'b1;
+          packets_issued_r[v] <= s2_r.packets;
+          sending_r[v] <= 1'b0;
+          discarding_r[v] <= !s2_r.last;
+        end else if (issue_here[v] || discard_step[v]) begin
+          issued_r[v] <= issued_r[v] + 1'b1;
+          issue_local_r[v] <= (issue_local_r[v] == LAST_ROW) ? '0 : issue_local_r[v] + 1'b1;
+          packets_issued_r[v] <= packets_issued_r[v] + count_t'(head_last_flag[v]);
+          if (issue_here[v]) begin
+            sending_r[v] <= !head_last[v] && !i_link_reset;
+            discarding_r[v] <= !head_last[v] && i_link_reset;
+          end else if (head_last[v]) begin
+            discarding_r[v] <= 1'b0;
+          end
+        end else if (i_link_reset && sending_r[v]) begin
+          sending_r[v] <= 1'b0;
+          discarding_r[v] <= 1'b1;
+        end else if (discarding_r[v] && orphans_marked_r && !head_valid[v] && !in_flight[v]) begin
+          // Nothing more will be written, and the frame already ended in error
+          discarding_r[v] <= 1'b0;
+        end
+
+        if (mark_orphans) begin
+          orphan_r[v] <= scan_open_r[v] && head_valid[v] && !discarding_r[v];
+        end else if ((return_here[v] && s2_r.orphan_end) ||
+                     (discard_step[v] && head_orphan_end[v])) begin
+          orphan_r[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count drops
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      reset_drop[v] = i_link_reset && !rewind_here[v] &&
+          (issue_here[v] ? !head_last[v] : sending_r[v]);
+      orphan_drop[v] = mark_orphans && scan_open_r[v] && !discarding_r[v];
+      mask_drop[v] = i_settle_start && i_drop_mask[v];
+    end
+  end
+
+  assign o_drop_event = reset_drop | orphan_drop | mask_drop;
+
+  // Count retired rows, returned or discarded
+  // Cleared only at release, never by this domain's reset, so the user side
+  // never sees the count move while it is writing.
+  always_ff @(posedge i_clk) begin
+    if (i_release) begin
+      retired_r <= '0;
+    end else if (i_rst_n) begin
+      for (int v = 0; v < VCS; v++) begin
+        retired_r[v] <= retired_r[v] + count_t'(return_here[v] || discard_step[v]);
+      end
+    end
+  end
+
+  assign o_retired = retired_r;
+
+  // Finish the flush once every row has gone
+  always_comb begin
+    o_flush_done = orphans_marked_r && !s1_r.valid && !s2_r.valid;
+    for (int v = 0; v < VCS; v++) begin
+      if (retired_r[v] != seen_r[v] || orphan_r[v] || discarding_r[v]) begin
+        o_flush_done = 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Reads only of rows that exist, on a VC that is not discarding
+  a_read_exists :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_en |-> active && head_valid[i_rd_vc] && !discarding_r[i_rd_vc])
+  else $error("read of VC %0d with no row to read", i_rd_vc);
+
+  // Never two retirements of one VC in a cycle
+  a_one_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (return_here & discard_step) == '0)
+  else $error("row returned and discarded in the same cycle");
+
+  // Stored last flag matches the flop copy
+  a_last_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_r.valid && !s2_fail_r && !s2_r.orphan_end |-> s2_sideband_last_r == s2_r.last)
+  else $error("stored last flag differs from its flop copy");
+
+  for (genvar v = 0; v < VCS; v++) begin : g_check
+    // Reads never pass the committed rows
+    a_unread_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !active)
+        unread[v] <= count_t'(REGION_ROWS))
+    else $error("VC %0d read past its committed rows", v);
+
+    // Retired rows never pass the rows read
+    a_retired_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !active)
+        (issued_r[v] - retired_r[v]) <= count_t'(3))
+    else $error("VC %0d retired rows it has not read", v);
+  end
+`endif
+
+endmodule
