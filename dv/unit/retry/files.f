@@ -1,0 +1,1 @@
+dv/unit/retry/tb_retry.sv

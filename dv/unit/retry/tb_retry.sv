@@ -1,0 +1,1693 @@
+// Retry layer unit test
+
+`timescale 1ns / 1ps
+
+module tb_retry #(
+    parameter int LANES = 4,
+    parameter int VCS = 4,
+    parameter int RX_FRAMES = 4,
+    parameter int FRAME_LIMIT = 0,
+    parameter int PACKETS = 1500
+);
+  import ldg_pkg::word_t;
+  import ldg_pkg::seq_t;
+  import ldg_pkg::vc_t;
+  import ldg_pkg::recovery_t;
+  import ldg_pkg::credit_t;
+  import ldg_pkg::ack_t;
+  import ldg_pkg::nack_t;
+  import ldg_pkg::fct_t;
+
+  localparam realtime PERIOD = 12.8ns;
+
+  // Sizes, restated from the specification
+  localparam int FRAME_WORDS_MAX = (32 * LANES < 64) ? 32 * LANES : 64;
+  localparam int FRAME_WORDS = FRAME_WORDS_MAX - FRAME_WORDS_MAX % LANES;
+  localparam int FRAME_ROWS = FRAME_WORDS / LANES;
+  localparam int LIMIT_ROWS = (FRAME_LIMIT == 0) ? FRAME_ROWS : FRAME_LIMIT;
+  localparam int UNIT_ROWS = (64 + LANES - 1) / LANES;
+  localparam int REGION_ROWS = RX_FRAMES * UNIT_ROWS;
+  localparam int ROW_BYTES = 4 * LANES;
+  localparam int GROUP_WORDS = LANES + 2;
+  localparam int COUNT_BITS = $clog2(GROUP_WORDS + 1);
+  localparam int ROW_COUNT_BITS = $clog2(LANES + 1);
+  localparam int ROW_BYTES_BITS = $clog2(ROW_BYTES + 1);
+  localparam int SLOT_STRIDE = 1 << $clog2(FRAME_ROWS);
+  localparam int BCAST_ROWS = (3 + LANES - 1) / LANES;
+
+  // Link settings
+  localparam int ACK_GAP = 8;
+  localparam int ACK_TIMEOUT = 1200;
+  localparam int NACK_REPEAT = 32;
+  localparam int RECOVERY_TIMEOUT = 256;
+  localparam int FCT_REFRESH = 256;
+  localparam int CYCLE_LIMIT = 400000;
+
+  // Codes
+  localparam logic [7:0] CODE_SOF = 8'hFB;
+  localparam logic [7:0] CODE_END = 8'hFD;
+  localparam logic [7:0] CODE_ACK = 8'h1C;
+  localparam logic [7:0] CODE_NACK = 8'h5C;
+  localparam logic [7:0] CODE_FCT = 8'h7C;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(PERIOD / 2) clk = ~clk;
+
+  longint unsigned cycle = 0;
+  int unsigned seed = 1;
+  bit verbose = 1'b0;
+
+  // Independent CRC-8 and CRC-16 from the specification
+  function automatic logic [7:0] tb_crc8(logic [23:0] bytes);
+    logic [7:0] crc = 8'hFF;
+    for (int b = 0; b < 3; b++) begin
+      logic [7:0] data = bytes[8*b+:8];
+      for (int i = 7; i >= 0; i--) begin
+        logic feedback = crc[7] ^ data[i];
+        crc = {crc[6:0], 1'b0};
+        if (feedback) crc ^= 8'h07;
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] tb_crc16_byte(logic [15:0] crc, logic [7:0] data);
+    for (int i = 7; i >= 0; i--) begin
+      logic feedback = crc[15] ^ data[i];
+      crc = {crc[14:0], 1'b0};
+      if (feedback) crc ^= 16'h1021;
+    end
+    return crc;
+  endfunction
+
+  function automatic word_t control_word(logic [7:0] code, logic [7:0] b1, logic [7:0] b2);
+    return {tb_crc8({b2, b1, code}), b2, b1, code};
+  endfunction
+
+  // Packet contents: word 0 of every row names the packet and row
+  function automatic logic [7:0] packet_byte(int id, int index);
+    int row = index / ROW_BYTES;
+    int in_row = index % ROW_BYTES;
+    logic [31:0] head = {row[11:0], id[19:0]};
+    if (in_row < 4) return head[8*in_row+:8];
+    return 8'((id * 97 + index * 31 + (index >> 3) * 7) ^ (id >> 3));
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  //--------------------------------------------------------------------
+  // Devices under test
+  //--------------------------------------------------------------------
+
+  logic link_reset = 1'b0;
+  logic link_up = 1'b0;
+  logic replay_hold = 1'b0;
+  logic auto_switched = 1'b0;
+  logic [5:0] frame_limit_rows = 6'(LIMIT_ROWS);
+
+  logic grp_valid;
+  logic grp_ready = 1'b0;
+  logic [COUNT_BITS-1:0] grp_count;
+  word_t [GROUP_WORDS-1:0] grp_words;
+  logic [GROUP_WORDS-1:0] grp_control;
+  logic [1:0] grp_mode;
+
+  logic a_ack_request = 1'b0;
+  seq_t a_ack_seq = '0;
+  logic a_ack_taken;
+  logic a_nack_request = 1'b0;
+  seq_t a_nack_seq = '0;
+  recovery_t a_nack_recovery = '0;
+  logic a_nack_taken;
+  logic a_fct_request = 1'b0;
+  vc_t a_fct_vc = '0;
+  credit_t a_fct_limit = '0;
+  logic a_fct_taken;
+  logic a_lset_valid = 1'b0;
+  word_t [2:0] a_lset_words = '0;
+  logic a_lset_ready;
+
+  ack_t rx_ack = '0;
+  nack_t rx_nack = '0;
+  fct_t [VCS-1:0] rx_fct = '0;
+  logic [VCS-1:0] credit_ok;
+
+  logic pick_valid = 1'b0;
+  logic pick_bcast = 1'b0;
+  vc_t pick_vc = '0;
+  logic pick_take;
+  logic sent_valid;
+  logic sent_bcast;
+  vc_t sent_vc;
+  logic [6:0] sent_words;
+
+  logic txb_rd_en;
+  vc_t txb_rd_vc;
+  logic txb_last_ahead;
+  logic txb_rd_valid = 1'b0;
+  word_t [LANES-1:0] txb_rd_data = '0;
+  logic txb_rd_last = 1'b0;
+  logic [ROW_BYTES_BITS-1:0] txb_rd_bytes = '0;
+  logic txb_rd_user_error = 1'b0;
+  logic txb_rd_fail = 1'b0;
+
+  logic bc_msg_valid = 1'b0;
+  logic [7:0] bc_msg_channel = '0;
+  logic [63:0] bc_msg_data = '0;
+  logic bc_msg_take;
+
+  logic rtb_wr_en;
+  logic [3:0] rtb_wr_slot;
+  logic [5:0] rtb_wr_row;
+  word_t [LANES-1:0] rtb_wr_data;
+  logic rtb_rd_en;
+  logic [3:0] rtb_rd_slot;
+  logic [5:0] rtb_rd_row;
+  logic rtb_rd_valid;
+  word_t [LANES-1:0] rtb_rd_data;
+  logic rtb_rd_corrected;
+  logic rtb_rd_fail;
+  logic retry;
+
+  logic row_valid = 1'b0;
+  logic row_sof_valid = 1'b0;
+  word_t row_sof = '0;
+  logic [ROW_COUNT_BITS-1:0] row_count = '0;
+  word_t [LANES-1:0] row_data = '0;
+  logic row_end_valid = 1'b0;
+  word_t row_end = '0;
+  logic row_damaged = 1'b0;
+
+  logic b_ack_request;
+  seq_t b_ack_seq;
+  logic b_ack_taken;
+  logic b_nack_request;
+  seq_t b_nack_seq;
+  recovery_t b_nack_recovery;
+  logic b_nack_taken;
+  logic b_fct_request;
+  vc_t b_fct_vc;
+  credit_t b_fct_limit;
+  logic b_fct_taken;
+  logic b_slot = 1'b0;
+
+  logic wr_valid;
+  vc_t wr_vc;
+  word_t [LANES-1:0] wr_data;
+  logic wr_last;
+  logic [ROW_BYTES_BITS-1:0] wr_bytes;
+  logic wr_error;
+  logic commit;
+  logic rewind;
+  vc_t frame_vc;
+  logic free_valid;
+  vc_t free_vc;
+  logic [5:0] free_rows;
+  credit_t [VCS-1:0] credit_limit = '0;
+  logic [VCS-1:0] emptied = '0;
+  logic bc_valid;
+  logic [7:0] bc_channel;
+  logic [63:0] bc_data;
+  logic crc8_error;
+  logic crc16_error;
+  logic drop_continuation;
+  logic drop_rx_reset;
+
+  ldg_link_tx #(
+      .LANES(LANES),
+      .VCS  (VCS)
+  ) u_link_tx (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_link_reset(link_reset),
+      .i_link_up(link_up),
+      .i_replay_hold(replay_hold),
+      .i_auto_switched(auto_switched),
+      .i_frame_limit_rows(frame_limit_rows),
+      .i_ack_timeout(12'(ACK_TIMEOUT)),
+      .o_grp_valid(grp_valid),
+      .i_grp_ready(grp_ready),
+      .o_grp_count(grp_count),
+      .o_grp_words(grp_words),
+      .o_grp_control(grp_control),
+      .o_grp_mode(grp_mode),
+      .i_ack_request(a_ack_request),
+      .i_ack_seq(a_ack_seq),
+      .o_ack_taken(a_ack_taken),
+      .i_nack_request(a_nack_request),
+      .i_nack_seq(a_nack_seq),
+      .i_nack_recovery(a_nack_recovery),
+      .o_nack_taken(a_nack_taken),
+      .i_fct_request(a_fct_request),
+      .i_fct_vc(a_fct_vc),
+      .i_fct_limit(a_fct_limit),
+      .o_fct_taken(a_fct_taken),
+      .i_lset_valid(a_lset_valid),
+      .i_lset_words(a_lset_words),
+      .o_lset_ready(a_lset_ready),
+      .i_rx_ack(rx_ack),
+      .i_rx_nack(rx_nack),
+      .i_rx_fct(rx_fct),
+      .o_credit_ok(credit_ok),
+      .i_pick_valid(pick_valid),
+      .i_pick_bcast(pick_bcast),
+      .i_pick_vc(pick_vc),
+      .o_pick_take(pick_take),
+      .o_sent_valid(sent_valid),
+      .o_sent_bcast(sent_bcast),
+      .o_sent_vc(sent_vc),
+      .o_sent_words(sent_words),
+      .o_txb_rd_en(txb_rd_en),
+      .o_txb_rd_vc(txb_rd_vc),
+      .i_txb_rd_last_ahead(txb_last_ahead),
+      .i_txb_rd_valid(txb_rd_valid),
+      .i_txb_rd_data(txb_rd_data),
+      .i_txb_rd_last(txb_rd_last),
+      .i_txb_rd_bytes(txb_rd_bytes),
+      .i_txb_rd_user_error(txb_rd_user_error),
+      .i_txb_rd_fail(txb_rd_fail),
+      .i_bc_msg_valid(bc_msg_valid),
+      .i_bc_msg_channel(bc_msg_channel),
+      .i_bc_msg_data(bc_msg_data),
+      .o_bc_msg_take(bc_msg_take),
+      .o_rtb_wr_en(rtb_wr_en),
+      .o_rtb_wr_slot(rtb_wr_slot),
+      .o_rtb_wr_row(rtb_wr_row),
+      .o_rtb_wr_data(rtb_wr_data),
+      .o_rtb_rd_en(rtb_rd_en),
+      .o_rtb_rd_slot(rtb_rd_slot),
+      .o_rtb_rd_row(rtb_rd_row),
+      .i_rtb_rd_valid(rtb_rd_valid),
+      .i_rtb_rd_data(rtb_rd_data),
+      .i_rtb_rd_fail(rtb_rd_fail),
+      .o_retry(retry)
+  );
+
+  ldg_retry_buf #(
+      .LANES(LANES)
+  ) u_retry_buf (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_wr_en(rtb_wr_en),
+      .i_wr_slot(rtb_wr_slot),
+      .i_wr_row(rtb_wr_row),
+      .i_wr_data(rtb_wr_data),
+      .i_rd_en(rtb_rd_en),
+      .i_rd_slot(rtb_rd_slot),
+      .i_rd_row(rtb_rd_row),
+      .o_rd_valid(rtb_rd_valid),
+      .o_rd_data(rtb_rd_data),
+      .o_rd_corrected(rtb_rd_corrected),
+      .o_rd_fail(rtb_rd_fail)
+  );
+
+  ldg_link_rx #(
+      .LANES(LANES),
+      .VCS  (VCS)
+  ) u_link_rx (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_link_reset(link_reset),
+      .i_link_up(link_up),
+      .i_ack_gap(8'(ACK_GAP)),
+      .i_nack_repeat(8'(NACK_REPEAT)),
+      .i_recovery_timeout(12'(RECOVERY_TIMEOUT)),
+      .i_fct_refresh(12'(FCT_REFRESH)),
+      .i_frame_rows(frame_limit_rows),
+      .i_row_valid(row_valid),
+      .i_row_sof_valid(row_sof_valid),
+      .i_row_sof(row_sof),
+      .i_row_count(row_count),
+      .i_row_data(row_data),
+      .i_row_end_valid(row_end_valid),
+      .i_row_end(row_end),
+      .i_row_damaged(row_damaged),
+      .o_ack_request(b_ack_request),
+      .o_ack_seq(b_ack_seq),
+      .i_ack_taken(b_ack_taken),
+      .o_nack_request(b_nack_request),
+      .o_nack_seq(b_nack_seq),
+      .o_nack_recovery(b_nack_recovery),
+      .i_nack_taken(b_nack_taken),
+      .o_fct_request(b_fct_request),
+      .o_fct_vc(b_fct_vc),
+      .o_fct_limit(b_fct_limit),
+      .i_fct_taken(b_fct_taken),
+      .o_wr_valid(wr_valid),
+      .o_wr_vc(wr_vc),
+      .o_wr_data(wr_data),
+      .o_wr_last(wr_last),
+      .o_wr_bytes(wr_bytes),
+      .o_wr_error(wr_error),
+      .o_commit(commit),
+      .o_rewind(rewind),
+      .o_frame_vc(frame_vc),
+      .o_free_valid(free_valid),
+      .o_free_vc(free_vc),
+      .o_free_rows(free_rows),
+      .i_credit_limit(credit_limit),
+      .i_emptied(emptied),
+      .o_bc_valid(bc_valid),
+      .o_bc_channel(bc_channel),
+      .o_bc_data(bc_data),
+      .o_crc8_error(crc8_error),
+      .o_crc16_error(crc16_error),
+      .o_drop_continuation(drop_continuation),
+      .o_drop_rx_reset(drop_rx_reset)
+  );
+
+  // The buffer tells whether the row being read ends its packet
+  always_comb begin
+    txb_last_ahead = 1'b0;
+    for (int v = 0; v < VCS; v++) begin
+      if (txb_rd_vc == vc_t'(v)) txb_last_ahead = head_last[v];
+    end
+  end
+
+  // The far transmitter takes one control request when it has a free slot
+  assign b_nack_taken = b_slot && b_nack_request;
+  assign b_ack_taken  = b_slot && !b_nack_request && b_ack_request;
+  assign b_fct_taken  = b_slot && !b_nack_request && !b_ack_request && b_fct_request;
+
+  //--------------------------------------------------------------------
+  // Model state
+  //--------------------------------------------------------------------
+
+  typedef struct {
+    int id;
+    int row;
+    bit last;
+    int bytes;
+    bit user_error;
+    bit fail;
+  } txb_row_t;
+
+  typedef struct {
+    bit valid;
+    bit cancel;
+    int vc;
+    txb_row_t row;
+  } txb_read_t;
+
+  typedef struct {
+    int id;
+    int bytes;
+    bit user_error;
+    bit expect_error;
+    int prefix_rows;
+    bit at_risk;
+  } expect_t;
+
+  typedef struct {
+    bit sof_valid;
+    word_t sof;
+    int count;
+    word_t data[LANES];
+    bit end_valid;
+    word_t end_word;
+    bit damaged;
+    bit measure;
+    seq_t frame_seq;
+    longint unsigned due;
+  } fwd_item_t;
+
+  typedef enum int {
+    REV_ACK,
+    REV_NACK,
+    REV_FCT
+  } rev_kind_e;
+
+  typedef struct {
+    rev_kind_e kind;
+    seq_t seq;
+    recovery_t recovery;
+    vc_t vc;
+    credit_t limit;
+    longint unsigned due;
+  } rev_item_t;
+
+  typedef enum int {
+    FWD_NONE,
+    FWD_DAMAGE_PAYLOAD,
+    FWD_CORRUPT_PAYLOAD,
+    FWD_BAD_SOF,
+    FWD_DAMAGE_END,
+    FWD_DROP_SOF,
+    FWD_DROP_END,
+    FWD_DAMAGE_IDLE
+  } fwd_command_e;
+
+  typedef struct {
+    bit valid;
+    bit complete;
+    word_t sof;
+    int words;
+    word_t data[64];
+    logic [1:0] kind;
+    bit rtb_fail;
+  } frame_record_t;
+
+  // Transmit buffer model
+  txb_row_t txb_queue[VCS][$];
+  txb_read_t txb_p1;
+  int cancel_vc = -1;
+  int cancel_left = 0;
+  logic [VCS-1:0] head_last = '0;
+  logic [VCS-1:0] vc_ready = '0;
+  int next_id = 1;
+  int generated = 0;
+  bit generate_on = 1'b1;
+
+  // Scoreboard
+  expect_t expected[VCS][$];
+  logic [71:0] bc_expected[$];
+  int bc_at_risk = 0;
+  int delivered = 0;
+  int delivered_error = 0;
+  int bc_delivered = 0;
+  logic [71:0] bc_queue[$];
+  int rr_pointer = 0;
+
+  // Receive buffer model
+  typedef struct {
+    word_t data[LANES];
+    bit last;
+    int bytes;
+    bit error;
+  } rx_row_t;
+
+  rx_row_t rx_pending[VCS][$];
+  rx_row_t rx_committed[VCS][$];
+  int freed[VCS];
+  byte unsigned rx_packet[VCS][$];
+  int read_percent[VCS];
+  int max_occupancy = 0;
+
+  // Channels
+  fwd_item_t fwd_queue[$];
+  rev_item_t rev_queue[$];
+  fwd_command_e fwd_command = FWD_NONE;
+  longint unsigned fwd_blackout_until = 0;
+  longint unsigned ack_blackout_until = 0;
+  longint unsigned fwd_last_due = 0;
+  longint unsigned rev_last_due = 0;
+  int fwd_latency = 50;
+  seq_t forward_seq = '0;
+  int rev_latency = 50;
+  int drop_ack = 0;
+  bit early_nack = 1'b0;
+  seq_t early_nack_seq = '0;
+  recovery_t early_nack_recovery = '0;
+  int drop_nack = 0;
+  int drop_fct = 0;
+  int grp_ready_percent = 85;
+  bit after_end = 1'b1;
+  int rtb_fail_seq = -1;
+  int rtb_fail_id = -1;
+  int rtb_fail_prefix = 0;
+
+  // Transmit monitor
+  frame_record_t records[64];
+  frame_record_t current;
+  int highest_new = 63;
+  bit in_frame = 1'b0;
+  int lset_step = 0;
+  word_t control_expected[$];
+  word_t lset_expected[3];
+
+  // Statistics
+  int frames_new = 0;
+  int frames_replayed = 0;
+  int retries = 0;
+  int nacks_sent = 0;
+  int acks_sent = 0;
+  int fcts_sent = 0;
+  int crc8_errors = 0;
+  int crc16_errors = 0;
+  int continuation_drops = 0;
+  int rx_reset_drops = 0;
+  int rtb_fails_seen = 0;
+  int controls_checked = 0;
+  int lsets_checked = 0;
+  bit window_full_seen = 1'b0;
+  int recovery_count = 0;
+  int recovery_max = 0;
+  longint unsigned recovery_sum = 0;
+  bit measure_armed = 1'b0;
+  bit measure_enable = 1'b1;
+  bit measure_replay_seen = 1'b0;
+  longint unsigned measure_start = 0;
+  seq_t measure_seq = '0;
+
+  // Close a recovery time measurement
+  task automatic measure_done();
+    int time_taken = int'(cycle - measure_start);
+    recovery_count++;
+    recovery_sum += longint'(time_taken);
+    if (time_taken > recovery_max) recovery_max = time_taken;
+    $display("[%0d] recovery in %0d cycles (damaged row at link_rx to first replayed row out)",
+             cycle, time_taken);
+    if (time_taken >= ACK_TIMEOUT) fail("recovery waited for the ACK timeout");
+    measure_armed = 1'b0;
+  endtask
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, "%s", reason);
+  endtask
+
+  //--------------------------------------------------------------------
+  // Packet source
+  //--------------------------------------------------------------------
+
+  task automatic make_packet(int vc, int fixed_bytes = 0);
+    int bytes;
+    int rows;
+    int kind;
+    bit user_error;
+    expect_t entry;
+    kind = random_range(0, 99);
+    if (kind < 30) bytes = random_range(1, ROW_BYTES);
+    else if (kind < 70) bytes = random_range(1, 4 * FRAME_WORDS);
+    else bytes = random_range(4 * FRAME_WORDS, 600);
+    user_error = random_range(0, 99) < 3;
+    if (fixed_bytes != 0) begin
+      bytes = fixed_bytes;
+      user_error = 1'b0;
+    end
+    rows = (bytes + ROW_BYTES - 1) / ROW_BYTES;
+    for (int row = 0; row < rows; row++) begin
+      txb_row_t r;
+      r.id = next_id;
+      r.row = row;
+      r.last = row == rows - 1;
+      r.bytes = r.last ? bytes - row * ROW_BYTES : ROW_BYTES;
+      r.user_error = r.last && user_error;
+      r.fail = 1'b0;
+      txb_queue[vc].push_back(r);
+    end
+    entry.id = next_id;
+    entry.bytes = bytes;
+    entry.user_error = user_error;
+    entry.expect_error = user_error;
+    entry.prefix_rows = rows;
+    entry.at_risk = 1'b0;
+    expected[vc].push_back(entry);
+    next_id++;
+    generated++;
+  endtask
+
+  // Mark a row of a queued packet uncorrectable
+  task automatic inject_txb_fail(int vc);
+    int first;
+    int id;
+    int count;
+    int pick;
+    if (txb_queue[vc].size() < 4) return;
+    // Pick a packet that has not started, away from the head
+    first = 2;
+    while (first < txb_queue[vc].size() && txb_queue[vc][first].row != 0) first++;
+    if (first >= txb_queue[vc].size()) return;
+    id = txb_queue[vc][first].id;
+    count = 0;
+    while (first + count < txb_queue[vc].size() && txb_queue[vc][first+count].id == id) count++;
+    pick = random_range(0, count - 1);
+    txb_queue[vc][first+pick].fail = 1'b1;
+    foreach (expected[vc][i]) begin
+      if (expected[vc][i].id == id) begin
+        expected[vc][i].expect_error = 1'b1;
+        expected[vc][i].prefix_rows  = pick;
+      end
+    end
+    $display("[%0d] transmit buffer row %0d of packet %0d on VC %0d made uncorrectable", cycle,
+             pick, id, vc);
+  endtask
+
+  //--------------------------------------------------------------------
+  // Scoreboard
+  //--------------------------------------------------------------------
+
+  function automatic bit packet_matches(expect_t entry, int vc, bit error, bit allow_truncated);
+    int length = rx_packet[vc].size();
+    int compare;
+    if (entry.expect_error || allow_truncated) begin
+      if (!error && !allow_truncated) return 1'b0;
+      if (!error && length != entry.bytes) return 1'b0;
+      compare = entry.prefix_rows * ROW_BYTES;
+      if (compare > entry.bytes) compare = entry.bytes;
+      if (compare > length) compare = length;
+      if (!error) compare = length;
+      for (int i = 0; i < compare; i++) begin
+        if (rx_packet[vc][i] != packet_byte(entry.id, i)) return 1'b0;
+      end
+      return 1'b1;
+    end
+    if (error != entry.user_error || length != entry.bytes) return 1'b0;
+    for (int i = 0; i < length; i++) begin
+      if (rx_packet[vc][i] != packet_byte(entry.id, i)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_packet(int vc, bit error);
+    forever begin
+      if (expected[vc].size() == 0) begin
+        fail($sformatf(
+             "VC %0d delivered a packet of %0d bytes that was never sent", vc, rx_packet[vc].size()
+             ));
+      end
+      if (verbose) begin
+        $display("[%0d] VC %0d delivered %0d bytes error %0d, expecting packet %0d at risk %0d",
+                 cycle, vc, rx_packet[vc].size(), error, expected[vc][0].id,
+                 expected[vc][0].at_risk);
+      end
+      if (packet_matches(expected[vc][0], vc, error, expected[vc][0].at_risk)) begin
+        delivered++;
+        if (error) delivered_error++;
+        void'(expected[vc].pop_front());
+        break;
+      end
+      if (!expected[vc][0].at_risk) begin
+        if (rx_packet[vc].size() >= 4) begin
+          $display("received packet starts with %02x%02x%02x%02x", rx_packet[vc][3],
+                   rx_packet[vc][2], rx_packet[vc][1], rx_packet[vc][0]);
+        end
+        foreach (expected[vc][i]) begin
+          if (i < 4) begin
+            $display("expected %0d: packet %0d bytes %0d at risk %0d", i, expected[vc][i].id,
+                     expected[vc][i].bytes, expected[vc][i].at_risk);
+          end
+        end
+        fail($sformatf(
+             "VC %0d packet %0d: got %0d bytes error %0d, expected %0d bytes error %0d",
+             vc,
+             expected[vc][0].id,
+             rx_packet[vc].size(),
+             error,
+             expected[vc][0].bytes,
+             expected[vc][0].expect_error
+             ));
+      end
+      void'(expected[vc].pop_front());
+    end
+    rx_packet[vc].delete();
+  endtask
+
+  //--------------------------------------------------------------------
+  // Transmit monitor: frames and control words at the group port
+  //--------------------------------------------------------------------
+
+  task automatic finish_frame(word_t end_word);
+    logic [15:0] crc;
+    int seq;
+    int last_bytes;
+    logic [1:0] kind;
+    crc = 16'hFFFF;
+    for (int b = 0; b < 4; b++) crc = tb_crc16_byte(crc, current.sof[8*b+:8]);
+    for (int w = 0; w < current.words; w++) begin
+      for (int b = 0; b < 4; b++) crc = tb_crc16_byte(crc, current.data[w][8*b+:8]);
+    end
+    crc = tb_crc16_byte(crc, end_word[7:0]);
+    crc = tb_crc16_byte(crc, end_word[15:8]);
+    if ({end_word[23:16], end_word[31:24]} != crc) fail("END word carries a wrong CRC-16");
+    kind = end_word[15:14];
+    if (kind == 2'b00) fail("END kind 00 sent");
+    if (end_word[13:10] != '0 || end_word[7:0] != CODE_END) fail("malformed END word");
+    if (current.words == 0 || current.words > FRAME_WORDS) fail("frame length out of range");
+    if (kind == 2'b01 && current.words != LIMIT_ROWS * LANES) begin
+      fail($sformatf("EOF frame with %0d words", current.words));
+    end
+    last_bytes = int'(end_word[9:8]) + 1;
+    for (int b = last_bytes; b < 4; b++) begin
+      if (current.data[current.words-1][8*b+:8] != 8'h00) fail("unused END bytes not zero");
+    end
+    if (current.sof[15] && (current.words != 3 || kind != 2'b10)) fail("malformed broadcast");
+    current.kind = kind;
+    current.complete = 1'b1;
+    seq = int'(current.sof[21:16]);
+    if (records[seq].valid && records[seq].complete) begin
+      // A replay repeats the frame, or ends it EEP after an uncorrectable row
+      frames_replayed++;
+      if (records[seq].sof != current.sof || records[seq].words != current.words) begin
+        $display("original SOF %08x words %0d, replay SOF %08x words %0d", records[seq].sof,
+                 records[seq].words, current.sof, current.words);
+        fail($sformatf("replay of frame %0d differs from the original", seq));
+      end
+      for (int w = 0; w < current.words; w++) begin
+        if (seq != rtb_fail_seq && records[seq].data[w] != current.data[w]) begin
+          fail($sformatf("replay of frame %0d carries other data", seq));
+        end
+      end
+      if (seq == rtb_fail_seq) begin
+        if (kind != 2'b11) fail("replay from an uncorrectable row did not end EEP");
+        rtb_fails_seen++;
+      end else if (kind != records[seq].kind) begin
+        fail($sformatf("replay of frame %0d changed its end kind", seq));
+      end
+    end else begin
+      records[seq] = current;
+      records[seq].valid = 1'b1;
+    end
+  endtask
+
+  task automatic monitor_group();
+    int words;
+    word_t w;
+    words = int'(grp_count);
+    if (verbose) begin
+      string text = "";
+      for (int i = 0; i < words; i++) begin
+        text = {text, $sformatf(" %s%08x", grp_control[i] ? "K" : "", grp_words[i])};
+      end
+      $display("[%0d] group mode %0d:%s", cycle, grp_mode, text);
+    end
+    if (grp_mode == 2'd2) begin
+      if (words != 1 || !grp_control[0]) fail("LSET group shape");
+      if (grp_words[0] != lset_expected[lset_step]) fail("LSET word out of order");
+      lset_step = (lset_step + 1) % 3;
+      if (lset_step == 0) lsets_checked++;
+      return;
+    end
+    if (lset_step != 0) fail("LSET words not consecutive");
+    if (grp_mode == 2'd1) begin
+      if (words != 1 || !grp_control[0] || grp_words[0][7:0] != CODE_NACK) fail("NACK group");
+    end
+    if (words == 0 || words > GROUP_WORDS) fail("group count out of range");
+    // Control words travel alone
+    if (words == 1 && grp_control[0] && grp_words[0][7:0] != CODE_SOF &&
+        grp_words[0][7:0] != CODE_END) begin
+      if (control_expected.size() == 0) fail("control word sent that was not requested");
+      if (grp_words[0] != control_expected[0]) fail("control word differs from its request");
+      void'(control_expected.pop_front());
+      controls_checked++;
+      return;
+    end
+    for (int i = 0; i < words; i++) begin
+      w = grp_words[i];
+      if (grp_control[i] && w[7:0] == CODE_SOF) begin
+        if (i != 0) fail("SOF inside a group");
+        if (w[31:24] != tb_crc8(w[23:0])) fail("SOF with a bad CRC-8");
+        if (w[13:11] != '0 || w[23:22] != '0) fail("SOF reserved bits set");
+        if (w[15] && (w[10:8] != '0 || !w[14])) fail("broadcast SOF not on VC 0 or not first");
+        current = '{default: '0};
+        current.valid = 1'b1;
+        current.sof = w;
+        in_frame = 1'b1;
+        if (int'(w[21:16]) == (highest_new + 1) % 64) begin
+          highest_new = int'(w[21:16]);
+          records[highest_new].valid = 1'b0;
+          if (highest_new == rtb_fail_seq) rtb_fail_seq = -1;
+          frames_new++;
+        end
+      end else if (grp_control[i] && w[7:0] == CODE_END) begin
+        if (i != words - 1) fail("END inside a group");
+        if (!in_frame) fail("END outside a frame");
+        finish_frame(w);
+        in_frame = 1'b0;
+      end else if (grp_control[i]) begin
+        fail("control word inside a frame row");
+      end else begin
+        if (!in_frame) fail("payload word outside a frame");
+        if (current.words < 64) current.data[current.words] = w;
+        current.words++;
+      end
+    end
+  endtask
+
+  // Turn a frame group into a row for the far receiver
+  task automatic forward_group();
+    fwd_item_t item;
+    fwd_item_t first;
+    int index;
+    int words;
+    bit drop;
+    item  = '{default: '0};
+    words = int'(grp_count);
+    index = 0;
+    if (grp_control[0] && grp_words[0][7:0] == CODE_SOF) begin
+      item.sof_valid = 1'b1;
+      item.sof = grp_words[0];
+      index = 1;
+    end
+    while (index < words && !grp_control[index]) begin
+      item.data[item.count] = grp_words[index];
+      item.count++;
+      index++;
+    end
+    if (index < words && grp_control[index] && grp_words[index][7:0] == CODE_END) begin
+      item.end_valid = 1'b1;
+      item.end_word  = grp_words[index];
+    end
+    if (item.sof_valid) forward_seq = item.sof[21:16];
+    item.frame_seq = forward_seq;
+
+    // Apply the pending fault
+    drop = 1'b0;
+    unique case (fwd_command)
+      FWD_DAMAGE_PAYLOAD:
+      if (item.count != 0 && !item.sof_valid && !item.end_valid) begin
+        item.damaged = 1'b1;
+        item.measure = 1'b1;
+        fwd_command  = FWD_NONE;
+      end
+      FWD_CORRUPT_PAYLOAD:
+      if (item.count != 0 && !item.sof_valid) begin
+        item.data[0][1] = !item.data[0][1];
+        item.measure = 1'b1;
+        fwd_command = FWD_NONE;
+      end
+      FWD_BAD_SOF:
+      if (item.sof_valid) begin
+        item.sof[17] = !item.sof[17];
+        item.measure = 1'b1;
+        fwd_command  = FWD_NONE;
+      end
+      FWD_DAMAGE_END:
+      if (item.end_valid) begin
+        item.damaged = 1'b1;
+        item.measure = 1'b1;
+        fwd_command  = FWD_NONE;
+      end
+      FWD_DROP_SOF:
+      if (item.sof_valid && !item.end_valid) begin
+        drop = 1'b1;
+        fwd_command = FWD_NONE;
+      end
+      FWD_DROP_END:
+      if (item.end_valid && !item.sof_valid) begin
+        drop = 1'b1;
+        fwd_command = FWD_NONE;
+      end
+      FWD_DAMAGE_IDLE:
+      if (after_end && item.sof_valid) begin
+        fwd_item_t idle;
+        idle = '{default: '0};
+        idle.count = 1;
+        idle.data[0] = word_t'($urandom);
+        idle.damaged = 1'b1;
+        push_forward(idle);
+        fwd_command = FWD_NONE;
+      end
+      default: ;
+    endcase
+    if (verbose && (item.measure || drop)) begin
+      $display("[%0d] fault applied: SOF %0d %08x count %0d END %0d drop %0d", cycle,
+               item.sof_valid, item.sof, item.count, item.end_valid, drop);
+    end
+    after_end = item.end_valid;
+    if (drop || cycle < fwd_blackout_until) return;
+
+    // Split some rows the way a row former may present them
+    if (item.sof_valid && item.count != 0 && random_range(0, 9) == 0) begin
+      first = '{default: '0};
+      first.sof_valid = 1'b1;
+      first.sof = item.sof;
+      first.damaged = item.damaged;
+      first.measure = item.measure;
+      first.frame_seq = item.frame_seq;
+      item.sof_valid = 1'b0;
+      item.measure = 1'b0;
+      push_forward(first);
+    end
+    if (item.end_valid && item.count != 0 && random_range(0, 9) == 0) begin
+      first = item;
+      first.end_valid = 1'b0;
+      item = '{default: '0};
+      item.end_valid = 1'b1;
+      item.end_word = first.end_word;
+      item.damaged = first.damaged;
+      item.measure = first.measure;
+      item.frame_seq = first.frame_seq;
+      first.measure = 1'b0;
+      push_forward(first);
+    end
+    push_forward(item);
+  endtask
+
+  task automatic push_forward(fwd_item_t item);
+    longint unsigned due;
+    due = cycle + longint'(fwd_latency);
+    if (due <= fwd_last_due) due = fwd_last_due + 1;
+    item.due = due;
+    fwd_last_due = due;
+    fwd_queue.push_back(item);
+  endtask
+
+  task automatic push_reverse(rev_item_t item);
+    longint unsigned due;
+    due = cycle + longint'(rev_latency);
+    if (due <= rev_last_due) due = rev_last_due + 1;
+    item.due = due;
+    rev_last_due = due;
+    rev_queue.push_back(item);
+  endtask
+
+  //--------------------------------------------------------------------
+  // Link reset at both ends
+  //--------------------------------------------------------------------
+
+  task automatic reset_models();
+    fwd_queue.delete();
+    rev_queue.delete();
+    fwd_last_due = cycle;
+    rev_last_due = cycle;
+    for (int vc = 0; vc < VCS; vc++) begin
+      int unsent[$];
+      // Packets not yet started are emptied from the buffer, the others may be cut
+      foreach (txb_queue[vc][i]) begin
+        if (txb_queue[vc][i].row == 0) unsent.push_back(txb_queue[vc][i].id);
+      end
+      txb_queue[vc].delete();
+      for (int i = expected[vc].size() - 1; i >= 0; i--) begin
+        if (expected[vc][i].id inside {unsent}) expected[vc].delete(i);
+        else expected[vc][i].at_risk = 1'b1;
+      end
+    end
+    bc_at_risk = bc_expected.size();
+    txb_p1 = '{default: '0};
+    cancel_left = 0;
+    for (int seq = 0; seq < 64; seq++) records[seq].valid = 1'b0;
+    highest_new = 63;
+    in_frame = 1'b0;
+    lset_step = 0;
+    control_expected.delete();
+    measure_armed = 1'b0;
+    rtb_fail_seq  = -1;
+  endtask
+
+  //--------------------------------------------------------------------
+  // Cycle model
+  //--------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    txb_read_t returning;
+    int vc;
+    cycle++;
+    if (cycle > longint'(CYCLE_LIMIT)) fail("cycle watchdog expired");
+
+    if (!rst_n) begin
+      // nothing
+    end else if (link_reset) begin
+      reset_models();
+      txb_rd_valid <= 1'b0;
+      row_valid <= 1'b0;
+      rx_ack <= '0;
+      rx_nack <= '0;
+      rx_fct <= '0;
+      a_ack_request <= 1'b0;
+      a_nack_request <= 1'b0;
+      a_fct_request <= 1'b0;
+      a_lset_valid <= 1'b0;
+    end else begin
+
+      // Transmit buffer: return the row read two cycles ago
+      returning = txb_p1;
+      txb_rd_valid <= returning.valid;
+      txb_rd_last <= returning.row.last;
+      txb_rd_bytes <= ROW_BYTES_BITS'(returning.row.bytes);
+      txb_rd_user_error <= returning.row.user_error;
+      txb_rd_fail <= returning.valid && !returning.cancel && returning.row.fail;
+      for (int lane = 0; lane < LANES; lane++) begin
+        automatic word_t w = '0;
+        for (int b = 0; b < 4; b++) begin
+          if (4 * lane + b < returning.row.bytes) begin
+            w[8*b+:8] = packet_byte(returning.row.id, returning.row.row * ROW_BYTES + 4 * lane + b);
+          end else begin
+            w[8*b+:8] = 8'($urandom);
+          end
+        end
+        txb_rd_data[lane] <= w;
+      end
+
+      // Transmit buffer: take this cycle's read
+      txb_p1 = '{default: '0};
+      if (txb_rd_en) begin
+        vc = int'(txb_rd_vc);
+        if (vc >= VCS) fail("read of a VC that does not exist");
+        // Reads right after a failed row are cancelled, and the rows they would have read may
+        // already be discarded
+        if (txb_queue[vc].size() == 0 && !(cancel_left > 0 && cancel_vc == vc)) begin
+          fail($sformatf("read of empty VC %0d", vc));
+        end
+        if (verbose && txb_queue[vc].size() != 0) begin
+          $display("[%0d] read VC %0d packet %0d row %0d last %0d ahead %0d", cycle, vc,
+                   txb_queue[vc][0].id, txb_queue[vc][0].row, txb_queue[vc][0].last,
+                   txb_last_ahead);
+        end
+        txb_p1.valid = 1'b1;
+        txb_p1.vc = vc;
+        txb_p1.row.bytes = ROW_BYTES;
+        if (txb_queue[vc].size() != 0) txb_p1.row = txb_queue[vc][0];
+        if (cancel_left > 0 && cancel_vc == vc) begin
+          txb_p1.cancel = 1'b1;
+        end else begin
+          void'(txb_queue[vc].pop_front());
+        end
+      end
+      if (cancel_left > 0) cancel_left--;
+
+      // A failed row cancels later reads of its VC and drops the rest of its packet
+      if (returning.valid && !returning.cancel && returning.row.fail) begin
+        cancel_vc   = returning.vc;
+        cancel_left = 1;
+        if (txb_p1.valid && txb_p1.vc == returning.vc && !txb_p1.cancel) begin
+          txb_queue[returning.vc].push_front(txb_p1.row);
+          txb_p1.cancel = 1'b1;
+        end
+        while (txb_queue[returning.vc].size() != 0 &&
+               txb_queue[returning.vc][0].id == returning.row.id) begin
+          void'(txb_queue[returning.vc].pop_front());
+        end
+      end
+
+      // Packet source
+      for (int v = 0; v < VCS; v++) begin
+        if (generate_on && generated < PACKETS && txb_queue[v].size() < 3 * FRAME_ROWS &&
+            random_range(
+                0, 3
+            ) == 0) begin
+          make_packet(v);
+        end
+      end
+      if (generate_on && bc_queue.size() < 2 && random_range(0, 299) == 0) begin
+        bc_queue.push_back({8'($urandom), $urandom, $urandom});
+      end
+
+      // Scheduler: broadcast first, then round-robin over ready VCs with credit
+      if (pick_take) begin
+        if (pick_bcast) begin
+          bc_expected.push_back(bc_queue.pop_front());
+        end else begin
+          rr_pointer = (int'(pick_vc) + 1) % VCS;
+        end
+      end
+      for (int v = 0; v < VCS; v++) begin
+        head_last[v] <= txb_queue[v].size() != 0 && txb_queue[v][0].last;
+        vc_ready[v] = txb_queue[v].size() != 0 && !(cancel_left > 0 && cancel_vc == v);
+      end
+      begin
+        automatic bit found = 1'b0;
+        pick_valid <= 1'b0;
+        if (bc_queue.size() != 0) begin
+          found = 1'b1;
+          pick_valid <= 1'b1;
+          pick_bcast <= 1'b1;
+          pick_vc <= '0;
+        end
+        for (int k = 0; k < VCS && !found; k++) begin
+          automatic int v = (rr_pointer + k) % VCS;
+          if (vc_ready[v] && credit_ok[v]) begin
+            found = 1'b1;
+            pick_valid <= 1'b1;
+            pick_bcast <= 1'b0;
+            pick_vc <= vc_t'(v);
+          end
+        end
+        bc_msg_valid <= bc_queue.size() != 0;
+        if (bc_queue.size() != 0) begin
+          bc_msg_channel <= bc_queue[0][71:64];
+          bc_msg_data <= bc_queue[0][63:0];
+        end
+      end
+
+      // Near-end control requests for the transmitter to insert
+      if (a_ack_taken) begin
+        control_expected.push_back(control_word(CODE_ACK, {2'b00, a_ack_seq}, 8'h00));
+        a_ack_request <= 1'b0;
+      end else if (!a_ack_request && random_range(0, 199) == 0) begin
+        a_ack_request <= 1'b1;
+        a_ack_seq <= seq_t'($urandom);
+      end
+      if (a_nack_taken) begin
+        control_expected.push_back(control_word(
+                                   CODE_NACK, {2'b00, a_nack_seq}, {4'h0, a_nack_recovery}));
+        a_nack_request <= 1'b0;
+      end else if (!a_nack_request && random_range(0, 499) == 0) begin
+        a_nack_request <= 1'b1;
+        a_nack_seq <= seq_t'($urandom);
+        a_nack_recovery <= recovery_t'($urandom);
+      end
+      if (a_fct_taken) begin
+        control_expected.push_back(
+            control_word(CODE_FCT, {1'b0, a_fct_vc, a_fct_limit[11:8]}, a_fct_limit[7:0]));
+        a_fct_request <= 1'b0;
+      end else if (!a_fct_request && random_range(0, 199) == 0) begin
+        a_fct_request <= 1'b1;
+        a_fct_vc <= vc_t'($urandom);
+        a_fct_limit <= credit_t'($urandom);
+      end
+      if (a_lset_ready) begin
+        a_lset_valid <= 1'b0;
+      end else if (!a_lset_valid && random_range(0, 999) == 0) begin
+        word_t words[3];
+        for (int i = 0; i < 3; i++) words[i] = {$urandom} | 32'h0000_0001;
+        for (int i = 0; i < 3; i++) lset_expected[i] = words[i];
+        a_lset_valid <= 1'b1;
+        a_lset_words <= {words[2], words[1], words[0]};
+      end
+
+      // Group port: monitor and forward
+      if (grp_valid && grp_ready) begin
+        monitor_group();
+        if (grp_mode == 2'd0 && !(grp_count == 1 && grp_control[0] &&
+            grp_words[0][7:0] != CODE_SOF && grp_words[0][7:0] != CODE_END)) begin
+          forward_group();
+        end
+      end
+      grp_ready <= random_range(0, 99) < grp_ready_percent;
+
+      // Forward channel: one row a cycle to the receiver
+      row_valid <= 1'b0;
+      row_sof_valid <= 1'b0;
+      row_end_valid <= 1'b0;
+      row_damaged <= 1'b0;
+      if (fwd_queue.size() != 0 && fwd_queue[0].due <= cycle) begin
+        automatic fwd_item_t item = fwd_queue.pop_front();
+        row_valid <= 1'b1;
+        row_sof_valid <= item.sof_valid;
+        row_sof <= item.sof;
+        row_count <= ROW_COUNT_BITS'(item.count);
+        for (int lane = 0; lane < LANES; lane++) row_data[lane] <= item.data[lane];
+        row_end_valid <= item.end_valid;
+        row_end <= item.end_word;
+        row_damaged <= item.damaged;
+        if (verbose) begin
+          $display(
+              "[%0d] row to link_rx: SOF %0d seq %0d count %0d END %0d damaged %0d E %0d rec %0d",
+              cycle, item.sof_valid, item.sof[21:16], item.count, item.end_valid, item.damaged,
+              u_link_rx.expected_r, u_link_rx.recovering_r);
+        end
+        if (item.measure && measure_enable) begin
+          measure_armed = 1'b1;
+          measure_replay_seen = 1'b0;
+          measure_start = cycle;
+          measure_seq = item.frame_seq;
+        end else if (measure_armed && item.sof_valid && item.sof[21:16] == measure_seq &&
+                     !item.damaged) begin
+          measure_replay_seen = 1'b1;
+        end
+      end
+      if (fwd_latency < 40) fwd_latency = 40;
+      else if (fwd_latency > 60) fwd_latency = 60;
+      else if (random_range(0, 63) == 0) fwd_latency += random_range(-1, 1);
+
+      // Reverse channel: the far transmitter sends the receiver's requests
+      if (b_nack_taken) begin
+        nacks_sent++;
+        if (drop_nack > 0) drop_nack--;
+        else begin
+          push_reverse('{REV_NACK, b_nack_seq, b_nack_recovery, '0, '0, 0});
+        end
+      end
+      if (b_ack_taken) begin
+        acks_sent++;
+        if (drop_ack > 0) drop_ack--;
+        else if (cycle >= ack_blackout_until) push_reverse('{REV_ACK, b_ack_seq, '0, '0, '0, 0});
+      end
+      if (b_fct_taken) begin
+        fcts_sent++;
+        if (drop_fct > 0) drop_fct--;
+        else begin
+          push_reverse('{REV_FCT, '0, '0, b_fct_vc, b_fct_limit, 0});
+        end
+      end
+      b_slot  <= random_range(0, 99) < 80;
+      rx_ack  <= '0;
+      rx_nack <= '0;
+      rx_fct  <= '0;
+      if (rev_queue.size() != 0 && rev_queue[0].due <= cycle) begin
+        automatic rev_item_t item = rev_queue.pop_front();
+        unique case (item.kind)
+          REV_ACK: begin
+            rx_ack <= '{1'b1, item.seq};
+            // An ACK and a NACK may share a row
+            if (rev_queue.size() != 0 && rev_queue[0].due <= cycle + 1 &&
+                rev_queue[0].kind == REV_NACK) begin
+              automatic rev_item_t nack = rev_queue.pop_front();
+              rx_nack <= '{1'b1, nack.seq, nack.recovery};
+            end
+          end
+          REV_NACK: begin
+            rx_nack <= '{1'b1, item.seq, item.recovery};
+            if (verbose)
+              $display(
+                  "[%0d] NACK %0d recovery %0d to the transmitter", cycle, item.seq, item.recovery
+              );
+          end
+          default: begin
+            for (int v = 0; v < VCS; v++) begin
+              if (item.vc == vc_t'(v)) rx_fct[v] <= '{1'b1, item.limit};
+            end
+          end
+        endcase
+      end
+      if (early_nack) begin
+        rx_nack <= '{1'b1, early_nack_seq, early_nack_recovery};
+        early_nack = 1'b0;
+      end
+      if (rev_latency < 40) rev_latency = 40;
+      else if (rev_latency > 60) rev_latency = 60;
+      else if (random_range(0, 63) == 0) rev_latency += random_range(-1, 1);
+    end
+
+    if (verbose && (link_reset || u_link_rx.reset_pending_r != 0 || u_link_rx.reset_rewind_r != 0)) begin
+      $display("[%0d] reset state: open %b pending %b rewind %b fill %0d", cycle, u_link_rx.open_r,
+               u_link_rx.reset_pending_r, u_link_rx.reset_rewind_r, u_link_rx.queue_fill);
+    end
+
+    // Receive buffer model
+    if (verbose && (wr_valid || commit || rewind)) begin
+      $display(
+          "[%0d] rx op: write %0d vc %0d word0 %08x last %0d bytes %0d error %0d commit %0d rewind %0d frame vc %0d",
+          cycle, wr_valid, wr_vc, wr_data[0], wr_last, wr_bytes, wr_error, commit, rewind,
+          frame_vc);
+    end
+    if (rst_n) begin
+      if (wr_valid) begin
+        rx_row_t r;
+        vc = int'(wr_vc);
+        for (int lane = 0; lane < LANES; lane++) r.data[lane] = wr_data[lane];
+        r.last  = wr_last;
+        r.bytes = int'(wr_bytes);
+        r.error = wr_error;
+        rx_pending[vc].push_back(r);
+        if (measure_armed && measure_replay_seen) measure_done();
+      end
+      if ((free_valid || bc_valid) && measure_armed && measure_replay_seen) measure_done();
+      if (commit) begin
+        vc = int'(frame_vc);
+        while (rx_pending[vc].size() != 0) rx_committed[vc].push_back(rx_pending[vc].pop_front());
+      end
+      if (rewind) rx_pending[int'(frame_vc)].delete();
+      if (free_valid) freed[int'(free_vc)] += int'(free_rows);
+
+      // A link reset counts the rows still held as negative freed rows, and the receiver
+      // rewinds every uncommitted row itself
+      if (link_reset) begin
+        for (int v = 0; v < VCS; v++) freed[v] = -rx_committed[v].size();
+      end
+      for (int v = 0; v < VCS; v++) begin
+        automatic int occupancy = rx_pending[v].size() + rx_committed[v].size();
+        if (occupancy > max_occupancy) max_occupancy = occupancy;
+        if (occupancy > REGION_ROWS) begin
+          fail($sformatf("VC %0d holds %0d rows in a region of %0d", v, occupancy, REGION_ROWS));
+        end
+
+        // The user reads one row now and then
+        if (rx_committed[v].size() != 0 && random_range(0, 99) < read_percent[v]) begin
+          automatic rx_row_t r = rx_committed[v].pop_front();
+          freed[v]++;
+          for (int b = 0; b < r.bytes; b++) rx_packet[v].push_back(r.data[b/4][8*(b%4)+:8]);
+          if (r.last) check_packet(v, r.error);
+        end
+        credit_limit[v] <= credit_t'(freed[v] + REGION_ROWS - 1);
+      end
+      if (bc_valid) begin
+        forever begin
+          if (bc_expected.size() == 0) fail("broadcast message received that was never sent");
+          if (bc_expected[0] == {bc_channel, bc_data}) break;
+          if (bc_at_risk == 0) fail("broadcast message out of order or changed");
+          void'(bc_expected.pop_front());
+          bc_at_risk--;
+        end
+        void'(bc_expected.pop_front());
+        if (bc_at_risk > 0) bc_at_risk--;
+        bc_delivered++;
+      end
+    end
+
+    if (verbose && u_link_tx.s3_r.valid) begin
+      $display(
+          "[%0d] s3 source %0d seq %0d row %0d end %0d keep %0d send %0d trigger %0d number %0d",
+          cycle, u_link_tx.s3_r.source, u_link_tx.s3_seq, u_link_tx.s3_r.row,
+          u_link_tx.s3_frame_end, u_link_tx.s3_keep, u_link_tx.s3_r.send, u_link_tx.trigger,
+          u_link_tx.number);
+    end
+
+    // Counters
+    if (rst_n) begin
+      if (retry) retries++;
+      if (crc8_error) crc8_errors++;
+      if (crc16_error) crc16_errors++;
+      if (drop_continuation) continuation_drops++;
+      if (drop_rx_reset) rx_reset_drops++;
+      if (seq_t'(u_link_tx.u_window.next_r - u_link_tx.u_window.oldest_r) == seq_t'(16)) begin
+        window_full_seen = 1'b1;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Directed sequence
+  //--------------------------------------------------------------------
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Wait until every queued packet has been sent and acknowledged
+  task automatic wait_idle();
+    automatic int waited = 0;
+    automatic bit busy = 1'b1;
+    while (busy) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 60000) fail("traffic did not drain");
+      busy = bc_queue.size() != 0 || u_link_tx.u_window.next_r != u_link_tx.u_window.oldest_r ||
+          u_link_tx.new_busy_r || u_link_rx.recovering_r;
+      for (int v = 0; v < VCS; v++) begin
+        if (txb_queue[v].size() != 0) busy = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic wait_quiet(int limit);
+    int waited = 0;
+    while ((u_link_rx.recovering_r || u_link_tx.replay_active_r) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail("link did not settle after an error");
+  endtask
+
+  task automatic forward_fault(fwd_command_e command, string name);
+    int retries_before = retries;
+    $display("[%0d] forward fault: %s", cycle, name);
+    fwd_command = command;
+    while (fwd_command != FWD_NONE) @(negedge clk);
+    wait_cycles(400);
+    wait_quiet(3000);
+    if (command != FWD_DAMAGE_IDLE && retries == retries_before) begin
+      fail($sformatf("%s caused no replay", name));
+    end
+  endtask
+
+  task automatic recovery_sequence();
+    recovery_t start;
+    int retries_before;
+    int nacks_before;
+    $display("[%0d] recovery numbers: R1 acted, damage between frames, R3 acted", cycle);
+    wait_quiet(3000);
+    start = u_link_rx.recovery_r;
+    forward_fault(FWD_DAMAGE_PAYLOAD, "R1 damaged payload row");
+    if (u_link_rx.recovery_r != start + recovery_t'(1)) fail("R1 was not exactly one recovery");
+    retries_before = retries;
+    nacks_before   = nacks_sent;
+    forward_fault(FWD_DAMAGE_IDLE, "damaged word between frames");
+    if (u_link_rx.recovery_r != start + recovery_t'(1))
+      fail("damage between frames raised a recovery");
+    if (nacks_sent != nacks_before || retries != retries_before) begin
+      fail("damage between frames caused a NACK or a replay");
+    end
+    forward_fault(FWD_DAMAGE_PAYLOAD, "R3 damaged payload row");
+    if (u_link_rx.recovery_r != start + recovery_t'(2)) fail("R3 did not follow R1 directly");
+  endtask
+
+  task automatic rtb_fault();
+    int seq;
+    int address;
+    int tries = 0;
+    $display("[%0d] retry buffer row made uncorrectable", cycle);
+    // Wait for a new data frame with a full first row, then break its slot
+    forever begin
+      @(negedge clk);
+      tries++;
+      if (tries > 20000) fail("no frame found for the retry buffer fault");
+      // Prefer a frame that ends with EOF, so that the rest of its packet is dropped
+      if (!in_frame && records[highest_new].valid && records[highest_new].complete &&
+          !records[highest_new].sof[15] && records[highest_new].words >= 2 &&
+          (records[highest_new].kind == 2'b01 || tries > 5000) &&
+          !u_link_tx.replay_active_r && fwd_queue.size() > 4) begin
+        seq = highest_new;
+        break;
+      end
+    end
+    // Find the frame's rows still in the channel and damage one
+    begin
+      bit found = 1'b0;
+      foreach (fwd_queue[i]) begin
+        if (!found && fwd_queue[i].sof_valid && int'(fwd_queue[i].sof[21:16]) == seq) begin
+          fwd_queue[i].damaged = 1'b1;
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        $display("[%0d] frame %0d already delivered, trying again", cycle, seq);
+        rtb_fault();
+        return;
+      end
+    end
+    rtb_fail_seq = seq;
+    rtb_fail_id = int'(records[seq].data[0][19:0]);
+    rtb_fail_prefix = int'(records[seq].data[0][31:20]);
+    for (int v = 0; v < VCS; v++) begin
+      if (records[seq].sof[10:8] == 3'(v)) begin
+        foreach (expected[v][i]) begin
+          if (expected[v][i].id == rtb_fail_id) begin
+            expected[v][i].expect_error = 1'b1;
+            expected[v][i].prefix_rows  = rtb_fail_prefix;
+          end
+        end
+      end
+    end
+    address = (seq % 16) * SLOT_STRIDE;
+    u_retry_buf.u_ram.g_macro.g_row[0].g_column[0].g_shape.u_macro.memory[address][3] ^= 1'b1;
+    u_retry_buf.u_ram.g_macro.g_row[0].g_column[0].g_shape.u_macro.memory[address][9] ^= 1'b1;
+    $display("[%0d] frame %0d (packet %0d, row %0d) flipped two bits", cycle, seq, rtb_fail_id,
+             rtb_fail_prefix);
+    wait_cycles(600);
+    wait_quiet(3000);
+    if (rtb_fails_seen == 0) fail("replay of the broken slot was not seen");
+  endtask
+
+  initial begin
+    int baseline;
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    void'($urandom(seed));
+    verbose = $test$plusargs("verbose");
+    for (int v = 0; v < VCS; v++) begin
+      freed[v] = 0;
+      read_percent[v] = 60;
+    end
+    $display(
+        "retry layer test: LANES=%0d VCS=%0d FRAME_ROWS=%0d limit %0d rows, region %0d rows, seed %0d",
+        LANES, VCS, FRAME_ROWS, LIMIT_ROWS, REGION_ROWS, seed);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    link_up = 1'b1;
+
+    $display("[%0d] clean traffic", cycle);
+    wait_cycles(3000);
+    if (delivered == 0) fail("no packet delivered on a clean link");
+    if (retries != 0) fail("replay on a clean link");
+
+    // Single faults on the forward channel
+    forward_fault(FWD_DAMAGE_PAYLOAD, "damaged payload row");
+    forward_fault(FWD_CORRUPT_PAYLOAD, "silent payload corruption (CRC-16)");
+    baseline = crc16_errors;
+    forward_fault(FWD_CORRUPT_PAYLOAD, "silent payload corruption again");
+    if (crc16_errors == baseline) fail("CRC16_ERR not counted");
+    baseline = crc8_errors;
+    forward_fault(FWD_BAD_SOF, "SOF with a bad CRC-8");
+    if (crc8_errors == baseline) fail("CRC8_ERR not counted");
+    forward_fault(FWD_DAMAGE_END, "damaged END row");
+    forward_fault(FWD_DROP_SOF, "lost SOF row");
+    forward_fault(FWD_DROP_END, "lost END row");
+
+    // Faults on the reverse channel
+    $display("[%0d] reverse fault: lost ACKs", cycle);
+    drop_ack = 6;
+    wait_cycles(600);
+    $display("[%0d] reverse fault: lost FCTs", cycle);
+    drop_fct = 2 * VCS;
+    wait_cycles(1200);
+    $display("[%0d] reverse fault: lost NACK, repaired by its repeat", cycle);
+    begin
+      automatic int retries_at_start = retries;
+      drop_nack   = 1;
+      fwd_command = FWD_DAMAGE_PAYLOAD;
+      wait_cycles(600);
+      wait_quiet(3000);
+      if (drop_nack != 0) fail("no NACK was dropped");
+      if (retries == retries_at_start) fail("repeated NACK not acted on");
+    end
+
+    recovery_sequence();
+
+    // Recovery timeout: the replays are lost too
+    $display("[%0d] forward blackout after damage: RECOVERY_TIMEOUT", cycle);
+    measure_enable = 1'b0;
+    begin
+      automatic recovery_t start = u_link_rx.recovery_r;
+      fwd_command = FWD_DAMAGE_PAYLOAD;
+      while (fwd_command != FWD_NONE) @(negedge clk);
+      fwd_blackout_until = cycle + 2 * RECOVERY_TIMEOUT + 100;
+      wait_cycles(2 * RECOVERY_TIMEOUT + 400);
+      wait_quiet(5000);
+      if (recovery_t'(u_link_rx.recovery_r - start) < recovery_t'(2)) begin
+        fail("RECOVERY_TIMEOUT started no new recovery");
+      end
+    end
+
+    // ACK timeout with the window full
+    $display("[%0d] every ACK lost: window fills, ACK timeout", cycle);
+    begin
+      automatic int retries_at_start = retries;
+      ack_blackout_until = cycle + 64'(ACK_TIMEOUT + 300);
+      wait_cycles(ACK_TIMEOUT + 700);
+      wait_quiet(5000);
+      if (retries == retries_at_start) fail("ACK timeout caused no replay");
+      if (!window_full_seen) fail("window never reached 16 frames");
+    end
+
+    // Uncorrectable errors in the transmit and retry buffers
+    $display("[%0d] transmit buffer uncorrectable rows", cycle);
+    for (int v = 0; v < VCS; v++) begin
+      @(negedge clk);
+      inject_txb_fail(v);
+    end
+    wait_cycles(2000);
+    rtb_fault();
+
+    // Replay hold and an automatic lane switch
+    $display("[%0d] replay held, then automatic switch", cycle);
+    replay_hold = 1'b1;
+    fwd_command = FWD_DAMAGE_PAYLOAD;
+    wait_cycles(300);
+    replay_hold = 1'b0;
+    wait_quiet(3000);
+    auto_switched = 1'b1;
+    @(negedge clk);
+    auto_switched = 1'b0;
+    wait_cycles(300);
+    wait_quiet(3000);
+
+    measure_enable = 1'b1;
+
+    // A NACK for the frame still being read from the transmit buffer
+    $display("[%0d] NACK naming the frame still being read", cycle);
+    begin
+      automatic int tries = 0;
+      automatic int retries_at_start = retries;
+      generate_on = 1'b0;
+      wait_idle();
+      wait_cycles(300);
+      wait_idle();
+      make_packet(0, 4 * FRAME_WORDS);
+      if (verbose) $display("[%0d] idle, long packet %0d queued", cycle, next_id - 1);
+      forever begin
+        @(negedge clk);
+        tries++;
+        if (tries > 20000) fail("no frame found for the early NACK");
+        if (u_link_tx.new_busy_r && u_link_tx.new_row_r == 6'd5 && !u_link_tx.replay_active_r &&
+            !u_link_rx.recovering_r && u_link_tx.pending_r == '0 &&
+            u_link_rx.expected_r == seq_t'(u_link_tx.u_window.next_r - seq_t'(1)) &&
+            u_link_tx.u_window.oldest_r == u_link_rx.expected_r &&
+            u_link_tx.new_limit_r > 6'd6) begin
+          break;
+        end
+      end
+      early_nack_seq = u_link_rx.expected_r;
+      early_nack_recovery = u_link_rx.recovery_r + recovery_t'(8);
+      early_nack = 1'b1;
+      generate_on = 1'b1;
+      wait_cycles(600);
+      wait_quiet(5000);
+      if (retries == retries_at_start) fail("early NACK caused no replay");
+    end
+
+    // User stalls
+    $display("[%0d] receive user stalls until credit runs out", cycle);
+    for (int v = 0; v < VCS; v++) read_percent[v] = 0;
+    wait_cycles(1500);
+    for (int v = 0; v < VCS; v++) read_percent[v] = 60;
+    wait_cycles(500);
+
+    // Random faults, which may overlap, so recovery times are not measured
+    $display("[%0d] random faults", cycle);
+    measure_enable = 1'b0;
+    for (int event_index = 0; event_index < 20; event_index++) begin
+      automatic int choice = random_range(0, 9);
+      wait_cycles(random_range(100, 600));
+      unique case (choice)
+        0: fwd_command = FWD_DAMAGE_PAYLOAD;
+        1: fwd_command = FWD_CORRUPT_PAYLOAD;
+        2: fwd_command = FWD_BAD_SOF;
+        3: fwd_command = FWD_DAMAGE_END;
+        4: fwd_command = FWD_DROP_SOF;
+        5: fwd_command = FWD_DROP_END;
+        6: drop_ack = random_range(1, 4);
+        7: drop_nack = 1;
+        8: drop_fct = random_range(1, 4);
+        default: begin
+          @(negedge clk);
+          inject_txb_fail(random_range(0, VCS - 1));
+        end
+      endcase
+      grp_ready_percent = random_range(50, 100);
+    end
+    fwd_command = FWD_NONE;
+    wait_cycles(1000);
+    wait_quiet(5000);
+
+    // Link reset in mid-traffic
+    $display("[%0d] link reset in mid-traffic", cycle);
+    if (generated > PACKETS - 300) generated = PACKETS - 300;
+    link_reset = 1'b1;
+    link_up = 1'b0;
+    @(negedge clk);
+    link_reset = 1'b0;
+    wait_cycles(200);
+    link_up = 1'b1;
+    begin
+      automatic int delivered_at_reset = delivered;
+      wait_cycles(3000);
+      if (delivered == delivered_at_reset) fail("no traffic after the link reset");
+    end
+
+    // Drain
+    $display("[%0d] draining", cycle);
+    generate_on = 1'b0;
+    grp_ready_percent = 90;
+    begin
+      automatic int waited = 0;
+      automatic bit busy = 1'b1;
+      while (busy) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 60000) fail("traffic did not drain");
+        busy = bc_queue.size() != 0 || bc_expected.size() != 0 ||
+            u_link_tx.u_window.next_r != u_link_tx.u_window.oldest_r;
+        for (int v = 0; v < VCS; v++) begin
+          if (txb_queue[v].size() != 0 || expected[v].size() != 0) busy = 1'b1;
+        end
+      end
+    end
+    wait_cycles(200);
+
+    $display("packets delivered %0d (%0d with an error end), broadcasts %0d", delivered,
+             delivered_error, bc_delivered);
+    $display("frames new %0d, replayed %0d, replays %0d, NACKs %0d, ACKs %0d, FCTs %0d",
+             frames_new, frames_replayed, retries, nacks_sent, acks_sent, fcts_sent);
+    $display("CRC8_ERR %0d, CRC16_ERR %0d, continuation drops %0d, error ends by reset %0d",
+             crc8_errors, crc16_errors, continuation_drops, rx_reset_drops);
+    $display(
+        "control words checked %0d, LSET requests checked %0d, peak region use %0d of %0d rows",
+        controls_checked, lsets_checked, max_occupancy, REGION_ROWS);
+    if (recovery_count != 0) begin
+      $display("recovery time: %0d measured, mean %0d, max %0d cycles", recovery_count,
+               int'(recovery_sum / longint'(recovery_count)), recovery_max);
+    end
+    if (recovery_count == 0) fail("no recovery time measured");
+    if (controls_checked == 0) fail("no control word checked");
+    if (rtb_fails_seen == 0) fail("uncorrectable retry buffer row not seen");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

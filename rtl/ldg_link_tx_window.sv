@@ -1,0 +1,121 @@
+// Retry window and replay triggers
+
+module ldg_link_tx_window
+  import ldg_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_link_reset,
+    input  logic         i_link_up,
+    input  logic         i_auto_switched,
+    input  logic  [11:0] i_ack_timeout,
+    input  ack_t         i_rx_ack,
+    input  nack_t        i_rx_nack,
+    input  logic         i_number,
+    input  logic         i_replay_busy,
+    output seq_t         o_oldest,
+    output seq_t         o_next,
+    output logic         o_trigger,
+    output logic         o_soft_trigger,
+    output logic         o_retry
+);
+
+  seq_t oldest_r;
+  seq_t oldest_nxt;
+  seq_t next_r;
+  seq_t after_ack;
+  recovery_t last_recovery_r;
+  logic [11:0] timer_r;
+  logic [11:0] timer_nxt;
+  logic trigger_r;
+  logic soft_trigger_r;
+  logic ack_moves;
+  logic nack_acts;
+  logic timed_out;
+  logic trigger_nxt;
+  logic soft_trigger_nxt;
+
+  // Distance test for the window A to N, both included
+  function automatic logic in_window(seq_t seq, seq_t oldest, seq_t next);
+    return seq_t'(seq - oldest) <= seq_t'(next - oldest);
+  endfunction
+
+  // Apply the ACK first, then the NACK
+  assign ack_moves = i_rx_ack.valid && in_window(i_rx_ack.seq, oldest_r, next_r);
+  assign after_ack = ack_moves ? i_rx_ack.seq : oldest_r;
+  assign nack_acts = i_rx_nack.valid && (i_rx_nack.recovery != last_recovery_r) && in_window(
+      i_rx_nack.seq, after_ack, next_r
+  );
+  assign oldest_nxt = nack_acts ? i_rx_nack.seq : after_ack;
+
+  // Count cycles without progress while frames are outstanding
+  always_comb begin
+    timed_out = 1'b0;
+    timer_nxt = timer_r + 12'd1;
+    if (!i_link_up || i_replay_busy || trigger_r || soft_trigger_r || (oldest_nxt != oldest_r) ||
+        (oldest_r == next_r)) begin
+      timer_nxt = '0;
+    end else if (timer_r >= i_ack_timeout) begin
+      timed_out = 1'b1;
+      timer_nxt = '0;
+    end
+  end
+
+  // A NACK cuts the frame in progress, a timeout or lane switch waits for the frame boundary
+  assign trigger_nxt = nack_acts;
+  assign soft_trigger_nxt = !nack_acts && (timed_out || i_auto_switched);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      oldest_r <= '0;
+      next_r <= '0;
+      last_recovery_r <= '0;
+      timer_r <= '0;
+      trigger_r <= 1'b0;
+      soft_trigger_r <= 1'b0;
+    end else begin
+      oldest_r <= oldest_nxt;
+      if (i_number) begin
+        next_r <= next_r + seq_t'(1);
+      end
+      if (i_rx_nack.valid) begin
+        last_recovery_r <= i_rx_nack.recovery;
+      end
+      timer_r <= timer_nxt;
+      trigger_r <= trigger_nxt;
+      soft_trigger_r <= soft_trigger_nxt;
+    end
+  end
+
+  assign o_oldest = oldest_r;
+  assign o_next = next_r;
+  assign o_trigger = trigger_r;
+  assign o_soft_trigger = soft_trigger_r;
+  assign o_retry = trigger_r || soft_trigger_r;
+
+`ifndef SYNTHESIS
+  // Never more than a retry buffer of frames outstanding
+  a_window_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_t'(next_r - oldest_r) <= seq_t'(RETRY_SLOTS))
+  else $error("more than %0d frames outstanding", RETRY_SLOTS);
+
+  // ACKs and fresh NACKs carry the receiver's number, which never leaves the window
+  a_ack_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      i_rx_ack.valid |-> in_window(
+      i_rx_ack.seq, oldest_r, next_r
+  ))
+  else $error("ACK %0d outside the window %0d to %0d", i_rx_ack.seq, oldest_r, next_r);
+
+  a_nack_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      i_rx_nack.valid && (i_rx_nack.recovery != last_recovery_r) |->
+      in_window(
+      i_rx_nack.seq, after_ack, next_r
+  ))
+  else $error("fresh NACK %0d outside the window", i_rx_nack.seq);
+
+`endif
+
+endmodule
