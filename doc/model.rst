@@ -100,13 +100,116 @@ What the model leaves out
 * More than one link reset per run.
 * The full window of 16 frames and the 4-bit recovery number, for the run time reasons above.
 
+Lane-set model
+--------------
+
+The model in ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end.
+
+Rows travel in one bounded channel per direction, two rows deep. A row is a request (tag, table, automatic bit, master bit), an accept, a refuse or ALIGN (TX map and lane-set name). A row is sent on several lanes at once and arrives if one copy can cross. The copy is decided when the row is sent: the lane must be up at both ends and sound in that direction, and for LSET rows it must be active or hot at both ends. Any row in flight can be lost. Rows keep their order across lanes, because deskew releases every lane of the receive set together. A model with an independent channel per lane would not be valid for the RTL.
+
+Lanes fail in one direction or in both, and a failed lane can be repaired. The lane layer is three rules: an end drops a lane when its receive direction fails or the far end goes quiet, and a lane comes up at both ends once both have it powered and it is sound. Every rule may fire at any time, so every timing is covered, including an ALIGN row sent long after a commit.
+
+The model sizes are given below.
+
+============================  ==============  ==========================
+quantity                      link            model
+============================  ==============  ==========================
+lanes                         1 to 8          2
+roles                         4               3 (off behaves as cold)
+directions                    3               both only
+rows in flight                line rate       2 per direction
+request tag                   8 bits          modulo 4, rotated
+lane failures                 any number      1, one direction or both
+repairs                       any number      1
+manual commits                any number      1, before any failure
+============================  ==============  ==========================
+
+Tags are rotated after every rule so that each end's current tag is zero, which is exact because tags are only compared for equality. A run has either a manual commit or a repair, never both, and the manual commit comes before the failure. A failure is allowed only while another lane is sound and stays active or hot at both ends, and in every pending request. Without these cuts the liveness check does not finish within five minutes.
+
+Lane-set rules
+~~~~~~~~~~~~~~
+
+A commit at either end starts a request with a new tag, and the request is repeated until an accept or refuse with its tag arrives. An answer with another tag is ignored. The receiver answers a repeated tag with its stored answer. For a new tag it first settles a collision with its own pending request: an automatic request beats a manual one, and between two of the same kind the master's request wins. A losing request is refused, and an end whose own request loses drops it as refused. A manual request is then accepted if every lane that it makes active is up at the receiver. An automatic request is accepted without this check.
+
+On accept the receiver commits the table, and the requester commits it when the accept arrives. A commit powers every active and hot lane at once. The transmitter takes the new map at its next ALIGN rows. The receiver takes a map from every ALIGN row it receives.
+
+While an active lane is down and nothing is pending, the end that sees it sends an automatic request. The failed lane becomes a hot spare, and the lowest hot spare that is up at that end becomes active. When a hot lane is up and the active set is below the committed size, an automatic request makes it active again. Only a manual commit sets the committed size.
+
+Properties
+~~~~~~~~~~
+
+====================================================  ==========================================
+property                                              form
+====================================================  ==========================================
+data sent only on lanes powered at both ends          invariant on the TX map and power
+receive map only on lanes the receiver has powered    invariant, and assertion at ALIGN receipt
+committed tables and sizes agree when nothing pends   invariant
+master bits differ in a collision                     assertion
+no state without a move                               deadlock check (stuttering)
+requests answered and lanes settled                   liveness
+====================================================  ==========================================
+
+The data-safety invariant follows from the ALIGN map rule. Data rows after an ALIGN row are striped over the map in that row, and the receiver reads them with that map because rows keep their order. The rows can only be lost if a lane in the map is powered down at either end while the map is in force, so the invariant requires every lane of every TX map to be powered at both ends, and every lane of every RX map to be powered at the receiver.
+
+The liveness property says that from every reachable state a state can be reached in which faults have stopped, no request is pending, both ends have the same table, every TX map is the active set of its table and equals the far end's RX map, every active lane is up at both ends and each end's last ALIGN names the other's committed set. As for the retry model, it holds under a fair scheduler and says nothing about time.
+
+The cover points check that an automatic request meets a manual one, that the hot spare takes over after lane 0 fails in both directions, and that a lane is powered down at one end while the other still has it powered.
+
+Active lanes only
+~~~~~~~~~~~~~~~~~
+
+The constant ``LSET_ON_HOT`` chooses the lanes for LSET rows. With it false, requests and answers are sent and decoded on active lanes only. ``model/run.sh`` generates this variant into ``build/model/`` and passes only if it fails its liveness property. It fails in the review case. Lane 0 is active and lane 1 is a hot spare. Lane 0 fails in both directions and both ends drop it. Each end sends an automatic request that makes lane 1 active, but the request goes on lane 0 only and is lost, and so are all its repeats. The link stays down with a healthy spare. The run also finds a second way to hang. After a repair, one end accepts the far end's request and sends its accept on lane 1, which it now has active, while the requester still has lane 1 as a hot spare and does not decode it. No lane is active at both ends, so no LSET row can cross.
+
+With ``LSET_ON_HOT`` true (the specification's rule) the model passes.
+
+Lane-set decisions
+~~~~~~~~~~~~~~~~~~
+
+The model fixes these rules. The specification must state them and the RTL must follow them.
+
+* ALIGN rows name the lane set in force by the end that requested it and the tag of that request. The specification has a 4-bit tag field in ALIGN and an 8-bit tag in LSET, so one bit must say which end requested the set. The tag in ALIGN must then identify a request well enough that an old ALIGN row is never taken for a new one.
+* An end sends no request of its own, manual or automatic, until the far end's ALIGN rows name the set that the end has committed. An automatic request waits for this too.
+* A lane that leaves the set is powered down when it is cold in the committed table, is in neither map, and the far end's ALIGN rows name the committed set. The map alone does not show that the far end has switched (see Findings).
+* The end whose request loses a collision drops it as refused. The winning request still needs the lane check, so both may end refused.
+* The receiver checks only the lanes that a manual request makes active. A request that makes a cold spare active is refused, and promoting a cold spare takes a request that makes it hot and then one that makes it active.
+* An automatic request makes the failed lane a hot spare and picks the lowest hot spare that is up at the requesting end.
+* The committed size is set by manual commits only.
+* The three LSET words of a request are one unit. If one is damaged the request is lost and its repeat covers it.
+* ALIGN rows go on every lane that is powered and up, so a lane waiting to be powered down still carries them.
+
+Lane-set findings
+~~~~~~~~~~~~~~~~~
+
+Each case was found by an earlier version of the model that lacked the rule named. Each is a directed test for the RTL. The final model was not run again with each rule removed.
+
+Request accepted, then overtaken
+  Lane 0 is active and lane 1 is a hot spare. The slave commits a manual change that makes lane 1 active, and the master accepts it. Lane 0 then fails from slave to master, so the master drops lane 0 and sends an automatic request before its accept reaches the slave (or the accept is lost). The slave sees an automatic request while its manual one is pending, treats this as a collision it has lost, drops its request and accepts. The master has committed size 2 and the slave size 1, and with other orders the tables differ as well. An end must not send a request of its own until the far end's ALIGN rows name the set that it has committed.
+
+Power-down on an old map
+  Lane 0 fails from master to slave, and the slave's automatic request moves the active lane to lane 1, which both ends accept. The master has not sent ALIGN rows since, so its TX map is still lane 0. The slave then commits a manual change that retires lane 1, which the master accepts because lane 0 is still up at its end. The master's last ALIGN from the slave still shows lane 0 only, so lane 1 looks unused, and the master powers lane 1 down. The slave's ALIGN rows, already sent, move its data to lane 1. Data now goes out on a lane the far end has powered down. The power-down must wait for ALIGN rows that name the committed set.
+
+Last active lane lost with a cold spare
+  The master retires the hot spare (lane 1 becomes cold) and the slave accepts and powers it down. Lane 0 then fails. The automatic request drops lane 0, no lane carries LSET rows, and the link stays down although lane 1 is healthy. The specification does not say how the link comes back in this case, because failure handling never uses a cold spare. The model now allows a failure only while another lane stays active or hot, so this case is outside it. It is an open question for the specification.
+
+What the lane-set model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* More than two lanes, the off role and one-way lanes. The directions word is not modelled.
+* A manual commit together with a repair, a manual commit after a failure, and more than one failure. The rejoin rule is in the model but is never reached, because reaching it needs a dropped lane (a failure with no hot spare up) followed by a repair.
+* A check that a repeated tag names the same request. It doubled the run time and was taken out. Tag aliasing needs many requests that are dropped without reaching the far end, and it is not covered.
+* Losing every lane, link resets and the cold-spare case above.
+* Data, replays and the switch row itself. The replay from A after an automatic switch is not modelled.
+* Timing, as in the retry model. The takeover and reconfiguration time targets are measured in simulation.
+
 Results
 -------
 
-================  =========  ============  ======================
-model             states     run time      result
-================  =========  ============  ======================
-``retry.m``       1,896,368  about 2 min   no error, covers hit
-================  =========  ============  ======================
+==================================  =========  ==============  ==============================
+model                               states     run time        result
+==================================  =========  ==============  ==============================
+``retry.m``                         1,896,368  about 2 min     no error, covers hit
+``lane_set.m``                      1,973,096  1 to 3 min      no error, covers hit
+``lane_set.m``, active lanes only   1,271,004  about 1.5 min   liveness violated, as expected
+==================================  =========  ==============  ==============================
 
-The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host. The lane-set handshake has no model yet.
+The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host. The lane-set run time depends on the load of the host.

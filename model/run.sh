@@ -44,4 +44,30 @@ for model in "$root"/model/*.m; do
   fi
 done
 
+# Check that LSET rows on active lanes only fail to settle
+name=lane_set_active_only
+variant="$build/$name.m"
+log="$build/$name.log"
+echo "model: $name: generating (expected to fail its liveness property)"
+sed 's/LSET_ON_HOT: true;/LSET_ON_HOT: false;/' "$root/model/lane_set.m" >"$variant"
+if ! grep -q 'LSET_ON_HOT: false;' "$variant" ||
+   ! rumur --quiet --max-errors 10 --value-type int32_t --output "$build/$name.c" "$variant" ||
+   ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
+  echo "model: $name: FAIL (build)"
+  status=1
+else
+  echo "model: $name: checking (limit ${limit}s)"
+  timeout "$limit" "$build/$name" >"$log" 2>&1
+  rc=$?
+  if [ "$rc" -eq 124 ]; then
+    echo "model: $name: FAIL (not finished in ${limit}s)"
+    status=1
+  elif grep -q 'liveness property "requests answered and lanes settled once faults stop" violated' "$log"; then
+    echo "model: $name: pass, liveness violated as expected"
+  else
+    echo "model: $name: FAIL (liveness not violated, see $log)"
+    status=1
+  fi
+fi
+
 exit $status

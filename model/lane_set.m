@@ -1,0 +1,688 @@
+-- Lane-set handshake, message level
+
+const
+  LANES: 2;
+  TAG_MOD: 4;           -- request tags, rotated to the requester's current tag
+  DEPTH: 2;             -- rows in flight per direction
+  MAX_FAULTS: 1;        -- lane failures, one direction or both
+  MAX_REPAIRS: 1;       -- failed lanes that come back
+  MAX_MANUAL: 1;        -- manual commits, both ends together
+
+  -- A run has a manual commit or a lane repair, not both, and a manual
+  -- commit comes before any failure. Without these cuts the liveness
+  -- check runs far past five minutes.
+
+  -- LSET rows go on every active and hot lane. Set it false for the variant
+  -- in which they go on active lanes only, which fails its liveness check.
+  LSET_ON_HOT: true;
+
+type
+  Lane: 0..LANES-1;
+  Peer: 0..1;
+  Tag: 0..TAG_MOD-1;
+  Index: 0..DEPTH-1;
+  Count: 0..DEPTH;
+  Size: 0..LANES;
+
+  -- Off lanes behave as cold spares here, both are powered down
+  Role: enum {Active, Hot, Cold};
+  Table: array [Lane] of Role;
+  LaneMap: array [Lane] of boolean;
+
+  RowKind: enum {Request, Accept, Refuse, Align};
+
+  Row: record
+    kind: RowKind;
+    tag: Tag;
+    table: Table;
+    auto: boolean;
+    master: boolean;
+    map: LaneMap;
+    origin: Peer;
+  end;
+
+  Side: record
+    -- committed state
+    table: Table;
+    size: Size;
+    tx_map: LaneMap;
+    rx_map: LaneMap;
+    powered: LaneMap;
+    up: LaneMap;
+
+    -- lane set in force, named by the end that requested it and its tag,
+    -- and whether the far end's ALIGN rows name the same set
+    set_origin: Peer;
+    set_tag: Tag;
+    synced: boolean;
+
+    -- own request, tag is the current or last one sent
+    pending: boolean;
+    tag: Tag;
+    request: Table;
+    auto: boolean;
+
+    -- last request from the far end and its answer
+    seen: boolean;
+    far_tag: Tag;
+    far_accepted: boolean;
+    answer_due: boolean;
+  end;
+
+var
+  side: array [Peer] of Side;
+
+  -- chan[e] carries rows from end e to the other end
+  chan: array [Peer] of array [Index] of Row;
+  count: array [Peer] of Count;
+
+  -- broken[e][l] is the direction from end e on lane l
+  broken: array [Peer] of LaneMap;
+
+  faults: 0..MAX_FAULTS;
+  repairs: 0..MAX_REPAIRS;
+  manual: 0..MAX_MANUAL;
+  calm: boolean;
+
+-- Helpers
+
+function far(e: Peer): Peer;
+begin
+  return 1 - e;
+end;
+
+function is_master(e: Peer): boolean;
+begin
+  return e = 0;
+end;
+
+function active_count(t: Table): Size;
+var
+  n: Size;
+begin
+  n := 0;
+  for l: Lane do
+    if t[l] = Active then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+function same_table(a: Table; b: Table): boolean;
+begin
+  for l: Lane do
+    if a[l] != b[l] then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+function healthy(l: Lane): boolean;
+begin
+  return !broken[0][l] & !broken[1][l];
+end;
+
+-- LSET rows are sent and decoded on these lanes
+function carries_lset(r: Role): boolean;
+begin
+  if LSET_ON_HOT then
+    return r = Active | r = Hot;
+  else
+    return r = Active;
+  endif;
+end;
+
+-- A row crosses if one copy can. The loss rule covers a copy lost later.
+function reaches(e: Peer; kind: RowKind): boolean;
+var
+  f: Peer;
+begin
+  f := far(e);
+  for l: Lane do
+    if side[e].up[l] & side[f].up[l] & !broken[e][l] then
+      if kind = Align then
+        return true;
+      elsif carries_lset(side[e].table[l]) & carries_lset(side[f].table[l]) then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Tag rotation
+
+-- Tags are only compared for equality within one requester's sequence, so
+-- rotating that sequence to put the requester's tag at zero is exact.
+procedure normalize();
+var
+  base: Tag;
+  f: Peer;
+begin
+  for e: Peer do
+    f := far(e);
+    base := side[e].tag;
+    side[e].tag := 0;
+    if side[f].seen then
+      side[f].far_tag := (side[f].far_tag - base + TAG_MOD) % TAG_MOD;
+    endif;
+    for x: Peer do
+      if side[x].set_origin = e then
+        side[x].set_tag := (side[x].set_tag - base + TAG_MOD) % TAG_MOD;
+      endif;
+    endfor;
+    for i: Index do
+      if i < count[e] & chan[e][i].kind = Request then
+        chan[e][i].tag := (chan[e][i].tag - base + TAG_MOD) % TAG_MOD;
+      endif;
+      if i < count[f] & (chan[f][i].kind = Accept | chan[f][i].kind = Refuse) then
+        chan[f][i].tag := (chan[f][i].tag - base + TAG_MOD) % TAG_MOD;
+      endif;
+      for x: Peer do
+        if i < count[x] & chan[x][i].kind = Align & chan[x][i].origin = e then
+          chan[x][i].tag := (chan[x][i].tag - base + TAG_MOD) % TAG_MOD;
+        endif;
+      endfor;
+    endfor;
+  endfor;
+end;
+
+-- Channel
+
+procedure push(e: Peer; row: Row);
+begin
+  if reaches(e, row.kind) then
+    chan[e][count[e]] := row;
+    count[e] := count[e] + 1;
+  endif;
+end;
+
+procedure drop_row(e: Peer; at: Index);
+begin
+  for i: Index do
+    if i >= at & i + 1 < count[e] then
+      chan[e][i] := chan[e][i + 1];
+    endif;
+  endfor;
+  count[e] := count[e] - 1;
+  undefine chan[e][count[e]];
+end;
+
+procedure send_request(e: Peer);
+var
+  row: Row;
+begin
+  undefine row;
+  row.kind := Request;
+  row.tag := side[e].tag;
+  row.table := side[e].request;
+  row.auto := side[e].auto;
+  row.master := is_master(e);
+  push(e, row);
+end;
+
+procedure send_answer(e: Peer);
+var
+  row: Row;
+begin
+  undefine row;
+  if side[e].far_accepted then
+    row.kind := Accept;
+  else
+    row.kind := Refuse;
+  endif;
+  row.tag := side[e].far_tag;
+  push(e, row);
+end;
+
+-- A copy of the ALIGN row just queued adds nothing
+function repeats_align(e: Peer): boolean;
+var
+  last: Row;
+begin
+  if count[e] = 0 then
+    return false;
+  endif;
+  last := chan[e][count[e] - 1];
+  if last.kind != Align | last.origin != side[e].set_origin | last.tag != side[e].set_tag then
+    return false;
+  endif;
+  for l: Lane do
+    if last.map[l] != (side[e].table[l] = Active) then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+procedure send_align(e: Peer);
+var
+  row: Row;
+begin
+  undefine row;
+  row.kind := Align;
+  row.map := side[e].tx_map;
+  row.origin := side[e].set_origin;
+  row.tag := side[e].set_tag;
+  push(e, row);
+end;
+
+-- Table changes
+
+procedure commit(e: Peer; t: Table; auto: boolean; origin: Peer; tag: Tag);
+begin
+  side[e].table := t;
+  side[e].set_origin := origin;
+  side[e].set_tag := tag;
+  side[e].synced := false;
+  if !auto then
+    side[e].size := active_count(t);
+  endif;
+
+  -- Power every active and hot lane at once
+  for l: Lane do
+    if t[l] != Cold then
+      side[e].powered[l] := true;
+    endif;
+  endfor;
+end;
+
+procedure clear_request(e: Peer);
+begin
+  side[e].pending := false;
+  undefine side[e].request;
+  undefine side[e].auto;
+end;
+
+procedure start_request(e: Peer; t: Table; auto: boolean);
+begin
+  side[e].pending := true;
+  side[e].tag := (side[e].tag + 1) % TAG_MOD;
+  side[e].request := t;
+  side[e].auto := auto;
+end;
+
+procedure record_answer(e: Peer; tag: Tag; accepted: boolean);
+begin
+  side[e].seen := true;
+  side[e].far_tag := tag;
+  side[e].far_accepted := accepted;
+  side[e].answer_due := true;
+end;
+
+-- Start
+
+procedure power_on(second: Role);
+begin
+  undefine side;
+  undefine chan;
+  for e: Peer do
+    side[e].table[0] := Active;
+    side[e].table[1] := second;
+    side[e].size := active_count(side[e].table);
+    for l: Lane do
+      side[e].tx_map[l] := side[e].table[l] = Active;
+      side[e].rx_map[l] := side[e].table[l] = Active;
+      side[e].powered[l] := true;
+      side[e].up[l] := true;
+      broken[e][l] := false;
+    endfor;
+    side[e].set_origin := 0;
+    side[e].set_tag := 0;
+    side[e].synced := true;
+    side[e].pending := false;
+    side[e].tag := 0;
+    side[e].seen := false;
+    side[e].answer_due := false;
+    count[e] := 0;
+  endfor;
+  faults := 0;
+  repairs := 0;
+  manual := 0;
+  calm := false;
+end;
+
+startstate "lane 0 active, lane 1 hot spare"
+begin
+  power_on(Hot);
+end;
+
+-- Requests
+
+ruleset e: Peer; first: Role; second: Role do
+  rule "manual commit"
+    manual < MAX_MANUAL & faults = 0 & repairs = 0
+    & !side[e].pending & side[e].synced
+    & (first = Active | second = Active) & first != Cold
+    & (first != side[e].table[0] | second != side[e].table[1])
+  ==>
+  var
+    t: Table;
+  begin
+    t[0] := first;
+    t[1] := second;
+    start_request(e, t, false);
+    manual := manual + 1;
+    normalize();
+  end;
+endruleset;
+
+ruleset e: Peer do
+  -- Replace a failed active lane with the lowest hot spare that is up, or
+  -- drop it. Either way the failed lane becomes a hot spare.
+  rule "automatic request on an active lane down"
+    !side[e].pending & side[e].synced
+    & exists l: Lane do side[e].table[l] = Active & !side[e].up[l] endexists
+  ==>
+  var
+    t: Table;
+    done: boolean;
+  begin
+    t := side[e].table;
+    done := false;
+    for l: Lane do
+      if !done & t[l] = Active & !side[e].up[l] then
+        t[l] := Hot;
+        done := true;
+      endif;
+    endfor;
+    done := false;
+    for l: Lane do
+      if !done & side[e].table[l] = Hot & side[e].up[l] then
+        t[l] := Active;
+        done := true;
+      endif;
+    endfor;
+    start_request(e, t, true);
+    normalize();
+  end;
+
+  rule "automatic request to rejoin"
+    !side[e].pending & side[e].synced
+    & active_count(side[e].table) < side[e].size
+    & exists l: Lane do side[e].table[l] = Hot & side[e].up[l] endexists
+  ==>
+  var
+    t: Table;
+    done: boolean;
+  begin
+    t := side[e].table;
+    done := false;
+    for l: Lane do
+      if !done & t[l] = Hot & side[e].up[l] then
+        t[l] := Active;
+        done := true;
+      endif;
+    endfor;
+    start_request(e, t, true);
+    normalize();
+  end;
+
+  -- The first send and every repeat
+  rule "send request"
+    side[e].pending & count[e] < DEPTH
+  ==>
+  begin
+    send_request(e);
+    normalize();
+  end;
+
+  rule "send answer"
+    side[e].answer_due & count[e] < DEPTH
+  ==>
+  begin
+    send_answer(e);
+    side[e].answer_due := false;
+    normalize();
+  end;
+
+  -- Periodic ALIGN rows, and the switch of the transmitter to the table
+  rule "send align"
+    count[e] < DEPTH & !repeats_align(e)
+  ==>
+  begin
+    for l: Lane do
+      side[e].tx_map[l] := side[e].table[l] = Active;
+    endfor;
+    send_align(e);
+    normalize();
+  end;
+endruleset;
+
+-- Receiving
+
+procedure receive_request(f: Peer; row: Row);
+var
+  e: Peer;
+  far_wins: boolean;
+  accept: boolean;
+begin
+  e := far(f);
+
+  -- Repeated tag, same answer
+  if side[f].seen & row.tag = side[f].far_tag then
+    side[f].answer_due := true;
+    return;
+  endif;
+
+  -- Collision, automatic first, then master
+  if side[f].pending then
+    assert row.master != is_master(f) "both ends are master";
+    far_wins := (row.auto & !side[f].auto) | (row.auto = side[f].auto & row.master);
+    if !far_wins then
+      record_answer(f, row.tag, false);
+      return;
+    endif;
+    clear_request(f);
+  endif;
+
+  -- Every lane to be received on must be up, unless automatic
+  accept := true;
+  if !row.auto then
+    for l: Lane do
+      if row.table[l] = Active & !side[f].up[l] then
+        accept := false;
+      endif;
+    endfor;
+  endif;
+  record_answer(f, row.tag, accept);
+  if accept then
+    commit(f, row.table, row.auto, e, row.tag);
+  endif;
+end;
+
+procedure receive_answer(e: Peer; row: Row);
+begin
+  if side[e].pending & row.tag = side[e].tag then
+    if row.kind = Accept then
+      commit(e, side[e].request, side[e].auto, e, side[e].tag);
+    endif;
+    clear_request(e);
+  endif;
+end;
+
+ruleset e: Peer do
+  rule "receive row"
+    count[e] > 0
+  ==>
+  var
+    f: Peer;
+    row: Row;
+  begin
+    f := far(e);
+    row := chan[e][0];
+    drop_row(e, 0);
+    switch row.kind
+      case Align:
+        for l: Lane do
+          assert !row.map[l] | side[f].powered[l] "ALIGN map names a lane the receiver has powered down";
+        endfor;
+        side[f].rx_map := row.map;
+        side[f].synced := row.origin = side[f].set_origin & row.tag = side[f].set_tag;
+      case Request:
+        receive_request(f, row);
+      case Accept, Refuse:
+        receive_answer(f, row);
+    endswitch;
+    normalize();
+  end;
+endruleset;
+
+-- Lanes
+
+ruleset e: Peer; l: Lane do
+  -- Only once the far end's ALIGN rows name the committed set
+  rule "power lane down"
+    side[e].powered[l] & side[e].table[l] = Cold
+    & !side[e].tx_map[l] & !side[e].rx_map[l] & side[e].synced
+  ==>
+  begin
+    side[e].powered[l] := false;
+    side[e].up[l] := false;
+    normalize();
+  end;
+
+  -- Loss of lock, or the far end gone quiet
+  rule "lane disconnect"
+    side[e].up[l] & (broken[far(e)][l] | !side[far(e)].up[l])
+  ==>
+  begin
+    side[e].up[l] := false;
+    normalize();
+  end;
+endruleset;
+
+ruleset l: Lane do
+  rule "lane initialized"
+    !side[0].up[l] & !side[1].up[l]
+    & side[0].powered[l] & side[1].powered[l] & healthy(l)
+  ==>
+  begin
+    side[0].up[l] := true;
+    side[1].up[l] := true;
+    normalize();
+  end;
+endruleset;
+
+-- Faults
+
+-- A lane fails only while another one can carry LSET rows. Losing every
+-- lane is a link reset, outside this model.
+-- Some other lane is sound and stays active or hot
+function spare_path(l: Lane): boolean;
+begin
+  return exists k: Lane do
+    k != l & healthy(k)
+    & side[0].table[k] != Cold & side[1].table[k] != Cold
+    & (!side[0].pending | side[0].request[k] != Cold)
+    & (!side[1].pending | side[1].request[k] != Cold)
+  endexists;
+end;
+
+ruleset e: Peer; l: Lane do
+  rule "lane fails in one direction"
+    !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
+  ==>
+  begin
+    broken[e][l] := true;
+    faults := faults + 1;
+    normalize();
+  end;
+endruleset;
+
+ruleset l: Lane do
+  rule "lane fails in both directions"
+    !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
+  ==>
+  begin
+    broken[0][l] := true;
+    broken[1][l] := true;
+    faults := faults + 1;
+    normalize();
+  end;
+
+  rule "lane repaired"
+    !calm & repairs < MAX_REPAIRS & manual = 0 & !healthy(l)
+  ==>
+  begin
+    broken[0][l] := false;
+    broken[1][l] := false;
+    repairs := repairs + 1;
+    normalize();
+  end;
+endruleset;
+
+ruleset e: Peer; i: Index do
+  rule "lose row"
+    !calm & i < count[e]
+  ==>
+  begin
+    drop_row(e, i);
+    normalize();
+  end;
+endruleset;
+
+rule "faults stop"
+  !calm
+==>
+begin
+  calm := true;
+end;
+
+-- Properties
+
+-- Data goes out only on lanes that both ends keep powered
+invariant "data lanes powered at both ends"
+  forall e: Peer do forall l: Lane do
+    !side[e].tx_map[l] | (side[e].powered[l] & side[far(e)].powered[l])
+  endforall endforall;
+
+invariant "receive map within powered lanes"
+  forall e: Peer do forall l: Lane do
+    !side[e].rx_map[l] | side[e].powered[l]
+  endforall endforall;
+
+invariant "tables agree when no request is pending"
+  side[0].pending | side[1].pending
+  | (same_table(side[0].table, side[1].table) & side[0].size = side[1].size);
+
+function settled(): boolean;
+begin
+  if side[0].pending | side[1].pending | !side[0].synced | !side[1].synced then
+    return false;
+  endif;
+  if !same_table(side[0].table, side[1].table) then
+    return false;
+  endif;
+  for e: Peer do
+    for l: Lane do
+      if side[e].tx_map[l] != (side[e].table[l] = Active) then
+        return false;
+      endif;
+      if side[far(e)].rx_map[l] != side[e].tx_map[l] then
+        return false;
+      endif;
+      if side[e].table[l] = Active & !side[e].up[l] then
+        return false;
+      endif;
+    endfor;
+  endfor;
+  return true;
+end;
+
+liveness "requests answered and lanes settled once faults stop"
+  calm & settled();
+
+cover "automatic beats manual"
+  side[0].pending & side[1].pending & side[0].auto != side[1].auto;
+
+cover "spare takes over after lane 0 fails"
+  broken[0][0] & broken[1][0] & settled()
+  & side[0].table[0] = Hot & side[0].table[1] = Active;
+
+cover "lane powered down after a switch"
+  exists e: Peer do exists l: Lane do
+    !side[e].powered[l] & side[far(e)].powered[l]
+  endexists endexists;
