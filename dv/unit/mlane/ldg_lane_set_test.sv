@@ -65,7 +65,7 @@ module ldg_lane_set_test
       .o_auto_switched(auto_switched),
       .o_frame_limit_rows(frame_limit_rows),
       .o_lset_valid(lset_valid),
-      .i_lset_ready(1'b1),
+      .i_lset_ready(1'b0),
       .o_lset_words(lset_words),
       .i_lset_valid(1'b0),
       .i_lset_words('0)
@@ -104,7 +104,7 @@ module ldg_lane_set_test
     cfg_role = '0;
     cfg_dir = '0;
     commit = 1'b0;
-    lane_active = '0;
+    lane_active = '1;
     deskewed = '0;
     tx_map = '1;
     repeat (5) @(posedge clk);
@@ -112,18 +112,19 @@ module ldg_lane_set_test
     @(posedge clk);
 
     // Default table: every lane active in both directions
+    // Every lane stays up, because an active lane that is down starts an
+    // automatic LSET request, and every commit keeps the table.
     for (int step = 0; step < STEPS; step++) begin
-      automatic logic [LANES-1:0] active_next = LANES'($urandom);
+      automatic logic [LANES-1:0] active_next = '1;
       automatic
       logic [LANES-1:0]
       deskewed_next = LANES'($urandom) | (($urandom_range(
           1
       ) == 0) ? '1 : '0);
       automatic logic [LANES-1:0] map_next = ($urandom_range(3) == 0) ? LANES'($urandom) : '1;
-      automatic bit same = $urandom_range(1) == 0;
+      automatic bit same = 1'b1;
       logic [LANES-1:0][1:0] role_next;
       logic [LANES-1:0][1:0] dir_next;
-      if (($urandom_range(1) == 0)) active_next = '1;
       for (int lane = 0; lane < LANES; lane++) begin
         role_next[lane] = same ? ROLE_ACTIVE : 2'($urandom);
         dir_next[lane]  = same ? DIR_BOTH : 2'($urandom_range(2));
@@ -188,7 +189,44 @@ module ldg_lane_set_test
                  refused_count);
       end
     end
-    if (done_count == 0 || refused_count == 0) fail("commit answers not both seen");
+    if (done_count == 0) fail("no commit answered");
+    if (refused_count != 0) fail("commit of the same table refused");
+
+    // A changed table goes out as an LSET request and waits for the far end
+    deskewed <= '1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      cfg_role[lane] <= ROLE_ACTIVE;
+      cfg_dir[lane]  <= (lane == 0) ? DIR_OUT : DIR_BOTH;
+    end
+    if (LANES > 1) begin
+      commit <= 1'b1;
+      @(posedge clk);
+      commit <= 1'b0;
+      repeat (4) @(posedge clk);
+      #1;
+      if (!lset_valid || lset_words[0][7:0] != CODE_LSET || lset_words[0][9:8] != LSET_REQUEST) begin
+        fail("changed table sent no LSET request");
+      end
+      if (!crc8_ok(lset_words[0]) || !crc8_ok(lset_words[1]) || !crc8_ok(lset_words[2])) begin
+        fail("LSET request with a bad CRC-8");
+      end
+      if (lset_words[2][9:8] != DIR_OUT) fail("LSET directions not written from the sender");
+      repeat (200) @(posedge clk);
+      if (commit_done || commit_refused || !replay_hold) fail("unanswered request completed");
+      $display("lane_set: changed table sent as an LSET request");
+    end else begin
+      commit <= 1'b1;
+      @(posedge clk);
+      commit <= 1'b0;
+      for (int wait_cycle = 0; wait_cycle < 3; wait_cycle++) begin
+        @(posedge clk);
+        #1;
+        if (commit_refused) refused_count++;
+      end
+      if (lset_valid) fail("one-way table at one lane sent an LSET request");
+      if (refused_count != 1) fail("one-way table at one lane not refused");
+      $display("lane_set: one-way table at one lane refused");
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,816 @@
+// Lane set handshake test
+
+module ldg_lane_set_tb
+  import ldg_pkg::*;
+#(
+    parameter int LANES = 4,
+    parameter int SEED  = 1
+);
+
+  localparam realtime PERIOD = 12.8ns;
+  localparam int ENDS = 2;
+  localparam int CYCLE_LIMIT = 400000;
+  localparam int ALIGN_PERIOD = 70;
+  localparam int QUIET_CYCLES = 16;
+  localparam int INIT_CYCLES = 150;
+  localparam int SETTLE_CYCLES = 300;
+
+  typedef logic [LANES-1:0][1:0] field_t;
+  typedef logic [LANES-1:0] map_t;
+
+  typedef struct {
+    int due;
+    bit is_align;
+    map_t lanes;
+    word_t [2:0] words;
+    map_t map;
+    logic [3:0] tag;
+  } message_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(PERIOD / 2) clk = ~clk;
+
+  // Ports of both ends
+  field_t cfg_role[ENDS];
+  field_t cfg_dir[ENDS];
+  logic commit[ENDS];
+  logic commit_done[ENDS];
+  logic commit_refused[ENDS];
+  map_t lane_active[ENDS];
+  map_t deskewed[ENDS];
+  map_t rx_map[ENDS];
+  logic rx_align_seen[ENDS];
+  logic [3:0] rx_align_tag[ENDS];
+  logic align_sent[ENDS];
+  field_t lane_role[ENDS];
+  map_t tx_map[ENDS];
+  map_t tx_map_next[ENDS];
+  logic switch_now[ENDS];
+  map_t hot_map[ENDS];
+  map_t rx_set[ENDS];
+  logic [3:0] tag[ENDS];
+  logic link_up[ENDS];
+  logic replay_hold[ENDS];
+  logic auto_switched[ENDS];
+  logic [5:0] frame_limit_rows[ENDS];
+  logic lset_valid[ENDS];
+  logic lset_ready[ENDS];
+  word_t [2:0] lset_words[ENDS];
+  logic lset_in_valid[ENDS];
+  word_t [2:0] lset_in_words[ENDS];
+
+  for (genvar e = 0; e < ENDS; e++) begin : g_end
+    ldg_lane_set #(
+        .LANES(LANES)
+    ) u_dut (
+        .i_clk(clk),
+        .i_rst_n(rst_n),
+        .i_cfg_role(cfg_role[e]),
+        .i_cfg_dir(cfg_dir[e]),
+        .i_cfg_master(e == 0),
+        .i_commit(commit[e]),
+        .o_commit_done(commit_done[e]),
+        .o_commit_refused(commit_refused[e]),
+        .i_lane_active(lane_active[e]),
+        .i_deskewed(deskewed[e]),
+        .i_rx_map(rx_map[e]),
+        .i_rx_align_seen(rx_align_seen[e]),
+        .i_rx_align_tag(rx_align_tag[e]),
+        .i_align_sent(align_sent[e]),
+        .o_lane_role(lane_role[e]),
+        .i_tx_map(tx_map[e]),
+        .o_tx_map_next(tx_map_next[e]),
+        .o_switch_now(switch_now[e]),
+        .o_hot_map(hot_map[e]),
+        .o_rx_set(rx_set[e]),
+        .o_tag(tag[e]),
+        .o_link_up(link_up[e]),
+        .o_replay_hold(replay_hold[e]),
+        .o_auto_switched(auto_switched[e]),
+        .o_frame_limit_rows(frame_limit_rows[e]),
+        .o_lset_valid(lset_valid[e]),
+        .i_lset_ready(lset_ready[e]),
+        .o_lset_words(lset_words[e]),
+        .i_lset_valid(lset_in_valid[e]),
+        .i_lset_words(lset_in_words[e])
+    );
+  end
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endfunction
+
+  // Cycle watchdog
+  int cycle;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > CYCLE_LIMIT) fail("watchdog expired");
+  end
+
+  // Reference helpers, from the specification
+  function automatic map_t role_map(field_t roles, lane_role_e role);
+    map_t map;
+    for (int lane = 0; lane < LANES; lane++) map[lane] = roles[lane] == role;
+    return map;
+  endfunction
+
+  function automatic map_t powered(field_t roles);
+    return role_map(roles, ROLE_ACTIVE) | role_map(roles, ROLE_HOT);
+  endfunction
+
+  function automatic map_t dir_map(field_t dirs, bit outbound);
+    map_t map;
+    for (int lane = 0; lane < LANES; lane++) begin
+      map[lane] = (dirs[lane] == DIR_BOTH) || (dirs[lane] == (outbound ? DIR_OUT : DIR_IN));
+    end
+    return map;
+  endfunction
+
+  function automatic field_t fill_roles(lane_role_e role);
+    field_t roles;
+    for (int lane = 0; lane < LANES; lane++) roles[lane] = role;
+    return roles;
+  endfunction
+
+  // Link state driven by the test
+  map_t broken[ENDS];  // direction from end e
+  map_t deskew_fault[ENDS];
+  bit calm;
+  int lose_request_word[ENDS];  // word index to damage in the next request, -1 none
+  int lose_answer_word[ENDS];
+  int lost_count;
+  int refuse_sent[ENDS];
+  int min_delay = 40;
+  int max_delay = 60;
+
+  // Link model
+  message_t channel[ENDS][$];
+  int last_due[ENDS];
+  int send_wait[ENDS];
+  bit sending[ENDS];
+  int align_count[ENDS];
+  bit pair_second[ENDS];
+  bit switch_pending[ENDS];
+  int quiet_count[ENDS][LANES];
+  int init_count[LANES];
+  bit deskew_join[ENDS];
+
+  function automatic void push(int from, message_t message);
+    message.due = cycle + int'($urandom_range(max_delay, min_delay));
+    if (message.due <= last_due[from]) message.due = last_due[from] + 1;
+    last_due[from] = message.due;
+    channel[from].push_back(message);
+  endfunction
+
+  // Damage one word so that the receiver drops the set
+  function automatic bit lset_lost(int from, word_t [2:0] words);
+    int index;
+    index = (words[0][9:8] == LSET_REQUEST) ? lose_request_word[from] : lose_answer_word[from];
+    if (index < 0) return 1'b0;
+    words[index][20] = ~words[index][20];
+    if (crc8_ok(words[index])) fail("damaged LSET word still passes its CRC-8");
+    if (words[0][9:8] == LSET_REQUEST) lose_request_word[from] = -1;
+    else lose_answer_word[from] = -1;
+    lost_count++;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < ENDS; e++) begin
+        channel[e].delete();
+        last_due[e] = 0;
+        sending[e] = 0;
+        align_count[e] = 0;
+        pair_second[e] = 0;
+        switch_pending[e] = 0;
+        tx_map[e] <= '1;
+        align_sent[e] <= 1'b0;
+        lset_ready[e] <= 1'b0;
+        lset_in_valid[e] <= 1'b0;
+        lset_in_words[e] <= '0;
+        rx_map[e] <= '0;
+        rx_align_tag[e] <= '0;
+        rx_align_seen[e] <= 1'b0;
+        lane_active[e] <= '1;
+        deskewed[e] <= '1;
+        for (int lane = 0; lane < LANES; lane++) quiet_count[e][lane] = 0;
+      end
+      for (int lane = 0; lane < LANES; lane++) init_count[lane] = 0;
+    end else begin
+      for (int e = 0; e < ENDS; e++) begin
+        automatic int far = 1 - e;
+        automatic message_t message;
+
+        // Transmitter ALIGN pairs, at once after o_switch_now
+        align_sent[e] <= 1'b0;
+        if (pair_second[e]) begin
+          pair_second[e] = 0;
+          align_sent[e] <= 1'b1;
+          if (switch_now[e]) switch_pending[e] = 1;
+        end else if (align_count[e] >= ALIGN_PERIOD || switch_pending[e] || switch_now[e]) begin
+          tx_map[e] <= tx_map_next[e];
+          message = '{default: '0};
+          message.is_align = 1;
+          message.lanes = lane_active[e] | tx_map[e] | hot_map[e] | tx_map_next[e];
+          message.map = tx_map_next[e];
+          message.tag = tag[e];
+          push(e, message);
+          pair_second[e] = 1;
+          align_count[e] = 0;
+          switch_pending[e] = 0;
+        end else begin
+          align_count[e]++;
+        end
+
+        // LSET rows go out on map and hot lanes, with backpressure
+        lset_ready[e] <= 1'b0;
+        if (lset_valid[e] && !sending[e] && !lset_ready[e]) begin
+          sending[e]   = 1;
+          send_wait[e] = 3 + int'($urandom_range(4));
+        end else if (sending[e]) begin
+          send_wait[e]--;
+          if (send_wait[e] == 0) begin
+            sending[e] = 0;
+            lset_ready[e] <= 1'b1;
+            if (lset_words[e][0][9:8] == LSET_REFUSE) refuse_sent[e]++;
+            if (!lset_lost(e, lset_words[e])) begin
+              message = '{default: '0};
+              message.lanes = (tx_map[e] | hot_map[e]) & lane_active[e];
+              message.words = lset_words[e];
+              push(e, message);
+            end
+          end
+        end
+
+        // Deliver from the far end
+        rx_align_seen[e] <= 1'b0;
+        lset_in_valid[e] <= 1'b0;
+        deskew_join[e] = 0;
+        if (channel[far].size() != 0 && channel[far][0].due <= cycle) begin
+          automatic map_t usable;
+          message = channel[far].pop_front();
+          usable  = message.lanes & ~broken[far] & rx_set[e] & lane_active[e];
+          if (message.is_align) begin
+            if (usable != '0) begin
+              rx_map[e] <= message.map;
+              rx_align_tag[e] <= message.tag;
+              rx_align_seen[e] <= 1'b1;
+              deskew_join[e] = 1;
+            end
+          end else if ((usable & deskewed[e]) != '0) begin
+            lset_in_valid[e] <= 1'b1;
+            lset_in_words[e] <= message.words;
+          end
+        end
+      end
+
+      // Lanes drop at once on a broken inbound direction or power-down, and
+      // after the quiet time when the far end stops
+      for (int lane = 0; lane < LANES; lane++) begin
+        automatic map_t powered0 = powered(lane_role[0]);
+        automatic map_t powered1 = powered(lane_role[1]);
+        automatic bit   both_powered = powered0[lane] && powered1[lane];
+        automatic bit   healthy = !broken[0][lane] && !broken[1][lane];
+        for (int e = 0; e < ENDS; e++) begin
+          automatic int far = 1 - e;
+          if (!lane_active[far][lane] || broken[e][lane]) quiet_count[e][lane]++;
+          else quiet_count[e][lane] = 0;
+          if (broken[far][lane] || !(e == 0 ? powered0[lane] : powered1[lane]) ||
+              quiet_count[e][lane] > QUIET_CYCLES) begin
+            lane_active[e][lane] <= 1'b0;
+          end
+        end
+        if (both_powered && healthy && !lane_active[0][lane] && !lane_active[1][lane]) begin
+          init_count[lane]++;
+          if (init_count[lane] >= INIT_CYCLES) begin
+            lane_active[0][lane] <= 1'b1;
+            lane_active[1][lane] <= 1'b1;
+            init_count[lane] = 0;
+          end
+        end else begin
+          init_count[lane] = 0;
+        end
+      end
+
+      // Receive lanes deskew at the next ALIGN pair
+      for (int e = 0; e < ENDS; e++) begin
+        automatic map_t keep = deskewed[e] & rx_set[e] & lane_active[e] & ~broken[1-e];
+        if (deskew_join[e]) keep = rx_set[e] & lane_active[e] & ~broken[1-e];
+        deskewed[e] <= keep & ~deskew_fault[e];
+      end
+    end
+  end
+
+  // Commit answers
+  int outstanding[ENDS];
+  int done_count[ENDS];
+  int refused_count[ENDS];
+  int auto_switch_count[ENDS];
+  bit hold_seen[ENDS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < ENDS; e++) begin
+        if (commit_done[e] || commit_refused[e]) begin
+          if (outstanding[e] == 0) fail($sformatf("end %0d answered a commit it did not get", e));
+          outstanding[e]--;
+        end
+        if (commit_done[e]) done_count[e]++;
+        if (commit_refused[e]) refused_count[e]++;
+        if (auto_switched[e]) auto_switch_count[e]++;
+        if (replay_hold[e]) hold_seen[e] = 1;
+      end
+    end
+  end
+
+  // Invariants every cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < ENDS; e++) begin
+        automatic int far = 1 - e;
+        if ((tx_map[e] & ~powered(lane_role[e])) != '0) begin
+          fail($sformatf("end %0d sends on a lane it powered down, map %b", e, tx_map[e]));
+        end
+        if ((tx_map[e] & ~powered(lane_role[far])) != '0) begin
+          fail($sformatf("end %0d sends on map %b, far roles %p", e, tx_map[e], lane_role[far]));
+        end
+        if ((rx_map[e] & ~rx_set[e]) != '0) begin
+          fail($sformatf(
+               "end %0d takes data from map %b outside its receive set %b", e, rx_map[e], rx_set[e]
+               ));
+        end
+        if ((rx_set[e] & ~powered(lane_role[e])) != '0) begin
+          fail($sformatf("end %0d receives on a powered-down lane", e));
+        end
+      end
+    end
+  end
+
+  // Test steps
+  task automatic reset_all();
+    rst_n <= 1'b0;
+    for (int e = 0; e < ENDS; e++) begin
+      cfg_role[e] <= fill_roles(ROLE_ACTIVE);
+      cfg_dir[e]  <= '0;
+      commit[e]   <= 1'b0;
+      broken[e] = '0;
+      deskew_fault[e] = '0;
+      lose_request_word[e] = -1;
+      lose_answer_word[e] = -1;
+      outstanding[e] = 0;
+      refuse_sent[e] = 0;
+      done_count[e] = 0;
+      refused_count[e] = 0;
+      auto_switch_count[e] = 0;
+      hold_seen[e] = 0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic commit_at(int e, field_t roles, field_t dirs);
+    cfg_role[e] <= roles;
+    cfg_dir[e]  <= dirs;
+    commit[e]   <= 1'b1;
+    outstanding[e]++;
+    @(posedge clk);
+    commit[e] <= 1'b0;
+  endtask
+
+  task automatic commit_both(field_t roles0, field_t dirs0, field_t roles1, field_t dirs1);
+    cfg_role[0] <= roles0;
+    cfg_dir[0]  <= dirs0;
+    cfg_role[1] <= roles1;
+    cfg_dir[1]  <= dirs1;
+    commit[0]   <= 1'b1;
+    commit[1]   <= 1'b1;
+    outstanding[0]++;
+    outstanding[1]++;
+    @(posedge clk);
+    commit[0] <= 1'b0;
+    commit[1] <= 1'b0;
+  endtask
+
+  function automatic bit busy();
+    for (int e = 0; e < ENDS; e++) begin
+      if (lset_valid[e] || replay_hold[e] || outstanding[e] != 0) return 1'b1;
+      foreach (channel[e][index]) if (!channel[e][index].is_align) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Wait until nothing is pending, then check that both tables agree
+  task automatic settle(string step, int limit = 20000);
+    int quiet;
+    int start = cycle;
+    quiet = 0;
+    while (quiet < SETTLE_CYCLES) begin
+      @(posedge clk);
+      quiet = busy() ? 0 : quiet + 1;
+      if (cycle - start > limit) fail($sformatf("%s: handshake did not settle", step));
+    end
+    if (lane_role[0] !== lane_role[1]) begin
+      fail($sformatf("%s: roles differ, %p and %p", step, lane_role[0], lane_role[1]));
+    end
+    for (int e = 0; e < ENDS; e++) begin
+      if (tx_map_next[e] !== (rx_set[1-e] & role_map(lane_role[1-e], ROLE_ACTIVE))) begin
+        fail($sformatf(
+             "%s: end %0d sends on %b, far end receives active lanes %b",
+             step,
+             e,
+             tx_map_next[e],
+             rx_set[1-e] & role_map(
+                 lane_role[1-e], ROLE_ACTIVE
+             )
+             ));
+      end
+      if (tx_map[e] !== tx_map_next[e]) fail($sformatf("%s: end %0d has not switched", step, e));
+      if (rx_map[1-e] !== tx_map[e])
+        fail($sformatf("%s: end %0d map not seen by far end", step, e));
+    end
+    $display("lane_set_tb: %s settled at cycle %0d, roles %p", step, cycle, lane_role[0]);
+  endtask
+
+  task automatic expect_table(string step, field_t roles, field_t dirs0);
+    for (int e = 0; e < ENDS; e++) begin
+      if (lane_role[e] !== roles) begin
+        fail($sformatf("%s: end %0d roles %p, expected %p", step, e, lane_role[e], roles));
+      end
+    end
+    if (tx_map_next[0] !== (role_map(roles, ROLE_ACTIVE) & dir_map(dirs0, 1))) begin
+      fail($sformatf("%s: end 0 transmit map %b", step, tx_map_next[0]));
+    end
+    if (tx_map_next[1] !== (role_map(roles, ROLE_ACTIVE) & dir_map(dirs0, 0))) begin
+      fail($sformatf("%s: end 1 transmit map %b", step, tx_map_next[1]));
+    end
+  endtask
+
+  task automatic expect_answers(string step, int end_index, int done, int refused);
+    if (done_count[end_index] != done || refused_count[end_index] != refused) begin
+      fail($sformatf(
+           "%s: end %0d commits done %0d refused %0d, expected %0d and %0d",
+           step,
+           end_index,
+           done_count[end_index],
+           refused_count[end_index],
+           done,
+           refused
+           ));
+    end
+  endtask
+
+  task automatic wait_lanes_up(string step, map_t lanes);
+    int start = cycle;
+    while (((lane_active[0] & lane_active[1] & lanes) != lanes) ||
+           ((deskewed[0] & deskewed[1] & lanes & rx_set[0] & rx_set[1]) !=
+            (lanes & rx_set[0] & rx_set[1]))) begin
+      @(posedge clk);
+      if (cycle - start > 5000) fail($sformatf("%s: lanes %b did not come up", step, lanes));
+    end
+  endtask
+
+  // Table with lane 0 to LANES-2 active and the last lane a hot spare
+  function automatic field_t spare_table();
+    field_t roles = fill_roles(ROLE_ACTIVE);
+    roles[LANES-1] = ROLE_HOT;
+    return roles;
+  endfunction
+
+  task automatic setup_spare(string step);
+    commit_at(0, spare_table(), '0);
+    settle(step);
+    expect_table(step, spare_table(), '0);
+    expect_answers(step, 0, 1, 0);
+  endtask
+
+  // Cases
+  task automatic case_unchanged();
+    reset_all();
+    commit_at(1, fill_roles(ROLE_ACTIVE), '0);
+    @(posedge clk);
+    #1;
+    if (done_count[1] != 1) fail("unchanged table: commit not done in the next cycle");
+    if (lset_valid[0] || lset_valid[1]) fail("unchanged table: LSET sent");
+    settle("unchanged table");
+  endtask
+
+  task automatic case_swap();
+    field_t roles = spare_table();
+    reset_all();
+    setup_spare("swap setup");
+    roles[LANES-2] = ROLE_HOT;
+    roles[LANES-1] = ROLE_ACTIVE;
+    commit_at(1, roles, '0);
+    settle("manual swap");
+    expect_table("manual swap", roles, '0);
+    expect_answers("manual swap", 1, 1, 0);
+    if (!hold_seen[0] || !hold_seen[1]) fail("manual swap: no replay hold");
+
+    // Retire the spare to cold, powered down after the switch
+    roles[LANES-2] = ROLE_COLD;
+    commit_at(0, roles, '0);
+    settle("cold spare");
+    expect_table("cold spare", roles, '0);
+    if (lane_active[0][LANES-2] || lane_active[1][LANES-2]) fail("cold spare: lane still up");
+
+    // Promote it again through a hot spare
+    roles[LANES-2] = ROLE_HOT;
+    commit_at(1, roles, '0);
+    settle("cold to hot");
+    wait_lanes_up("cold to hot", map_t'(1) << (LANES - 2));
+    roles[LANES-2] = ROLE_ACTIVE;
+    commit_at(0, roles, '0);
+    settle("hot to active");
+    expect_table("hot to active", roles, '0);
+    expect_answers("hot to active", 0, 3, 0);
+
+    // One-way lanes, written from the committing end
+    begin
+      field_t dirs1 = '0;
+      field_t dirs0 = '0;
+      dirs1[0] = DIR_OUT;
+      dirs1[1] = DIR_IN;
+      dirs0[0] = DIR_IN;
+      dirs0[1] = DIR_OUT;
+      commit_at(1, roles, dirs1);
+      settle("one-way lanes");
+      expect_table("one-way lanes", roles, dirs0);
+      expect_answers("one-way lanes", 1, 3, 0);
+    end
+  endtask
+
+  task automatic case_refused();
+    field_t roles = spare_table();
+    field_t wanted;
+    reset_all();
+    setup_spare("refuse setup");
+    wanted = fill_roles(ROLE_ACTIVE);
+
+    // Spare down at both ends: refused at the committing end
+    broken[0][LANES-1] = 1'b1;
+    repeat (100) @(posedge clk);
+    commit_at(0, wanted, '0);
+    settle("refused, lane down");
+    expect_table("refused, lane down", roles, '0);
+    expect_answers("refused, lane down", 0, 1, 1);
+
+    // Spare not deskewed at the far end: refused by the far end
+    broken[0][LANES-1] = 1'b0;
+    wait_lanes_up("refused, repair", map_t'(1) << (LANES - 1));
+    deskew_fault[1][LANES-1] = 1'b1;
+    repeat (10) @(posedge clk);
+    commit_at(0, wanted, '0);
+    settle("refused by far end");
+    expect_table("refused by far end", roles, '0);
+    expect_answers("refused by far end", 0, 1, 2);
+    deskew_fault[1] = '0;
+  endtask
+
+  task automatic case_lost_words();
+    field_t roles = spare_table();
+    reset_all();
+    setup_spare("loss setup");
+    for (int kind = 0; kind < 6; kind++) begin
+      int start;
+      int from = kind % 2;
+      roles[LANES-1] = (roles[LANES-1] == ROLE_HOT) ? ROLE_ACTIVE : ROLE_HOT;
+      roles[LANES-2] = (roles[LANES-2] == ROLE_HOT) ? ROLE_ACTIVE : ROLE_HOT;
+      if (kind < 3) lose_request_word[from] = kind;
+      else lose_answer_word[1-from] = kind - 3;
+      start = cycle;
+      commit_at(from, roles, '0);
+      settle($sformatf("lost word %0d", kind));
+      expect_table($sformatf("lost word %0d", kind), roles, '0);
+      if (lose_request_word[from] != -1 || lose_answer_word[1-from] != -1) begin
+        fail($sformatf("lost word %0d: no word was damaged", kind));
+      end
+    end
+    expect_answers("lost words", 0, 4, 0);
+    expect_answers("lost words", 1, 3, 0);
+    if (lost_count != 6) fail("lost words: not every kind damaged once");
+  endtask
+
+  task automatic case_collide_manual();
+    field_t roles0 = spare_table();
+    field_t roles1 = spare_table();
+    reset_all();
+    setup_spare("collision setup");
+    roles0[0] = ROLE_HOT;
+    roles0[LANES-1] = ROLE_ACTIVE;
+    roles1[LANES-2] = ROLE_HOT;
+    roles1[LANES-1] = ROLE_ACTIVE;
+    commit_both(roles0, '0, roles1, '0);
+    settle("manual collision");
+    expect_table("manual collision", roles0, '0);
+    expect_answers("manual collision", 0, 2, 0);
+    expect_answers("manual collision", 1, 0, 1);
+  endtask
+
+  // A lane fails as seen first by end auto_end, while the other end commits
+  task automatic case_collide_auto(int auto_end);
+    field_t roles = spare_table();
+    field_t manual = spare_table();
+    field_t expected = spare_table();
+    int manual_end = 1 - auto_end;
+    int done_before;
+    reset_all();
+    setup_spare("auto collision setup");
+    done_before = done_count[manual_end];
+    manual[LANES-2] = ROLE_HOT;
+    manual[LANES-1] = ROLE_ACTIVE;
+    expected[0] = ROLE_HOT;
+    expected[LANES-1] = ROLE_ACTIVE;
+
+    // Lane 0 breaks towards auto_end, which sees it at once
+    broken[manual_end][0] = 1'b1;
+    @(posedge clk);
+    commit_at(manual_end, manual, '0);
+    settle($sformatf("automatic from end %0d beats manual", auto_end));
+    expect_table("automatic beats manual", expected, '0);
+    expect_answers("automatic beats manual", manual_end, done_before, 1);
+    if (auto_switch_count[0] == 0 || auto_switch_count[1] == 0) fail("no automatic switch");
+    if (refuse_sent[manual_end] != 0) fail("automatic beats manual: automatic request refused");
+    if (refuse_sent[auto_end] == 0) fail("automatic beats manual: manual request not refused");
+    broken[manual_end][0] = 1'b0;
+  endtask
+
+  task automatic case_spare_takeover();
+    field_t expected = spare_table();
+    reset_all();
+    setup_spare("takeover setup");
+    expected[1] = ROLE_HOT;
+    expected[LANES-1] = ROLE_ACTIVE;
+    broken[0][1] = 1'b1;
+    broken[1][1] = 1'b1;
+    settle("hot spare takeover");
+    expect_table("hot spare takeover", expected, '0);
+    if (auto_switch_count[0] != 1 || auto_switch_count[1] != 1) fail("takeover: auto switch count");
+
+    // Lane comes back as a hot spare, the set is at its size
+    broken[0][1] = 1'b0;
+    broken[1][1] = 1'b0;
+    wait_lanes_up("takeover repair", map_t'(2));
+    settle("lane back as spare");
+    expect_table("lane back as spare", expected, '0);
+  endtask
+
+  // The far end must accept an automatic request whatever its lanes
+  task automatic case_auto_forced();
+    field_t expected = spare_table();
+    reset_all();
+    setup_spare("forced setup");
+    expected[1] = ROLE_HOT;
+    expected[LANES-1] = ROLE_ACTIVE;
+    deskew_fault[1][LANES-1] = 1'b1;
+    broken[1][1] = 1'b1;
+    settle("automatic accepted without deskew");
+    expect_table("automatic accepted without deskew", expected, '0);
+    if (refuse_sent[1] != 0) fail("automatic accepted without deskew: refused");
+    deskew_fault[1] = '0;
+  endtask
+
+  task automatic case_drop_rejoin();
+    field_t expected = fill_roles(ROLE_ACTIVE);
+    reset_all();
+    expected[1]  = ROLE_HOT;
+    broken[1][1] = 1'b1;
+    settle("dropped lane");
+    expect_table("dropped lane", expected, '0);
+
+    // Set below its size, so the lane rejoins
+    broken[1][1] = 1'b0;
+    wait_lanes_up("drop repair", map_t'(2));
+    settle("lane rejoins");
+    expect_table("lane rejoins", fill_roles(ROLE_ACTIVE), '0);
+    if (auto_switch_count[0] != 2 || auto_switch_count[1] != 2) fail("rejoin: auto switch count");
+  endtask
+
+  task automatic case_fail_during_change();
+    field_t roles = spare_table();
+    reset_all();
+    setup_spare("failure during change setup");
+    roles[LANES-2] = ROLE_HOT;
+    roles[LANES-1] = ROLE_ACTIVE;
+    commit_at(1, roles, '0);
+    repeat (20 + $urandom_range(60)) @(posedge clk);
+    broken[0][0] = 1'b1;
+    broken[1][0] = 1'b1;
+    settle("failure during change");
+    if ((role_map(lane_role[0], ROLE_ACTIVE) & ~lane_active[0]) != '0) begin
+      fail("failure during change: a failed lane is still active");
+    end
+    if (done_count[1] + refused_count[1] != 1) fail("failure during change: commit answer");
+  endtask
+
+  task automatic case_two_lanes();
+    field_t roles = fill_roles(ROLE_ACTIVE);
+    field_t expected = fill_roles(ROLE_HOT);
+    reset_all();
+    roles[1] = ROLE_HOT;
+    commit_at(0, roles, '0);
+    settle("two lanes setup");
+    expected[1]  = ROLE_ACTIVE;
+    broken[0][0] = 1'b1;
+    broken[1][0] = 1'b1;
+    settle("request over the hot lane");
+    expect_table("request over the hot lane", expected, '0);
+  endtask
+
+  task automatic case_one_lane();
+    field_t dirs = '0;
+    reset_all();
+
+    // A one-way table leaves the far end nothing to answer on
+    dirs[0] = DIR_OUT;
+    commit_at(0, fill_roles(ROLE_ACTIVE), dirs);
+    repeat (2) @(posedge clk);
+    #1;
+    if (refused_count[0] != 1) fail("one-way lane: commit not refused at once");
+    if (busy()) fail("one-way lane: LSET sent");
+    commit_at(1, fill_roles(ROLE_HOT), '0);
+    settle("no active lane");
+    expect_answers("no active lane", 1, 0, 1);
+    expect_table("no active lane", fill_roles(ROLE_ACTIVE), '0);
+
+    // The only lane fails: no request that would empty the set
+    broken[0][0] = 1'b1;
+    repeat (500) @(posedge clk);
+    if (busy()) fail("only lane down: LSET sent");
+    broken[0][0] = 1'b0;
+    wait_lanes_up("only lane back", '1);
+    settle("only lane back");
+    expect_table("only lane back", fill_roles(ROLE_ACTIVE), '0);
+  endtask
+
+  // Random failures, repairs, losses and commits, then calm
+  task automatic case_random(int rounds);
+    reset_all();
+    setup_spare("random setup");
+    for (int round = 0; round < rounds; round++) begin
+      repeat (50 + $urandom_range(400)) @(posedge clk);
+      case ($urandom_range(
+          5
+      ))
+        0: broken[$urandom_range(1)][$urandom_range(LANES-1)] = 1'b1;
+        1: begin
+          broken[0] = '0;
+          broken[1] = '0;
+        end
+        2: lose_request_word[$urandom_range(1)] = $urandom_range(2);
+        3: lose_answer_word[$urandom_range(1)] = $urandom_range(2);
+        default: begin
+          automatic int e = $urandom_range(1);
+          automatic field_t roles;
+          for (int lane = 0; lane < LANES; lane++) roles[lane] = $urandom_range(1);
+          roles[$urandom_range(LANES-1)] = ROLE_ACTIVE;
+          if (outstanding[e] == 0) commit_at(e, roles, '0);
+        end
+      endcase
+    end
+    broken[0] = '0;
+    broken[1] = '0;
+    lose_request_word = '{-1, -1};
+    lose_answer_word = '{-1, -1};
+    wait_lanes_up("random calm", powered(lane_role[0]) & powered(lane_role[1]));
+    settle("random calm", 60000);
+    if ((role_map(lane_role[0], ROLE_ACTIVE) & ~lane_active[0]) != '0) begin
+      fail("random: an active lane is down after calm");
+    end
+  endtask
+
+  initial begin
+    int seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("lane_set_tb: LANES=%0d seed=%0d", LANES, seed);
+    lost_count = 0;
+
+    case_unchanged();
+    if (LANES == 1) begin
+      case_one_lane();
+    end else if (LANES == 2) begin
+      case_two_lanes();
+      case_collide_manual();
+      case_drop_rejoin();
+    end else begin
+      case_swap();
+      case_refused();
+      case_lost_words();
+      case_collide_manual();
+      case_collide_auto(0);
+      case_collide_auto(1);
+      case_spare_takeover();
+      case_auto_forced();
+      case_drop_rejoin();
+      case_fail_during_change();
+      case_random(40);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
