@@ -1,10 +1,8 @@
 BUILD ?= build
 
 # Builds checked by lint and elab, each TOP or TOP:PARAM=VALUE,PARAM=VALUE
-BUILDS ?= ldg_sync ldg_cdc_count ldg_cdc_bundle ldg_async_fifo \
-	ldg_secded_enc ldg_secded_enc:DATA_BITS=8 ldg_secded_dec ldg_secded_dec:DATA_BITS=5 \
-	ldg_ram_1p:WORDS=64,WIDTH=39 ldg_ram_1p:WORDS=256,WIDTH=156 ldg_ram_1p:WORDS=2048,WIDTH=30 \
-	ldg_ram_2p:WORDS=64,WIDTH=39 ldg_ram_2p:WORDS=1024,WIDTH=156 ldg_ram_2p:WORDS=300,WIDTH=40
+BUILDS ?= ldg_top ldg_top:LANES=1 ldg_top:LANES=8,VCS=8,RX_FRAMES=2,TX_FRAMES=8 \
+	ldg_top:LANES=3,VCS=1,RX_FRAMES=16,TX_FRAMES=2 ldg_top:LANES=1,VCS=8,RX_FRAMES=16,TX_FRAMES=8
 LINT_BUILDS ?= $(BUILDS)
 ELAB_BUILDS ?= $(BUILDS)
 TESTS ?= dv/tests.list
@@ -16,7 +14,7 @@ top_of = $(firstword $(subst :, ,$(1)))
 params_of = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
 comma := ,
 
-.PHONY: lint test elab model synth clean
+.PHONY: lint test elab mutants model synth clean
 
 lint:
 	@$(foreach b,$(LINT_BUILDS),\
@@ -26,11 +24,15 @@ lint:
 	slang -q $(RTL_LISTS) --top $(call top_of,$(b)) $(addprefix -G ,$(call params_of,$(b))) && ) true
 
 test:
+	python3 scripts/check_regs.py
 	python3 scripts/run_tests.py $(TESTS) --build-dir $(BUILD)
 
 elab:
 	@$(foreach b,$(ELAB_BUILDS),\
 	scripts/elab.sh $(BUILD)/elab $(call top_of,$(b)) $(call params_of,$(b)) && ) true
+
+mutants:
+	python3 scripts/mutants.py run
 
 model:
 	model/run.sh

@@ -10,6 +10,7 @@ module ldg_link_tx
     input logic i_rst_n,
     input logic i_link_reset,
     input logic i_link_up,
+    input logic i_lset_up,
     input logic i_replay_hold,
     input logic i_auto_switched,
     input logic [5:0] i_frame_limit_rows,
@@ -46,14 +47,15 @@ module ldg_link_tx
     output logic  [VCS-1:0] o_credit_ok,
 
     // Scheduler
-    input  logic       i_pick_valid,
-    input  logic       i_pick_bcast,
-    input  vc_t        i_pick_vc,
-    output logic       o_pick_take,
-    output logic       o_sent_valid,
-    output logic       o_sent_bcast,
-    output vc_t        o_sent_vc,
-    output logic [6:0] o_sent_words,
+    input  logic [VCS-1:0] i_vc_ready,
+    input  logic           i_pick_valid,
+    input  logic           i_pick_bcast,
+    input  vc_t            i_pick_vc,
+    output logic           o_pick_take,
+    output logic           o_sent_valid,
+    output logic           o_sent_bcast,
+    output vc_t            o_sent_vc,
+    output logic [    6:0] o_sent_words,
 
     // Transmit VC buffer read port
     output logic                              o_txb_rd_en,
@@ -316,8 +318,15 @@ module ldg_link_tx
   assign new_issue = new_busy_r && !new_abort && (background ? !replay_issue : room);
 
   // Start a new frame from the pick
+  // The pick was formed from readiness one cycle old, which misses the last row
+  // issued by the frame before. Check the buffer's readiness again here to avoid
+  // starting a frame on rows that frame has already taken.
   assign pick_held = (hold_r != '0 && hold_vc_r == i_pick_vc) || (fail_event && s3_r.vc == i_pick_vc);
-  assign pick_credit = vc_bit(o_credit_ok, i_pick_vc) && !pick_held;
+  assign pick_credit = vc_bit(
+      o_credit_ok, i_pick_vc
+  ) && vc_bit(
+      i_vc_ready, i_pick_vc
+  ) && !pick_held;
   assign take = !new_busy_r && !background && !soft_pending_r && !take_r && i_link_up &&
       i_pick_valid && room && window_open &&
       (i_pick_bcast ? (i_bc_msg_valid && !bc_in_flight) : pick_credit);
@@ -694,6 +703,7 @@ module ldg_link_tx
       .i_rst_n(i_rst_n),
       .i_link_reset(i_link_reset),
       .i_link_up(i_link_up),
+      .i_lset_up(i_lset_up),
       .i_flush(trigger),
       .i_row_valid(s3_keep && s3_r.send && !trigger),
       .i_row_first(s3_r.row == '0),

@@ -10,6 +10,7 @@ module ldg_link_tx_out
     input logic i_rst_n,
     input logic i_link_reset,
     input logic i_link_up,
+    input logic i_lset_up,
     input logic i_flush,
 
     // Frame rows from the return stage
@@ -110,6 +111,7 @@ module ldg_link_tx_out
   logic out_lset_last_r;
   logic out_taken;
   logic load;
+  logic lset_open;
   select_e select;
   lset_state_e lset_state_r;
   logic lset_done;
@@ -216,13 +218,22 @@ module ldg_link_tx_out
   assign o_level = LEVEL_BITS'(fill_r) + LEVEL_BITS'(s4_valid_r);
 
   // Choose the next group, control words first
+  // While the link is down only LSET words go out, so that the lane set can
+  // still replace a dead lane.
   assign out_taken = out_valid_r && i_grp_ready;
-  assign load = (!out_valid_r || i_grp_ready) && i_link_up;
+  assign load = !out_valid_r || i_grp_ready;
+  assign lset_open = i_link_up || i_lset_up;
 
   always_comb begin
     select = SELECT_NONE;
     if (lset_state_r == LSET_ROLES || lset_state_r == LSET_DIRECTIONS) begin
-      select = SELECT_LSET;
+      if (lset_open) begin
+        select = SELECT_LSET;
+      end
+    end else if (!i_link_up) begin
+      if (i_lset_valid && lset_state_r == LSET_IDLE && lset_open) begin
+        select = SELECT_LSET;
+      end
     end else if (i_nack_request) begin
       select = SELECT_NACK;
     end else if (i_ack_request) begin

@@ -82,9 +82,6 @@ module ldg_mgmt_link
 
   // Configuration
   logic cfg_loaded_r;
-  logic [LANES-1:0][1:0] lane_role_r;
-  logic [LANES-1:0][1:0] lane_dir_r;
-  logic lanes_changed;
   logic waiting_r;
   logic lanes_answer;
   logic result_pending_r;
@@ -129,41 +126,32 @@ module ldg_mgmt_link
 
   assign o_cfg_commit = i_commit_valid;
 
-  // Compare lane roles and directions with the active ones
-  assign lanes_changed = (i_commit_cfg.role[LANES-1:0] != lane_role_r) ||
-      (i_commit_cfg.dir[LANES-1:0] != lane_dir_r);
   assign lanes_answer = i_lanes_done || i_lanes_refused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_loaded_r <= 1'b0;
-      lane_role_r  <= CFG_RESET.role[LANES-1:0];
-      lane_dir_r   <= CFG_RESET.dir[LANES-1:0];
       link_alive_r <= 1'b0;
     end else begin
       link_alive_r <= 1'b1;
       if (i_commit_valid) begin
         cfg_loaded_r <= 1'b1;
-        lane_role_r  <= i_commit_cfg.role[LANES-1:0];
-        lane_dir_r   <= i_commit_cfg.dir[LANES-1:0];
       end
     end
   end
 
   assign o_link_alive = link_alive_r;
 
-  // Wait for the lane set when roles or directions change
+  // Wait for the lane set to answer every commit
+  // The lane set compares the table with the one in force, which automatic
+  // switches change, so only it can tell whether the lanes change.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       waiting_r        <= 1'b0;
       result_pending_r <= 1'b0;
       result_refused_r <= 1'b0;
     end else begin
-      if (i_commit_valid && !lanes_changed) begin
-        waiting_r        <= 1'b0;
-        result_pending_r <= 1'b1;
-        result_refused_r <= 1'b0;
-      end else if ((waiting_r || i_commit_valid) && lanes_answer) begin
+      if (waiting_r && lanes_answer) begin
         waiting_r        <= 1'b0;
         result_pending_r <= 1'b1;
         result_refused_r <= i_lanes_refused;
@@ -328,6 +316,11 @@ module ldg_mgmt_link
       access_write
   ))
   else $error("isolation clear held longer than one cycle");
+
+  // Every lane set answer belongs to a commit
+  a_answer_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lanes_answer |-> waiting_r)
+  else $error("lane set answered with no commit waiting");
 
   // Lane set never answers done and refused at once
   a_waiting_answer :

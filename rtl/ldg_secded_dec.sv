@@ -44,7 +44,10 @@ module ldg_secded_dec #(
   end
 
   assign parity_error = ^i_code;
+  // The check is constant when the code fills its syndrome range (e.g. 5 data bits)
+  /* verilator lint_off CMPCONST */
   assign syndrome_in_range = (syndrome <= CHECK_BITS'(LAST_POSITION));
+  /* verilator lint_on CMPCONST */
 
   // Flip the bit the syndrome points at
   always_comb begin

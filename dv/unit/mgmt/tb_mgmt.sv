@@ -398,10 +398,10 @@ module tb_mgmt
     // Clear-with-event probe: the access is performed at the edge after its valid
     if (hold_event && u_dut.link_access_valid) hold_seen_access = 1'b1;
 
-    // Lane-set stand-in answers a commit that changes lanes
-    if (cfg_commit && lanes_answer_on) begin
-      automatic int delay = lanes_delay;
-      automatic bit refuse = lanes_refuse;
+    // Lane-set stand-in answers every commit, at once when the lanes stay
+    if (cfg_commit) begin
+      automatic int delay = lanes_answer_on ? lanes_delay : 1;
+      automatic bit refuse = lanes_answer_on && lanes_refuse;
       fork
         begin
           repeat (delay) @(posedge link_clk);
