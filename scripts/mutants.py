@@ -57,9 +57,14 @@ def read_table():
 
 
 def write_table(rows):
+    notes = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            notes = [t for t in handle if t.startswith("# Waived") or t.startswith("#   ")]
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults applied to a copy, never to the product.\n")
         handle.write("# Written by scripts/mutants.py draw; enabled=yes rows run in CI.\n")
+        handle.writelines(notes)
         handle.write("#" + "\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
@@ -146,8 +151,12 @@ def apply(row, where):
     with open(path) as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        return False
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # Follow a line that other edits have moved, if it is still unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:

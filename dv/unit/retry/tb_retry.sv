@@ -224,6 +224,7 @@ module tb_retry #(
       .i_rst_n(rst_n),
       .i_link_reset(link_reset),
       .i_link_up(link_up),
+      .i_lset_up(1'b0),
       .i_replay_hold(replay_hold),
       .i_auto_switched(auto_switched),
       .i_frame_limit_rows(frame_limit_rows),
@@ -252,6 +253,7 @@ module tb_retry #(
       .i_rx_nack(rx_nack),
       .i_rx_fct(rx_fct),
       .o_credit_ok(credit_ok),
+      .i_vc_ready('1),
       .i_pick_valid(pick_valid),
       .i_pick_bcast(pick_bcast),
       .i_pick_vc(pick_vc),
@@ -1463,6 +1465,128 @@ module tb_retry #(
     if (rtb_fails_seen == 0) fail("replay of the broken slot was not seen");
   endtask
 
+  // Put one frame of a packet straight into the forward channel
+  // The frame is built from the specification's word formats, not by the
+  // transmitter, so that the receiver can be given a sequence the
+  // transmitter never makes.
+  task automatic inject_frame(int vc, seq_t seq, bit first, logic [1:0] kind, int id,
+                              int first_byte, int bytes);
+    word_t sof;
+    word_t payload[$];
+    word_t end_word;
+    logic [15:0] crc;
+    logic [7:0] end_byte1;
+    int words;
+    int index;
+
+    // Build the words
+    sof   = control_word(CODE_SOF, {1'b0, first, 3'b000, 3'(vc)}, {2'b00, seq});
+    words = (bytes + 3) / 4;
+    for (int w = 0; w < words; w++) begin
+      word_t word = '0;
+      for (int b = 0; b < 4; b++) begin
+        if (4 * w + b < bytes) word[8*b+:8] = packet_byte(id, first_byte + 4 * w + b);
+      end
+      payload.push_back(word);
+    end
+    end_byte1 = {kind, 4'b0000, 2'((bytes - 1) % 4)};
+
+    // Compute the CRC-16
+    crc = 16'hFFFF;
+    for (int b = 0; b < 4; b++) crc = tb_crc16_byte(crc, sof[8*b+:8]);
+    foreach (payload[w]) begin
+      for (int b = 0; b < 4; b++) crc = tb_crc16_byte(crc, payload[w][8*b+:8]);
+    end
+    crc = tb_crc16_byte(crc, CODE_END);
+    crc = tb_crc16_byte(crc, end_byte1);
+    end_word = {crc[7:0], crc[15:8], end_byte1, CODE_END};
+
+    // Send it as rows of LANES words
+    index = 0;
+    while (index < words) begin
+      fwd_item_t item;
+      item = '{default: '0};
+      item.sof_valid = index == 0;
+      item.sof = sof;
+      item.frame_seq = seq;
+      while (item.count < LANES && index < words) begin
+        item.data[item.count] = payload[index];
+        item.count++;
+        index++;
+      end
+      item.end_valid = index == words;
+      item.end_word  = end_word;
+      push_forward(item);
+    end
+  endtask
+
+  // A first frame on a VC whose packet is still open
+  // Run on an idle link at the end of the test, because the injected frames
+  // take sequence numbers that the transmitter never used.
+  task automatic first_on_open_packet();
+    int vc;
+    seq_t seq;
+    int cut_id;
+    int next_packet_id;
+    int next_bytes;
+    int drops_before;
+    int delivered_before;
+    int errors_before;
+    int continuations_before;
+    expect_t entry;
+    int waited;
+
+    vc = VCS - 1;
+    seq = seq_t'(highest_new + 1);
+    cut_id = next_id;
+    next_packet_id = next_id + 1;
+    next_id += 2;
+    next_bytes = ROW_BYTES + 5;
+    drops_before = rx_reset_drops;
+    delivered_before = delivered;
+    errors_before = delivered_error;
+    continuations_before = continuation_drops;
+    $display("[%0d] first frame on VC %0d while its packet is open", cycle, vc);
+
+    // Keep the receiver's ACKs of these frames from the transmitter, which never sent them
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+
+    // Expect the open packet cut after its first frame, then the new packet whole
+    entry = '{default: 0};
+    entry.id = cut_id;
+    entry.bytes = LIMIT_ROWS * ROW_BYTES;
+    entry.expect_error = 1'b1;
+    entry.prefix_rows = LIMIT_ROWS;
+    expected[vc].push_back(entry);
+    entry = '{default: 0};
+    entry.id = next_packet_id;
+    entry.bytes = next_bytes;
+    entry.prefix_rows = (next_bytes + ROW_BYTES - 1) / ROW_BYTES;
+    expected[vc].push_back(entry);
+
+    // Send a first frame ending EOF, then a first frame ending EOP
+    inject_frame(vc, seq, 1'b1, 2'b01, cut_id, 0, LIMIT_ROWS * ROW_BYTES);
+    wait_cycles(fwd_latency + 4 * LIMIT_ROWS + 40);
+    inject_frame(vc, seq + seq_t'(1), 1'b1, 2'b10, next_packet_id, 0, next_bytes);
+
+    // Wait for both packets to be read
+    waited = 0;
+    while (expected[vc].size() != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 5000) fail("packets around the cut were not delivered");
+    end
+    wait_cycles(20);
+    if (rx_reset_drops != drops_before + 1) begin
+      fail($sformatf("DROP_RX_RESET moved by %0d, expected 1", rx_reset_drops - drops_before));
+    end
+    if (delivered != delivered_before + 2 || delivered_error != errors_before + 1) begin
+      fail("cut packet not ended with an error end beat");
+    end
+    if (continuation_drops != continuations_before) fail("DROP_CONTINUATION moved");
+    $display("[%0d] open packet ended with an error end beat, new packet delivered", cycle);
+  endtask
+
   initial begin
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1669,6 +1793,8 @@ module tb_retry #(
       end
     end
     wait_cycles(200);
+
+    first_on_open_packet();
 
     $display("packets delivered %0d (%0d with an error end), broadcasts %0d", delivered,
              delivered_error, bc_delivered);

@@ -837,6 +837,73 @@ module tb_vc_rx_buf #(
       $display("link domain resets: %0d packets, %0d cut, %0d lost", delivered_packets,
                cut_packets, lost_packets);
     end
+
+    if (mode == "reset_overlap" || mode == "all") begin
+      // Link domain reset while the user domain stays in reset
+      // The user side keeps its read count through its own reset, so the
+      // emptied buffer must not credit those rows a second time.
+      for (int i = 0; i < 2; i++) begin
+        run_traffic(600 + $urandom_range(600), 0);
+        sender_pause = 1'b1;
+        do @(posedge link_clk); while (send_busy);
+        @(posedge user_clk);
+        user_rst_n <= 1'b0;
+        for (int vc = 0; vc < VCS; vc++) skippable_below[vc] = next_id[vc];
+        repeat (60) @(posedge user_clk);
+
+        // Reset the link domain and clear the far end's state
+        @(posedge link_clk);
+        credit_check_hold = 40;
+        link_rst_n <= 1'b0;
+        for (int vc = 0; vc < VCS; vc++) begin
+          packet_open[vc] = 1'b0;
+          rows_sent[vc] = '0;
+          rows_committed[vc] = 0;
+          injected_rows[vc].delete();
+        end
+        repeat (4 + $urandom_range(20)) @(posedge link_clk);
+        link_rst_n <= 1'b1;
+
+        // Check the limit every cycle while the user domain is still in reset
+        for (int c = 0; c < 300; c++) begin
+          @(posedge link_clk);
+          for (int vc = 0; vc < VCS; vc++) begin
+            if (credit_limit[vc] != 12'(REGION_ROWS - 1)) begin
+              fail($sformatf(
+                   "VC %0d limit %0d with the user domain in reset, expected %0d",
+                   vc,
+                   credit_limit[vc],
+                   REGION_ROWS - 1
+                   ));
+            end
+          end
+          if (rx_tvalid != '0) fail("receive port valid during its reset");
+        end
+
+        // Release the user domain and check the limit once the ports open
+        @(posedge user_clk);
+        user_rst_n <= 1'b1;
+        @(posedge user_clk);
+        if (rx_tvalid != '0) fail("receive port valid in the first cycle after reset");
+        wait_open(4000);
+        @(posedge link_clk);
+        for (int vc = 0; vc < VCS; vc++) begin
+          if (credit_limit[vc] != 12'(REGION_ROWS - 1)) begin
+            fail($sformatf(
+                 "VC %0d limit %0d after both resets, expected %0d",
+                 vc,
+                 credit_limit[vc],
+                 REGION_ROWS - 1
+                 ));
+          end
+        end
+        sender_pause = 1'b0;
+        $display("overlapping resets %0d: limits exact, ports open again", i);
+      end
+      drain(40000);
+      $display("overlapping resets: %0d packets, %0d cut, %0d lost", delivered_packets,
+               cut_packets, lost_packets);
+    end
     $display("%0d packets received, %0d cut, %0d lost to resets", delivered_packets, cut_packets,
              lost_packets);
     $display("TEST PASSED");
