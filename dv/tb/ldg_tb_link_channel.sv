@@ -38,7 +38,8 @@ module ldg_tb_link_channel
     ACTION_BURST,
     ACTION_SILENT,
     ACTION_LOSE_LOCK,
-    ACTION_STUCK
+    ACTION_STUCK,
+    ACTION_CANCEL
   } action_e;
 
   typedef struct {
@@ -114,12 +115,16 @@ module ldg_tb_link_channel
   endtask
 
   // Set clock correction on every lane direction
-  real clock_correction = 0.0;
+  real  clock_correction = 0.0;
   event clock_correction_event;
 
   task automatic set_clock_correction(input real probability);
     clock_correction = probability;
     ->clock_correction_event;
+  endtask
+
+  task automatic cancel(input int direction, input int lane);
+    post(direction, lane, '{ACTION_CANCEL, 0, 0, KIND_ANY, 0});
   endtask
 
   task automatic stuck(input int direction, input int lane, input bit on);
@@ -183,6 +188,7 @@ module ldg_tb_link_channel
           u_a_to_b.silent_byte(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
                                requests[A_TO_B][lane].data_index);
           ACTION_LOSE_LOCK: u_a_to_b.lose_lock(requests[A_TO_B][lane].count);
+          ACTION_CANCEL: u_a_to_b.cancel_fault();
           default: u_a_to_b.stuck(requests[A_TO_B][lane].count != 0);
         endcase
       end
@@ -199,6 +205,7 @@ module ldg_tb_link_channel
           u_b_to_a.silent_byte(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
                                requests[B_TO_A][lane].data_index);
           ACTION_LOSE_LOCK: u_b_to_a.lose_lock(requests[B_TO_A][lane].count);
+          ACTION_CANCEL: u_b_to_a.cancel_fault();
           default: u_b_to_a.stuck(requests[B_TO_A][lane].count != 0);
         endcase
       end

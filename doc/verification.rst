@@ -1,0 +1,313 @@
+Top-level verification
+======================
+
+The top-level testbench joins two ``ldg_top`` instances, end A and end B, over a
+model of the lanes between them. Traffic, broadcast messages and register
+accesses are driven at both ends, and a reference model written from the
+interface specification says what each end must deliver. Every test is
+self-checking and ends with ``TEST PASSED`` or ``TEST FAILED:`` and a reason.
+
+Testbench
+---------
+
+The testbench is plain SystemVerilog (classes, queues and tasks) and runs under
+Verilator with ``--timing --assert``. Its parameters ``LANES``, ``VCS``,
+``RX_FRAMES`` and ``TX_FRAMES`` are passed to both devices, so you can build it
+for any configuration with ``-G``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``ldg_tb_top.sv``
+     - clocks and resets, both devices, the channel, per-VC sources and sinks,
+       broadcast, APB hosts, monitors, lane-error references, watchdog and the
+       helper tasks
+   * - ``ldg_tb_tests.svh``
+     - the tests, included in ``ldg_tb_top``
+   * - ``ldg_tb_pkg.sv``
+     - stimulus knobs, payload tags, the delivery scoreboard and the link-word
+       model
+   * - ``ldg_tb_axi_source.sv``, ``ldg_tb_axi_sink.sv``
+     - AXI4-Stream packet source and checking sink for one VC
+   * - ``ldg_tb_bcast.sv``
+     - broadcast source and sink for one end
+   * - ``ldg_tb_apb_host.sv``
+     - APB4 host with ``read`` and ``write`` tasks
+   * - ``ldg_tb_link_monitor.sv``
+     - decodes the words each end sends on its PHY port
+   * - ``ldg_tb_lane_check.sv``
+     - counts lane-error cycles at a receiving PHY port by the specification's
+       rules
+   * - ``ldg_tb_8b10b_pkg.sv``, ``ldg_tb_phy_channel.sv``,
+       ``ldg_tb_link_channel.sv``
+     - the PHY and channel model (8b/10b, latency, skew, faults)
+
+Both ends share one link clock of 78.125 MHz, because the ALIGN drops and
+repeats of the channel model stand in for the PHY elastic buffer. Each end has
+its own 96 MHz user clock, with a different phase, and its own link and user
+resets. The channel has a one-way latency of 40 cycles. At ``LANES`` above 1
+every lane direction gets a skew of 0 to 16 words drawn from the seed. Clock
+correction drops or repeats one word of an ALIGN pair with a probability of
+0.05 per pair unless you set ``+CLOCK_CORRECTION=<p>``.
+
+Stimulus
+~~~~~~~~
+
+Each VC of each end has a packet source. Packet lengths are drawn at random
+between two limits or swept through a range, and ``tvalid`` gaps are random.
+Word ``w`` of a packet carries a tag (sending end, VC, packet number and
+``w``), so every delivered byte can be traced back to its packet. When a test
+asks for it, the source sets ``tuser`` on the last beat of some packets, and it
+fills ``tkeep`` below the last byte and on beats without ``tlast`` with random
+bits, which the specification allows. Each sink drops ``tready`` at random with
+a probability set per test.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+A packet is taken into the model when its first beat is accepted at a transmit
+port (``tvalid`` and ``tready`` both high). The sink at the far end must then
+deliver, on the same VC:
+
+* every accepted packet exactly once and in order, with the same bytes and
+  length;
+* ``tkeep`` all ones on every beat without ``tlast``, and on the last beat set
+  for exactly the bytes of the packet in that beat;
+* ``tuser`` on the last beat exactly for packets that were sent with ``tuser``.
+
+A beat that is withdrawn or changed before it is taken fails the test. Because
+no test here loses data on purpose, an error end beat on a packet sent without
+``tuser`` is a failure. Broadcast messages must arrive in order and at most
+once. A message that is missing counts as dropped, and the dropped count must
+equal BCAST_DROP of the receiving end.
+
+Link monitor
+~~~~~~~~~~~~
+
+The link monitor reads the words each end sends, lanes in ascending order, and
+checks the sending side against the word and frame formats:
+
+* every control word except IDLE, INIT, ALIGN and END has a good CRC-8, and
+  every END carries the CRC-16 of its frame;
+* a frame has 1 to ``FRAME_WORDS`` payload words, a frame ending with EOF has
+  exactly ``FRAME_WORDS`` and the end kind is never 00;
+* a broadcast frame has three words, VC 0, the first-of-packet bit and EOP;
+* no data word is sent outside a frame.
+
+A frame whose sequence number was already sent is a replay. The monitor follows
+the transmit lane map in the ALIGN words. When a lane of the map is quiet
+during a frame, words of that frame are lost on the line, so the frame is not
+checked, and a data word or END without a frame is accepted until the next SOF.
+
+The monitor also keeps the credit model. An FCT is taken to reach the far transmitter 40 cycles
+after it was sent, which is the earliest it can. A new data frame may start
+only when the last limit that can have arrived, minus the rows sent on its VC,
+is at least ``FRAME_ROWS``. Rows are ``ceil(words / LANES)`` per frame, counted
+once per sequence number. A frame that lost words is charged as a full frame
+when it ends with EOF, and otherwise at its replay. Every FCT is checked so that its limit runs at most
+``RX_REGION_ROWS - 1`` rows ahead of the rows sent. At the end of each test,
+after the traffic has drained, the last limit of every VC that carried traffic
+must be exactly ``RX_REGION_ROWS - 1`` ahead, so no credit has leaked. ACKs are
+taken to arrive 40 cycles after they were sent, unless the test destroyed
+them, and a new frame that would leave more than 16 frames unacknowledged
+fails the test.
+
+Statistics
+~~~~~~~~~~
+
+Tests that place many damaged words within one error window (``single_errors``,
+``nack_hit`` and ``recovery_time``) commit ERROR_THRESHOLD 255 at both ends
+first, because the default threshold would disconnect the lane after a few of
+them. ``bursts`` and ``reinit`` keep the default threshold.
+
+At the end of a test, and between phases where a test says so, all counters of
+both ends are read over APB. ``RX_ERROR`` of each lane must equal the count of
+the lane-error reference at that port, which applies the lane-error rules of
+the specification to the received words (code violations, K flags outside
+byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8 and missing
+ALIGN pairs). The reference realigns the received words with the byte rotation
+of the channel model. It counts from the time the test has seen the lane
+ACTIVE until the lane loses lock. Other counters are compared with what the
+test caused, as listed per test below. Counters a test cannot predict are
+printed and not compared, and the list below says which.
+
+Watchdog
+~~~~~~~~
+
+While a test waits for traffic to drain, it fails when no AXI beat is
+transferred for 30,000 link cycles. Every wait for a state, an injected fault
+or a commit has its own limit in link cycles, and a test also fails at
+4,000,000 link cycles (``+CYCLE_LIMIT=<n>``).
+
+Running the tests
+-----------------
+
+``make test`` runs every test of ``dv/tests.list``. To run the top-level tests
+alone, use ``python3 scripts/run_tests.py dv/tests.list -k 'top_*'``. A test is
+chosen with ``+TEST=<name>`` and its seed with ``+SEED=<n>``. Some tests take a
+size, such as ``+PACKETS=<n>`` for ``clean``.
+
+To narrow a failure, ``clean`` also takes ``+LENGTH_MIN``, ``+LENGTH_MAX``,
+``+GAP`` and ``+READY`` (percentages), ``+VC_MASK`` (VCs that send),
+``+DIRECTIONS`` (1 for A to B, 2 for B to A, 3 for both) and ``+MESSAGES``
+(broadcast messages per end). ``+TRACE_FROM=<cycle> +TRACE_TO=<cycle>`` prints
+every frame and control word both ends send in that range of link cycles.
+``+NO_RTL_ASSERT`` switches the design's assertions off, so that you can see
+what the ports do past a failing assertion. No test in the list uses it.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Stimulus
+     - Checks beyond delivery and credit
+   * - ``clean``
+     - LANES 1 and 4
+     - 300 packets per VC each way of 1 to 1,100 bytes, 70% ``tready``, 100
+       broadcast messages each way
+     - every counter zero, RX_ERROR equal to the reference (zero)
+   * - ``lengths``
+     - LANES 1 and 4
+     - every length from 1 to ``12 * LANES`` bytes four times per VC, random
+       ``tkeep`` below the end, then every length within ``8 * LANES`` bytes
+       of a full frame, 10% with ``tuser``
+     - every counter zero
+   * - ``single_errors``
+     - LANES 1
+     - one damaged word on each of SOF, payload, END, ACK, FCT, ALIGN, IDLE and
+       NACK, first as a code violation and then as a silent byte error (A's
+       sources pause before the IDLE hit, because a busy link sends no IDLE)
+     - RX_ERROR equal to the reference, RETRY at least 3 at A, CRC16_ERR zero
+       for code violations, and for silent bytes CRC8_ERR equal to the SOF,
+       ACK, FCT and NACK hits and CRC16_ERR to the payload and END hits
+   * - ``bursts``
+     - LANES 1
+     - bursts of 2 to 4 words at random places on every lane direction, at
+       most one per lane in any error window
+     - no LANE_DISCONNECT, CRC16_ERR zero, RX_ERROR equal to the reference
+   * - ``nack_hit``
+     - LANES 1
+     - a damaged payload word, then a burst on the NACK it causes, and in half
+       the cases on the first NACK repeat too
+     - RETRY at A at least the number of cases, no LANE_DISCONNECT
+   * - ``seq_wrap``
+     - LANES 1
+     - A to B only, multi-frame packets, every ACK from B destroyed by a
+       silent byte until 16 frames are outstanding, in every second round for
+       ACK_TIMEOUT plus 300 cycles longer, then ACKs let through, for at least
+       eight sequence wraps
+     - 16 frames outstanding reached and never exceeded, CRC8_ERR at A equal
+       to the ACKs destroyed, RETRY at A between one and three per held round
+   * - ``reinit``
+     - LANES 1
+     - loss of lock for 40 cycles on lane 0, then 40 damaged words on lane 0
+     - LANE_DISCONNECT 1 at both ends for each, reinitialization time against
+       2,343 link cycles, RX_ERROR at B within the threshold plus one and twice
+       the threshold plus one for the damaged words
+   * - ``standby``
+     - LANES 1
+     - end B alone commits the standby bit, then end A leaves reset
+     - COMMIT_STATUS done, a quiet transmitter while B reports STANDBY, link
+       up and traffic delivered
+   * - ``recovery_time``
+     - LANES 1 and 4
+     - VC 0 backlogged with one-frame packets, each word position of a frame
+       damaged once by a code violation and each payload position once by a
+       silent byte
+     - worst recovery against 234 link cycles, CRC16_ERR at B equal to the
+       silent bytes, RETRY at A at least the number of damaged words
+   * - ``apb_smoke``
+     - LANES 1
+     - register accesses at both ends
+     - ID, BUILD, every reset value in the register table, read back of every
+       shadow register, unmapped addresses, IRQ_STATUS clear, an unchanged
+       commit completing as done
+
+Measuring the targets
+---------------------
+
+Recovery time is measured from the link cycle in which the damaged word is
+presented at the receiving PHY port (the channel model reports it) to the
+first beat, at the RX AXI port, of the packet that the damaged frame carried.
+The damaged frame is found from the time and lane at which the word was sent,
+and its first payload tag names the packet. Because every packet in
+``recovery_time`` is exactly one frame, that beat is the first beat of the
+resent data. The test prints each position and the worst, and fails when the
+worst is above 234 link cycles. At ``LANES`` above 1 the channel model can
+target the n-th payload word of a lane only, so the test sweeps every lane and
+every per-lane index and prints the frame position that each one hit. A word
+kind that never appears on a lane within 3,000 cycles is skipped and counted.
+
+Reinitialization time is measured from the loss of lock at the receiving port
+to the first LANE_STATE read that shows the lane ACTIVE again. LANE_STATE is
+polled over APB, so the figure includes up to one poll interval (about 10 link
+cycles).
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Covered by
+   * - an error burst that hits the NACK itself
+     - ``nack_hit``, also with the first repeat lost
+   * - sequence wrap with the retry buffer full
+     - ``seq_wrap``
+   * - every length mod 4 and mod ``4 * LANES``, frame-size boundaries
+     - ``lengths``
+   * - ``tkeep`` zero on a one-byte last beat, random ``tkeep`` elsewhere
+     - ``lengths``
+   * - a lane error on each word kind, CRC-8 and CRC-16 failures
+     - ``single_errors``
+   * - bursts of up to four words passing the disconnect threshold
+     - ``bursts``
+   * - lane disconnect and reinitialization with nothing lost
+     - ``reinit``
+   * - standby start
+     - ``standby``, see the note below
+   * - a lane failing during a lane-set change
+     - not covered yet
+   * - a far-end reset mid-frame, and each reset alone under traffic
+     - not covered yet
+   * - an uncorrectable EDAC error in a receive buffer while the user stalls
+     - not covered yet (needs a fault hook in the buffer RAM)
+   * - hot-spare takeover, cold-spare promotion, one-way lanes
+     - not covered yet
+   * - babbling isolation, reservations, time slots
+     - not covered yet
+   * - broadcast receive FIFO overflow
+     - counted when it happens (``clean`` compares losses with BCAST_DROP),
+       not forced
+
+The specification defines the standby bit only for a lane leaving reset or
+OFF, and after a link reset the link side uses the register reset values until
+the next commit. ``standby`` therefore commits the bit on a lane that is in
+INIT1 with no far end, and it reports whether the lane enters STANDBY. It
+fails only when the commit is not done, when a lane in STANDBY is not quiet, or
+when the link does not come up.
+
+Limits of the testbench
+-----------------------
+
+* Credit and ACK arrival are modelled at the earliest possible cycle, so a
+  transmitter that runs ahead of a limit it has not yet received is not
+  caught.
+* The lane-error reference assumes the sender's ALIGN rows every
+  ``ALIGN_INTERVAL`` rows per lane and the default ``ALIGN_INTERVAL``. It does
+  not model the deskew error of a lane more than 16 words away from the
+  others, which no test provokes.
+* CRC8_ERR is not compared after code violations, because the specification
+  does not say whether a word that is already a lane error is also checked
+  for its CRC-8.
+* With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
+  differed from the reference by one in either direction (``bursts`` with
+  seeds 23 and 24, not in the list). It has not yet been found whether the
+  reference or the design counts a burst near an ALIGN pair differently.

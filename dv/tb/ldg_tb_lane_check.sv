@@ -1,0 +1,119 @@
+// Reference lane-error count at one receiving PHY port
+
+module ldg_tb_lane_check
+  import ldg_tb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_enable,
+    input int i_align_interval,
+    input int i_rotation,
+    input logic [31:0] i_rx_data,
+    input logic [3:0] i_rx_k,
+    input logic [3:0] i_rx_cv,
+    input logic i_rx_lol
+);
+
+  // Results read by the test
+  int errors = 0;
+  int missing_pairs = 0;
+  bit counting = 1'b0;
+  bit lol_seen = 1'b0;
+  realtime lol_time;
+  realtime first_error_time;
+
+  logic [31:0] previous_data;
+  logic [3:0] previous_k;
+  logic [3:0] previous_cv;
+  bit previous_valid = 1'b0;
+  longint unsigned word_index = 0;
+  longint unsigned pair_start = 0;
+  bit pair_known = 1'b0;
+  bit last_align = 1'b0;
+
+  function automatic bit known_code(input logic [7:0] code);
+    return code inside {8'hBC, 8'h3C, 8'hFB, 8'hFD, 8'h1C, 8'h5C, 8'h7C, 8'h9C, 8'hDC, 8'hF7};
+  endfunction
+
+  // Apply the lane-error rules to one word in sender alignment
+  function automatic bit word_error(input logic [31:0] data, input logic [3:0] k,
+                                    input logic [3:0] cv);
+    if (cv != '0) return 1'b1;
+    if (k[3:1] != '0) return 1'b1;
+    if (!k[0]) return 1'b0;
+    if (!known_code(data[7:0])) return 1'b1;
+    if (data[7:0] == 8'hBC) begin
+      if (data == 32'h0000_00BC) return 1'b0;
+      return data[9:8] == 2'b00 || crc8(data) != data[31:24];
+    end
+    if (data[7:0] == 8'h3C) return crc8(data) != data[31:24];
+    return 1'b0;
+  endfunction
+
+  function automatic void count();
+    if (!counting) return;
+    if (errors == 0) first_error_time = $realtime;
+    errors++;
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic [63:0] data_pair;
+    logic [7:0] k_pair;
+    logic [7:0] cv_pair;
+    logic [31:0] data;
+    logic [3:0] k;
+    logic [3:0] cv;
+    int shift;
+    bit is_align;
+    bit missing;
+
+    // Count from the test's enable until loss of lock, which disconnects the lane
+    if (!i_enable) begin
+      counting = 1'b0;
+      lol_seen = 1'b0;
+    end else if (!lol_seen && !i_rx_lol) begin
+      counting = 1'b1;
+    end
+
+    if (i_rx_lol) begin
+      if (counting) begin
+        lol_seen = 1'b1;
+        lol_time = $realtime;
+      end
+      counting = 1'b0;
+      previous_valid = 1'b0;
+      pair_known = 1'b0;
+      last_align = 1'b0;
+    end else begin
+      // Realign the stream to the sender's word boundary
+      shift = (4 - i_rotation) % 4;
+      data_pair = {i_rx_data, previous_data} >> (8 * shift);
+      k_pair = {i_rx_k, previous_k} >> shift;
+      cv_pair = {i_rx_cv, previous_cv} >> shift;
+      data = shift == 0 ? i_rx_data : data_pair[31:0];
+      k = shift == 0 ? i_rx_k : k_pair[3:0];
+      cv = shift == 0 ? i_rx_cv : cv_pair[3:0];
+      if (previous_valid || shift == 0) begin
+        word_index++;
+        is_align = k == 4'b0001 && data[7:0] == 8'h3C && cv == '0 && crc8(data) == data[31:24];
+        missing  = 1'b0;
+        if (is_align) begin
+          if (!last_align) begin
+            pair_start = word_index;
+            pair_known = 1'b1;
+          end
+        end else if (pair_known && word_index - pair_start > longint'(i_align_interval + 4)) begin
+          missing = 1'b1;
+          missing_pairs++;
+          pair_start += longint'(i_align_interval + 2);
+        end
+        if (missing || word_error(data, k, cv)) count();
+        last_align = is_align;
+      end
+      previous_valid = 1'b1;
+    end
+    previous_data = i_rx_data;
+    previous_k = i_rx_k;
+    previous_cv = i_rx_cv;
+  end
+
+endmodule
