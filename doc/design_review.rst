@@ -34,8 +34,9 @@ row whose test has not been written yet says so.
      - The transmitter charges the rows it sends, rows of accepted frames
        that are not stored count as freed at once, and a replay keeps the
        original row count (row 21).
-     - not yet covered (repeated uncorrectable errors in the transmit and
-       retry buffers, then a full-rate run that must reach full credit)
+     - retry unit tests (uncorrectable transmit-buffer and retry-buffer rows,
+       credit checked); the full-rate run to full credit at the top level is
+       not yet covered
    * - 3
      - A reset of one clock domain moves a crossing pointer. The user domain
        of one end resets, its read pointer jumps to zero and the far end is
@@ -44,8 +45,8 @@ row whose test has not been written yet says so.
      - A reset never moves a crossing pointer by itself. Both sides re-base
        through a handshake with the ports closed, and the discarded rows are
        added to the freed count.
-     - not yet covered (each domain reset alone in mid-traffic at both ends,
-       with an access in the first cycle after reset)
+     - vc_tx and vc_rx unit tests (each domain reset alone in mid-traffic);
+       the top-level reset tests are not yet covered
    * - 4
      - A one-bit NACK identifier aliases. Recovery 1 is acted on, recovery 2
        (started by a lane error on an idle word) is ignored as out of window,
@@ -54,7 +55,8 @@ row whose test has not been written yet says so.
      - medium
      - A 4-bit recovery number, compared with the last NACK received whether
        acted on or not, and a damaged word between frames raises no NACK.
-     - Murphi retry model (``make model``); directed test not yet covered
+     - Murphi retry model (``make model``) and the retry unit tests (the
+       recovery-number sequence case)
    * - 5
      - An automatic LSET loses a master-bit collision and is never sent
        again, so one end keeps striping over a dead lane.
@@ -62,7 +64,8 @@ row whose test has not been written yet says so.
      - An automatic request beats a manual one whatever the master bit, and
        failure handling follows state: while an active lane is down and no
        LSET is pending, an automatic request is sent.
-     - not yet covered (manual change and lane failure at both ends at once)
+     - laneset unit tests (automatic against manual requests from either
+       end) and the Murphi lane-set model; top level not yet covered
    * - 6
      - LSET has no repeat. The answer to a lane swap is lost, one end
        switches and powers a lane down, and the other keeps sending on it.
@@ -70,7 +73,8 @@ row whose test has not been written yet says so.
      - The request repeats with its tag until answered, a repeated tag gets
        the same answer, and a retired lane is powered down only after the far
        end's ALIGN rows show it has switched.
-     - not yet covered (every LSET word damaged once during a change)
+     - laneset unit tests (each LSET word lost once during a change); top
+       level not yet covered
    * - 7
      - A lone VC using spare bandwidth is isolated as babbling, because its
        bucket runs below the threshold even on an idle link.
@@ -79,7 +83,7 @@ row whose test has not been written yet says so.
        VC far past it is babbling even on an idle link. A threshold of zero
        turns detection off, and the throughput test configures the VC for its
        load.
-     - not yet covered (isolation past the reservation, none within it)
+     - sched unit tests (isolation past the reservation, none within it)
    * - 8
      - Clock correction in the PHY is counted as a lane error. Each ALIGN word
        dropped by the elastic buffer forces a NACK and a replay, and payload
@@ -88,7 +92,8 @@ row whose test has not been written yet says so.
      - ALIGN goes out as a pair of words per lane, the PHY may drop or repeat
        one, deskew releases on the last word of the pair, and only a pair
        missing entirely is a lane error.
-     - lane unit test (dropped and repeated ALIGN words give no error)
+     - lane and mlane unit tests (dropped and repeated ALIGN words give no
+       error); the throughput run with clock correction is not yet covered
    * - 9
      - An FCT on every freed row takes about a quarter of each direction with
        both directions backlogged.
@@ -103,35 +108,39 @@ row whose test has not been written yet says so.
      - The END word carries the CRC-16 and its byte count in a byte the CRC-16
        covers. LSET is a header word and two map words, each with its own
        CRC-8, on three K codes.
-     - not yet covered (packets of every length mod 4 and LSET at LANES=8)
+     - laneset_l8 (LSET at LANES=8); packets of every length mod 4 at the
+       top level in top_lengths
    * - 11
      - Frames end in the middle of a row at LANES 3, 5, 6 and 7, so the
        receive AXI port shows a partial beat inside a packet.
      - medium
      - FRAME_WORDS is rounded down to a multiple of LANES, so only the last
        frame of a packet can end mid-row.
-     - not yet covered (long packets at LANES 3, 5, 6 and 7)
+     - mlane_l3_v4 (rows aligned to LANES from the SOF at LANES=3); long
+       packets at the top level at LANES 3, 5, 6 and 7 not yet covered
    * - 12
      - A one-way lane can't finish the INIT handshake, which needs both
        directions.
      - medium
      - Every lane initializes in both directions, and the unused direction of
        a one-way lane goes quiet only once it is up.
-     - not yet covered (reinitialization of a one-way lane)
+     - laneset unit tests (one-way lanes mirrored); reinitialization of a
+       one-way lane not yet covered
    * - 13
      - With 64-word frames the LANES=1 retry loop comes to 240 to 244 cycles
        against 234.
      - high
      - FRAME_WORDS is 32 at LANES=1, which brings the worst case to about 184
        cycles.
-     - not yet covered (recovery sweep over the error position, CRC-only
-       detection, LANES 1 and 4)
+     - top_recovery_time_l1 and top_recovery_time_l4 (recovery sweep over
+       the error position with PHY-detected and CRC-only errors)
    * - 14
      - A stuck lane is not disconnected within 4 us, because the error
        threshold must let a 4-word burst pass.
      - high
      - ALIGN pairs missing at two ALIGN positions in a row disconnect at once.
-     - lane unit test (stuck lane); takeover time not yet covered
+     - lane unit tests (stuck lane disconnects at the second missing pair);
+       the takeover time is not yet covered
    * - 15
      - The retry window of 16 frames is about one round trip at LANES=8, not
        two.
@@ -147,7 +156,9 @@ row whose test has not been written yet says so.
      - After an automatic switch the transmitter replays from the oldest
        unacknowledged frame, and a receiver in recovery starts a new one when
        the awaited frame arrives damaged or RECOVERY_TIMEOUT passes.
-     - Murphi retry model (``make model``); directed test not yet covered
+     - Murphi retry model (``make model``) and the retry unit tests
+       (RECOVERY_TIMEOUT); the stuck-lane case at the top level is not yet
+       covered
    * - 17
      - A hot spare can't take over when only one lane is active. Both
        directions of the active lane are down, and LSET travels on active
@@ -155,15 +166,17 @@ row whose test has not been written yet says so.
      - high
      - LSET requests and answers go on every active and hot lane, and hot
        lanes are decoded for LSET.
-     - not yet covered (LANES=2, one active lane and one hot spare, active
-       lane lost)
+     - laneset_l2 (the request crosses on the hot lane) and the Murphi
+       lane-set model, whose variant with LSET on active lanes only hangs; top
+       level not yet covered
    * - 18
      - After a far-end reset, the credit limit ignores unread packets in the
        receive buffer, and the far end may overwrite them.
      - high
      - At a link reset the freed count restarts at minus the rows still held,
        error-end rows included.
-     - not yet covered (far-end reset with the sink stalled and 200 rows held)
+     - vc_rx unit tests (credit re-based with rows held at a link reset); the
+       far-end reset at the top level is not yet covered
    * - 19
      - After a user-domain reset, the tail of a packet emptied from the
        receive buffer is delivered as a good packet.
@@ -184,8 +197,8 @@ row whose test has not been written yet says so.
      - high
      - A replayed frame keeps its original row count, with the damaged row
        sent as read, and only its end kind becomes EEP.
-     - not yet covered (uncorrectable retry-buffer row during a replay at
-       RX_FRAMES=2)
+     - retry unit tests (an uncorrectable retry-buffer row gives EEP with a
+       correct CRC-16 and the same row count, also with a two-frame region)
    * - 22
      - A four-lane link degraded to one lane still sends 64-word frames and
        misses the 234-cycle recovery target.
@@ -193,4 +206,6 @@ row whose test has not been written yet says so.
      - New frames are limited to the smaller of FRAME_WORDS and 32 times the
        active lanes, rounded down to whole rows, and the scheduler's credit
        check uses that limit.
-     - not yet covered (recovery sweep at LANES=4 with one active lane)
+     - lane_set unit tests (frame limit in rows) and retry_l4_limit8 (frames
+       limited to 8 rows); the recovery sweep with one active lane is not yet
+       covered

@@ -230,7 +230,8 @@ bytes 0 to 2 with a CRC-8 in byte 3.
    * - ALIGN
      - K28.1 (0x3C)
      - sender TX lane map, bit per lane
-     - [7] second word of the pair, [3:0] lane-set tag, others zero
+     - [7] second word of the pair, [6] the set in force was requested by
+       the sender, [3:0] low bits of its tag, others zero
      - CRC-8
    * - SOF
      - K27.7 (0xFB)
@@ -353,8 +354,10 @@ Lane states
      - quiet
      - after ``QUIET_TIME`` cycles (to INIT1)
 
-Out of reset a lane enters OFF if its role is off or cold spare, STANDBY if its
-standby bit is set and INIT1 otherwise. A lane error or an INIT word with
+Out of reset a lane enters OFF if its role is off or cold spare. Otherwise it
+stays in QUIET for ``QUIET_TIME``, so that a far end still in ACTIVE loses lock
+too, and then enters STANDBY if its standby bit is set and INIT1 otherwise. A
+lane that leaves OFF goes the same way without the quiet period. A lane error or an INIT word with
 another lane number restarts the run count of the INIT states. Loss of lock in
 INIT2 or INIT3 returns the lane to INIT1. A lane that spends 4,096 cycles in
 INIT2 or INIT3 without moving on returns to INIT1.
@@ -382,12 +385,14 @@ ALIGN word arrives within ``ALIGN_INTERVAL + 4`` words of the start of the
 previous ALIGN pair. Each lane-error cycle counts once in that lane's RX_ERROR
 and marks the word as damaged for the layers above.
 
-Errors are counted in consecutive windows of ``ERROR_WINDOW`` cycles. A count
+Errors are counted in consecutive windows of ``ERROR_WINDOW`` cycles, the first
+starting when the lane enters ACTIVE. A count
 above ``ERROR_THRESHOLD`` within one window disconnects the lane. The default
 threshold lets a burst of four damaged words pass. Loss of lock in ACTIVE, and
 missing ALIGN pairs at two ALIGN positions in a row (a stuck lane), disconnect
-at once. Each disconnect counts once in LANE_DISCONNECT and takes the lane to
-QUIET, so the far end loses lock too. A lane-only reinitialization keeps all
+at once. A good INIT1 or INIT2 word in ACTIVE also disconnects at once,
+because the far end has restarted its handshake. Each disconnect counts once in
+LANE_DISCONNECT and takes the lane to QUIET, so the far end loses lock too. A lane-only reinitialization keeps all
 link-layer state.
 
 Multi-lane layer
@@ -400,8 +405,13 @@ The transmitter sends one lane row per cycle on the K lanes that are active in
 its transmit direction. Word j of a lane row goes to the j-th active lane in
 ascending lane order. Frame words are taken in order, K per cycle, and IDLE
 fills the row when fewer are ready. After every ``ALIGN_INTERVAL`` lane rows it
-sends two ALIGN rows on every active and hot lane. Hot spares send IDLE in all
-other rows. Cold spares and off lanes are powered down.
+sends two ALIGN rows on every lane that is up (lane state ACTIVE), so the far
+end sees them on active, hot and retiring lanes alike. Hot spares send IDLE in
+all other rows. Cold spares and off lanes are powered down.
+
+``ALIGN_INTERVAL`` must be 40 or more. Pairs are then more than twice
+the deskew range of 17 words apart, so a lane that joins a running set can't lock
+onto the wrong pair.
 
 NACK words are sent as a whole lane row, the same word on every active lane.
 LSET words are sent as whole lane rows on every active and hot lane. ACK and
@@ -436,7 +446,9 @@ unacknowledged number is A and the next new number is N, so the window is A to
 N modulo 64, both included.
 
 An ACK carries the receiver's next expected number. An ACK whose number lies in
-the window moves A to it. Others are ignored.
+the window moves A to it. Others are ignored. An ACK that moves A past the
+frame being replayed moves the replay on to A, so an acknowledged frame is not
+sent again.
 
 A NACK carries the receiver's expected number and a 4-bit recovery number. The
 transmitter acts on a NACK whose recovery number differs from that of the last
@@ -444,10 +456,13 @@ NACK it received, whether acted on or not, and whose number lies in the window.
 It records the recovery number of every NACK with a good CRC-8. Acting on a
 NACK, it sets A to the named number, abandons the frame in progress at once,
 and sends again every frame from A up to N, then continues with new frames. An
-abandoned frame is not ended. The receiver ends it at the next SOF.
+abandoned frame is not ended. The receiver ends it at the next SOF. The rest of
+an abandoned new frame is still moved from the transmit buffer into the retry
+buffer before the replay starts, so it is not lost.
 
 When frames are outstanding and A has not moved for ``ACK_TIMEOUT`` cycles,
-the transmitter sends again every frame from A. Each replay, by NACK or by
+the transmitter sends again every frame from A, starting at the next frame
+boundary. An automatic lane-set switch does the same. Each replay, by NACK or by
 timeout, counts once in RETRY.
 
 A replayed frame is the same frame again: the same SOF, the same payload rows
@@ -466,8 +481,13 @@ numbered E.
   acknowledged again.
 * Any other number, a bad SOF CRC-8, a bad CRC-16, a damaged word inside the
   frame, an END with kind 00, an EOF frame whose word count is not a multiple of
-  ``LANES``, a frame longer than ``FRAME_WORDS``, a payload word outside a
-  frame or a SOF inside a frame puts the receiver in recovery. A broadcast frame
+  ``LANES``, a frame longer than ``FRAME_WORDS`` or a payload word outside a
+  frame puts the receiver in recovery.
+* A SOF inside a frame ends the open frame, which is dropped without raising
+  recovery, and the new frame is checked as usual. The transmitter cuts a frame
+  only when it acts on a NACK, and by then the receiver may have left that
+  recovery already. Raising a new one would make the transmitter cut the next
+  frame again, and so on without end. A broadcast frame
   that is not exactly as described under Frames does too.
 
 On entering recovery the receiver increments its recovery number, drops the
@@ -476,7 +496,8 @@ frame raises recovery at once, without waiting for the END. A damaged word
 between frames raises nothing, because a lost SOF shows up at the next frame or
 as an ACK timeout.
 
-While in recovery the receiver drops every frame, repeats its NACK every
+While in recovery the receiver drops every frame except duplicates, which it
+acknowledges again as usual, repeats its NACK every
 ``NACK_REPEAT`` cycles with the same recovery number, and leaves recovery when
 a good frame numbered E is accepted. It starts a new recovery (the next
 recovery number) when a frame numbered E arrives damaged, when a damaged SOF
@@ -486,7 +507,8 @@ The receiver sends ACK with E when E has moved since its last ACK or a
 duplicate has arrived since then, and at most once every ``ACK_GAP`` cycles.
 
 A control word with a bad CRC-8 is dropped and counts once in CRC8_ERR, and so
-does a SOF with a bad CRC-8. CRC16_ERR counts each frame that is numbered E, has
+does a SOF with a bad CRC-8. A word that is already a lane error is not decoded
+at all, so it counts in RX_ERROR and not in CRC8_ERR. CRC16_ERR counts each frame that is numbered E, has
 a good SOF, reaches its END with no damaged word and fails its CRC-16.
 
 The recovery number and the last received recovery number both reset to 0 on a
@@ -542,10 +564,12 @@ served.
 
 Each VC has a token bucket in 1/256 words. Every link cycle it gains
 ``RESERVATION * LANES`` and every frame sent takes ``256`` per payload word.
-It is capped at ``512 * FRAME_WORDS``. A VC whose bucket falls below
+It starts at zero after a link reset, is capped at ``512 * FRAME_WORDS`` and
+is floored at -2^24. A VC whose bucket falls below
 ``-256 * THRESHOLD`` is isolated, counted once in BABBLE and flagged in
 ISOLATION. An isolated VC is eligible only while its bucket is positive, until
-software clears its flag. A threshold of zero turns detection off. The
+software clears its flag. A VC whose bucket is still below the threshold when
+its flag is cleared is isolated again at once and counted again. A threshold of zero turns detection off. The
 reservation is the rate a VC is expected to use, so a lone VC that runs far past
 it is isolated even on an idle link. The broadcast channel has its own bucket,
 reservation and threshold in the same form.
@@ -606,7 +630,13 @@ one end is inbound at the other).
 On accept, each end switches its transmitter at its next ALIGN rows, sent at
 once, and its receiver at the far end's ALIGN rows that carry the new map. A
 lane that leaves the set is powered down only after the far end's ALIGN rows
-show that it has switched too.
+name the committed set, which shows that the far end has switched too. The map
+alone does not show it.
+
+ALIGN words name the lane set in force by its tag and by which end requested
+it. An end sends no request of its own until the far end's ALIGN rows name the
+set it has committed, so an answer still in flight can't be overtaken by a new
+request.
 
 A request that meets a request from the far end is settled by the master bit,
 which must differ at the two ends: the master's request wins and the other is
@@ -666,8 +696,8 @@ Registers
 
 Registers in the user domain answer with no wait state. Registers marked link
 are read and written through a crossing to the link domain and take a few wait
-states. If the link domain does not answer within 64 user cycles (it is in
-reset) the access completes with ``pslverr`` set and reads zero.
+states. If the link domain does not answer within 64 wait states (it is in reset)
+the access completes with ``pslverr`` set on the next cycle and reads zero.
 
 .. list-table::
    :header-rows: 1
@@ -692,7 +722,7 @@ reset) the access completes with ``pslverr`` set and reads zero.
      - LINK_CFG
      - RW
      - 0x0000_4000
-     - [0] master, [15:8] ALIGN_INTERVAL (rows, 16 to 255)
+     - [0] master, [15:8] ALIGN_INTERVAL (rows, 40 to 255)
    * - 0x00C
      - COMMIT
      - WO
@@ -753,7 +783,7 @@ reset) the access completes with ``pslverr`` set and reads zero.
    * - 0x040 + 4l
      - LANE_CFG[l]
      - RW
-     - 0 for l < LANES, 0xC otherwise
+     - 0 for l < LANES, 0x3 otherwise
      - [1:0] role, [3:2] direction, [4] standby
    * - 0x080 + 16v
      - VC_CFG[v]
@@ -852,8 +882,11 @@ reset) the access completes with ``pslverr`` set and reads zero.
      - 0
      - isolations of a VC or the broadcast channel
 
-RW registers at 0x008 to 0x0FF are shadows. Writing them changes nothing until
-a commit. RC counters are 32-bit, saturate at 0xFFFF_FFFF and clear when
+RW registers at 0x008 to 0x0FF other than IRQ_ENABLE are shadows. Writing them
+changes nothing until a commit. IRQ_ENABLE takes effect at once. A commit
+written while the link domain is in reset completes as refused. A commit that
+is refused by the far end leaves the lane roles and directions as they were,
+and every other setting of the commit is applied. RC counters are 32-bit, saturate at 0xFFFF_FFFF and clear when
 written with any value. A counter event in the same link cycle as the clear is
 counted after it.
 

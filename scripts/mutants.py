@@ -98,7 +98,7 @@ def mutate(text, start):
         if old == "!" and ("!=" in code or "!" not in code):
             continue
         # A nonblocking assignment is not a comparison
-        if old == "<=" and re.match(r"^\s*[\w\[\]\.:' ]+<=", code):
+        if old == "<=" and re.match(r"^\s*[^()=<>!]+<=", code):
             continue
         if old in code:
             mutated = code.replace(old, new, 1)
@@ -154,9 +154,9 @@ def apply(row, where):
     if index >= len(lines) or lines[index].strip() != row["old"]:
         # Follow a line that other edits have moved, if it is still unique
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return False
-        index = matches[0]
+        index = min(matches, key=lambda i: abs(i - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
