@@ -24,8 +24,9 @@ row whose test has not been written yet says so.
      - high
      - Credit, FCT limits and frame charges are counted in receive-buffer
        rows, ceil(words / LANES) per frame.
-     - not yet covered (stalled sink with 1-, 3-, 5- and 20-byte packets at
-       LANES 3 and 4 with the credit invariant asserted)
+     - top_credit_stall_l1 and top_credit_stall_l4 (sink stalled with 1-, 3-,
+       5- and 20-byte packets until credit runs out, credit checked at every
+       frame start); LANES=3 not yet covered
    * - 2
      - Credit leaks when a frame is cut short. A replayed middle frame ends
        as EEP after an uncorrectable retry-buffer row, the last frame is

@@ -184,6 +184,53 @@ task automatic test_clean();
            env.link.lowest_credit[END_A][0]);
 endtask
 
+// Credit in rows: the sink stalls until short packets have used up the credit
+task automatic test_credit_stall();
+  int lengths[4];
+  int target;
+  int accepted_before;
+  int waited;
+  realtime start;
+  lengths = '{1, 3, 5, 20};
+  bring_up();
+  start = now();
+  env.cfg.gap_percent = 0;
+  target = 0;
+  foreach (lengths[i]) begin
+    // Offer more one-row packets than both buffers hold
+    env.cfg.length_min = lengths[i];
+    env.cfg.length_max = lengths[i];
+    env.cfg.ready_percent = 0;
+    target += RX_REGION_ROWS + TX_FRAMES * ((64 + LANES - 1) / LANES) + 64;
+    env.cfg.packets[END_A][0] = target;
+    $display("phase: %0d-byte packets on vc 0 from A with B's sink stalled", lengths[i]);
+    // Wait until no packet is accepted for 1,000 cycles
+    waited = 0;
+    do begin
+      accepted_before = env.sb.outstanding();
+      run_link(1000);
+      waited += 1000;
+    end while (env.sb.outstanding() != accepted_before && waited < 100000);
+    if (sources_done())
+      fail($sformatf("%0d-byte packets: the source finished with the sink stalled", lengths[i]));
+    if (env.sb.outstanding() != accepted_before)
+      fail($sformatf(
+           "%0d-byte packets: still accepting after %0d cycles with the sink stalled",
+           lengths[i],
+           waited
+           ));
+    $display("  stalled with %0d packets accepted and not delivered, lowest credit %0d rows",
+             env.sb.outstanding(), env.link.lowest_credit[END_A][0]);
+
+    // Release the sink and let everything drain
+    env.cfg.ready_percent = 100;
+    wait_delivered("credit_stall");
+  end
+  print_traffic(start);
+  check_credit_returned();
+  check_both(clean_expectation(), clean_expectation());
+endtask
+
 // Test 2: every length mod 4 and mod 4*LANES, then lengths around a full frame
 task automatic test_lengths();
   realtime start;

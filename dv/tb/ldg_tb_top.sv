@@ -629,6 +629,7 @@ module ldg_tb_top
       "standby": test_standby();
       "recovery_time": test_recovery_time();
       "apb_smoke": test_apb_smoke();
+      "credit_stall": test_credit_stall();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (!failed) $display("TEST PASSED");
