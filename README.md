@@ -82,6 +82,10 @@ missed. All of them run in `make test`.
 | hot-spare takeover after a lane failure | 312 link cycles | not measured yet | none |
 | stall of a VC across a live lane-set or reservation change | 156 link cycles | not measured yet | none |
 
+`make synth` maps the default build to 147,499 cells with a synthesized area
+of 5.23 mm2, SRAM macros included. Timing of the synthesized netlist at the two
+clocks has not been run yet.
+
 The random-traffic tests deliver about 84% of the line rate at LANES 1 and 4
 with 70% sink readiness (`top_clean_l1`, `top_clean_l4`). That is not the
 throughput target, which needs one backlogged VC and a ready sink.
@@ -107,8 +111,10 @@ models (`make model`, outside CI) are described in [doc/model.rst](doc/model.rst
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
 | a lane-set commit that arrives while a manual request is pending is dropped | management waits for every answer, so this needs a user-domain reset in the middle of a commit |
 | promoting a cold spare or turning a lane to receive takes two commits | the first makes it a hot spare with both directions |
+| recovery time on a degraded link (one active lane of four) not measured | frames are limited to 32 words per active lane, but no test fails lanes at the top level yet |
+| a user-domain reset during a multi-frame packet is not tested | the receive side discards the rest of such a packet until a first frame, but no test drives it yet |
 | the retry window is about one round trip at LANES=8, not two | the retry buffer is fixed at 16 frames; the effect on throughput is not measured yet |
 | an uncorrectable sideband during a receive-buffer flush can take the next packet's first row | the flush cannot tell which packet such a row belongs to; not tested |
 | the broadcast FIFOs are emptied only when both domains are reset | a reset of one domain alone keeps their contents, and resets that overlap by less than a few cycles are not supported |
-| coverage, formal proofs, `make synth` timing and `make pnr` | not run yet |
+| coverage, formal proofs, timing after `make synth`, and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
 | top-level test build takes several minutes | Verilator compiles the test program as one large coroutine |
