@@ -117,4 +117,4 @@ models (`make model`, outside CI) are described in [doc/model.rst](doc/model.rst
 | an uncorrectable sideband during a receive-buffer flush can take the next packet's first row | the flush cannot tell which packet such a row belongs to; not tested |
 | the broadcast FIFOs are emptied only when both domains are reset | a reset of one domain alone keeps their contents, and resets that overlap by less than a few cycles are not supported |
 | coverage, formal proofs, timing after `make synth`, and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
-| top-level test build takes several minutes | Verilator compiles the test program as one large coroutine |
+| `make lint test elab mutants` takes about 25 minutes on 8 cores, above the ten-minute aim | the two top-level builds take 5 to 9 minutes each because Verilator compiles the test program as one large coroutine, and there are 68 unit-test builds |
