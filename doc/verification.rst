@@ -24,8 +24,11 @@ for any configuration with ``-G``.
      - clocks and resets, both devices, the channel, per-VC sources and sinks,
        broadcast, APB hosts, monitors, lane-error references, watchdog and the
        helper tasks
-   * - ``ldg_tb_tests.svh``
-     - the tests, included in ``ldg_tb_top``
+   * - ``tests/ldg_tb_steps.svh``
+     - steps shared by the tests (fault injection, commits, counter checks)
+   * - ``tests/ldg_tb_test_*.svh``
+     - the tests, one file per group, included in ``ldg_tb_top`` and selected
+       by ``+TEST=<name>``
    * - ``ldg_tb_pkg.sv``
      - stimulus knobs, payload tags, the delivery scoreboard and the link-word
        model

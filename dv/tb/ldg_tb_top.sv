@@ -590,7 +590,11 @@ module ldg_tb_top
     end
   endfunction
 
-  `include "ldg_tb_tests.svh"
+  `include "ldg_tb_steps.svh"
+  `include "ldg_tb_test_traffic.svh"
+  `include "ldg_tb_test_retry.svh"
+  `include "ldg_tb_test_lane.svh"
+  `include "ldg_tb_test_regs.svh"
 
   // Select and run the test
   initial begin
