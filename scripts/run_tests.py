@@ -64,13 +64,14 @@ def parse_list(path):
     return tests
 
 
-def build(test, build_dir, log_dir):
+def build(test, build_dir, log_dir, jobs):
     """Compile one build; return (ok, binary, log path)."""
     key = test.build_key()
     obj_dir = os.path.join(build_dir, key)
     log_path = os.path.join(log_dir, f"build_{key}.log")
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-               "-j", "2", "--top-module", test.top, "-Mdir", obj_dir, "-o", "sim"]
+               "-j", str(jobs), "--output-split", "20000", "--output-split-cfuncs", "2000",
+               "--top-module", test.top, "-Mdir", obj_dir, "-o", "sim"]
     for source in test.sources:
         command += ["-f", source] if source.endswith(".f") else [source]
     command += test.params
@@ -141,11 +142,18 @@ def main():
     builds = {}
     for test in tests:
         builds.setdefault(test.build_key(), test)
-    print(f"building {len(builds)} configurations for {len(tests)} tests", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-        futures = {key: pool.submit(build, test, build_dir, log_dir)
-                   for key, test in builds.items()}
+    # Start the largest builds first; each compiles its C++ in parallel too
+    print(f"building {len(builds)} configurations for {len(tests)} tests on {args.jobs} jobs",
+          flush=True)
+    start = time.time()
+    order = sorted(builds.items(), key=lambda item: item[1].top != "ldg_tb_top")
+    per_build = max(1, min(args.jobs, 4))
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // per_build * 2)) as pool:
+        futures = {key: pool.submit(build, test, build_dir, log_dir, per_build)
+                   for key, test in order}
         built = {key: future.result() for key, future in futures.items()}
+    print(f"builds done in {time.time() - start:.0f} s", flush=True)
+    start = time.time()
 
     # Run the tests and report each as it ends
     passed = failed = xfailed = 0
@@ -176,6 +184,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             report(futures[future], *future.result())
 
+    print(f"runs done in {time.time() - start:.0f} s", flush=True)
     summary = f"{passed} passed, {failed} failed"
     if any(t.xfail for t in tests):
         summary += f", {xfailed} xfail"
