@@ -117,14 +117,24 @@ module ldg_link_rx
     return mask;
   endfunction
 
+  // Word stage, beside the first half of the CRC-16
+  logic w_valid_r;
+  logic w_sof_valid_r;
+  word_t w_sof_r;
+  logic [COUNT_BITS-1:0] w_count_r;
+  word_t [LANES-1:0] w_data_r;
+  logic w_end_valid_r;
+  end_kind_e w_end_kind_r;
+  logic [1:0] w_end_last_bytes_m1_r;
+  logic [15:0] w_end_crc_r;
+  logic w_damaged_r;
+  logic [15:0] crc_end;
+
   // Check stage
   // The code and CRC-8 bytes of the SOF are checked on the whole word
   /* verilator lint_off UNUSEDSIGNAL */
   sof_word_t row_sof;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [15:0] crc_running_r;
-  logic [15:0] crc_payload;
-  logic [15:0] crc_end;
   logic c_valid_r;
   logic c_sof_valid_r;
   vc_t c_sof_vc_r;
@@ -218,49 +228,63 @@ module ldg_link_rx
   logic bc_valid;
   logic process_row;
 
-  // Check the SOF and chain the CRC-16 as rows arrive
+  // Chain the CRC-16 as rows arrive, in a word stage and a combine stage
   ldg_crc16_row #(
       .LANES(LANES)
   ) u_crc (
-      .i_crc(crc_running_r),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_row_valid),
       .i_sof_valid(i_row_sof_valid),
       .i_sof(i_row_sof),
       .i_data(i_row_data),
       .i_count(i_row_count),
-      .i_end(i_row_end),
-      .o_crc_payload(crc_payload),
+      .i_end(i_row_end[15:0]),
       .o_crc_end(crc_end)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      crc_running_r <= CRC16_INIT;
+      w_valid_r <= 1'b0;
       c_valid_r <= 1'b0;
     end else begin
-      if (i_row_valid) begin
-        crc_running_r <= crc_payload;
-      end
-      c_valid_r <= i_row_valid && !i_link_reset;
+      w_valid_r <= i_row_valid && !i_link_reset;
+      c_valid_r <= w_valid_r && !i_link_reset;
     end
   end
 
-  assign row_sof = sof_word_t'(i_row_sof);
-
   always_ff @(posedge i_clk) begin
     if (i_row_valid) begin
-      c_sof_valid_r <= i_row_sof_valid;
+      w_sof_valid_r <= i_row_sof_valid;
+      w_sof_r <= i_row_sof;
+      w_count_r <= i_row_count;
+      w_data_r <= i_row_data;
+      w_end_valid_r <= i_row_end_valid;
+      w_end_kind_r <= end_kind_e'(i_row_end[15:14]);
+      w_end_last_bytes_m1_r <= i_row_end[9:8];
+      w_end_crc_r <= {i_row_end[23:16], i_row_end[31:24]};
+      w_damaged_r <= i_row_damaged;
+    end
+  end
+
+  // Check the SOF and the CRC-16
+  assign row_sof = sof_word_t'(w_sof_r);
+
+  always_ff @(posedge i_clk) begin
+    if (w_valid_r) begin
+      c_sof_valid_r <= w_sof_valid_r;
       c_sof_vc_r <= row_sof.vc;
       c_sof_first_r <= row_sof.first;
       c_sof_bcast_r <= row_sof.bcast;
       c_sof_seq_r <= row_sof.seq;
-      c_sof_good_r <= (i_row_sof[7:0] == CODE_SOF) && crc8_ok(i_row_sof);
-      c_count_r <= i_row_count;
-      c_data_r <= i_row_data;
-      c_end_valid_r <= i_row_end_valid;
-      c_end_kind_r <= end_kind_e'(i_row_end[15:14]);
-      c_end_last_bytes_m1_r <= i_row_end[9:8];
-      c_crc_good_r <= crc_end == {i_row_end[23:16], i_row_end[31:24]};
-      c_damaged_r <= i_row_damaged;
+      c_sof_good_r <= (w_sof_r[7:0] == CODE_SOF) && crc8_ok(w_sof_r);
+      c_count_r <= w_count_r;
+      c_data_r <= w_data_r;
+      c_end_valid_r <= w_end_valid_r;
+      c_end_kind_r <= w_end_kind_r;
+      c_end_last_bytes_m1_r <= w_end_last_bytes_m1_r;
+      c_crc_good_r <= crc_end == w_end_crc_r;
+      c_damaged_r <= w_damaged_r;
     end
   end
 

@@ -92,7 +92,7 @@ module ldg_link_tx
   localparam int WORD_COUNT_BITS = $clog2(LANES + 1);
   localparam int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1);
   localparam int FIFO_DEPTH = 8;
-  localparam int LEVEL_BITS = $clog2(FIFO_DEPTH + 2);
+  localparam int LEVEL_BITS = $clog2(FIFO_DEPTH + 3);
   localparam int BCAST_ROWS = (BCAST_FRAME_WORDS + LANES - 1) / LANES;
   localparam int BCAST_LAST_WORDS = BCAST_FRAME_WORDS - (BCAST_ROWS - 1) * LANES;
   localparam int HOLD_CYCLES = 4;

@@ -22,7 +22,7 @@ module ldg_link_tx_out
     input  logic      [     $clog2(LANES + 1)-1:0] i_row_words,
     input  end_kind_e                              i_row_end_kind,
     input  logic      [                       1:0] i_row_last_bytes_m1,
-    output logic      [$clog2(FIFO_DEPTH + 2)-1:0] o_level,
+    output logic      [$clog2(FIFO_DEPTH + 3)-1:0] o_level,
 
     // Control requests
     input  logic            i_ack_request,
@@ -53,7 +53,7 @@ module ldg_link_tx_out
   localparam int COUNT_BITS = $clog2(GROUP_WORDS + 1);
   localparam int WORD_COUNT_BITS = $clog2(LANES + 1);
   localparam int POINTER_BITS = $clog2(FIFO_DEPTH);
-  localparam int LEVEL_BITS = $clog2(FIFO_DEPTH + 2);
+  localparam int LEVEL_BITS = $clog2(FIFO_DEPTH + 3);
   localparam logic [1:0] MODE_STRIPED = 2'd0;
   localparam logic [1:0] MODE_NACK = 2'd1;
   localparam logic [1:0] MODE_LSET = 2'd2;
@@ -74,7 +74,7 @@ module ldg_link_tx_out
     SELECT_ROW
   } select_e;
 
-  // Packing stage
+  // CRC word stage
   logic s4_valid_r;
   logic s4_first_r;
   logic s4_end_r;
@@ -83,10 +83,17 @@ module ldg_link_tx_out
   logic [WORD_COUNT_BITS-1:0] s4_words_r;
   end_kind_e s4_end_kind_r;
   logic [1:0] s4_last_bytes_m1_r;
-  logic [15:0] crc_r;
-  logic [15:0] crc_payload;
+  logic [15:0] s4_end_head;
+
+  // Packing stage
+  logic s5_valid_r;
+  logic s5_first_r;
+  logic s5_end_r;
+  word_t s5_sof_r;
+  word_t [LANES-1:0] s5_data_r;
+  logic [WORD_COUNT_BITS-1:0] s5_words_r;
+  logic [15:0] s5_end_head_r;
   logic [15:0] crc_end;
-  word_t end_head;
   word_t end_word;
   logic [COUNT_BITS-1:0] pack_count;
   word_t [GROUP_WORDS-1:0] pack_words;
@@ -137,59 +144,72 @@ module ldg_link_tx_out
     end
   end
 
-  // Compute the row CRC and the END word
-  assign end_head = {16'h0000, s4_end_kind_r, 4'b0000, s4_last_bytes_m1_r, CODE_END};
+  // Start the row CRC with the word shares
+  assign s4_end_head = {s4_end_kind_r, 4'b0000, s4_last_bytes_m1_r, CODE_END};
 
   ldg_crc16_row #(
       .LANES(LANES)
   ) u_crc (
-      .i_crc(crc_r),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s4_valid_r),
       .i_sof_valid(s4_first_r),
       .i_sof(s4_sof_r),
       .i_data(s4_data_r),
       .i_count(s4_words_r),
-      .i_end(end_head),
-      .o_crc_payload(crc_payload),
+      .i_end(s4_end_head),
       .o_crc_end(crc_end)
   );
 
-  assign end_word = {crc_end[7:0], crc_end[15:8], end_head[15:0]};
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      crc_r <= CRC16_INIT;
-    end else if (s4_valid_r) begin
-      crc_r <= crc_payload;
+    if (!i_rst_n || i_link_reset) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= s4_valid_r && !i_flush;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_valid_r) begin
+      s5_first_r <= s4_first_r;
+      s5_end_r <= s4_end_r;
+      s5_sof_r <= s4_sof_r;
+      s5_data_r <= s4_data_r;
+      s5_words_r <= s4_words_r;
+      s5_end_head_r <= s4_end_head;
+    end
+  end
+
+  // Finish the END word
+  assign end_word = {crc_end[7:0], crc_end[15:8], s5_end_head_r};
 
   // Pack SOF, payload and END into one group
   always_comb begin
     logic [COUNT_BITS-1:0] end_position;
-    end_position = COUNT_BITS'(s4_first_r) + COUNT_BITS'(s4_words_r);
+    end_position = COUNT_BITS'(s5_first_r) + COUNT_BITS'(s5_words_r);
     pack_words   = '0;
     pack_control = '0;
     for (int slot = 0; slot < GROUP_WORDS; slot++) begin
-      if (s4_first_r) begin
+      if (s5_first_r) begin
         if (slot == 0) begin
-          pack_words[slot]   = s4_sof_r;
+          pack_words[slot]   = s5_sof_r;
           pack_control[slot] = 1'b1;
-        end else if ((slot <= LANES) && (COUNT_BITS'(slot) <= COUNT_BITS'(s4_words_r))) begin
-          pack_words[slot] = s4_data_r[slot-1];
+        end else if ((slot <= LANES) && (COUNT_BITS'(slot) <= COUNT_BITS'(s5_words_r))) begin
+          pack_words[slot] = s5_data_r[slot-1];
         end
-      end else if ((slot < LANES) && (COUNT_BITS'(slot) < COUNT_BITS'(s4_words_r))) begin
-        pack_words[slot] = s4_data_r[slot];
+      end else if ((slot < LANES) && (COUNT_BITS'(slot) < COUNT_BITS'(s5_words_r))) begin
+        pack_words[slot] = s5_data_r[slot];
       end
-      if (s4_end_r && (COUNT_BITS'(slot) == end_position)) begin
+      if (s5_end_r && (COUNT_BITS'(slot) == end_position)) begin
         pack_words[slot]   = end_word;
         pack_control[slot] = 1'b1;
       end
     end
-    pack_count = end_position + COUNT_BITS'(s4_end_r);
+    pack_count = end_position + COUNT_BITS'(s5_end_r);
   end
 
   // Queue packed rows
-  assign fifo_push = s4_valid_r && !i_flush;
+  assign fifo_push = s5_valid_r && !i_flush;
 
   always_ff @(posedge i_clk) begin
     if (fifo_push) begin
@@ -215,7 +235,7 @@ module ldg_link_tx_out
     end
   end
 
-  assign o_level = LEVEL_BITS'(fill_r) + LEVEL_BITS'(s4_valid_r);
+  assign o_level = LEVEL_BITS'(fill_r) + LEVEL_BITS'(s4_valid_r) + LEVEL_BITS'(s5_valid_r);
 
   // Choose the next group, control words first
   // While the link is down only LSET words go out, so that the lane set can

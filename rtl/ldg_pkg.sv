@@ -180,6 +180,67 @@ package ldg_pkg;
     return value;
   endfunction
 
+  // CRC-16 as linear maps over GF(2), each row a mask of the input bits of one output bit
+  typedef logic [15:0][15:0] crc16_state_map_t;
+  typedef logic [15:0][WORD_BITS-1:0] crc16_word_map_t;
+
+  // Step a CRC-16 over zero bits, or back over them when bits is negative
+  // Stepping back works because the polynomial's x^0 term copies the bit shifted out into bit 0.
+  function automatic logic [15:0] crc16_zero_bits(logic [15:0] crc, int bits);
+    logic [15:0] value;
+    value = crc;
+    for (int step = 0; step < bits; step++) begin
+      value = value[15] ? {value[14:0], 1'b0} ^ 16'h1021 : {value[14:0], 1'b0};
+    end
+    for (int step = 0; step < -bits; step++) begin
+      value = value[0] ? {1'b1, value[15:1] ^ 15'h0810} : {1'b0, value[15:1]};
+    end
+    return value;
+  endfunction
+
+  // Map of a state moved over bits zero bits
+  function automatic crc16_state_map_t crc16_state_map(int bits);
+    crc16_state_map_t map;
+    logic [15:0] image;
+    for (int column = 0; column < 16; column++) begin
+      image = crc16_zero_bits(16'(1) << column, bits);
+      for (int row = 0; row < 16; row++) begin
+        map[row][column] = image[row];
+      end
+    end
+    return map;
+  endfunction
+
+  // Map of one word's share of the CRC from a zero state, with bits_after zero bits after it
+  function automatic crc16_word_map_t crc16_word_map(int bits_after);
+    crc16_word_map_t map;
+    logic [15:0] image;
+    for (int column = 0; column < WORD_BITS; column++) begin
+      image = crc16_zero_bits(crc16_word(16'h0000, word_t'(1) << column), bits_after);
+      for (int row = 0; row < 16; row++) begin
+        map[row][column] = image[row];
+      end
+    end
+    return map;
+  endfunction
+
+  // Apply a map as one XOR tree per output bit
+  function automatic logic [15:0] crc16_state_apply(crc16_state_map_t map, logic [15:0] value);
+    logic [15:0] result;
+    for (int row = 0; row < 16; row++) begin
+      result[row] = ^(map[row] & value);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [15:0] crc16_word_apply(crc16_word_map_t map, word_t value);
+    logic [15:0] result;
+    for (int row = 0; row < 16; row++) begin
+      result[row] = ^(map[row] & value);
+    end
+    return result;
+  endfunction
+
   // End word: bytes 0 and 1 go into the CRC, bytes 2 and 3 carry it
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [15:0] crc16_end(logic [15:0] crc, word_t word);
