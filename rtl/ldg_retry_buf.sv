@@ -31,13 +31,11 @@ module ldg_retry_buf
   logic [WIDTH-1:0] write_code;
   logic [WIDTH-1:0] read_code;
   logic read_pending_r;
+  logic [WIDTH-1:0] read_code_r;
   logic [LANES-1:0] word_corrected;
   logic [LANES-1:0] word_fail;
   word_t [LANES-1:0] decoded;
   logic valid_r;
-  word_t [LANES-1:0] data_r;
-  logic corrected_r;
-  logic fail_r;
 
   // Slots sit at a power-of-two row stride
   assign address = i_wr_en ? {i_wr_slot, i_wr_row[ROW_BITS-1:0]} : {i_rd_slot, i_rd_row[ROW_BITS-1:0]};
@@ -64,12 +62,21 @@ module ldg_retry_buf
       .o_rdata(read_code)
   );
 
+  // Register the RAM word ahead of the decoder
+  // The macro's read access takes most of the cycle, so the decode runs in the
+  // next one and feeds the transmitter's return stage directly.
+  always_ff @(posedge i_clk) begin
+    if (read_pending_r) begin
+      read_code_r <= read_code;
+    end
+  end
+
   // Decode each word
   for (genvar lane = 0; lane < LANES; lane++) begin : g_decode
     ldg_secded_dec #(
         .DATA_BITS(WORD_BITS)
     ) u_dec (
-        .i_code(read_code[lane*CODE_BITS+:CODE_BITS]),
+        .i_code(read_code_r[lane*CODE_BITS+:CODE_BITS]),
         .o_data(decoded[lane]),
         .o_corrected(word_corrected[lane]),
         .o_uncorrectable(word_fail[lane])
@@ -87,19 +94,10 @@ module ldg_retry_buf
     end
   end
 
-  // Register the decoded row
-  always_ff @(posedge i_clk) begin
-    if (read_pending_r) begin
-      data_r <= decoded;
-      corrected_r <= |word_corrected;
-      fail_r <= |word_fail;
-    end
-  end
-
   assign o_rd_valid = valid_r;
-  assign o_rd_data = data_r;
-  assign o_rd_corrected = valid_r && corrected_r;
-  assign o_rd_fail = valid_r && fail_r;
+  assign o_rd_data = decoded;
+  assign o_rd_corrected = valid_r && (|word_corrected);
+  assign o_rd_fail = valid_r && (|word_fail);
 
 `ifndef SYNTHESIS
   // One access per cycle on the single port
