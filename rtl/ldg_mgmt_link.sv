@@ -56,6 +56,8 @@ module ldg_mgmt_link
   localparam int COUNTERS = 26;
   localparam int INCREMENT_BITS = 10;
   localparam int COUNT_BITS = 32;
+  localparam int LOW_BITS = 12;
+  localparam int HIGH_BITS = COUNT_BITS - LOW_BITS;
   localparam int FIRST_COUNTER = (int'(ADDR_RX_ERROR) - int'(ADDR_LINK_BASE)) / 4;
   localparam int RX_ERROR_FIRST = 0;
   localparam int DISCONNECT_FIRST = (int'(ADDR_LANE_DISCONNECT) - int'(ADDR_RX_ERROR)) / 4;
@@ -101,8 +103,10 @@ module ldg_mgmt_link
 
   // Statistics
   increment_t increment[COUNTERS];
+  increment_t increment_r[COUNTERS];
   count_t count_r[COUNTERS];
   logic [COUNTERS-1:0] counter_clear;
+  logic [COUNTERS-1:0] clear_r;
 
   // IRQ events
   logic link_up_r;
@@ -258,22 +262,45 @@ module ldg_mgmt_link
     end
   end
 
+  // Register the increments and clears together
+  // Both move by one cycle, so an event in the clearing cycle still counts after the clear.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= '0;
+      for (int c = 0; c < COUNTERS; c++) begin
+        increment_r[c] <= '0;
+      end
+    end else begin
+      clear_r <= counter_clear;
+      for (int c = 0; c < COUNTERS; c++) begin
+        increment_r[c] <= increment[c];
+      end
+    end
+  end
+
   // Saturating counters, cleared by any write
+  // The low part adds the increment while the high part is incremented beside it, and
+  // the low carry picks one of the two.
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
-    logic [COUNT_BITS:0] sum;
     count_t base;
+    logic [LOW_BITS:0] low_sum;
+    logic [HIGH_BITS-1:0] high;
+    logic [HIGH_BITS-1:0] high_next;
+    logic saturate;
 
     assign counter_clear[c] = access_write && counter_hit && counter_index == ACCESS_INDEX_BITS'(c);
 
-    // An event in the clearing cycle counts after the clear
-    assign base = counter_clear[c] ? '0 : count_r[c];
-    assign sum = {1'b0, base} + (COUNT_BITS + 1)'(increment[c]);
+    assign base = clear_r[c] ? '0 : count_r[c];
+    assign low_sum = {1'b0, base[LOW_BITS-1:0]} + (LOW_BITS + 1)'(increment_r[c]);
+    assign high = base[COUNT_BITS-1:LOW_BITS];
+    assign high_next = low_sum[LOW_BITS] ? high + 1'b1 : high;
+    assign saturate = low_sum[LOW_BITS] && (&high);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         count_r[c] <= '0;
       end else begin
-        count_r[c] <= sum[COUNT_BITS] ? '1 : sum[COUNT_BITS-1:0];
+        count_r[c] <= saturate ? '1 : {high_next, low_sum[LOW_BITS-1:0]};
       end
     end
   end
@@ -335,7 +362,7 @@ module ldg_mgmt_link
 
     always_ff @(posedge i_clk) begin
       count_previous_r <= count_r[c];
-      cleared_r <= counter_clear[c] || !i_rst_n;
+      cleared_r <= clear_r[c] || !i_rst_n;
     end
 
     a_saturate :
