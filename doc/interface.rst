@@ -676,13 +676,12 @@ Resets
        until the next commit.
    * - far end link domain
      - Seen as the link-reset flag in INIT words. Sequence numbers, retry
-       buffer and credit restart. The rest of a partly sent transmit packet is
-       discarded from the transmit buffer and counted in DROP_TX_RESET. A
-       packet whose frames were sent but not all acknowledged may or may not
-       have been delivered, and also counts in DROP_TX_RESET. A partly received
-       packet ends with an error end beat and counts in DROP_RX_RESET. Whole
-       packets waiting in the transmit buffer are sent after the link is back,
-       and complete packets in the receive buffer are delivered.
+       buffer and credit restart. Each transmit packet that the reset leaves
+       unfinished counts once in DROP_TX_RESET (see Lost packets). A partly
+       received packet ends with an error end beat and counts in
+       DROP_RX_RESET. Whole packets waiting in the transmit buffer are sent
+       after the link is back, and complete packets in the receive buffer are
+       delivered.
 
 While either side of a buffer is in reset or being emptied after one, its AXI
 ports neither accept nor present a transfer (``tready`` and ``tvalid`` low). A
@@ -690,6 +689,22 @@ reset never moves a crossing pointer by itself. The two sides re-base their
 pointers together by a handshake while the ports are closed, and the link side
 adds the discarded rows to the freed count. The first AXI transfer can happen
 in the first cycle after the ports open again.
+
+Lost packets
+~~~~~~~~~~~~
+
+At a reset of the far end's link domain a transmit packet counts once in
+DROP_TX_RESET in either of two cases:
+
+* Some of its rows had been taken for sending but not its last row. The rest
+  of the packet is discarded from the transmit buffer.
+* Its last row had been taken for sending, and the frame that ends it (EOP or
+  EEP) is not acknowledged. Such a packet may or may not have been delivered
+  at the far end.
+
+Frames are acknowledged in order, so a packet that spans several frames counts
+once however many of its frames were acknowledged, and it does not count when
+its end frame was. Broadcast messages are not counted.
 
 Registers
 ---------

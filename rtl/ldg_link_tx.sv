@@ -86,7 +86,8 @@ module ldg_link_tx
     input  word_t [    LANES-1:0] i_rtb_rd_data,
     input  logic                  i_rtb_rd_fail,
 
-    output logic o_retry
+    output logic                       o_retry,
+    output logic [DROP_COUNT_BITS-1:0] o_drop_tx_reset
 );
 
   localparam int WORD_COUNT_BITS = $clog2(LANES + 1);
@@ -234,6 +235,13 @@ module ldg_link_tx
   logic sent_bcast_r;
   vc_t sent_vc_r;
   logic [6:0] sent_words_r;
+
+  // Packets lost to a link reset
+  logic [RETRY_SLOTS-1:0] packet_end_r;
+  logic [RETRY_SLOTS-1:0] window_mask;
+  logic [3:0] flight_end;
+  logic [DROP_COUNT_BITS-1:0] drop_count;
+  logic [DROP_COUNT_BITS-1:0] drop_count_r;
 
   ldg_link_tx_window u_window (
       .i_clk(i_clk),
@@ -638,6 +646,7 @@ module ldg_link_tx
       sent_bcast_r <= 1'b0;
       sent_vc_r <= '0;
       sent_words_r <= '0;
+      packet_end_r <= '0;
       for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
         slot_info_r[slot] <= '0;
       end
@@ -654,6 +663,10 @@ module ldg_link_tx
 
       // Record the slot header and end of a new frame
       if (s3_keep && s3_new) begin
+        if (s3_r.row == '0 || s3_frame_end) begin
+          packet_end_r[s3_seq[SLOT_BITS-1:0]] <= s3_frame_end && !s3_bcast &&
+              (s3_end_kind != END_EOF);
+        end
         if (s3_r.row == '0) begin
           slot_info_r[s3_seq[SLOT_BITS-1:0]].vc <= s3_sof_vc;
           slot_info_r[s3_seq[SLOT_BITS-1:0]].bcast <= s3_bcast;
@@ -689,6 +702,44 @@ module ldg_link_tx
       end
     end
   end
+
+  // Count packets whose end has left the transmit buffer but is not acknowledged
+  // A packet with a frame still unacknowledged has its end frame unacknowledged too,
+  // because ACKs are cumulative, so each lost packet shows as one end frame. Ends
+  // of numbered frames sit in the slots of the window, and the rest are still in
+  // the read pipeline. A packet whose end is still in the transmit buffer is
+  // counted there.
+  always_comb begin
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      window_mask[slot] = 7'(SLOT_BITS'(slot - int'(oldest[SLOT_BITS-1:0]))) <
+          7'(seq_t'(next - oldest));
+    end
+  end
+
+  always_comb begin
+    flight_end[0] = issue.valid && issue.source == SOURCE_TXB && issue.last_ahead &&
+        !(p2_r.valid && p2_r.source == SOURCE_TXB && i_txb_rd_fail && p2_r.vc == issue.vc);
+    flight_end[1] = p1_r.valid && p1_r.source == SOURCE_TXB && p1_r.last_ahead &&
+        !(p2_r.valid && p2_r.source == SOURCE_TXB && i_txb_rd_fail && p2_r.vc == p1_r.vc) &&
+        !(fail_event && s3_r.vc == p1_r.vc) &&
+        !(vc_bit(fail_active_r, p1_r.vc) && p1_r.epoch == vc_bit(fail_epoch_r, p1_r.vc));
+    flight_end[2] = p2_r.valid && p2_r.source == SOURCE_TXB && (p2_r.last_ahead || i_txb_rd_fail) &&
+        !(fail_event && s3_r.vc == p2_r.vc) &&
+        !(vc_bit(fail_active_r, p2_r.vc) && p2_r.epoch == vc_bit(fail_epoch_r, p2_r.vc));
+    flight_end[3] = s3_keep && s3_r.source == SOURCE_TXB && (s3_r.last_ahead || s3_fail_r);
+    drop_count = DROP_COUNT_BITS'($countones(packet_end_r & window_mask)) +
+        DROP_COUNT_BITS'($countones(flight_end));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_count_r <= '0;
+    end else begin
+      drop_count_r <= i_link_reset ? drop_count : '0;
+    end
+  end
+
+  assign o_drop_tx_reset = drop_count_r;
 
   assign o_sent_valid = sent_valid_r;
   assign o_sent_bcast = sent_bcast_r;

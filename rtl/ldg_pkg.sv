@@ -18,6 +18,7 @@ package ldg_pkg;
   localparam int BCAST_DATA_BITS = 64;
   localparam int BCAST_FRAME_WORDS = 3;
   localparam int SLOTS_PER_SCHEDULE = 64;
+  localparam int DROP_COUNT_BITS = 5;
 
   typedef logic [WORD_BITS-1:0] word_t;
   typedef logic [BYTES_PER_WORD-1:0] kflags_t;
@@ -365,7 +366,7 @@ package ldg_pkg;
     logic crc16_error;
     logic [1:0] edac_correct;
     logic [1:0] edac_fail;
-    logic drop_tx_reset;
+    logic [DROP_COUNT_BITS-1:0] drop_tx_reset;
     logic drop_rx_reset;
     logic drop_continuation;
     logic [MAX_VCS-1:0] babble_isolated;

@@ -224,6 +224,7 @@ module ldg_top
   // Statistics
   link_events_t events;
   logic retry_event;
+  logic [DROP_COUNT_BITS-1:0] retry_drop_tx_reset;
   logic sof_crc8_error;
   logic crc16_error;
   logic drop_rx_reset;
@@ -433,7 +434,8 @@ module ldg_top
       .i_rtb_rd_valid(rtb_rd_valid),
       .i_rtb_rd_data(rtb_rd_data),
       .i_rtb_rd_fail(rtb_rd_fail),
-      .o_retry(retry_event)
+      .o_retry(retry_event),
+      .o_drop_tx_reset(retry_drop_tx_reset)
   );
 
   // Retry buffer
@@ -637,7 +639,7 @@ module ldg_top
     events.crc16_error = crc16_error;
     events.edac_correct = 2'(txb_rd_corrected) + 2'(rtb_rd_corrected);
     events.edac_fail = 2'(txb_rd_fail) + 2'(rtb_rd_fail);
-    events.drop_tx_reset = |txb_drop_event;
+    events.drop_tx_reset = DROP_COUNT_BITS'($countones(txb_drop_event)) + retry_drop_tx_reset;
     events.drop_rx_reset = drop_rx_reset;
     events.drop_continuation = drop_continuation;
     events.babble_isolated[VCS-1:0] = babble_event;

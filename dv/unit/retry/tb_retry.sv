@@ -94,6 +94,11 @@ module tb_retry #(
     return 8'((id * 97 + index * 31 + (index >> 3) * 7) ^ (id >> 3));
   endfunction
 
+  // ACKs past the span are held back to leave frames unacknowledged at a link reset
+  function automatic bit ack_held(seq_t seq);
+    return ack_pass_span >= 0 && int'(seq_t'(seq - ack_base)) > ack_pass_span;
+  endfunction
+
   function automatic int random_range(int low, int high);
     return low + int'($urandom % (high - low + 1));
   endfunction
@@ -171,6 +176,7 @@ module tb_retry #(
   logic rtb_rd_corrected;
   logic rtb_rd_fail;
   logic retry;
+  logic [ldg_pkg::DROP_COUNT_BITS-1:0] drop_tx_reset;
 
   logic row_valid = 1'b0;
   logic row_sof_valid = 1'b0;
@@ -285,7 +291,8 @@ module tb_retry #(
       .i_rtb_rd_valid(rtb_rd_valid),
       .i_rtb_rd_data(rtb_rd_data),
       .i_rtb_rd_fail(rtb_rd_fail),
-      .o_retry(retry)
+      .o_retry(retry),
+      .o_drop_tx_reset(drop_tx_reset)
   );
 
   ldg_retry_buf #(
@@ -510,6 +517,8 @@ module tb_retry #(
   int rtb_fail_seq = -1;
   int rtb_fail_id = -1;
   int rtb_fail_prefix = 0;
+  int ack_pass_span = -1;
+  seq_t ack_base = '0;
 
   // Transmit monitor
   frame_record_t records[64];
@@ -531,6 +540,11 @@ module tb_retry #(
   int crc16_errors = 0;
   int continuation_drops = 0;
   int rx_reset_drops = 0;
+  int tx_reset_drops = 0;
+  int ends_read = 0;
+  int last_read_id = 0;
+  int last_read_row = 0;
+  bit last_read_last = 1'b0;
   int rtb_fails_seen = 0;
   int controls_checked = 0;
   int lsets_checked = 0;
@@ -1046,6 +1060,10 @@ module tb_retry #(
         if (cancel_left > 0 && cancel_vc == vc) begin
           txb_p1.cancel = 1'b1;
         end else begin
+          last_read_id = txb_p1.row.id;
+          last_read_row = txb_p1.row.row;
+          last_read_last = txb_p1.row.last;
+          if (txb_p1.row.last) ends_read++;
           void'(txb_queue[vc].pop_front());
         end
       end
@@ -1207,7 +1225,9 @@ module tb_retry #(
       if (b_ack_taken) begin
         acks_sent++;
         if (drop_ack > 0) drop_ack--;
-        else if (cycle >= ack_blackout_until) push_reverse('{REV_ACK, b_ack_seq, '0, '0, '0, 0});
+        else if (cycle >= ack_blackout_until && !ack_held(b_ack_seq)) begin
+          push_reverse('{REV_ACK, b_ack_seq, '0, '0, '0, 0});
+        end
       end
       if (b_fct_taken) begin
         fcts_sent++;
@@ -1335,6 +1355,7 @@ module tb_retry #(
       if (crc8_error) crc8_errors++;
       if (crc16_error) crc16_errors++;
       if (drop_continuation) continuation_drops++;
+      tx_reset_drops += int'(drop_tx_reset);
       if (drop_rx_reset) rx_reset_drops++;
       if (seq_t'(u_link_tx.u_window.next_r - u_link_tx.u_window.oldest_r) == seq_t'(16)) begin
         window_full_seen = 1'b1;
@@ -1523,6 +1544,98 @@ module tb_retry #(
   // A first frame on a VC whose packet is still open
   // Run on an idle link at the end of the test, because the injected frames
   // take sequence numbers that the transmitter never used.
+  // Empty the link and hold back ACKs past base + span
+  task automatic lost_count_setup(int span, output seq_t base);
+    generate_on = 1'b0;
+    wait_idle();
+    wait_cycles(300);
+    wait_idle();
+    base = seq_t'(highest_new + 1);
+    ack_base = base;
+    ack_pass_span = span;
+  endtask
+
+  // Reset the link and check the transmitter's DROP_TX_RESET count
+  task automatic lost_count_reset(int expected_drops, string name);
+    int drops_before = tx_reset_drops;
+    link_reset = 1'b1;
+    link_up = 1'b0;
+    @(negedge clk);
+    link_reset = 1'b0;
+    wait_cycles(200);
+    if (tx_reset_drops - drops_before != expected_drops) begin
+      fail($sformatf("%s: DROP_TX_RESET from the retry layer %0d, expected %0d", name,
+                     tx_reset_drops - drops_before, expected_drops));
+    end
+    $display("[%0d] %s: %0d packets counted in DROP_TX_RESET", cycle, name, expected_drops);
+    ack_pass_span = -1;
+    link_up = 1'b1;
+    wait_cycles(100);
+  endtask
+
+  // Packets lost to a link reset: each counts once when its end has left the
+  // transmit buffer and is not acknowledged
+  task automatic lost_count_sequence();
+    int limit_bytes = LIMIT_ROWS * ROW_BYTES;
+    int ends_before;
+    int long_id;
+    int waited;
+    seq_t base;
+
+    // Three packets, the first acknowledged, the second only in part
+    $display("[%0d] link reset with a packet partly acknowledged", cycle);
+    lost_count_setup(2, base);
+    ends_before = ends_read;
+    make_packet(0, ROW_BYTES);
+    wait_cycles(300);
+    make_packet(0, 2 * limit_bytes + 5);
+    make_packet(0, 7);
+    waited = 0;
+    while (highest_new != int'(base + seq_t'(4))) begin
+      @(negedge clk);
+      if (++waited > 20000) fail("frames of the partly acknowledged packets not sent");
+    end
+    wait_cycles(300);
+    if (ends_read - ends_before != 3) fail("packet ends not all read");
+    $display("[%0d] acknowledged up to %0d of frames %0d to %0d", cycle,
+             u_link_tx.u_window.oldest_r, base, base + seq_t'(4));
+    lost_count_reset(2, "partly acknowledged packet");
+
+    // Reset in the middle of a packet's second frame, its end still in the buffer
+    $display("[%0d] link reset in the middle of a frame", cycle);
+    lost_count_setup(0, base);
+    ends_before = ends_read;
+    make_packet(0, 7);
+    make_packet(0, 2 * limit_bytes + 5);
+    long_id = next_id - 1;
+    waited = 0;
+    while (!(last_read_id == long_id && last_read_row == LIMIT_ROWS + 1)) begin
+      @(negedge clk);
+      if (++waited > 20000) fail("second frame of the long packet not read");
+    end
+    if (ends_read - ends_before != 1) fail("packet ends read before the mid-frame reset");
+    lost_count_reset(1, "mid-frame reset");
+
+    // Reset while the end row is on its way through the read pipeline, or just past it
+    for (int delay = 0; delay < 5; delay++) begin
+      $display("[%0d] link reset %0d cycles after a packet end was read", cycle, delay);
+      lost_count_setup(0, base);
+      ends_before = ends_read;
+      make_packet(0, 7);
+      make_packet(0, limit_bytes + 5);
+      long_id = next_id - 1;
+      waited = 0;
+      while (!(last_read_id == long_id && last_read_last)) begin
+        @(negedge clk);
+        if (++waited > 20000) fail("end of the long packet not read");
+      end
+      wait_cycles(delay);
+      if (ends_read - ends_before != 2) fail("packet ends not read");
+      lost_count_reset(2, $sformatf("reset %0d cycles after the end was read", delay));
+    end
+    generate_on = 1'b1;
+  endtask
+
   task automatic first_on_open_packet();
     int vc;
     seq_t seq;
@@ -1758,6 +1871,8 @@ module tb_retry #(
     fwd_command = FWD_NONE;
     wait_cycles(1000);
     wait_quiet(5000);
+
+    lost_count_sequence();
 
     // Link reset in mid-traffic
     $display("[%0d] link reset in mid-traffic", cycle);

@@ -105,7 +105,6 @@ models (`make model`, outside CI) are described in [doc/model.rst](doc/model.rst
 | resets of one clock domain alone tested only in the VC buffer unit tests | the top-level reset tests, the far-end reset in mid-frame and EDAC faults at the top level are not written yet |
 | `top_bursts_l4_s23` and `top_bursts_l4_s24` fail (listed as xfail) | at LANES=4, RX_ERROR differs from the testbench reference by one after a 2-word burst on one lane; not yet known whether the design or the reference is wrong |
 | `mlane_l4_align16` fails (listed as xfail) | with ALIGN_INTERVAL below 33 a lane joining a running set can lock onto the wrong ALIGN pair. The specification requires 40 or more, but the register does not enforce it |
-| packets sent but not acknowledged at a far-end link reset are not counted | the specification counts them in DROP_TX_RESET, the retry layer does not |
 | the scheduler makes no pick in the cycle after a take | back-to-back one-row frames go out at most every other cycle |
 | a bucket is charged when its frame ends | an isolated VC can run past its reservation by about one frame |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
