@@ -2,34 +2,27 @@ BUILD ?= build
 
 # Builds checked by lint and elab, each TOP or TOP:PARAM=VALUE,PARAM=VALUE
 BUILDS ?= ldg_top ldg_top:LANES=1 ldg_top:LANES=8,VCS=8,RX_FRAMES=2,TX_FRAMES=8 \
-	ldg_top:LANES=3,VCS=1,RX_FRAMES=16,TX_FRAMES=2 ldg_top:LANES=1,VCS=8,RX_FRAMES=16,TX_FRAMES=8
+	ldg_top:LANES=3,VCS=1,RX_FRAMES=16,TX_FRAMES=2 ldg_top:LANES=1,VCS=8,RX_FRAMES=16,TX_FRAMES=8 \
+	ldg_top:LANES=5,VCS=5,RX_FRAMES=9,TX_FRAMES=6 ldg_top:LANES=7,VCS=7,RX_FRAMES=3,TX_FRAMES=2
 LINT_BUILDS ?= $(BUILDS)
 ELAB_BUILDS ?= $(BUILDS)
 TESTS ?= dv/tests.list
 
-RTL_LISTS := -f rtl/ldg.f -f rtl/sram_models.f
+JOBS ?= $(shell nproc)
 
-# Split TOP:P=V,P=V into the top and its parameters
-top_of = $(firstword $(subst :, ,$(1)))
-params_of = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
-comma := ,
 
 .PHONY: lint test elab mutants model synth clean
 
+# Each build is checked on its own job
 lint:
-	@$(foreach b,$(LINT_BUILDS),\
-	echo "lint $(b)" && \
-	verilator --lint-only --quiet -Wall rtl/lint_waivers.vlt $(RTL_LISTS) \
-		--top-module $(call top_of,$(b)) $(addprefix -G,$(call params_of,$(b))) && \
-	slang -q $(RTL_LISTS) --top $(call top_of,$(b)) $(addprefix -G ,$(call params_of,$(b))) && ) true
+	@printf '%s\n' $(LINT_BUILDS) | xargs -P $(JOBS) -n 1 scripts/lint.sh
 
 test:
 	python3 scripts/check_regs.py
-	python3 scripts/run_tests.py $(TESTS) --build-dir $(BUILD)
+	python3 scripts/run_tests.py $(TESTS) --build-dir $(BUILD) -j $(JOBS)
 
 elab:
-	@$(foreach b,$(ELAB_BUILDS),\
-	scripts/elab.sh $(BUILD)/elab $(call top_of,$(b)) $(call params_of,$(b)) && ) true
+	@printf '%s\n' $(ELAB_BUILDS) | xargs -P $(JOBS) -n 1 scripts/elab.sh $(BUILD)/elab
 
 mutants:
 	python3 scripts/mutants.py run

@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
 # Elaborate one build in Yosys and fail on latches, loops or bad nets.
-# Usage: scripts/elab.sh BUILD_DIR TOP [PARAM=VALUE ...]
+# Usage: scripts/elab.sh BUILD_DIR TOP[:PARAM=VALUE,PARAM=VALUE]
 set -euo pipefail
 
 build_dir=$1
-top=$2
-shift 2
+spec=$2
+top=${spec%%:*}
+set --
+if [[ $spec == *:* ]]; then
+  IFS=, read -ra pairs <<< "${spec#*:}"
+  set -- "${pairs[@]}"
+fi
 
 sram_dir=${PDK_ROOT:?PDK_ROOT must point at the PDK}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 export TMPDIR=/tmp

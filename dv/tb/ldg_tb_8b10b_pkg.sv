@@ -75,9 +75,11 @@ package ldg_tb_8b10b_pkg;
     longint unsigned stuck_cycles;
   } phy_stats_t;
 
-  // Name a sent word by its kind
+  // Name a sent word by its kind. The pure code functions here are kept out of
+  // line, because inlined into every lane model they doubled the C++ of a build.
   function automatic word_kind_e classify_word(input logic [WORD_BITS-1:0] data,
                                                input logic [WORD_BYTES-1:0] k);
+    /*verilator no_inline_task*/
     if (k == '0) return KIND_DATA;
     if (k != CONTROL_K) return KIND_OTHER;
     case (data[7:0])
@@ -100,12 +102,14 @@ package ldg_tb_8b10b_pkg;
   endfunction
 
   function automatic bit is_valid_k(input logic [7:0] value);
+    /*verilator no_inline_task*/
     if (value[4:0] == 5'd28) return 1'b1;
     return value inside {K23_7, K27_7, K29_7, K30_7};
   endfunction
 
   // Give the 5b/6b code abcdei for negative running disparity
   function automatic logic [5:0] code6_negative(input logic [4:0] x, input bit k);
+    /*verilator no_inline_task*/
     if (k && x == 5'd28) return 6'b001111;
     case (x)
       5'd0: return 6'b100111;
@@ -146,6 +150,7 @@ package ldg_tb_8b10b_pkg;
   // Give the 3b/4b code fghj for negative running disparity
   function automatic logic [3:0] code4_negative(input logic [2:0] y, input logic [4:0] x,
                                                 input bit k);
+    /*verilator no_inline_task*/
     if (k) begin
       case (y)
         3'd0: return 4'b1011;
@@ -173,6 +178,7 @@ package ldg_tb_8b10b_pkg;
   // Use the alternate D.x.A7 at positive disparity
   function automatic logic [3:0] code4_positive(input logic [2:0] y, input logic [4:0] x,
                                                 input bit k);
+    /*verilator no_inline_task*/
     logic [3:0] code;
     if (k) return ~code4_negative(y, x, k);
     if (y == 3'd7) return (x inside {5'd11, 5'd13, 5'd14}) ? 4'b1000 : 4'b0001;
@@ -183,6 +189,7 @@ package ldg_tb_8b10b_pkg;
 
   // Follow running disparity through one symbol
   function automatic bit symbol_disparity(input symbol_t symbol, input bit rd);
+    /*verilator no_inline_task*/
     int ones6;
     int ones4;
     ones6 = $countones(symbol[9:4]);
@@ -194,6 +201,7 @@ package ldg_tb_8b10b_pkg;
 
   // Encode straight from the sub-block tables
   function automatic symbol_t encode_direct(input logic [7:0] value, input bit k, input bit rd);
+    /*verilator no_inline_task*/
     logic [5:0] code6;
     logic [3:0] code4;
     bit rd_middle;
