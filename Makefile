@@ -10,8 +10,14 @@ TESTS ?= dv/tests.list
 
 JOBS ?= $(shell nproc)
 
+# Synthesis and timing, outside CI: SYNTH_PARAMS=LANES=8,VCS=8 picks another build
+comma := ,
+SYNTH_PARAMS ?=
+SYNTH_WORK ?= $(BUILD)/syn$(if $(SYNTH_PARAMS),_$(subst $(comma),_,$(subst =,,$(SYNTH_PARAMS))))
+FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
+	WORK_HOME=$(abspath $(SYNTH_WORK)) SYNTH_PARAMS=$(SYNTH_PARAMS)
 
-.PHONY: lint test elab mutants model synth clean
+.PHONY: lint test elab mutants model synth timing clean
 
 # Each build is checked on its own job
 lint:
@@ -31,7 +37,10 @@ model:
 	model/run.sh
 
 synth:
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk synth
+	TMPDIR=/tmp $(FLOW) synth
+
+timing:
+	python3 scripts/timing.py $(SYNTH_WORK) "$(SYNTH_PARAMS)"
 
 clean:
 	rm -rf $(BUILD)

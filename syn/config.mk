@@ -13,10 +13,17 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
-# SRAM macros used by the RAM wrappers at the default build
+# Build parameters, given as LANES=8,VCS=8
+comma := ,
+export VERILOG_TOP_PARAMS = $(subst =, ,$(subst $(comma), ,$(SYNTH_PARAMS)))
+
+# Every SRAM macro the RAM wrappers can choose
 SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-MACROS = RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist \
-         RM_IHPSG13_1P_256x64_c2_bm_bist
+MACROS = RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist \
+         RM_IHPSG13_1P_512x32_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
+         RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist \
+         RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist \
+         RM_IHPSG13_2P_1024x32_c2_bm_bist
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(SRAM)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(MACROS),$(SRAM)/gds/$(m).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(MACROS),$(SRAM)/lib/$(m)_slow_1p08V_125C.lib)
