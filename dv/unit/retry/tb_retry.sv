@@ -6,7 +6,6 @@ module tb_retry #(
     parameter int LANES = 4,
     parameter int VCS = 4,
     parameter int RX_FRAMES = 4,
-    parameter int FRAME_LIMIT = 0,
     parameter int PACKETS = 1500
 );
   import ldg_pkg::word_t;
@@ -24,7 +23,6 @@ module tb_retry #(
   localparam int FRAME_WORDS_MAX = (32 * LANES < 64) ? 32 * LANES : 64;
   localparam int FRAME_WORDS = FRAME_WORDS_MAX - FRAME_WORDS_MAX % LANES;
   localparam int FRAME_ROWS = FRAME_WORDS / LANES;
-  localparam int LIMIT_ROWS = (FRAME_LIMIT == 0) ? FRAME_ROWS : FRAME_LIMIT;
   localparam int UNIT_ROWS = (64 + LANES - 1) / LANES;
   localparam int REGION_ROWS = RX_FRAMES * UNIT_ROWS;
   localparam int ROW_BYTES = 4 * LANES;
@@ -111,7 +109,8 @@ module tb_retry #(
   logic link_up = 1'b0;
   logic replay_hold = 1'b0;
   logic auto_switched = 1'b0;
-  logic [5:0] frame_limit_rows = 6'(LIMIT_ROWS);
+  int limit_rows = FRAME_ROWS;
+  logic [5:0] frame_limit_rows = 6'(FRAME_ROWS);
 
   logic grp_valid;
   logic grp_ready = 1'b0;
@@ -733,7 +732,7 @@ module tb_retry #(
     if (kind == 2'b00) fail("END kind 00 sent");
     if (end_word[13:10] != '0 || end_word[7:0] != CODE_END) fail("malformed END word");
     if (current.words == 0 || current.words > FRAME_WORDS) fail("frame length out of range");
-    if (kind == 2'b01 && current.words != LIMIT_ROWS * LANES) begin
+    if (kind == 2'b01 && current.words != limit_rows * LANES) begin
       fail($sformatf("EOF frame with %0d words", current.words));
     end
     last_bytes = int'(end_word[9:8]) + 1;
@@ -1576,7 +1575,7 @@ module tb_retry #(
   // Packets lost to a link reset: each counts once when its end has left the
   // transmit buffer and is not acknowledged
   task automatic lost_count_sequence();
-    int limit_bytes = LIMIT_ROWS * ROW_BYTES;
+    int limit_bytes = limit_rows * ROW_BYTES;
     int ends_before;
     int long_id;
     int waited;
@@ -1609,7 +1608,7 @@ module tb_retry #(
     make_packet(0, 2 * limit_bytes + 5);
     long_id = next_id - 1;
     waited = 0;
-    while (!(last_read_id == long_id && last_read_row == LIMIT_ROWS + 1)) begin
+    while (!(last_read_id == long_id && last_read_row == limit_rows + 1)) begin
       @(negedge clk);
       if (++waited > 20000) fail("second frame of the long packet not read");
     end
@@ -1667,9 +1666,9 @@ module tb_retry #(
     // Expect the open packet cut after its first frame, then the new packet whole
     entry = '{default: 0};
     entry.id = cut_id;
-    entry.bytes = LIMIT_ROWS * ROW_BYTES;
+    entry.bytes = limit_rows * ROW_BYTES;
     entry.expect_error = 1'b1;
-    entry.prefix_rows = LIMIT_ROWS;
+    entry.prefix_rows = limit_rows;
     expected[vc].push_back(entry);
     entry = '{default: 0};
     entry.id = next_packet_id;
@@ -1678,8 +1677,8 @@ module tb_retry #(
     expected[vc].push_back(entry);
 
     // Send a first frame ending EOF, then a first frame ending EOP
-    inject_frame(vc, seq, 1'b1, 2'b01, cut_id, 0, LIMIT_ROWS * ROW_BYTES);
-    wait_cycles(fwd_latency + 4 * LIMIT_ROWS + 40);
+    inject_frame(vc, seq, 1'b1, 2'b01, cut_id, 0, limit_rows * ROW_BYTES);
+    wait_cycles(fwd_latency + 4 * limit_rows + 40);
     inject_frame(vc, seq + seq_t'(1), 1'b1, 2'b10, next_packet_id, 0, next_bytes);
 
     // Wait for both packets to be read
@@ -1704,6 +1703,10 @@ module tb_retry #(
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
     end
+    // The lane set's frame limit, in rows
+    if ($value$plusargs("frame_limit=%d", limit_rows)) begin
+      frame_limit_rows = 6'(limit_rows);
+    end
     void'($urandom(seed));
     verbose = $test$plusargs("verbose");
     for (int v = 0; v < VCS; v++) begin
@@ -1712,7 +1715,7 @@ module tb_retry #(
     end
     $display(
         "retry layer test: LANES=%0d VCS=%0d FRAME_ROWS=%0d limit %0d rows, region %0d rows, seed %0d",
-        LANES, VCS, FRAME_ROWS, LIMIT_ROWS, REGION_ROWS, seed);
+        LANES, VCS, FRAME_ROWS, limit_rows, REGION_ROWS, seed);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
