@@ -123,6 +123,12 @@ module ldg_link_tx
     logic [1:0] last_bytes_m1;
   } issue_t;
 
+  // Broadcast message carried beside its rows
+  typedef struct packed {
+    logic [BCAST_DATA_BITS-1:0] data;
+    logic [BCAST_CHANNEL_BITS-1:0] channel;
+  } bc_msg_t;
+
   // Frame header and end kept per retry slot
   typedef struct packed {
     vc_t vc;
@@ -166,7 +172,6 @@ module ldg_link_tx
   logic new_in_flight;
   logic background_open;
   logic window_open;
-  logic take_r;
   logic take;
   logic pick_held;
   logic replay_active_r;
@@ -191,9 +196,10 @@ module ldg_link_tx
   logic [VCS-1:0] epoch_r;
   logic [2:0] hold_r;
   vc_t hold_vc_r;
-  logic [BCAST_CHANNEL_BITS-1:0] bc_channel_r;
-  logic [BCAST_DATA_BITS-1:0] bc_data_r;
-  logic bc_in_flight;
+  bc_msg_t bc_msg;
+  bc_msg_t bc_msg_r;
+  bc_msg_t p1_msg_r;
+  bc_msg_t p2_msg_r;
   logic port_busy;
 
   // Return stage
@@ -287,8 +293,6 @@ module ldg_link_tx
   assign new_in_flight = (p1_r.valid && p1_r.source != SOURCE_RTB) ||
       (p2_r.valid && p2_r.source != SOURCE_RTB) || (s3_r.valid && s3_r.source != SOURCE_RTB);
   assign background_open = new_busy_r || new_in_flight;
-  assign bc_in_flight = (p1_r.valid && p1_r.source == SOURCE_BCAST) ||
-      (p2_r.valid && p2_r.source == SOURCE_BCAST);
 
   // The retry buffer port is taken by a write from the return stage
   assign port_busy = s3_r.valid && s3_r.source != SOURCE_RTB;
@@ -335,9 +339,9 @@ module ldg_link_tx
   ) && vc_bit(
       i_vc_ready, i_pick_vc
   ) && !pick_held;
-  assign take = !new_busy_r && !background && !soft_pending_r && !take_r && i_link_up &&
+  assign take = !new_busy_r && !background && !soft_pending_r && i_link_up &&
       i_pick_valid && room && window_open &&
-      (i_pick_bcast ? (i_bc_msg_valid && !bc_in_flight) : pick_credit);
+      (i_pick_bcast ? i_bc_msg_valid : pick_credit);
 
   assign o_pick_take = take;
   assign o_bc_msg_take = take && i_pick_bcast;
@@ -401,9 +405,7 @@ module ldg_link_tx
       new_vc_r <= '0;
       new_row_r <= '0;
       new_limit_r <= '0;
-      take_r <= 1'b0;
     end else begin
-      take_r <= take;
       if (take) begin
         new_busy_r <= !issue.end_row;
         new_source_r <= issue.source;
@@ -474,15 +476,14 @@ module ldg_link_tx
     end
   end
 
-  // Capture the broadcast message
+  // Carry the broadcast message down the read pipeline
+  // A frame of one row can follow another at once, so each stage holds its own message.
+  assign bc_msg = (take && i_pick_bcast) ? {i_bc_msg_data, i_bc_msg_channel} : bc_msg_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bc_channel_r <= '0;
-      bc_data_r <= '0;
-    end else if (take && i_pick_bcast) begin
-      bc_channel_r <= i_bc_msg_channel;
-      bc_data_r <= i_bc_msg_data;
-    end
+    bc_msg_r <= bc_msg;
+    p1_msg_r <= bc_msg;
+    p2_msg_r <= p1_msg_r;
   end
 
   // Pipeline through the read latency
@@ -530,11 +531,11 @@ module ldg_link_tx
       default: begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (int'(p2_r.row) * LANES + lane == 0) begin
-            p2_data[lane] = word_t'(bc_channel_r);
+            p2_data[lane] = word_t'(p2_msg_r.channel);
           end else if (int'(p2_r.row) * LANES + lane == 1) begin
-            p2_data[lane] = bc_data_r[31:0];
+            p2_data[lane] = p2_msg_r.data[31:0];
           end else if (int'(p2_r.row) * LANES + lane == 2) begin
-            p2_data[lane] = bc_data_r[63:32];
+            p2_data[lane] = p2_msg_r.data[63:32];
           end
         end
         if (p2_r.end_row) begin
@@ -659,6 +660,15 @@ module ldg_link_tx
       end
       if (s3_keep && !s3_new) begin
         replay_fail_r <= (replay_fail_r && s3_r.row != '0) || s3_fail_r;
+      end
+
+      // Report a frame dropped before its first row as ended, so that the scheduler
+      // releases the frame it holds for it
+      if (s3_r.valid && s3_r.source == SOURCE_TXB && s3_discard && s3_r.row == '0) begin
+        sent_valid_r <= 1'b1;
+        sent_bcast_r <= 1'b0;
+        sent_vc_r <= s3_r.vc;
+        sent_words_r <= '0;
       end
 
       // Record the slot header and end of a new frame

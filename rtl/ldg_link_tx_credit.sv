@@ -43,7 +43,8 @@ module ldg_link_tx_credit
           limit_r[vc] <= i_rx_fct[vc].limit;
         end
         charged_r[vc] <= charged_r[vc] + add - sub;
-        ok_r[vc] <= available[vc] >= credit_t'(i_frame_limit_rows);
+        // Count this cycle's reservation, so that a VC can be taken again in the next cycle
+        ok_r[vc] <= available[vc] >= add + credit_t'(i_frame_limit_rows);
       end
     end
   end
