@@ -25,6 +25,8 @@ rtl/ldg_mlane_tx.sv
 rtl/ldg_ram_1p.sv
 rtl/ldg_ram_2p.sv
 rtl/ldg_retry_buf.sv
+rtl/ldg_row_dec.sv
+rtl/ldg_row_enc.sv
 rtl/ldg_sched.sv
 rtl/ldg_secded_dec.sv
 rtl/ldg_secded_enc.sv

@@ -47,10 +47,8 @@ module ldg_vc_rx_buf
   localparam int RAM_ADDR_BITS = $clog2(RAM_WORDS);
   localparam int VC_INDEX_BITS = (VCS > 1) ? $clog2(VCS) : 1;
   localparam int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1);
-  localparam int WORD_CODE_BITS = secded_width(WORD_BITS);
   localparam int SIDEBAND_BITS = ROW_BYTES_BITS + 3;
-  localparam int SIDEBAND_CODE_BITS = secded_width(SIDEBAND_BITS);
-  localparam int RAM_WIDTH = LANES * WORD_CODE_BITS + SIDEBAND_CODE_BITS;
+  localparam int RAM_WIDTH = LANES * secded_width(WORD_BITS) + secded_width(SIDEBAND_BITS);
 
   typedef logic [CREDIT_BITS-1:0] count_t;
 
@@ -92,8 +90,9 @@ module ldg_vc_rx_buf
   logic [RAM_WIDTH-1:0] ram_rd_data;
   logic [LANES-1:0][WORD_BITS-1:0] dec_words;
   sideband_t dec_sideband;
-  logic [LANES:0] dec_corrected;
-  logic [LANES:0] dec_fail;
+  logic [LANES-1:0] dec_word_fail;
+  logic dec_sideband_fail;
+  logic dec_corrected;
 
   // Sessions
   ldg_vc_session_user u_session_user (
@@ -174,20 +173,14 @@ module ldg_vc_rx_buf
   assign ram_wr_sideband.bytes = i_wr_bytes;
   assign ram_wr_sideband.last  = i_wr_last;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_encode
-    ldg_secded_enc #(
-        .DATA_BITS(WORD_BITS)
-    ) u_enc (
-        .i_data(i_wr_data[lane]),
-        .o_code(ram_wr_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS])
-    );
-  end
-
-  ldg_secded_enc #(
-      .DATA_BITS(SIDEBAND_BITS)
-  ) u_sideband_enc (
-      .i_data(ram_wr_sideband),
-      .o_code(ram_wr_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS])
+  ldg_row_enc #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(SIDEBAND_BITS)
+  ) u_enc (
+      .i_words   (i_wr_data),
+      .i_sideband(ram_wr_sideband),
+      .o_code    (ram_wr_data)
   );
 
   // Shared RAM
@@ -231,25 +224,21 @@ module ldg_vc_rx_buf
   end
 
   // Decode the row
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_decode
-    ldg_secded_dec #(
-        .DATA_BITS(WORD_BITS)
-    ) u_dec (
-        .i_code         (ram_rd_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS]),
-        .o_data         (dec_words[lane]),
-        .o_corrected    (dec_corrected[lane]),
-        .o_uncorrectable(dec_fail[lane])
-    );
-  end
-
-  ldg_secded_dec #(
-      .DATA_BITS(SIDEBAND_BITS)
-  ) u_sideband_dec (
-      .i_code         (ram_rd_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS]),
-      .o_data         (dec_sideband),
-      .o_corrected    (dec_corrected[LANES]),
-      .o_uncorrectable(dec_fail[LANES])
+  /* verilator lint_off PINCONNECTEMPTY */
+  ldg_row_dec #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(SIDEBAND_BITS)
+  ) u_dec (
+      .i_code         (ram_rd_data),
+      .o_words        (dec_words),
+      .o_sideband     (dec_sideband),
+      .o_word_fail    (dec_word_fail),
+      .o_sideband_fail(dec_sideband_fail),
+      .o_corrected    (dec_corrected),
+      .o_fail         ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // User side
   ldg_vc_rx_read #(
@@ -275,9 +264,9 @@ module ldg_vc_rx_buf
       .i_dec_bytes        (dec_sideband.bytes),
       .i_dec_error        (dec_sideband.error),
       .i_dec_toggle       (dec_sideband.toggle),
-      .i_dec_corrected    (|dec_corrected),
-      .i_dec_word_fail    (|dec_fail[LANES-1:0]),
-      .i_dec_sideband_fail(dec_fail[LANES]),
+      .i_dec_corrected    (dec_corrected),
+      .i_dec_word_fail    (|dec_word_fail),
+      .i_dec_sideband_fail(dec_sideband_fail),
       .o_rx_tvalid        (o_rx_tvalid),
       .i_rx_tready        (i_rx_tready),
       .o_rx_tdata         (o_rx_tdata),

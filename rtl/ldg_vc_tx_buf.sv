@@ -43,10 +43,8 @@ module ldg_vc_tx_buf
   localparam int VC_INDEX_BITS = (VCS > 1) ? $clog2(VCS) : 1;
   localparam int BYTE_INDEX_BITS = $clog2(LANES * BYTES_PER_WORD);
   localparam int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1);
-  localparam int WORD_CODE_BITS = secded_width(WORD_BITS);
   localparam int SIDEBAND_BITS = BYTE_INDEX_BITS + 2;
-  localparam int SIDEBAND_CODE_BITS = secded_width(SIDEBAND_BITS);
-  localparam int RAM_WIDTH = LANES * WORD_CODE_BITS + SIDEBAND_CODE_BITS;
+  localparam int RAM_WIDTH = LANES * secded_width(WORD_BITS) + secded_width(SIDEBAND_BITS);
 
   typedef logic [CREDIT_BITS-1:0] count_t;
 
@@ -89,8 +87,8 @@ module ldg_vc_tx_buf
   logic [RAM_WIDTH-1:0] ram_rd_data;
   logic [LANES-1:0][WORD_BITS-1:0] dec_words;
   sideband_t dec_sideband;
-  logic [LANES:0] dec_corrected;
-  logic [LANES:0] dec_fail;
+  logic dec_corrected;
+  logic dec_fail;
 
   // Sessions
   // The up state and the user-back strobe are used by the receive buffer only.
@@ -189,20 +187,14 @@ module ldg_vc_tx_buf
   end
 
   // Encode the row
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_encode
-    ldg_secded_enc #(
-        .DATA_BITS(WORD_BITS)
-    ) u_enc (
-        .i_data(ram_wr_words[lane]),
-        .o_code(ram_wr_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS])
-    );
-  end
-
-  ldg_secded_enc #(
-      .DATA_BITS(SIDEBAND_BITS)
-  ) u_sideband_enc (
-      .i_data(ram_wr_sideband),
-      .o_code(ram_wr_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS])
+  ldg_row_enc #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(SIDEBAND_BITS)
+  ) u_enc (
+      .i_words   (ram_wr_words),
+      .i_sideband(ram_wr_sideband),
+      .o_code    (ram_wr_data)
   );
 
   // Shared RAM
@@ -221,25 +213,21 @@ module ldg_vc_tx_buf
   );
 
   // Decode the row
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_decode
-    ldg_secded_dec #(
-        .DATA_BITS(WORD_BITS)
-    ) u_dec (
-        .i_code         (ram_rd_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS]),
-        .o_data         (dec_words[lane]),
-        .o_corrected    (dec_corrected[lane]),
-        .o_uncorrectable(dec_fail[lane])
-    );
-  end
-
-  ldg_secded_dec #(
-      .DATA_BITS(SIDEBAND_BITS)
-  ) u_sideband_dec (
-      .i_code         (ram_rd_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS]),
-      .o_data         (dec_sideband),
-      .o_corrected    (dec_corrected[LANES]),
-      .o_uncorrectable(dec_fail[LANES])
+  /* verilator lint_off PINCONNECTEMPTY */
+  ldg_row_dec #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(SIDEBAND_BITS)
+  ) u_dec (
+      .i_code         (ram_rd_data),
+      .o_words        (dec_words),
+      .o_sideband     (dec_sideband),
+      .o_word_fail    (),
+      .o_sideband_fail(),
+      .o_corrected    (dec_corrected),
+      .o_fail         (dec_fail)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Link side
   ldg_vc_tx_read #(
@@ -284,8 +272,8 @@ module ldg_vc_tx_buf
       .i_dec_last     (dec_sideband.last),
       .i_dec_bytes_m1 (dec_sideband.bytes_m1),
       .i_dec_user     (dec_sideband.user),
-      .i_dec_corrected(|dec_corrected),
-      .i_dec_fail     (|dec_fail)
+      .i_dec_corrected(dec_corrected),
+      .i_dec_fail     (dec_fail)
   );
 
 `ifndef SYNTHESIS
