@@ -558,25 +558,69 @@ first. Then a waiting broadcast message goes first unless the broadcast channel
 is held by isolation. Then the VCs are picked. A VC is eligible when its
 transmit buffer holds a full frame or a packet end, its credit covers a full
 frame, the current time slot is set in its slot mask, and it is not held by
-isolation. Among eligible VCs those with a positive bucket go first, then the
-higher ``PRIORITY`` value, then round-robin from the VC after the last one
-served.
+isolation. Among eligible VCs those with a positive balance (below) go first,
+then the higher ``PRIORITY`` value, then round-robin from the VC after the last
+one served.
 
-Each VC has a token bucket in 1/256 words. Every link cycle it gains
-``RESERVATION * LANES`` and every frame sent takes ``256`` per payload word.
-It starts at zero after a link reset, is capped at ``512 * FRAME_WORDS`` and
-is floored at -2^24. A VC whose bucket falls below
-``-256 * THRESHOLD`` is isolated, counted once in BABBLE and flagged in
-ISOLATION. An isolated VC is eligible only while its bucket is positive, until
-software clears its flag. A VC whose bucket is still below the threshold when
-its flag is cleared is isolated again at once and counted again. A threshold of zero turns detection off. The
-reservation is the rate a VC is expected to use, so a lone VC that runs far past
-it is isolated even on an idle link. The broadcast channel has its own bucket,
-reservation and threshold in the same form.
+A new frame can start in every link cycle in which the frame before it issues
+its last row, so frames of one row (short packets and broadcast messages at
+``LANES`` of 3 or more) can start in consecutive cycles.
 
 The time-slot index advances every ``SLOT_PERIOD`` cycles through 64 slots.
-Scheduler settings take effect at the first frame boundary after a commit
-reaches the link side.
+
+A commit's scheduler settings are used from the cycle in which the commit
+reaches the link side. A frame that has started always finishes, so new
+priorities and slot masks first decide a pick at the next frame boundary. New
+reservations and thresholds act on the buckets from that cycle.
+
+Reservations
+~~~~~~~~~~~~
+
+Each VC has a token bucket counted in 1/256 words. Every link cycle it gains
+``RESERVATION * LANES``, whatever the number of active lanes, so a reservation
+is a share of full-width bandwidth and holds when lanes are lost. When a frame
+ends, the bucket loses 256 per payload word of that frame. The bucket starts at
+zero when the link domain is reset, is capped at ``512 * FRAME_WORDS`` and is
+floored at -2^24. A link reset seen from the far end leaves it as it is.
+
+The balance of a VC is its bucket less ``256 * FRAME_WORDS`` for every frame of
+the VC that has started and not yet ended. A frame is therefore charged a full
+``FRAME_WORDS`` in the cycle it starts, and the words it did not carry come
+back when it ends. The pick uses the balance, so frames in flight count against
+their VC at once.
+
+The broadcast channel has its own bucket, reservation and threshold in the same
+form, with three words (one broadcast frame) in place of ``FRAME_WORDS``.
+
+Babbling isolation
+~~~~~~~~~~~~~~~~~~
+
+A VC whose bucket falls below ``-256 * THRESHOLD`` is isolated, counted once in
+BABBLE and flagged in ISOLATION. An isolated VC is eligible only while its
+balance is at least ``256 * FRAME_WORDS``, until software clears its flag. A VC
+whose bucket is still below the threshold when its flag is cleared is isolated
+again in the same cycle and counted again. A threshold of zero turns detection
+off. The reservation is the rate a VC is expected to use, so a lone VC that
+runs far past it is isolated even on an idle link.
+
+An isolated VC never exceeds its reservation. For an isolated VC, let n be the
+number of link cycles since the cycle in which its isolation was counted, and W
+the payload words of the frames that the transmitter started on that VC in
+those n cycles. In every link cycle until its flag is cleared,
+
+   256 * W <= G
+
+where G is the sum of ``RESERVATION * LANES`` over the n cycles (``RESERVATION
+* LANES * n`` while the reservation is unchanged). The broadcast channel obeys
+the same rule with its own reservation. Replays are not started frames and do
+not count. A reset of the link domain ends the isolation.
+
+The rule holds where frames start. At the transmit PHY port a frame's SOF
+leaves a few cycles after it starts, and frames started before the isolation
+can leave after it. A check at the port counts W over the new data frames of
+the VC (sequence numbers not sent before) by their SOF, and it may allow for
+the frames of that VC already started at the isolation, which the transmitter
+limits to ``14 * LANES + 32`` payload words.
 
 VC buffers
 ----------
