@@ -362,6 +362,15 @@ another lane number restarts the run count of the INIT states. Loss of lock in
 INIT2 or INIT3 returns the lane to INIT1. A lane that spends 4,096 cycles in
 INIT2 or INIT3 without moving on returns to INIT1.
 
+A lane in ACTIVE uses its direction. An inbound-only lane keeps its
+transmitter quiet. An outbound-only lane ignores its receiver: it reports no
+lane errors and does not disconnect on loss of lock, missing ALIGN pairs or the
+error threshold, and it keeps looking for commas as outside ACTIVE. It still
+disconnects on a good INIT1 or INIT2 word, so a far end that restarts the lane
+wakes it too. Every lane initializes in both directions. A lane in ACTIVE whose
+direction changes to use a direction that has gone quiet goes to QUIET and
+initializes again, and this is not counted as a disconnect.
+
 INIT words carry the link-reset flag from a reset of the link domain until the
 lane first reaches ACTIVE. When a good INIT word with the flag arrives while no
 lane of the receiving end is ACTIVE, the receiving end performs a link reset of
@@ -618,20 +627,25 @@ Lane sets
 ---------
 
 Each lane has a role (active, hot spare, cold spare, off) and a direction
-(both, outbound only, inbound only). The committed table is agreed with the far
-end by LSET. A commit that changes roles or directions sends an LSET request
-(the LSET word with a new tag, then the roles word and the directions word)
-and repeats it every 64 cycles until answered. The far end accepts if every
-lane it must receive on is up and deskewed, and refuses otherwise. It answers a
-repeated tag again with the same answer. The table in a request is written from
-the sender's side, and the receiver applies its mirror image (a lane outbound at
-one end is inbound at the other).
+(both, outbound only, inbound only). The direction applies to active lanes
+only. Hot spares always run in both directions, so that they stay deskewed, and
+the direction of a lane that is not active is ignored and read as both. The
+table of roles and directions in force is agreed with the far end by LSET.
+
+A request is the LSET word with a new tag, then the roles word and the
+directions word, and it is repeated every 64 cycles until it is answered. The
+far end accepts if every lane that it must receive on is up and deskewed, and
+refuses otherwise. It answers a repeated tag again with the same answer. The
+table in a request is written from the sender's side, and the receiver applies
+its mirror image (a lane outbound at one end is inbound at the other).
 
 On accept, each end switches its transmitter at its next ALIGN rows, sent at
 once, and its receiver at the far end's ALIGN rows that carry the new map. A
-lane that leaves the set is powered down only after the far end's ALIGN rows
-name the committed set, which shows that the far end has switched too. The map
-alone does not show it.
+lane that joins the set is powered up, and a direction that is used again
+wakes, at the switch. A lane that leaves the set is powered down, and a
+direction that is no longer used goes quiet, only after this end has sent its
+own switching ALIGN rows and the far end's ALIGN rows name the new set, which
+shows that the far end has switched too. The map alone does not show it.
 
 ALIGN words name the lane set in force by its tag and by which end requested
 it. An end sends no request of its own until the far end's ALIGN rows name the
@@ -639,18 +653,73 @@ set it has committed, so an answer still in flight can't be overtaken by a new
 request.
 
 A request that meets a request from the far end is settled by the master bit,
-which must differ at the two ends: the master's request wins and the other is
+which must differ at the two ends. The master's request wins and the other is
 refused. An automatic request beats a manual one whatever the master bit says.
 
-While an active lane is down and no LSET is pending, the end that sees it
-sends an automatic request that replaces the lane with the lowest hot spare, or
-drops it when there is none. The far end must accept an automatic request. A
-lane that comes back becomes a hot spare, or rejoins the active set when the set
-is below its committed size. A replay waits until a pending switch is done, and
-after an automatic switch the transmitter replays from A.
+Commits
+~~~~~~~
 
-Promoting a cold spare first brings it up as a hot lane while traffic stays on
-the old set, then switches.
+Every COMMIT carries the whole table of the LANE_CFG registers, and every
+commit ends as done or refused in COMMIT_STATUS. Nothing that you commit is
+dropped. A commit is carried out on the link side in this order:
+
+1. It waits until no request of this end is pending, the far end's ALIGN rows
+   name the set in force and no automatic request is due. A commit that
+   reaches the link side while an earlier one is still being carried out waits
+   behind it.
+2. A table equal to the one in force completes as done at once.
+3. The warm-up set is every lane that is cold spare or off in force and active
+   or hot spare in the table, and every lane that is active and one-way in
+   force and whose committed entry needs its quiet direction (a hot spare,
+   both directions, or the other direction).
+4. The commit is refused, and no request is sent, if the table leaves this end
+   no active lane to send on or none to receive on, or if a lane outside the
+   warm-up set that is active and received at this end is not up and
+   deskewed.
+5. With an empty warm-up set a request with the table is sent. Its accept
+   completes the commit as done and a refusal as refused.
+6. Otherwise a warm-up request is sent first. Its table is the one in force
+   with every lane of the warm-up set made a hot spare. A refusal, or a
+   warm-up table that leaves no active lane in a direction, completes the
+   commit as refused with nothing changed. After the accept the lanes of the
+   warm-up set initialize in both directions as hot spares while traffic stays
+   on the active set in force.
+7. Once every lane of the warm-up set is up and deskewed at this end and this
+   end has sent two more ALIGN pairs, a request with the committed table is
+   sent. Its accept completes the commit as done.
+8. If the lanes are not all up and deskewed within 2,343 cycles (30 us) of the
+   warm-up accept, or the request with the committed table is refused, the
+   commit completes as refused. The lanes of the warm-up set then return to
+   their roles and directions from before the commit by an automatic request,
+   which the far end must accept.
+
+Promoting a cold spare, and turning a lane to one direction or back, is thus
+one commit. A commit with no warm-up completes about one LSET round trip after
+step 1 (about 120 cycles with a 40-cycle channel). A warm-up adds the lane
+initialization and two ALIGN intervals.
+
+The management unit takes a new COMMIT only after the previous one is
+answered, so a second commit can reach the link side early only when the user
+domain is reset in the middle of a commit. The earlier commit is then still
+carried out, but its answer is not shown, because COMMIT_STATUS was reset with
+the user domain. The later commit shows its own answer. Of several commits that
+wait behind one in progress, only the newest is carried out.
+
+Failure handling
+~~~~~~~~~~~~~~~~
+
+While an active lane is down and no LSET is pending, the end that sees it
+sends an automatic request that replaces the lane with the lowest hot spare,
+which takes over the failed lane's direction, or drops it when there is none.
+The failed lane becomes a hot spare. The far end must accept an automatic
+request. A lane that comes back becomes a hot spare, or rejoins the active set
+when the set is below the size of the last committed table. While a commit
+warms up lanes, a lane is not rejoined, so that the warm-up set is not taken
+over. A replay waits until a pending switch is done, and after an automatic
+switch the transmitter replays from A.
+
+An automatic request that would leave an end no active lane to send on is not
+sent. The lane layer restarts the failed lane instead.
 
 Resets
 ------
@@ -722,7 +791,8 @@ the access completes with ``pslverr`` set on the next cycle and reads zero.
      - LINK_CFG
      - RW
      - 0x0000_4000
-     - [0] master, [15:8] ALIGN_INTERVAL (rows, 40 to 255)
+     - [0] master, [15:8] ALIGN_INTERVAL (rows, 40 to 255). A value below
+       40 is stored and read back as 40.
    * - 0x00C
      - COMMIT
      - WO
@@ -732,7 +802,7 @@ the access completes with ``pslverr`` set on the next cycle and reads zero.
      - COMMIT_STATUS
      - RO
      - 0
-     - [1:0] 0 none, 1 pending, 2 done, 3 refused
+     - [1:0] 0 none, 1 pending, 2 done, 3 refused (see Commits)
    * - 0x014
      - IRQ_STATUS
      - W1C
@@ -923,6 +993,12 @@ Where requests meet
        broadcast channel, the order is kept.
    * - LSET requests from both ends
      - settled by the automatic bit, then the master bit
+   * - commit reaching the link side while an earlier commit is carried out
+     - carried out after it (see Commits). COMMIT_STATUS shows the answer of
+       the later commit only.
+   * - active lane fails while a commit is waiting or warming up
+     - the automatic request goes first, and the commit goes on against the
+       table that it leaves
 
 Error outcomes
 --------------
