@@ -76,6 +76,9 @@ package ldg_mgmt_pkg;
   localparam register_t MASK_VC_CFG = 32'h0000_FF07;
   localparam register_t MASK_VC_THRESHOLD = 32'h0000_FFFF;
 
+  // Smallest ALIGN_INTERVAL that LINK_CFG stores
+  localparam logic [7:0] ALIGN_INTERVAL_MIN = 8'd40;
+
   // COMMIT_STATUS codes
   typedef enum logic [1:0] {
     COMMIT_NONE = 2'd0,

@@ -222,6 +222,23 @@ def main():
         field_count += 1
     print(f"check_regs: {field_count} field masks checked")
 
+    # Field minimums against the value the register clamps to
+    for macro, value in macros.items():
+        if not macro.endswith("_MIN"):
+            continue
+        stem = macro[len("LDG_"):-len("_MIN")]
+        used.add(macro)
+        owner = next((n for n in sorted(by_name, key=len, reverse=True)
+                      if stem.startswith(n + "_")), None)
+        checker.check(owner is not None, f"{macro} names no register")
+        if owner is None:
+            continue
+        field = stem[len(owner) + 1:]
+        fields = by_name[owner]["fields"]
+        clamp = re.search(rf"{field} \([^)]*\)\. A value below (\d+) is stored", fields)
+        checker.check(clamp is not None and int(clamp.group(1)) == value,
+                      f"{macro} = {value}, {owner} gives {fields!r}")
+
     # Codes against their definitions
     sentences = {
         "Roles": re.search(r"Roles are ([^.]*)\.", doc_text),

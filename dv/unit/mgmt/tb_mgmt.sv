@@ -264,6 +264,14 @@ module tb_mgmt
     return expected;
   endfunction
 
+  // Value a register holds after a write, per the register table
+  function automatic logic [31:0] stored(logic [11:0] address, logic [31:0] value,
+                                         logic [31:0] writable);
+    logic [31:0] result = value & writable;
+    if (address == 12'h008 && result[15:8] < 8'd40) result[15:8] = 8'd40;
+    return result;
+  endfunction
+
   function automatic void reset_values(ref logic [31:0] values[logic [11:0]]);
     values.delete();
     foreach (registers[i]) begin
@@ -516,7 +524,7 @@ module tb_mgmt
       value = 32'($urandom);
       apb_write(r.address, value);
       case (r.access)
-        RW: check_read(r.address, value & r.writable, {r.name, " after write"});
+        RW: check_read(r.address, stored(r.address, value, r.writable), {r.name, " after write"});
         W1C, RO: check_read(r.address, r.reset, {r.name, " after write"});
         WO: check_read(r.address, 32'h0, {r.name, " after write"});
         default: ;
@@ -540,6 +548,30 @@ module tb_mgmt
       expect_equal(data, 0, $sformatf("empty address 0x%03h", a));
     end
     user_reset();
+  endtask
+
+  // ALIGN_INTERVAL is clamped to 40 in LINK_CFG and on the link side
+  task automatic test_align_interval();
+    logic [31:0] status;
+    logic [7:0] written[9] = '{8'd0, 8'd1, 8'd16, 8'd33, 8'd39, 8'd40, 8'd41, 8'd64, 8'd255};
+    $display("mgmt: ALIGN_INTERVAL minimum");
+    lanes_answer_on = 1'b0;
+    foreach (written[i]) begin
+      logic [7:0] expected = (written[i] < 8'd40) ? 8'd40 : written[i];
+      logic master = 1'($urandom);
+      apb_write(12'h008, {16'($urandom), written[i], 7'($urandom), master});
+      check_read(12'h008, {16'h0, expected, 7'h0, master},
+                 $sformatf("LINK_CFG after writing ALIGN_INTERVAL %0d", written[i]));
+      apb_write(12'h00C, 32'h1);
+      wait_commit(status);
+      expect_equal(status, 32'h2, "COMMIT_STATUS after an ALIGN_INTERVAL commit");
+      expect_equal(32'(cfg.align_interval), 32'(expected),
+                   $sformatf("link-side ALIGN_INTERVAL after writing %0d", written[i]));
+    end
+    apb_write(12'h008, 32'h0000_4000);
+    apb_write(12'h00C, 32'h1);
+    wait_commit(status);
+    apb_write(12'h014, 32'hFF);
   endtask
 
   // Commit round trip, lane answers and the rules for meeting requests
@@ -571,7 +603,7 @@ module tb_mgmt
         end else begin
           value = 32'($urandom);
           foreach (registers[i])
-          if (registers[i].address == address) value &= registers[i].writable;
+          if (registers[i].address == address) value = stored(address, value, registers[i].writable);
         end
         values[address] = value;
         apb_write(address, value);
@@ -1024,6 +1056,7 @@ module tb_mgmt
 
     test_registers();
     test_commit();
+    test_align_interval();
     test_link_registers();
     test_counters();
     test_irq();
