@@ -26,18 +26,23 @@ module ldg_mlane_row_former
 );
 
   localparam int WINDOW = LANES + 2;
-  localparam int DEPTH = (LANES <= 2) ? 32 : 64;
+  // Twice the transmit gearbox, which holds the only backlog that reaches the lanes at K words a
+  // cycle. Back-to-back short rows then fill at most about half of it.
+  localparam int DEPTH = 2 << $clog2(2 * WINDOW);
   localparam int COUNT_BITS = $clog2(DEPTH + 1);
   localparam int PUSH_BITS = $clog2(LANES + 1);
   localparam int POP_BITS = $clog2(WINDOW + 1);
 
-  // Frame word kinds
-  localparam logic [1:0] KIND_SOF = 2'd1;
-  localparam logic [1:0] KIND_END = 2'd2;
+  // Port kinds (data, SOF, END) with damaged payload in the spare code
+  typedef enum logic [1:0] {
+    ENTRY_DATA    = 2'd0,
+    ENTRY_SOF     = 2'd1,
+    ENTRY_END     = 2'd2,
+    ENTRY_DAMAGED = 2'd3
+  } entry_kind_e;
 
   typedef struct packed {
-    logic [1:0] kind;
-    logic damaged;
+    entry_kind_e kind;
     word_t word;
   } entry_t;
 
@@ -48,9 +53,15 @@ module ldg_mlane_row_former
   logic [COUNT_BITS-1:0] fifo_count;
   logic [POP_BITS-1:0] pop_count;
 
+  // Window after the SOF
+  logic [WINDOW-1:0] present;
+  logic sof_take;
+  entry_t [LANES:0] body;
+  logic [LANES:0] body_present;
+  logic [LANES:0] body_payload;
+
   // Row being formed
   logic emit;
-  logic sof_take;
   logic end_take;
   logic damaged;
   logic [PUSH_BITS-1:0] payload_count;
@@ -70,8 +81,11 @@ module ldg_mlane_row_former
   // Pack entries
   always_comb begin
     for (int slot = 0; slot < LANES; slot++) begin
-      push_entries[slot].kind = i_push_kind[slot];
-      push_entries[slot].damaged = i_push_damaged[slot];
+      if (i_push_damaged[slot]) begin
+        push_entries[slot].kind = ENTRY_DAMAGED;
+      end else begin
+        push_entries[slot].kind = entry_kind_e'(i_push_kind[slot]);
+      end
       push_entries[slot].word = i_push_words[slot];
     end
   end
@@ -91,56 +105,51 @@ module ldg_mlane_row_former
       .o_count(fifo_count)
   );
 
-  // Scan the window for one row
+  // Take a leading SOF and line up the words after it
   always_comb begin
-    logic stop;
-    logic full;
-    logic [POP_BITS-1:0] taken;
-    emit = 1'b0;
-    end_take = 1'b0;
-    damaged = 1'b0;
-    payload_count = '0;
-    payload = '0;
-    end_word = window[0].word;
-    stop = 1'b0;
-    full = 1'b0;
-    sof_take = (fifo_count != '0) && (window[0].kind == KIND_SOF);
-    taken = POP_BITS'(sof_take);
-
     for (int slot = 0; slot < WINDOW; slot++) begin
-      if (!stop && (slot >= (sof_take ? 1 : 0))) begin
-        if (32'(slot) >= 32'(fifo_count)) begin
-          stop = 1'b1;
-        end else if (full) begin
-          stop = 1'b1;
-          if (window[slot].kind == KIND_END) begin
-            end_take = 1'b1;
-            end_word = window[slot].word;
-            taken = POP_BITS'(slot + 1);
-          end
-        end else if (window[slot].kind == KIND_SOF) begin
-          stop = 1'b1;
-          emit = 1'b1;
-        end else if (window[slot].kind == KIND_END) begin
-          stop = 1'b1;
-          emit = 1'b1;
-          end_take = 1'b1;
-          end_word = window[slot].word;
-          taken = POP_BITS'(slot + 1);
-        end else begin
-          payload[payload_count] = window[slot].word;
-          payload_count = payload_count + PUSH_BITS'(1);
-          damaged = damaged || window[slot].damaged;
-          taken = POP_BITS'(slot + 1);
-          if (32'(payload_count) == LANES) begin
-            full = 1'b1;
-            emit = 1'b1;
-          end
-        end
-      end
+      present[slot] = COUNT_BITS'(slot) < fifo_count;
+    end
+    sof_take = present[0] && (window[0].kind == ENTRY_SOF);
+    for (int slot = 0; slot <= LANES; slot++) begin
+      body[slot] = sof_take ? window[slot+1] : window[slot];
+      body_present[slot] = sof_take ? present[slot+1] : present[slot];
+      body_payload[slot] = body_present[slot] &&
+          ((body[slot].kind == ENTRY_DATA) || (body[slot].kind == ENTRY_DAMAGED));
+    end
+  end
+
+  // Count the leading payload words and find what stops the row
+  always_comb begin
+    entry_t stop_entry;
+    logic stop_present;
+    logic open;
+    payload_count = '0;
+    open = 1'b1;
+    for (int slot = 0; slot < LANES; slot++) begin
+      open = open && body_payload[slot];
+      payload_count = payload_count + PUSH_BITS'(open);
     end
 
-    pop_count = emit ? taken : '0;
+    stop_entry   = body[payload_count];
+    stop_present = body_present[payload_count];
+    if (32'(payload_count) == LANES) begin
+      // A full row goes out at once and takes an END that is already behind it
+      emit     = 1'b1;
+      end_take = stop_present && (stop_entry.kind == ENTRY_END);
+    end else begin
+      emit     = stop_present && ((stop_entry.kind == ENTRY_SOF) || (stop_entry.kind == ENTRY_END));
+      end_take = stop_present && (stop_entry.kind == ENTRY_END);
+    end
+    end_word = stop_entry.word;
+
+    damaged = 1'b0;
+    for (int slot = 0; slot < LANES; slot++) begin
+      payload[slot] = (PUSH_BITS'(slot) < payload_count) ? body[slot].word : '0;
+      damaged = damaged || ((PUSH_BITS'(slot) < payload_count) && (body[slot].kind == ENTRY_DAMAGED));
+    end
+
+    pop_count = emit ? (POP_BITS'(sof_take) + POP_BITS'(payload_count) + POP_BITS'(end_take)) : '0;
   end
 
   // Row outputs

@@ -35,19 +35,20 @@ module ldg_mlane_tx
   localparam int GROUP_WORDS = LANES + 2;
   localparam int GROUP_COUNT_BITS = $clog2(GROUP_WORDS + 1);
   localparam int INDEX_BITS = $clog2(LANES + 1);
-  localparam int DEPTH = (LANES <= 2) ? 16 : 32;
+  // Two groups deep, so a full row is ready every cycle while the producer keeps up
+  localparam int DEPTH = 1 << $clog2(2 * GROUP_WORDS);
   localparam int COUNT_BITS = $clog2(DEPTH + 1);
 
-  // Entry kinds
+  // Entry kinds, stripe words below the replicated rows
   typedef enum logic [1:0] {
-    ENTRY_STRIPE  = 2'd0,
-    ENTRY_MAP_ROW = 2'd1,
-    ENTRY_SET_ROW = 2'd2
+    ENTRY_DATA    = 2'd0,
+    ENTRY_CONTROL = 2'd1,
+    ENTRY_MAP_ROW = 2'd2,
+    ENTRY_SET_ROW = 2'd3
   } entry_kind_e;
 
   typedef struct packed {
     entry_kind_e kind;
-    logic control;
     word_t word;
   } entry_t;
 
@@ -97,14 +98,12 @@ module ldg_mlane_tx
       if (i_grp_mode == 2'd0) begin
         push_count = i_grp_count;
         for (int slot = 0; slot < GROUP_WORDS; slot++) begin
-          push_entries[slot].kind = ENTRY_STRIPE;
-          push_entries[slot].control = i_grp_control[slot];
+          push_entries[slot].kind = i_grp_control[slot] ? ENTRY_CONTROL : ENTRY_DATA;
           push_entries[slot].word = i_grp_words[slot];
         end
       end else begin
         push_count = GROUP_COUNT_BITS'(1);
         push_entries[0].kind = (i_grp_mode == 2'd1) ? ENTRY_MAP_ROW : ENTRY_SET_ROW;
-        push_entries[0].control = 1'b1;
         push_entries[0].word = i_grp_words[0];
       end
     end
@@ -152,7 +151,7 @@ module ldg_mlane_tx
     open = 1'b1;
     for (int slot = 0; slot < LANES; slot++) begin
       if (open && (32'(slot) < 32'(fifo_count)) && (INDEX_BITS'(slot) < width_r) &&
-          (head_entries[slot].kind == ENTRY_STRIPE)) begin
+          !head_entries[slot].kind[1]) begin
         stripe_run = INDEX_BITS'(slot + 1);
       end else begin
         open = 1'b0;
@@ -185,7 +184,7 @@ module ldg_mlane_tx
           lane_word_nxt[lane] = make_align(MAX_LANES'(map_r), 1'b1, i_tag);
         end
       end
-    end else if ((fifo_count != '0) && (head_entries[0].kind != ENTRY_STRIPE)) begin
+    end else if ((fifo_count != '0) && head_entries[0].kind[1]) begin
       // Replicated word on its own row
       pop_count = INDEX_BITS'(1);
       for (int lane = 0; lane < LANES; lane++) begin
@@ -198,7 +197,7 @@ module ldg_mlane_tx
       for (int lane = 0; lane < LANES; lane++) begin
         if (map_r[lane] && (slot_r[lane] < stripe_run)) begin
           lane_word_nxt[lane] = head_entries[slot_r[lane]].word;
-          lane_k_nxt[lane] = head_entries[slot_r[lane]].control ? K_CONTROL : K_DATA;
+          lane_k_nxt[lane] = (head_entries[slot_r[lane]].kind == ENTRY_CONTROL) ? K_CONTROL : K_DATA;
         end
       end
     end
