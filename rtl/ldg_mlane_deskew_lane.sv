@@ -23,7 +23,7 @@ module ldg_mlane_deskew_lane
     output logic o_head_valid,
     output logic o_head_mark,
     output word_t o_head_word,
-    output kflags_t o_head_k,
+    output logic o_head_control,
     output logic o_head_damaged,
 
     // Oldest mark not yet read
@@ -44,7 +44,7 @@ module ldg_mlane_deskew_lane
   typedef struct packed {
     logic mark;
     logic damaged;
-    kflags_t k;
+    logic control;
     word_t word;
   } entry_t;
 
@@ -96,9 +96,10 @@ module ldg_mlane_deskew_lane
   assign write_mark = in_run_r && !is_align;
   assign write = i_valid && !i_flush && !is_align && !fifo_full && !(write_mark && marks_full);
 
+  // Store K flags as a control bit, and any other flag pattern as damage
   assign entry_new.mark = write_mark;
-  assign entry_new.damaged = i_damaged;
-  assign entry_new.k = i_k;
+  assign entry_new.damaged = i_damaged || !((i_k == K_DATA) || (i_k == K_CONTROL));
+  assign entry_new.control = i_k == K_CONTROL;
   assign entry_new.word = i_word;
 
   assign mark_new.position = wr_ptr_r;
@@ -183,7 +184,7 @@ module ldg_mlane_deskew_lane
   assign o_head_valid   = count != '0;
   assign o_head_mark    = head.mark;
   assign o_head_word    = head.word;
-  assign o_head_k       = head.k;
+  assign o_head_control = head.control;
   assign o_head_damaged = head.damaged;
   assign o_mark_pending = mark_count_r != '0;
   assign o_mark_time    = mark_head.time_stamp;

@@ -73,7 +73,7 @@ module ldg_mlane_rx
   logic [LANES-1:0] head_valid;
   logic [LANES-1:0] head_mark;
   word_t [LANES-1:0] head_word;
-  kflags_t [LANES-1:0] head_k;
+  logic [LANES-1:0] head_control;
   logic [LANES-1:0] head_damaged;
   logic [LANES-1:0] mark_pending;
   logic [LANES-1:0][TIME_BITS-1:0] mark_time;
@@ -118,7 +118,7 @@ module ldg_mlane_rx
   logic [LANES-1:0] row_present_r;
   logic [LANES-1:0] row_map_r;
   word_t [LANES-1:0] row_word_r;
-  kflags_t [LANES-1:0] row_k_r;
+  logic [LANES-1:0] row_control_r;
   logic [LANES-1:0] row_damaged_r;
 
   // Word classes
@@ -192,7 +192,7 @@ module ldg_mlane_rx
         .o_head_valid(head_valid[lane]),
         .o_head_mark(head_mark[lane]),
         .o_head_word(head_word[lane]),
-        .o_head_k(head_k[lane]),
+        .o_head_control(head_control[lane]),
         .o_head_damaged(head_damaged[lane]),
         .o_mark_pending(mark_pending[lane]),
         .o_mark_time(mark_time[lane]),
@@ -338,7 +338,7 @@ module ldg_mlane_rx
     if (read_row || release_row) begin
       row_map_r     <= map_new;
       row_word_r    <= head_word;
-      row_k_r       <= head_k;
+      row_control_r <= head_control;
       row_damaged_r <= head_damaged;
     end
   end
@@ -349,14 +349,14 @@ module ldg_mlane_rx
       logic control;
       logic [7:0] code;
       logic known;
-      control = row_k_r[lane] == K_CONTROL;
+      control = row_control_r[lane];
       code = row_word_r[lane][7:0];
       known = control && (code inside {CODE_IDLE_INIT, CODE_SOF, CODE_END, CODE_ACK, CODE_NACK,
           CODE_FCT, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS});
 
       // A map lane that gave no word leaves a damaged slot
       slot_damaged[lane] = row_valid_r && row_map_r[lane] &&
-          (!row_present_r[lane] || row_damaged_r[lane] || !((row_k_r[lane] == K_DATA) || known));
+          (!row_present_r[lane] || row_damaged_r[lane] || !(!control || known));
 
       checked[lane] = row_valid_r && row_present_r[lane] && !row_damaged_r[lane] && control &&
           (code inside {CODE_ACK, CODE_NACK, CODE_FCT, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS});
@@ -374,7 +374,7 @@ module ldg_mlane_rx
       is_lset_dirs[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET_DIRS);
 
       frame_word[lane] = slot_damaged[lane] || (row_valid_r && row_map_r[lane] &&
-          ((row_k_r[lane] == K_DATA) || (control && ((code == CODE_SOF) || (code == CODE_END)))));
+          (!control || ((code == CODE_SOF) || (code == CODE_END))));
       if (slot_damaged[lane] || !control) begin
         frame_kind[lane] = KIND_DATA;
       end else if (code == CODE_SOF) begin
