@@ -163,6 +163,7 @@ module ldg_mlane_test
   group_t pending[$];
 
   // Generator state
+  bit stress;
   frame_t building;
   bit frame_open;
   int frame_id;
@@ -214,10 +215,21 @@ module ldg_mlane_test
     end
   endfunction
 
+  // Frame lengths of the back-to-back bursts: whole rows fill the transmit gearbox, and then
+  // frames one word past a row end leave short rows that the row former takes one a cycle
+  int stress_frames;
+
+  function automatic int stress_length();
+    int phase = stress_frames++ % 48;
+    if (phase < 16) return LANES;
+    if (phase < 40) return LANES + 1;
+    return 1;
+  endfunction
+
   // Build the next group or groups of the stream
   function automatic void generate_groups();
     group_t group;
-    int pick = $urandom_range(99);
+    int pick = stress ? 100 : $urandom_range(99);
     group.mode  = 2'd0;
     group.count = 0;
     for (int i = 0; i < GROUP_WORDS; i++) begin
@@ -273,6 +285,7 @@ module ldg_mlane_test
       first = !frame_open;
       if (first) begin
         int length = ($urandom_range(3) == 0) ? FRAME_WORDS : $urandom_range(1, FRAME_WORDS);
+        if (stress) length = stress_length();
         building.id  = frame_id++;
         building.sof = make_sof(1'b0, 1'($urandom), vc_t'($urandom), seq_t'($urandom));
         building.payload.delete();
@@ -286,7 +299,7 @@ module ldg_mlane_test
       if (chunk > LANES) chunk = LANES;
       last = next_index + chunk == building.payload.size();
       row_words = int'(first) + chunk + int'(last);
-      if (row_words < GROUP_WORDS && $urandom_range(3) == 0) add_control(group);
+      if (!stress && row_words < GROUP_WORDS && $urandom_range(3) == 0) add_control(group);
       if (first) begin
         group.words[group.count]   = building.sof;
         group.control[group.count] = 1'b1;
@@ -307,7 +320,7 @@ module ldg_mlane_test
         frame_open = 1'b0;
         sent_frames++;
       end
-      if ($urandom_range(3) == 0) add_control(group);
+      if (!stress && $urandom_range(3) == 0) add_control(group);
       pending.push_back(group);
     end
   endfunction
@@ -322,7 +335,7 @@ module ldg_mlane_test
       bit offer;
       offer = grp_valid;
       if (grp_valid && grp_ready) begin
-        void'(pending.pop_front());
+        record_group(pending.pop_front());
         offer = 1'b0;
       end
       if (!offer && traffic_on) begin
@@ -330,7 +343,7 @@ module ldg_mlane_test
           generate_groups();
           generated++;
         end
-        offer = (pending.size() != 0) && ($urandom_range(99) < 85);
+        offer = (pending.size() != 0) && (stress || $urandom_range(99) < 85);
       end
       grp_valid <= offer;
       if (offer) begin
@@ -344,6 +357,160 @@ module ldg_mlane_test
     end
   end
 
+  // Transmit reference: every accepted word in order, with its row kind
+  typedef struct {
+    logic [1:0] mode;
+    word_t word;
+    bit control;
+  } tx_entry_t;
+
+  tx_entry_t tx_expected[$];
+
+  function automatic void record_group(group_t group);
+    for (int i = 0; i < group.count; i++) begin
+      tx_entry_t entry;
+      entry.mode = group.mode;
+      entry.word = group.words[i];
+      entry.control = group.control[i];
+      tx_expected.push_back(entry);
+    end
+  endfunction
+
+  function automatic bit is_idle(word_t word, kflags_t k);
+    return (k == K_CONTROL) && (word == WORD_IDLE);
+  endfunction
+
+  // Transmit lane rows: striping over the map of the last ALIGN pair, IDLE fill at the row end,
+  // whole-row NACK and LSET, ALIGN pairs on every lane that is up, active or hot
+  logic [LANES-1:0] check_map;
+  logic [LANES-1:0] row_active;
+  logic [LANES-1:0] row_hot;
+  logic [LANES-1:0] pair_map;
+  bit pair_open;
+  bit switch_seen;
+  int data_rows;
+  int align_pairs;
+  int stripe_words_checked;
+  int rows_by_width[LANES+1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_map = '1;
+      pair_open = 1'b0;
+      switch_seen = 1'b0;
+      data_rows = 0;
+    end else begin
+      automatic bit align_row = 1'b0;
+      automatic bit second = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (tx_k[lane] == K_CONTROL && tx_word[lane][7:0] == CODE_ALIGN) begin
+          align_row = 1'b1;
+          second = tx_word[lane][23];
+        end
+      end
+
+      if (align_row && !second) begin
+        // First word of a pair carries the map that applies after it
+        automatic logic [LANES-1:0] next_map = '0;
+        automatic logic [LANES-1:0] lanes;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (tx_k[lane] == K_CONTROL && tx_word[lane][7:0] == CODE_ALIGN) begin
+            next_map = tx_word[lane][8+:LANES];
+          end
+        end
+        if (pair_open) fail("first ALIGN word inside a pair");
+        if (!switch_seen && data_rows != ALIGN_INTERVAL && align_pairs > 0) begin
+          fail($sformatf("%0d lane rows between ALIGN pairs, expected %0d", data_rows,
+                         ALIGN_INTERVAL));
+        end
+        lanes = row_active | check_map | row_hot | next_map;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lanes[lane] && (tx_k[lane] != K_CONTROL ||
+                              tx_word[lane] != make_align(MAX_LANES'(next_map), 1'b0, tag))) begin
+            fail($sformatf("lane %0d carries %h in the first ALIGN row", lane, tx_word[lane]));
+          end
+          if (!lanes[lane] && !is_idle(tx_word[lane], tx_k[lane])) begin
+            fail($sformatf("lane %0d is not up but carries %h", lane, tx_word[lane]));
+          end
+        end
+        pair_map = next_map;
+        pair_open = 1'b1;
+        switch_seen = 1'b0;
+      end else if (align_row) begin
+        automatic logic [LANES-1:0] lanes = row_active | pair_map | row_hot;
+        if (!pair_open) fail("second ALIGN word without a first");
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lanes[lane] && (tx_k[lane] != K_CONTROL ||
+                              tx_word[lane] != make_align(MAX_LANES'(pair_map), 1'b1, tag))) begin
+            fail($sformatf("lane %0d carries %h in the second ALIGN row", lane, tx_word[lane]));
+          end
+          if (!lanes[lane] && !is_idle(tx_word[lane], tx_k[lane])) begin
+            fail($sformatf("lane %0d is not up but carries %h", lane, tx_word[lane]));
+          end
+        end
+        check_map = pair_map;
+        pair_open = 1'b0;
+        data_rows = 0;
+        align_pairs++;
+      end else begin
+        automatic int first_lane = -1;
+        if (pair_open) fail("ALIGN pair cut short");
+        data_rows++;
+        for (int lane = LANES - 1; lane >= 0; lane--) if (check_map[lane]) first_lane = lane;
+        if (first_lane >= 0 && tx_k[first_lane] == K_CONTROL &&
+            (tx_word[first_lane][7:0] inside {CODE_NACK, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS})) begin
+          // Replicated row, on the map lanes and for LSET on the hot lanes too
+          automatic word_t word = tx_word[first_lane];
+          automatic logic [1:0] mode = (word[7:0] == CODE_NACK) ? 2'd1 : 2'd2;
+          automatic logic [LANES-1:0] lanes = check_map | ((mode == 2'd2) ? row_hot : '0);
+          if (tx_expected.size() == 0 || tx_expected[0].mode != mode || tx_expected[0].word != word) begin
+            fail($sformatf("replicated row %h out of order", word));
+          end
+          void'(tx_expected.pop_front());
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (lanes[lane] && (tx_k[lane] != K_CONTROL || tx_word[lane] != word)) begin
+              fail($sformatf("lane %0d carries %h in a row of %h", lane, tx_word[lane], word));
+            end
+            if (!lanes[lane] && !is_idle(tx_word[lane], tx_k[lane])) begin
+              fail($sformatf("lane %0d outside the row carries %h", lane, tx_word[lane]));
+            end
+          end
+        end else begin
+          // Stripe row: word j on the j-th map lane, IDLE after the last word
+          automatic int width = 0;
+          automatic bit filled = 1'b0;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (!check_map[lane]) begin
+              if (!is_idle(tx_word[lane], tx_k[lane])) begin
+                fail($sformatf("lane %0d outside the map %b carries %h", lane, check_map,
+                               tx_word[lane]));
+              end
+            end else if (is_idle(tx_word[lane], tx_k[lane])) begin
+              filled = 1'b1;
+            end else begin
+              if (filled) fail($sformatf("lane %0d carries a word after IDLE fill", lane));
+              if (tx_expected.size() == 0 || tx_expected[0].mode != 2'd0) begin
+                fail($sformatf("lane %0d carries %h, no stripe word is due", lane, tx_word[lane]));
+              end
+              if (tx_word[lane] != tx_expected[0].word ||
+                  tx_k[lane] != (tx_expected[0].control ? K_CONTROL : K_DATA)) begin
+                fail($sformatf("lane %0d carries %h/%b, expected %h as word %0d of the row", lane,
+                               tx_word[lane], tx_k[lane], tx_expected[0].word, width));
+              end
+              void'(tx_expected.pop_front());
+              stripe_words_checked++;
+              width++;
+            end
+          end
+          if (width != 0) rows_by_width[width]++;
+        end
+      end
+      if (switch_now) switch_seen = 1'b1;
+    end
+    row_active = lane_active;
+    row_hot = hot_map;
+  end
+
   // Lane channels with skew and ALIGN slips
   typedef struct {
     word_t   word;
@@ -355,6 +522,7 @@ module ldg_mlane_test
   int slip[LANES];
   bit slipped[LANES];
   bit started[LANES];
+  bit powered[LANES];
   int slips_done;
   int damage_done;
   bit damage_on;
@@ -377,7 +545,7 @@ module ldg_mlane_test
       item.word = tx_word[lane];
       item.k = tx_k[lane];
       is_align = item.k[0] && (item.word[7:0] == CODE_ALIGN);
-      if (!rst_n) begin
+      if (!rst_n || !powered[lane]) begin
         channel[lane].delete();
         started[lane] = 1'b0;
         slip[lane] = 0;
@@ -406,7 +574,7 @@ module ldg_mlane_test
       end
 
       // Deliver one word a cycle once the lane is up
-      if (rst_n && started[lane] && channel[lane].size() != 0) begin
+      if (rst_n && powered[lane] && started[lane] && channel[lane].size() != 0) begin
         lane_word_t out;
         bit damage;
         out = channel[lane].pop_front();
@@ -565,11 +733,40 @@ module ldg_mlane_test
     return total;
   endfunction
 
-  // Map switch on a running link
-  task automatic switch_map(logic [LANES-1:0] map);
+  // Occupancy peaks of the two gearboxes
+  int tx_peak;
+  int rx_peak;
+  always @(posedge clk) begin
+    if (int'(u_tx.fifo_count) > tx_peak) tx_peak = int'(u_tx.fifo_count);
+    if (int'(u_rx.u_row_former.fifo_count) > rx_peak) rx_peak = int'(u_rx.u_row_former.fifo_count);
+  end
+
+  function automatic logic [LANES-1:0] powered_lanes();
+    logic [LANES-1:0] lanes;
+    for (int lane = 0; lane < LANES; lane++) lanes[lane] = powered[lane];
+    return lanes;
+  endfunction
+
+  // Lane-set change on a running link: lanes that join are powered and deskewed first, the map
+  // switches at the next ALIGN pair, and lanes that leave are powered down once both ends switched
+  task automatic reconfigure(logic [LANES-1:0] map, logic [LANES-1:0] hot);
+    logic [LANES-1:0] keep = map | hot;
+    logic [LANES-1:0] joining = keep & ~powered_lanes();
     int wait_cycles = 0;
+    if (joining != '0) begin
+      for (int lane = 0; lane < LANES; lane++) if (joining[lane]) powered[lane] = 1'b1;
+      lane_active <= lane_active | joining;
+      rx_set <= rx_set | joining;
+      @(posedge clk);
+      while ((deskewed & joining) != joining) begin
+        @(posedge clk);
+        if (++wait_cycles > 4 * (ALIGN_INTERVAL + 2) + 100) fail("joining lanes did not deskew");
+      end
+    end
+
+    wait_cycles = 0;
     tx_map_next <= map;
-    hot_map <= ~map;
+    hot_map <= hot;
     switch_now <= 1'b1;
     @(posedge clk);
     switch_now <= 1'b0;
@@ -582,7 +779,29 @@ module ldg_mlane_test
       @(posedge clk);
       if (++wait_cycles > 4 * (MAX_SKEW + 16)) fail("receive map did not follow the switch");
     end
+
+    for (int lane = 0; lane < LANES; lane++) if (!keep[lane]) powered[lane] = 1'b0;
+    lane_active <= lane_active & keep;
+    rx_set <= rx_set & keep;
+    repeat (3) @(posedge clk);
+    if (deskewed !== rx_set) begin
+      fail($sformatf("deskewed lanes %b, receive set %b", deskewed, rx_set));
+    end
   endtask
+
+  // Map of K lanes with a random hot subset of the others
+  function automatic void pick_set(int width, output logic [LANES-1:0] map,
+                                   output logic [LANES-1:0] hot);
+    int order[LANES];
+    for (int lane = 0; lane < LANES; lane++) order[lane] = lane;
+    order.shuffle();
+    map = '0;
+    hot = '0;
+    for (int i = 0; i < LANES; i++) begin
+      if (i < width) map[order[i]] = 1'b1;
+      else hot[order[i]] = 1'($urandom_range(1));
+    end
+  endfunction
 
   int last_report;
 
@@ -595,7 +814,16 @@ module ldg_mlane_test
              FRAME_WORDS, ALIGN_INTERVAL, seed);
 
     for (int lane = 0; lane < LANES; lane++) skew[lane] = $urandom_range(MAX_SKEW);
+    if (LANES > 1) begin
+      // Put the full skew range between two lanes
+      int order[LANES];
+      for (int lane = 0; lane < LANES; lane++) order[lane] = lane;
+      order.shuffle();
+      skew[order[0]] = 0;
+      skew[order[1]] = MAX_SKEW;
+    end
     $display("mlane: lane skews %p", skew);
+    for (int lane = 0; lane < LANES; lane++) powered[lane] = 1'b1;
     lane_active = '1;
     tx_map_next = '1;
     hot_map = '0;
@@ -627,21 +855,35 @@ module ldg_mlane_test
     traffic_on = 1'b1;
     damage_on  = DAMAGE_PERCENT > 0;
 
-    // Run traffic, with map switches where there is more than one lane
+    // Random traffic, back-to-back bursts, then lane-set changes in mid-traffic
+    while (generated < GROUPS / 4) @(posedge clk);
+    stress = 1'b1;
+    $display("mlane: back-to-back bursts from group %0d", generated);
+    while (generated < GROUPS / 2) @(posedge clk);
+    stress = 1'b0;
+    $display("mlane: bursts done, gearbox peaks %0d words transmit, %0d receive", tx_peak, rx_peak);
+
+    begin
+      int changes;
+      changes = (LANES > 1) ? LANES : 1;
+      for (int change = 0; change < changes; change++) begin
+        logic [LANES-1:0] map;
+        logic [LANES-1:0] hot;
+        while (generated < GROUPS / 2 + change * (GROUPS / 2) / (changes + 1)) @(posedge clk);
+        if (change == changes - 1) begin
+          map = '1;
+          hot = '0;
+        end else begin
+          pick_set(LANES - 1 - change, map, hot);
+        end
+        reconfigure(map, hot);
+        $display("mlane: map %b hot %b at group %0d, %0d frames checked", map, hot, generated,
+                 frames_checked);
+      end
+    end
+
     while (generated < GROUPS) begin
       @(posedge clk);
-      if (LANES > 1 && generated == GROUPS / 3 && tx_map == '1) begin
-        logic [LANES-1:0] map;
-        do map = LANES'($urandom); while (map == '0 || map == '1);
-        switch_map(map);
-        $display("mlane: switched to map %b at group %0d, %0d frames checked", map, generated,
-                 frames_checked);
-      end
-      if (LANES > 1 && generated == 2 * GROUPS / 3 && tx_map != '1) begin
-        switch_map('1);
-        $display("mlane: switched back to every lane at group %0d, %0d frames checked", generated,
-                 frames_checked);
-      end
       if (generated >= last_report + 1000) begin
         last_report = generated;
         $display("mlane: %0d groups sent, %0d frames and %0d control words checked", generated,
@@ -668,6 +910,14 @@ module ldg_mlane_test
       fail($sformatf("%0d CRC-8 errors counted, %0d sent", seen_crc_errors, expected_crc_errors));
     end
     if (DAMAGE_PERCENT > 0 && damaged_rows == 0) fail("no damaged row was seen");
+    if (slips_done == 0) fail("no ALIGN word was slipped");
+    if (tx_expected.size() != 0) fail($sformatf("%0d words never left the transmitter", tx_expected.size()));
+    for (int width = 1; width <= LANES; width++) begin
+      if (rows_by_width[width] == 0) fail($sformatf("no lane row of %0d stripe words", width));
+    end
+    $display("mlane: %0d stripe words checked on the lanes, %0d ALIGN pairs, rows by width %p",
+             stripe_words_checked, align_pairs, rows_by_width);
+    $display("mlane: gearbox peaks %0d words transmit, %0d receive", tx_peak, rx_peak);
     $display(
         "mlane: %0d frames, %0d rows, %0d control words, %0d damaged words (%0d rows), %0d ALIGN slips, %0d CRC-8 errors, %0d start-up damage rows",
         frames_checked, rows_checked, controls_checked, damage_done, damaged_rows, slips_done,
