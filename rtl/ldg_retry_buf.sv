@@ -32,23 +32,24 @@ module ldg_retry_buf
   logic [WIDTH-1:0] read_code;
   logic read_pending_r;
   logic [WIDTH-1:0] read_code_r;
-  logic [LANES-1:0] word_corrected;
-  logic [LANES-1:0] word_fail;
   word_t [LANES-1:0] decoded;
+  logic row_corrected;
+  logic row_fail;
   logic valid_r;
 
   // Slots sit at a power-of-two row stride
   assign address = i_wr_en ? {i_wr_slot, i_wr_row[ROW_BITS-1:0]} : {i_rd_slot, i_rd_row[ROW_BITS-1:0]};
 
-  // Encode each word
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_encode
-    ldg_secded_enc #(
-        .DATA_BITS(WORD_BITS)
-    ) u_enc (
-        .i_data(i_wr_data[lane]),
-        .o_code(write_code[lane*CODE_BITS+:CODE_BITS])
-    );
-  end
+  // Encode the row
+  ldg_row_enc #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(0)
+  ) u_enc (
+      .i_words(i_wr_data),
+      .i_sideband(1'b0),
+      .o_code(write_code)
+  );
 
   ldg_ram_1p #(
       .WORDS(WORDS),
@@ -71,17 +72,22 @@ module ldg_retry_buf
     end
   end
 
-  // Decode each word
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_decode
-    ldg_secded_dec #(
-        .DATA_BITS(WORD_BITS)
-    ) u_dec (
-        .i_code(read_code_r[lane*CODE_BITS+:CODE_BITS]),
-        .o_data(decoded[lane]),
-        .o_corrected(word_corrected[lane]),
-        .o_uncorrectable(word_fail[lane])
-    );
-  end
+  // Decode the row
+  /* verilator lint_off PINCONNECTEMPTY */
+  ldg_row_dec #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(0)
+  ) u_dec (
+      .i_code(read_code_r),
+      .o_words(decoded),
+      .o_sideband(),
+      .o_word_fail(),
+      .o_sideband_fail(),
+      .o_corrected(row_corrected),
+      .o_fail(row_fail)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Track the read through the RAM
   always_ff @(posedge i_clk) begin
@@ -96,8 +102,8 @@ module ldg_retry_buf
 
   assign o_rd_valid = valid_r;
   assign o_rd_data = decoded;
-  assign o_rd_corrected = valid_r && (|word_corrected);
-  assign o_rd_fail = valid_r && (|word_fail);
+  assign o_rd_corrected = valid_r && row_corrected;
+  assign o_rd_fail = valid_r && row_fail;
 
 `ifndef SYNTHESIS
   // One access per cycle on the single port
