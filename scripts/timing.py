@@ -49,19 +49,47 @@ def unit_cells(stat_path):
         lines = stat.read().splitlines()
     if "=== design hierarchy ===" not in lines:
         fail(f"no design hierarchy in {stat_path}")
-    units = []
+
+    # Rows give the top's total and each other module's own cells
+    # A module with no cells of its own has no row, so its place is taken from
+    # the instance paths rather than the indent.
+    top = None
+    own = {}
+    modules = {}
     for line in lines[lines.index("=== design hierarchy ===") + 1:]:
+        if top is not None and not line.strip():
+            break
         match = HIERARCHY_ROW.match(line)
         if not match:
             continue
-        # The top and its units share the first indent
-        depth = (len(match.group(2)) - 1) // 2 + (1 if units else 0)
-        if depth <= 2:
-            module, _, instance = match.group(3).partition("$")
-            units.append((depth, int(match.group(1)), module, instance or module))
-    if not units or units[0][0] != 0:
+        module, _, path = match.group(3).partition("$")
+        if top is None:
+            top = (module, int(match.group(1)))
+            continue
+        # Keep a generate scope with the instance inside it
+        parts = []
+        for name in path.split(".")[1:]:
+            if parts and parts[-1].startswith("g_") and "." not in parts[-1]:
+                parts[-1] += "." + name
+            else:
+                parts.append(name)
+        own[tuple(parts)] = int(match.group(1))
+        modules[tuple(parts)] = module
+    if top is None or not own:
         fail(f"design hierarchy in {stat_path} not understood")
-    return units
+    if sum(own.values()) >= top[1]:
+        fail(f"unit cells in {stat_path} add up to {sum(own.values())}, against {top[1]}")
+
+    # Gather units and their submodules two levels down, in report order
+    units = {}
+    for parts, cells in own.items():
+        for depth in (1, 2):
+            if len(parts) >= depth:
+                units[parts[:depth]] = units.get(parts[:depth], 0) + cells
+    rows = [(0, top[1], "-", top[0])]
+    for parts, cells in sorted(units.items()):
+        rows.append((len(parts), cells, modules.get(parts, "-"), ".".join(parts)))
+    return rows
 
 
 def parse_timing(lines):
@@ -129,7 +157,7 @@ def main():
     units = unit_cells(os.path.join(values["REPORTS_DIR"], "synth_stat.txt"))
     print(f"timing: cells per unit with its submodules, {build}")
     for depth, cells, module, instance in units:
-        name = module if depth == 0 else f"{instance.split('.', 1)[-1]} ({module})"
+        name = instance if module == "-" else f"{instance} ({module})"
         print(f"  {cells:9d}  {'  ' * depth}{name}")
 
     # Time the netlist
