@@ -120,6 +120,11 @@ module ldg_link_tx_out
   logic load;
   logic lset_open;
   select_e select;
+  logic row_ready;
+  logic row_room;
+  logic carry_ack;
+  logic carry_fct;
+  word_t carried;
   lset_state_e lset_state_r;
   logic lset_done;
 
@@ -244,6 +249,14 @@ module ldg_link_tx_out
   assign load = !out_valid_r || i_grp_ready;
   assign lset_open = i_link_up || i_lset_up;
 
+  // A row with a free slot carries a waiting ACK or FCT after its words
+  // Sent alone, each of them would take a group, and so most of a lane row.
+  assign row_ready = (fill_r != '0) && !i_flush;
+  assign row_room = fifo_count[read_pointer_r] < COUNT_BITS'(GROUP_WORDS);
+  assign carry_ack = row_room && i_ack_request;
+  assign carry_fct = row_room && !i_ack_request && i_fct_request;
+  assign carried = carry_ack ? make_ack(i_ack_seq) : make_fct(i_fct_vc, i_fct_limit);
+
   always_comb begin
     select = SELECT_NONE;
     if (lset_state_r == LSET_ROLES || lset_state_r == LSET_DIRECTIONS) begin
@@ -256,21 +269,23 @@ module ldg_link_tx_out
       end
     end else if (i_nack_request) begin
       select = SELECT_NACK;
+    end else if (row_ready && (carry_ack || carry_fct)) begin
+      select = SELECT_ROW;
     end else if (i_ack_request) begin
       select = SELECT_ACK;
     end else if (i_fct_request) begin
       select = SELECT_FCT;
     end else if (i_lset_valid && lset_state_r == LSET_IDLE) begin
       select = SELECT_LSET;
-    end else if (fill_r != '0 && !i_flush) begin
+    end else if (row_ready) begin
       select = SELECT_ROW;
     end
   end
 
   assign fifo_pop = load && (select == SELECT_ROW);
   assign o_nack_taken = load && (select == SELECT_NACK);
-  assign o_ack_taken = load && (select == SELECT_ACK);
-  assign o_fct_taken = load && (select == SELECT_FCT);
+  assign o_ack_taken = load && ((select == SELECT_ACK) || (select == SELECT_ROW && carry_ack));
+  assign o_fct_taken = load && ((select == SELECT_FCT) || (select == SELECT_ROW && carry_fct));
   assign lset_done = out_taken && out_lset_last_r;
   assign o_lset_ready = lset_done;
 
@@ -325,6 +340,15 @@ module ldg_link_tx_out
           out_count_r   <= fifo_count[read_pointer_r];
           out_words_r   <= fifo_words[read_pointer_r];
           out_control_r <= fifo_control[read_pointer_r];
+          if (carry_ack || carry_fct) begin
+            out_count_r <= fifo_count[read_pointer_r] + COUNT_BITS'(1);
+            for (int slot = 0; slot < GROUP_WORDS; slot++) begin
+              if (COUNT_BITS'(slot) == fifo_count[read_pointer_r]) begin
+                out_words_r[slot]   <= carried;
+                out_control_r[slot] <= 1'b1;
+              end
+            end
+          end
         end
         default: out_count_r <= '0;
       endcase

@@ -546,6 +546,7 @@ module tb_retry #(
   bit last_read_last = 1'b0;
   int rtb_fails_seen = 0;
   int controls_checked = 0;
+  int carried_controls = 0;
   int lsets_checked = 0;
   bit window_full_seen = 1'b0;
   int recovery_count = 0;
@@ -791,14 +792,20 @@ module tb_retry #(
       if (words != 1 || !grp_control[0] || grp_words[0][7:0] != CODE_NACK) fail("NACK group");
     end
     if (words == 0 || words > GROUP_WORDS) fail("group count out of range");
-    // Control words travel alone
-    if (words == 1 && grp_control[0] && grp_words[0][7:0] != CODE_SOF &&
-        grp_words[0][7:0] != CODE_END) begin
+    // An ACK or FCT travels alone or after the words of a frame row
+    if (grp_control[words-1] && grp_words[words-1][7:0] != CODE_SOF &&
+        grp_words[words-1][7:0] != CODE_END) begin
+      w = grp_words[words-1];
+      if (words > 1 && w[7:0] != CODE_ACK && w[7:0] != CODE_FCT) begin
+        fail("control word other than ACK or FCT after a frame row");
+      end
       if (control_expected.size() == 0) fail("control word sent that was not requested");
-      if (grp_words[0] != control_expected[0]) fail("control word differs from its request");
+      if (w != control_expected[0]) fail("control word differs from its request");
       void'(control_expected.pop_front());
       controls_checked++;
-      return;
+      if (words > 1) carried_controls++;
+      words--;
+      if (words == 0) return;
     end
     for (int i = 0; i < words; i++) begin
       w = grp_words[i];
@@ -1921,14 +1928,15 @@ module tb_retry #(
     $display("CRC8_ERR %0d, CRC16_ERR %0d, continuation drops %0d, error ends by reset %0d",
              crc8_errors, crc16_errors, continuation_drops, rx_reset_drops);
     $display(
-        "control words checked %0d, LSET requests checked %0d, peak region use %0d of %0d rows",
-        controls_checked, lsets_checked, max_occupancy, REGION_ROWS);
+        "control words checked %0d (%0d after a frame row), LSET requests checked %0d, peak region use %0d of %0d rows",
+        controls_checked, carried_controls, lsets_checked, max_occupancy, REGION_ROWS);
     if (recovery_count != 0) begin
       $display("recovery time: %0d measured, mean %0d, max %0d cycles", recovery_count,
                int'(recovery_sum / longint'(recovery_count)), recovery_max);
     end
     if (recovery_count == 0) fail("no recovery time measured");
     if (controls_checked == 0) fail("no control word checked");
+    if (carried_controls == 0) fail("no ACK or FCT carried after a frame row");
     if (rtb_fails_seen == 0) fail("uncorrectable retry buffer row not seen");
     $display("TEST PASSED");
     $finish;
