@@ -75,16 +75,49 @@ missed. All of them run in `make test`.
 
 | figure | target | measured | test |
 |---|---|---|---|
-| recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 217 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
-| same, LANES=4 with lane skew | 234 link cycles | worst 213 over 614 damaged words | `top_recovery_time_l4` |
+| recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
+| same, LANES=4 with lane skew | 234 link cycles | worst 215 over 834 damaged words | `top_recovery_time_l4` |
 | single-lane reinitialization after a disconnect, LANES=1 | 2,343 link cycles | 357 to 362 | `top_reinit_l1` |
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets | 90% of 10 Gbit/s | not measured yet | none |
 | hot-spare takeover after a lane failure | 312 link cycles | not measured yet | none |
 | stall of a VC across a live lane-set or reservation change | 156 link cycles | not measured yet | none |
 
-`make synth` maps the default build to 147,499 cells with a synthesized area
-of 5.23 mm2, SRAM macros included. Timing of the synthesized netlist at the two
-clocks has not been run yet.
+### Synthesis and timing
+
+`make synth` synthesizes the default build with the OpenROAD flow, and
+`make synth SYNTH_PARAMS=LANES=8,VCS=8` the largest one. `make timing` (with the
+same `SYNTH_PARAMS`) times the netlist with OpenSTA at the slow corner
+(1.08 V, 125 C) before placement, with ideal clocks, and prints the cells of each
+unit, each clock's worst slack and its top paths. The reset ports are left out
+of timing, because their nets are buffered only in layout. The aim is 25% of
+each period as slack, which leaves room for placement, wires and the clock
+tree. Neither target is part of CI.
+
+| build | cells | area, SRAM macros included | link clock, 12.8 ns | user clock, 10.4 ns |
+|---|---|---|---|---|
+| default | 112,451 | 4.72 mm2 | 2.01 ns slack (15.7%) | 0.63 ns slack (6.1%) |
+| LANES=8, VCS=8 | 219,078 | 9.03 mm2 | -4.57 ns slack | 0.38 ns slack (3.7%) |
+
+In both builds the worst link-clock paths run from the deskew FIFOs' read
+state to the lane map and ALIGN tag registers and the deskew read pointers in
+`ldg_mlane_rx`. The worst user-clock paths are the two-port SRAM read (7.45 ns)
+followed by the SECDED decode into `ldg_vc_rx_read`, and then the APB read data,
+which is decoded from `paddr` in the same cycle while the constraints give each
+port 40% of the period. Every path of the retry layer and the statistics keeps
+more than 25% of the link period in both builds (worst 4.26 ns, the DROP_TX_RESET
+count in `ldg_link_tx`). These figures were taken on the RTL before the change
+that carries ACK and FCT words in frame rows.
+
+Cells of each unit in the default build, submodules included (`make timing`):
+
+| unit | cells | unit | cells |
+|---|---|---|---|
+| `ldg_mlane_rx` | 27,029 | `ldg_mgmt` | 16,392 |
+| `ldg_link_tx` | 16,559 | `ldg_vc_rx_buf` | 12,713 |
+| `ldg_vc_tx_buf` | 12,266 | `ldg_link_rx` | 9,560 |
+| `ldg_mlane_tx` | 5,181 | `ldg_lane`, four | 4,536 |
+| `ldg_sched` | 3,620 | `ldg_bcast` | 1,686 |
+| `ldg_retry_buf` | 1,429 | `ldg_lane_set` | 1,406 |
 
 The random-traffic tests deliver about 84% of the line rate at LANES 1 and 4
 with 70% sink readiness (`top_clean_l1`, `top_clean_l4`). That is not the
@@ -115,5 +148,7 @@ models (`make model`, outside CI) are described in [doc/model.rst](doc/model.rst
 | the retry window is about one round trip at LANES=8, not two | the retry buffer is fixed at 16 frames; the effect on throughput is not measured yet |
 | an uncorrectable sideband during a receive-buffer flush can take the next packet's first row | the flush cannot tell which packet such a row belongs to; not tested |
 | the broadcast FIFOs are emptied only when both domains are reset | a reset of one domain alone keeps their contents, and resets that overlap by less than a few cycles are not supported |
-| coverage, formal proofs, timing after `make synth`, and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
+| coverage, formal proofs and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
+| timing before placement misses the 25% slack aim on both clocks, and the link clock fails at LANES=8, VCS=8 | the deskew release to the lane map in `ldg_mlane_rx`, the SRAM read and SECDED decode in `ldg_vc_rx_read` and the APB read data are not yet pipelined (see Synthesis and timing) |
+| the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 219 to 227 cycles with the multi-lane changes merged last |
 | `make lint test elab mutants` takes about 25 minutes on 8 cores, above the ten-minute aim | the two top-level builds take 5 to 9 minutes each because Verilator compiles the test program as one large coroutine, and there are 68 unit-test builds |
