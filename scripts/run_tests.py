@@ -12,6 +12,7 @@ import fnmatch
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -72,6 +73,8 @@ def build(test, build_dir, log_dir, jobs):
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                "-j", str(jobs), "--output-split", "20000", "--output-split-cfuncs", "2000",
                "--top-module", test.top, "-Mdir", obj_dir, "-o", "sim"]
+    if shutil.which("ccache"):
+        command += ["-MAKEFLAGS", "OBJCACHE=ccache"]
     for source in test.sources:
         command += ["-f", source] if source.endswith(".f") else [source]
     command += test.params
@@ -133,6 +136,10 @@ def main():
         print("0 passed, 0 failed")
         print("no test selected", file=sys.stderr)
         return 1
+
+    # Share compiled objects between builds; a mutant rebuilds only the file it changes
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(args.build_dir, "ccache")))
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
 
     build_dir = os.path.join(args.build_dir, "tests")
     log_dir = os.path.join(build_dir, "logs")
