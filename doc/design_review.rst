@@ -4,7 +4,8 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through it and reported only faults that
 they could show with a failing case. A second reading of the plan added the
-cases from row 17 on. The table keeps each fault, its severity, the change made
+cases from row 17 on, and a review of the first integrated build (its RTL,
+testbench, synthesis and timing) added the cases from row 23 on. The table keeps each fault, its severity, the change made
 to the design (or the reason for none) and the test or run that covers it. A
 row whose test has not been written yet says so.
 
@@ -210,3 +211,116 @@ row whose test has not been written yet says so.
      - lane_set unit tests (frame limit in rows) and retry_l4_limit8 (frames
        limited to 8 rows); the recovery sweep with one active lane is not yet
        covered
+   * - 23
+     - The row CRC-16 is computed in one cycle over the SOF, every payload
+       word and the END bytes, about 40 XOR levels in series. Before placement
+       it leaves 1.09 ns of the 12.8 ns link period at LANES=4 and is twice as
+       deep at LANES=8. The statistics counter update is as long.
+     - high
+     - The CRC is split into a per-word stage and a stage that combines the
+       partial remainders by a constant matrix, at both the transmitter and
+       the receiver, and the counter update is pipelined.
+     - ``make synth`` and ``make timing`` (worst slack per clock in README);
+       top_recovery_time_l1 and top_recovery_time_l4 keep the 234-cycle limit
+       with the extra stages
+   * - 24
+     - The two-port SRAM read access (7.45 ns at the slow corner) feeds the
+       SECDED decoder and the failure OR in one user-clock cycle, 9.5 ns of
+       10.4 ns.
+     - high
+     - The RAM word is registered ahead of the decoder wherever a macro feeds
+       one (receive buffer, transmit buffer, retry buffer).
+     - ``make timing``; vc_rx, vc_tx and retry unit tests and the top-level
+       tests at the changed latency
+   * - 25
+     - The multi-lane gearboxes are flop arrays in which every entry is
+       written from every input slot and read by every output slot, 49,000
+       cells of 147,000 at LANES=4 and about four times as many at LANES=8.
+     - medium
+     - Word-interleaved banks with one write and one read port each and a
+       rotator on each side, sized from the lane count. The deskew FIFOs store
+       one control bit instead of four K flags.
+     - mlane unit tests and every top-level test; cell counts by ``make
+       synth`` in README
+   * - 26
+     - An isolated channel can run one frame past its reservation, because
+       its bucket is charged when the frame ends.
+     - high
+     - A full frame is charged when the frame is taken and the unused part is
+       refunded at its end, so an isolated channel never starts a frame that
+       its bucket does not cover.
+     - sched unit tests and the babbling monitor of top_qos_babble_l1,
+       top_qos_babble_l4 and top_qos_babble_l8_v8
+   * - 27
+     - An uncorrectable sideband during a receive-buffer flush hides the
+       packet boundary, so the flush can take the next packet's first row.
+     - high
+     - The packet toggle bit is kept in the codeword of every word of a row
+       as well as in the sideband, and the flush takes a correctable copy.
+     - vc_rx unit tests (sidebands of the last row of a packet and the first
+       row of the next made uncorrectable with the user stalled)
+   * - 28
+     - Packets sent but not acknowledged when the far end resets are lost
+       without a count.
+     - medium
+     - They are counted in DROP_TX_RESET.
+     - retry unit tests; the far-end reset at the top level (see the
+       verification plan)
+   * - 29
+     - The broadcast FIFOs are emptied only when both domains are reset, and
+       resets that overlap by less than a few cycles are not supported.
+     - medium
+     - A reset of either domain alone empties them through a re-base
+       handshake, with both ports closed until it is done, as for the VC
+       buffers.
+     - bcast unit tests (each domain reset alone in mid-traffic, with an
+       access in the first cycle after the reset)
+   * - 30
+     - A lane-set commit that arrives while a manual request is pending is
+       dropped, so a user's change can vanish.
+     - high
+     - Such a commit waits until the pending request has been answered and
+       is then carried out or refused, and COMMIT_STATUS shows which.
+     - laneset unit tests
+   * - 31
+     - Promoting a cold spare or turning a lane to one direction takes two
+       commits.
+     - medium
+     - One commit warms the lane up as a hot spare while traffic stays on the
+       old set and then switches the set.
+     - laneset unit tests
+   * - 32
+     - The scheduler makes no pick in the cycle after a take, so one-row
+       frames go out at most every other cycle.
+     - medium
+     - A frame can be taken in every cycle in which the previous frame issues
+       its last row. The credit check sees the charge of the cycle before.
+     - sched unit tests and top_qos_throughput_l4 (short packets)
+   * - 33
+     - ALIGN_INTERVAL below 40 lets a lane joining a running set lock onto the
+       wrong ALIGN pair, and the register accepted such values.
+     - medium
+     - A LINK_CFG write below 40 stores 40.
+     - mgmt unit tests (register test of the clamp)
+   * - 34
+     - The lane-error count of a burst that straddles an ALIGN pair differed
+       by one between the design and the testbench's reference.
+     - low
+     - The specification states how such a burst is counted.
+     - top_bursts_l4_s23 and top_bursts_l4_s24
+   * - 35
+     - The SECDED code of a buffer row was written out three times, in both
+       VC buffers and, per word, in the retry buffer.
+     - low
+     - One pair of row-codec modules serves all three.
+     - row_codec unit tests and the unit tests of the three buffers
+   * - 36
+     - The CI run took 17 to 25 minutes on 8 cores, mostly in two top-level
+       builds and 68 unit builds, and would pass its time limit on 2 cores
+       once the parameter sweeps are added.
+     - medium
+     - Builds are split and compiled in parallel sized by the core count,
+       the 8b/10b code functions of the testbench are kept out of line,
+       compiled objects are shared through ccache so that a mutant rebuilds
+       only what it changes, and lint and elaboration run in parallel.
+     - ``.ci/run`` prints the time of each phase
