@@ -8,6 +8,7 @@ module ldg_sched
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_link_reset,
 
     // The scheduler reads only its own fields of the configuration
     /* verilator lint_off UNUSEDSIGNAL */
@@ -52,19 +53,36 @@ module ldg_sched
   localparam int VC_INDEX_BITS = (VCS > 1) ? $clog2(VCS) : 1;
   localparam int SLOT_INDEX_BITS = $clog2(SLOTS_PER_SCHEDULE);
 
+  // Frames of one channel between start and end, with margin
+  localparam int OPEN_BITS = 3;
+  localparam int OPEN_MAX = 2 ** OPEN_BITS - 1;
+
   typedef logic signed [BUCKET_BITS-1:0] bucket_t;
   typedef logic signed [SUM_BITS-1:0] sum_t;
   typedef logic [KEY_BITS-1:0] key_t;
+  typedef logic [OPEN_BITS-1:0] open_t;
+
+  // Words charged when a frame of the channel starts
+  function automatic int charge_words(int channel);
+    return (channel == BCAST) ? BCAST_FRAME_WORDS : FRAME_WORDS;
+  endfunction
 
   bucket_t                       bucket_r        [CHANNELS];
   bucket_t                       bucket_nxt      [CHANNELS];
-  logic    [       CHANNELS-1:0] positive;
+  open_t                         open_r          [CHANNELS];
+  open_t                         open_nxt        [CHANNELS];
+  open_t                         open_stay       [CHANNELS];
   logic    [       CHANNELS-1:0] isolated_r;
   logic    [       CHANNELS-1:0] isolated_nxt;
   logic    [       CHANNELS-1:0] babble_now;
   logic    [       CHANNELS-1:0] babble_event_r;
   logic    [       CHANNELS-1:0] clear_isolation;
-  logic    [       CHANNELS-1:0] charged;
+  logic    [       CHANNELS-1:0] started;
+  logic    [       CHANNELS-1:0] ended;
+  logic    [       CHANNELS-1:0] covered_stay;
+  logic    [       CHANNELS-1:0] covered_start;
+  logic    [       CHANNELS-1:0] positive;
+  logic    [       CHANNELS-1:0] covered;
   logic    [                7:0] reservation     [CHANNELS];
   logic    [               15:0] threshold       [CHANNELS];
 
@@ -80,6 +98,7 @@ module ldg_sched
   logic    [       CHANNELS-1:0] grant;
   vc_t                           choice;
   vc_t                           last_served_r;
+  vc_t                           last_served;
 
   logic                          pick_valid_nxt;
   logic                          pick_bcast_nxt;
@@ -88,30 +107,36 @@ module ldg_sched
   logic                          pick_bcast_r;
   vc_t                           pick_vc_r;
 
-  // Gather per-channel settings
+  // Gather per-channel settings and events
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       reservation[v] = i_cfg.vc[v].reservation;
       threshold[v] = i_cfg.vc[v].babble_threshold;
       clear_isolation[v] = i_cfg.clear_isolation[v];
-      charged[v] = i_sent_valid && !i_sent_bcast && (i_sent_vc == vc_t'(v));
+      started[v] = i_pick_take && !pick_bcast_r && (pick_vc_r == vc_t'(v));
+      ended[v] = i_sent_valid && !i_sent_bcast && (i_sent_vc == vc_t'(v));
     end
     reservation[BCAST] = i_cfg.bcast_reservation;
     threshold[BCAST] = i_cfg.bcast_threshold;
     clear_isolation[BCAST] = i_cfg.clear_bcast_isolation;
-    charged[BCAST] = i_sent_valid && i_sent_bcast;
+    started[BCAST] = i_pick_take && pick_bcast_r;
+    ended[BCAST] = i_sent_valid && i_sent_bcast;
   end
 
-  // Buckets and isolation
+  // Buckets, open frames and isolation
   for (genvar c = 0; c < CHANNELS; c++) begin : g_bucket
+    localparam sum_t CHARGE = sum_t'(256 * charge_words(c));
+
     sum_t gain;
-    sum_t take;
+    sum_t spent;
     sum_t sum;
     sum_t level;
+    sum_t held_stay;
+    sum_t balance_stay;
 
     assign gain  = sum_t'(reservation[c]) * sum_t'(LANES);
-    assign take  = charged[c] ? sum_t'({i_sent_words, 8'h00}) : '0;
-    assign sum   = sum_t'(bucket_r[c]) + gain - take;
+    assign spent = ended[c] ? sum_t'({i_sent_words, 8'h00}) : '0;
+    assign sum   = sum_t'(bucket_r[c]) + gain - spent;
     assign level = -sum_t'({threshold[c], 8'h00});
 
     // Clamp to the cap and the floor
@@ -125,22 +150,42 @@ module ldg_sched
       end
     end
 
-    // A new isolation wins over a clear in the same cycle
-    assign babble_now[c] = (threshold[c] != '0) && !isolated_r[c] &&
+    // Count frames started and not yet ended
+    assign open_stay[c] = open_r[c] - open_t'(ended[c]);
+    assign open_nxt[c] = i_link_reset ? '0 : open_stay[c] + open_t'(started[c]);
+
+    // Balance for the next pick, both ways, so that the late take only selects
+    assign held_stay = sum_t'(open_stay[c]) * CHARGE;
+    assign balance_stay = sum_t'(bucket_nxt[c]) - held_stay;
+    assign covered_stay[c] = balance_stay >= CHARGE;
+    assign covered_start[c] = balance_stay >= 2 * CHARGE;
+    assign positive[c] = bucket_nxt[c] > bucket_t'(0);
+
+    // A new isolation wins over a clear in the same cycle, and a clear of a
+    // channel still below its level isolates it again at once
+    assign babble_now[c] = (threshold[c] != '0) && (!isolated_r[c] || clear_isolation[c]) &&
         (sum_t'(bucket_nxt[c]) < level);
     assign isolated_nxt[c] = babble_now[c] || (isolated_r[c] && !clear_isolation[c]);
-    assign positive[c] = (bucket_r[c] > bucket_t'(0));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         bucket_r[c]       <= '0;
+        open_r[c]         <= '0;
         isolated_r[c]     <= 1'b0;
         babble_event_r[c] <= 1'b0;
       end else begin
         bucket_r[c]       <= bucket_nxt[c];
+        open_r[c]         <= open_nxt[c];
         isolated_r[c]     <= isolated_nxt[c];
         babble_event_r[c] <= babble_now[c];
       end
+    end
+  end
+
+  // Select the balance view by this cycle's take
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      covered[c] = started[c] ? covered_start[c] : covered_stay[c];
     end
   end
 
@@ -159,14 +204,16 @@ module ldg_sched
     end
   end
 
-  // Eligibility
+  // Eligibility for the pick presented next cycle
+  // Readiness and credit of a VC taken this cycle do not yet show the frame
+  // just started. The transmitter checks both again when it takes the pick.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       vc_eligible[v] = i_vc_ready[v] && i_credit_ok[v] &&
-          i_cfg.vc[v].slot_mask[slot_index_r] && (!isolated_r[v] || positive[v]);
+          i_cfg.vc[v].slot_mask[slot_index_r] && (!isolated_nxt[v] || covered[v]);
       vc_key[v] = {positive[v], i_cfg.vc[v].priority_level};
     end
-    bc_eligible = i_bc_ready && (!isolated_r[BCAST] || positive[BCAST]);
+    bc_eligible = i_bc_ready && (!isolated_nxt[BCAST] || covered[BCAST]);
   end
 
   // Keep the VCs with the best key, one key bit at a time
@@ -182,14 +229,16 @@ module ldg_sched
     end
   end
 
-  // Round-robin from the VC after the last one served
+  // Round-robin from the VC after the last one served, this cycle's take included
+  assign last_served = (i_pick_take && !pick_bcast_r) ? pick_vc_r : last_served_r;
+
   always_comb begin
     int   index;
     logic found;
     choice = '0;
     found  = 1'b0;
     for (int offset = 1; offset <= VCS; offset++) begin
-      index = int'(last_served_r) + offset;
+      index = int'(last_served) + offset;
       if (index >= VCS) begin
         index = index - VCS;
       end
@@ -212,8 +261,7 @@ module ldg_sched
     end
   end
 
-  // Hold the pick back for a cycle after a take, as inputs still show the old frame
-  assign pick_valid_nxt = !i_pick_take && (|grant);
+  assign pick_valid_nxt = |grant;
   assign pick_bcast_nxt = grant[BCAST];
   assign pick_vc_nxt = grant[BCAST] ? '0 : choice;
 
@@ -224,12 +272,10 @@ module ldg_sched
       pick_vc_r     <= '0;
       last_served_r <= vc_t'(VCS - 1);
     end else begin
-      pick_valid_r <= pick_valid_nxt;
-      pick_bcast_r <= pick_bcast_nxt;
-      pick_vc_r    <= pick_vc_nxt;
-      if (i_pick_take && !pick_bcast_r) begin
-        last_served_r <= pick_vc_r;
-      end
+      pick_valid_r  <= pick_valid_nxt;
+      pick_bcast_r  <= pick_bcast_nxt;
+      pick_vc_r     <= pick_vc_nxt;
+      last_served_r <= last_served;
     end
   end
 
@@ -246,11 +292,6 @@ module ldg_sched
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_take |-> o_pick_valid)
   else $error("pick taken while not valid");
-
-  // No stale pick right after a take
-  a_take_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_take |=> !o_pick_valid)
-  else $error("pick presented in the cycle after a take");
 
   // One grant at most, and one whenever a channel is eligible
   a_grant_onehot :
@@ -290,6 +331,54 @@ module ldg_sched
     a_babble_flag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) babble_event_r[c] |-> isolated_r[c])
     else $error("babble event without isolation");
+
+    // Open frames neither wrap nor go below zero
+    a_open_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+        !(open_stay[c] == open_t'(OPEN_MAX) && started[c]) && !(ended[c] && open_r[c] == '0))
+    else $error("open frame count of channel %0d out of range", c);
+
+    // An isolated channel starts a frame only with a full frame in its balance
+    a_isolated_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        started[c] && isolated_r[c] |->
+        sum_t'(bucket_r[c]) - sum_t'(open_r[c]) * sum_t'(256 * charge_words(c)) >=
+        sum_t'(256 * charge_words(c)))
+    else $error("isolated channel %0d started without a full frame in its balance", c);
+  end
+
+  // Track what an isolated channel has earned and started since its isolation
+  // Frames open at the isolation end first, since a channel's frames end in
+  // order, so their refunds are skipped.
+  longint earned_r[CHANNELS];
+  longint margin[CHANNELS];
+  int     early_open_r[CHANNELS];
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_reservation_check
+    localparam longint CHARGE_WORDS = longint'(charge_words(c));
+
+    assign margin[c] = earned_r[c] - (started[c] ? 256 * CHARGE_WORDS : 0) +
+        ((ended[c] && early_open_r[c] == 0) ? 256 * (CHARGE_WORDS - longint'(i_sent_words)) : 0);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !isolated_nxt[c] || babble_now[c]) begin
+        earned_r[c] <= 0;
+        early_open_r[c] <= int'(open_nxt[c]);
+      end else begin
+        earned_r[c] <= margin[c] + longint'(reservation[c]) * LANES;
+        if (i_link_reset) begin
+          early_open_r[c] <= 0;
+        end else if (ended[c] && early_open_r[c] != 0) begin
+          early_open_r[c] <= early_open_r[c] - 1;
+        end
+      end
+    end
+
+    // The frames started since the isolation never pass its earnings
+    a_reservation_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) isolated_r[c] |-> margin[c] >= 0)
+    else $error("isolated channel %0d started %0d words past its reservation", c,
+                (-margin[c] + 255) / 256);
   end
 `endif
 

@@ -518,6 +518,7 @@ module ldg_top
   ) u_sched (
       .i_clk(i_link_clk),
       .i_rst_n(i_link_rst_n),
+      .i_link_reset(link_reset),
       .i_cfg(cfg),
       .i_vc_ready(vc_ready),
       .i_credit_ok(credit_ok),

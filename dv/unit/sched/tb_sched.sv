@@ -13,6 +13,7 @@ module tb_sched
   localparam int CHANNELS = VCS + 1;
   localparam int BCAST = VCS;
   localparam int FRAME_WORDS = frame_words(LANES);
+  localparam int BCAST_ROWS = (BCAST_FRAME_WORDS + LANES - 1) / LANES;
   localparam longint CAP = 512 * FRAME_WORDS;
   localparam longint FLOOR = -(longint'(1) << 24);
   localparam int CYCLE_LIMIT = RANDOM_CYCLES + 200000;
@@ -20,6 +21,7 @@ module tb_sched
   // DUT ports
   logic clk = 1'b0;
   logic rst_n;
+  logic link_reset;
   link_cfg_t cfg;
   logic [VCS-1:0] vc_ready;
   logic [VCS-1:0] credit_ok;
@@ -43,6 +45,7 @@ module tb_sched
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_link_reset(link_reset),
       .i_cfg(cfg),
       .i_vc_ready(vc_ready),
       .i_credit_ok(credit_ok),
@@ -65,6 +68,7 @@ module tb_sched
 
   // Reference model state, written from the specification
   longint model_bucket[CHANNELS];
+  int model_open[CHANNELS];
   bit model_isolated[CHANNELS];
   bit model_event[CHANNELS];
   int model_slot;
@@ -80,6 +84,8 @@ module tb_sched
   bit take_always;
   int fixed_words;
   int fixed_delay;
+  int take_words;
+  int framer_free;
   bit clear_on_babble;
   logic [MAX_VCS-1:0] clear_request;
   bit clear_request_bcast;
@@ -104,6 +110,14 @@ module tb_sched
   int sent_total_words[CHANNELS];
   int event_count[CHANNELS];
   int event_cycle[CHANNELS];
+  int event_words[CHANNELS];
+
+  // Reservation kept by isolated channels: earned and started since isolation
+  longint isolated_earned[CHANNELS];
+  longint isolated_words[CHANNELS];
+  longint isolated_cycles;
+  longint reservation_checks;
+  longint lowest_margin[CHANNELS];
 
   task automatic fail(string reason);
     for (int c = 0; c < CHANNELS; c++) begin
@@ -133,14 +147,23 @@ module tb_sched
     return (c == BCAST) ? cfg.clear_bcast_isolation : cfg.clear_isolation[c];
   endfunction
 
-  function automatic bit model_eligible(int c);
-    bit allowed = !model_isolated[c] || model_bucket[c] > 0;
+  function automatic longint charge_of(int c);
+    return 256 * longint'((c == BCAST) ? BCAST_FRAME_WORDS : FRAME_WORDS);
+  endfunction
+
+  function automatic longint balance_of(int c);
+    return model_bucket[c] - longint'(model_open[c]) * charge_of(c);
+  endfunction
+
+  function automatic bit model_eligible(int c, int slot);
+    bit allowed = !model_isolated[c] || balance_of(c) >= charge_of(c);
     if (c == BCAST) return bc_ready && allowed;
-    return vc_ready[c] && credit_ok[c] && cfg.vc[c].slot_mask[model_slot] && allowed;
+    return vc_ready[c] && credit_ok[c] && cfg.vc[c].slot_mask[slot] && allowed;
   endfunction
 
   // Pick for the next frame from the current state and inputs
-  function automatic void model_pick(output bit valid, output bit bcast, output int vc);
+  function automatic void model_pick(output bit valid, output bit bcast, output int vc,
+                                     input int slot);
     int best = -1;
     int best_positive = 0;
     int best_priority = 0;
@@ -148,7 +171,7 @@ module tb_sched
     valid = 1'b0;
     bcast = 1'b0;
     vc = 0;
-    if (model_eligible(BCAST)) begin
+    if (model_eligible(BCAST, slot)) begin
       valid = 1'b1;
       bcast = 1'b1;
       return;
@@ -157,7 +180,7 @@ module tb_sched
       int positive;
       int distance;
       bit better;
-      if (!model_eligible(v)) continue;
+      if (!model_eligible(v, slot)) continue;
       positive = model_bucket[v] > 0;
       distance = (v - model_last - 1 + 2 * VCS) % VCS;
       if (best < 0) better = 1'b1;
@@ -179,21 +202,48 @@ module tb_sched
   endfunction
 
   // Advance the model over one clock edge
+  // The pick for the next cycle sees this cycle's take, end and isolation, but
+  // the readiness, credit and slot of this cycle.
   function automatic void model_step(output bit babble_any[CHANNELS]);
     bit next_valid;
     bit next_bcast;
     int next_vc;
-    model_pick(next_valid, next_bcast, next_vc);
+    int slot = model_slot;
     for (int c = 0; c < CHANNELS; c++) begin
       longint value = model_bucket[c] + reservation_of(c) * LANES;
       bit charged = sent_valid && (c == BCAST ? sent_bcast : (!sent_bcast && int'(sent_vc) == c));
+      bit started = pick_take && (c == BCAST ? pick_bcast : (!pick_bcast && int'(pick_vc) == c));
+      bit was_isolated = model_isolated[c];
       if (charged) value -= 256 * longint'(sent_words);
       if (value > CAP) value = CAP;
       if (value < FLOOR) value = FLOOR;
       model_bucket[c] = value;
-      babble_any[c] = threshold_of(c) != 0 && !model_isolated[c] && value < -256 * threshold_of(c);
+      model_open[c] += int'(started) - int'(charged);
+      if (link_reset) model_open[c] = 0;
+      babble_any[c] = threshold_of(c) != 0 && (!model_isolated[c] || clear_of(c)) &&
+          value < -256 * threshold_of(c);
       model_event[c] = babble_any[c];
       model_isolated[c] = babble_any[c] || (model_isolated[c] && !clear_of(c));
+
+      // Check the reservation of a channel isolated in this cycle
+      if (was_isolated && !clear_of(c)) begin
+        if (started) isolated_words[c] += 256 * longint'(take_words);
+        if (isolated_words[c] > isolated_earned[c]) begin
+          $display("TEST FAILED: channel %0d started %0d/256 words against %0d/256 earned",
+                   c, isolated_words[c], isolated_earned[c]);
+          $fatal(1, "isolated channel past its reservation");
+        end
+        if (isolated_earned[c] - isolated_words[c] < lowest_margin[c] && isolated_words[c] > 0) begin
+          lowest_margin[c] = isolated_earned[c] - isolated_words[c];
+        end
+        isolated_earned[c] += reservation_of(c) * LANES;
+        reservation_checks++;
+        isolated_cycles++;
+      end
+      if (babble_any[c] || !model_isolated[c]) begin
+        isolated_earned[c] = 0;
+        isolated_words[c]  = 0;
+      end
     end
     if (model_period_count + 1 >= int'(cfg.slot_period)) begin
       model_period_count = 0;
@@ -202,7 +252,8 @@ module tb_sched
       model_period_count++;
     end
     if (pick_take && !pick_bcast) model_last = int'(pick_vc);
-    expect_valid = next_valid && !pick_take;
+    model_pick(next_valid, next_bcast, next_vc, slot);
+    expect_valid = next_valid;
     expect_bcast = next_bcast;
     expect_vc = next_vc;
   endfunction
@@ -216,10 +267,14 @@ module tb_sched
     return threshold_of(c) != 0 && !model_isolated[c] && value < -256 * threshold_of(c);
   endfunction
 
+
   function automatic void model_reset();
     for (int c = 0; c < CHANNELS; c++) begin
       model_bucket[c] = 0;
+      model_open[c] = 0;
       model_isolated[c] = 1'b0;
+      isolated_earned[c] = 0;
+      isolated_words[c] = 0;
       model_event[c] = 1'b0;
     end
     model_slot = 0;
@@ -255,31 +310,41 @@ module tb_sched
       if (dut_event) begin
         event_count[c]++;
         event_cycle[c] = cycle;
+        event_words[c] = sent_total_words[c];
       end
     end
     checks++;
   endtask
 
   // Framer stand-in: take picks and report sent frames later
+  // Like the transmitter, it issues one row a cycle, takes the next pick when
+  // a frame's last row goes, and reports the end three to five cycles later.
   function automatic void drive_framer();
     frame_t frame;
+    int rows;
     pick_take = 1'b0;
-    if (pick_valid && (take_always || $urandom_range(99) < take_percent)) begin
+    if (pick_valid && cycle >= framer_free && (take_always || $urandom_range(99) < take_percent))
+    begin
       pick_take = 1'b1;
       takes.push_back('{cycle, pick_bcast, int'(pick_vc)});
       frame.bcast = pick_bcast;
       frame.vc = pick_bcast ? 0 : int'(pick_vc);
       frame.words = pick_bcast ? BCAST_FRAME_WORDS :
           (fixed_words > 0 ? fixed_words : $urandom_range(FRAME_WORDS, 1));
-      frame.due = cycle +
-          (fixed_delay >= 0 ? fixed_delay : $urandom_range(FRAME_WORDS / LANES + 2));
+      rows = (frame.words + LANES - 1) / LANES;
+      framer_free = cycle + rows;
+      frame.due = cycle + rows + 2 + (fixed_delay >= 0 ? fixed_delay : $urandom_range(2));
+      take_words = frame.words;
       in_flight.push_back(frame);
     end
     sent_valid = 1'b0;
     sent_bcast = 1'b0;
     sent_vc = '0;
     sent_words = '0;
-    if (in_flight.size() > 0 && in_flight[0].due <= cycle) begin
+    if (link_reset) begin
+      in_flight.delete();
+      framer_free = cycle + 1;
+    end else if (in_flight.size() > 0 && in_flight[0].due <= cycle) begin
       frame = in_flight.pop_front();
       sent_valid = 1'b1;
       sent_bcast = frame.bcast;
@@ -335,6 +400,7 @@ module tb_sched
   task automatic reset_all();
     @(negedge clk);
     rst_n = 1'b0;
+    link_reset = 1'b0;
     vc_ready = '0;
     credit_ok = '0;
     bc_ready = 1'b0;
@@ -344,6 +410,7 @@ module tb_sched
     clear_request_bcast = 1'b0;
     in_flight.delete();
     takes.delete();
+    framer_free = 0;
     repeat (4) @(posedge clk);
 
     // Release just after an edge, so the next step models the first live edge
@@ -359,8 +426,9 @@ module tb_sched
     take_always = 1'b1;
     take_percent = 100;
     fixed_words = 1;
-    fixed_delay = 1;
+    fixed_delay = 0;
     clear_on_babble = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) lowest_margin[c] = 64'h7FFF_FFFF_FFFF_FFFF;
   endtask
 
   function automatic int count_takes(bit bcast, int vc);
@@ -399,7 +467,9 @@ module tb_sched
     credit_ok = '1;
     bc_ready  = 1'b1;
     run(100);
-    if (count_takes(1, 0) != takes.size() || takes.size() < 40) fail("broadcast not first");
+    if (count_takes(1, 0) != takes.size() || takes.size() < 90 / BCAST_ROWS) begin
+      fail("broadcast not first");
+    end
     bc_ready = 1'b0;
     run(100);
     if (count_takes(1, 0) == takes.size()) fail("VCs not served after broadcast");
@@ -464,9 +534,9 @@ module tb_sched
   task automatic test_isolation();
     int words = 4;
     int threshold = 10;
-    int expected_frames = threshold / words + 1;
     int start;
-    int gained;
+    longint gained;
+    int takes_at_isolation;
     $display("sched: bucket arithmetic and isolation");
     cfg_default();
     for (int v = 0; v < VCS; v++) begin
@@ -475,18 +545,20 @@ module tb_sched
     end
     reset_all();
     fixed_words = words;
-    fixed_delay = 0;
     vc_ready[0] = 1'b1;
     credit_ok   = '1;
     run(300);
 
-    // Isolated after exactly the frame that passes the threshold
+    // Isolated at the end of exactly the frame that passes the threshold
     if (event_count[0] != 1) fail($sformatf("%0d babble events, expected 1", event_count[0]));
-    if (sent_count[0] != expected_frames) begin
-      fail($sformatf(
-           "%0d frames before isolation held VC 0, expected %0d", sent_count[0], expected_frames));
+    if (event_words[0] != words * (threshold / words + 1)) begin
+      fail($sformatf("isolated after %0d words, expected %0d", event_words[0],
+                     words * (threshold / words + 1)));
     end
     if (!isolated[0]) fail("VC 0 not isolated");
+    foreach (takes[i]) begin
+      if (takes[i].cycle >= event_cycle[0]) fail("VC 0 started a frame with no reservation");
+    end
 
     // Held to its reservation while isolated
     cfg.vc[0].reservation = 8'd2;
@@ -494,12 +566,12 @@ module tb_sched
     sent_total_words[0] = 0;
     run(4000);
     gained = 2 * LANES * (cycle - start);
-    if (256 * sent_total_words[0] > gained + 256 * words) begin
+    if (256 * sent_total_words[0] > gained) begin
       fail($sformatf(
            "isolated VC sent %0d words, reservation allows %0d", sent_total_words[0], gained / 256
            ));
     end
-    if (sent_total_words[0] * 256 < gained - 3072 - 2 * 256 * words) begin
+    if (256 * sent_total_words[0] < gained - 256 * (3 * FRAME_WORDS + 16 * words)) begin
       fail("isolated VC starved below its reservation");
     end
     $display("sched: isolated VC sent %0d words against %0d reserved", sent_total_words[0],
@@ -511,12 +583,21 @@ module tb_sched
     if (isolated[0]) fail("clear did not free VC 0");
     cfg.vc[0].reservation = 8'h00;
     run(300);
-    if (event_count[0] < 2) fail("VC 0 not isolated again after a clear");
+    if (event_count[0] != 2) fail("VC 0 not isolated again after a clear");
+
+    // A clear while the bucket is still below the threshold isolates again at once
+    clear_request[0] = 1'b1;
+    step();
+    if (!isolated[0]) fail("clear below the threshold freed VC 0");
+    step();
+    if (event_count[0] != 3) fail("clear below the threshold not counted again");
+    takes_at_isolation = count_takes(0, 0);
+    run(100);
+    if (count_takes(0, 0) != takes_at_isolation) fail("VC 0 started frames after a failed clear");
 
     // A clear in the cycle of a new isolation loses
     reset_all();
     fixed_words = words;
-    fixed_delay = 0;
     vc_ready[0] = 1'b1;
     credit_ok = '1;
     clear_on_babble = 1'b1;
@@ -528,12 +609,14 @@ module tb_sched
     cfg.bcast_reservation = 8'h00;
     cfg.bcast_threshold   = 16'd6;
     reset_all();
-    fixed_delay = 0;
     bc_ready = 1'b1;
     run(200);
     if (event_count[BCAST] != 1 || !bc_isolated) fail("broadcast channel not isolated");
-    if (sent_count[BCAST] != 3) begin
-      fail($sformatf("%0d broadcast frames before isolation, expected 3", sent_count[BCAST]));
+    if (event_words[BCAST] != 9) begin
+      fail($sformatf("broadcast isolated after %0d words, expected 9", event_words[BCAST]));
+    end
+    foreach (takes[i]) begin
+      if (takes[i].cycle >= event_cycle[BCAST]) fail("broadcast started with no reservation");
     end
 
     // Threshold zero turns detection off
@@ -545,6 +628,63 @@ module tb_sched
     credit_ok = '1;
     run(2000);
     if (isolated != '0) fail("isolation with threshold zero");
+  endtask
+
+  // A babbling VC and broadcast channel with short and long frames, back to
+  // back, and thresholds below one frame, where charging only at the frame end
+  // would overrun
+  task automatic test_babbling();
+    $display("sched: babbling sources against the isolation bound");
+    for (int round = 0; round < 6; round++) begin
+      // About 1/8 and 1/2 word per cycle, against one frame a cycle offered
+      int reserve = ((round < 3) ? 32 : 128) / LANES;
+      cfg_default();
+      for (int v = 0; v < VCS; v++) begin
+        cfg.vc[v].reservation = 8'(reserve);
+        cfg.vc[v].babble_threshold = 16'(1 + round);
+        cfg.vc[v].priority_level = (v == 0) ? 3'd7 : 3'(v);
+      end
+      cfg.bcast_reservation = 8'(reserve / 2);
+      cfg.bcast_threshold = 16'(2);
+      reset_all();
+      fixed_words = (round % 3 == 0) ? 1 : ((round % 3 == 1) ? FRAME_WORDS : 0);
+      vc_ready = VCS'(1);
+      credit_ok = '1;
+      for (int i = 0; i < 5000; i++) begin
+        bc_ready = (i % 50) < 10;
+        step();
+      end
+      for (int c = 0; c < CHANNELS; c++) begin
+        if ((c == 0 || c == BCAST) ? event_count[c] != 1 : event_count[c] != 0) begin
+          fail($sformatf("channel %0d isolated %0d times", c, event_count[c]));
+        end
+      end
+      $display("sched: round %0d, VC 0 sent %0d words, closest approach %0d/256 words", round,
+               sent_total_words[0], lowest_margin[0]);
+    end
+    if (reservation_checks < 1000) fail("isolation bound checked too rarely");
+  endtask
+
+  // A link reset drops the frames in flight and their charges
+  task automatic test_link_reset();
+    $display("sched: link reset with frames in flight");
+    cfg_default();
+    for (int v = 0; v < VCS; v++) cfg.vc[v].babble_threshold = 16'd100;
+    reset_all();
+    fixed_words = 2;
+    fixed_delay = 2;
+    vc_ready = '1;
+    credit_ok = '1;
+    bc_ready = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      run(37);
+      link_reset = 1'b1;
+      step();
+      link_reset = 1'b0;
+      if (u_dut.open_r[0] != 0 || u_dut.open_r[BCAST] != 0) fail("open frames left after a link reset");
+    end
+    bc_ready = 1'b0;
+    run(200);
   endtask
 
   // Slot masks
@@ -572,21 +712,33 @@ module tb_sched
     if (count_takes(0, 0) < 6) fail("VC 0 not served in its slots");
   endtask
 
-  // Back-to-back picks: one cycle to recompute after a take, no more
+  // Back-to-back picks: a frame can start in every cycle
   task automatic test_back_to_back();
+    int first;
+    int rows;
     $display("sched: back-to-back picks");
-    cfg_default();
-    for (int v = 0; v < VCS; v++) cfg.vc[v].reservation = 8'hFF;
-    reset_all();
-    vc_ready  = '1;
-    credit_ok = '1;
-    run(1000);
-    for (int i = 1; i < takes.size(); i++) begin
-      if (takes[i].cycle - takes[i-1].cycle != 2) begin
-        fail($sformatf("takes at cycles %0d and %0d", takes[i-1].cycle, takes[i].cycle));
+    for (int mode = 0; mode < 3; mode++) begin
+      cfg_default();
+      for (int v = 0; v < VCS; v++) cfg.vc[v].reservation = 8'hFF;
+      reset_all();
+      credit_ok = '1;
+      case (mode)
+        0: vc_ready = '1;
+        1: vc_ready = VCS'(1);
+        default: bc_ready = 1'b1;
+      endcase
+      rows = (mode == 2) ? BCAST_ROWS : 1;
+      run(1000);
+      first = takes[0].cycle;
+      for (int i = 1; i < takes.size(); i++) begin
+        if (takes[i].cycle - takes[i-1].cycle != rows) begin
+          fail($sformatf("takes at cycles %0d and %0d", takes[i-1].cycle, takes[i].cycle));
+        end
       end
+      if (takes.size() < 995 / rows) fail("pick rate below one a frame");
+      $display("sched: %s, %0d frames started in %0d cycles", mode == 0 ? "all VCs" :
+               (mode == 1 ? "one VC" : "broadcast"), takes.size(), cycle - first);
     end
-    if (takes.size() < 490) fail("pick rate below one every two cycles");
   endtask
 
   // Random traffic and settings against the model
@@ -619,6 +771,9 @@ module tb_sched
       end
       step();
 
+      // A far-end link reset now and then
+      link_reset = ($urandom_range(4999) == 0);
+
       // Software clears isolation now and then
       if ($urandom_range(299) == 0) begin
         clear_request = MAX_VCS'($urandom) & MAX_VCS'((1 << VCS) - 1);
@@ -643,6 +798,9 @@ module tb_sched
     checks = 0;
     cfg_default();
     rst_n = 1'b0;
+    link_reset = 1'b0;
+    isolated_cycles = 0;
+    reservation_checks = 0;
     vc_ready = '0;
     credit_ok = '0;
     bc_ready = 1'b0;
@@ -656,11 +814,14 @@ module tb_sched
     test_priority();
     test_round_robin();
     test_isolation();
+    test_babbling();
+    test_link_reset();
     test_slots();
     test_back_to_back();
     test_random();
 
-    $display("sched: %0d cycle checks against the model", checks);
+    $display("sched: %0d cycle checks against the model, %0d of the isolation bound", checks,
+             reservation_checks);
     $display("TEST PASSED");
     $finish;
   end
