@@ -558,7 +558,7 @@ first. Then a waiting broadcast message goes first unless the broadcast channel
 is held by isolation. Then the VCs are picked. A VC is eligible when its
 transmit buffer holds a full frame or a packet end, its credit covers a full
 frame, the current time slot is set in its slot mask, and it is not held by
-isolation. Among eligible VCs those with a positive balance (below) go first,
+isolation. Among eligible VCs those with a positive bucket (below) go first,
 then the higher ``PRIORITY`` value, then round-robin from the VC after the last
 one served.
 
@@ -586,8 +586,8 @@ floored at -2^24. A link reset seen from the far end leaves it as it is.
 The balance of a VC is its bucket less ``256 * FRAME_WORDS`` for every frame of
 the VC that has started and not yet ended. A frame is therefore charged a full
 ``FRAME_WORDS`` in the cycle it starts, and the words it did not carry come
-back when it ends. The pick uses the balance, so frames in flight count against
-their VC at once.
+back when it ends. The balance decides only whether an isolated VC may start a
+frame (below).
 
 The broadcast channel has its own bucket, reservation and threshold in the same
 form, with three words (one broadcast frame) in place of ``FRAME_WORDS``.
@@ -600,7 +600,8 @@ BABBLE and flagged in ISOLATION. An isolated VC is eligible only while its
 balance is at least ``256 * FRAME_WORDS``, until software clears its flag. A VC
 whose bucket is still below the threshold when its flag is cleared is isolated
 again in the same cycle and counted again. A threshold of zero turns detection
-off. The reservation is the rate a VC is expected to use, so a lone VC that
+off. Because every frame in flight holds a full ``FRAME_WORDS``, an isolated VC
+of short frames can fall below its reservation. The reservation is the rate a VC is expected to use, so a lone VC that
 runs far past it is isolated even on an idle link.
 
 An isolated VC never exceeds its reservation. For an isolated VC, let n be the
@@ -654,9 +655,27 @@ Broadcast channel
 -----------------
 
 A broadcast message is sent as a broadcast frame, numbered and retried like
-data, and needs no credit. Received messages enter a receive FIFO of 4
-messages. A message that arrives while the FIFO is full is dropped and counts
-once in BCAST_DROP. The transmit FIFO holds 4 messages.
+data, and needs no credit. The transmit FIFO holds 4 messages. Received
+messages enter a receive FIFO of 4 messages. A message that arrives while the
+receive FIFO is full or closed (below) is dropped and counts once in
+BCAST_DROP.
+
+Each FIFO crosses between the two clock domains. A reset of either domain
+empties both FIFOs, whatever the other domain does, and no overlap between the
+two resets is needed. The messages a FIFO held are discarded and not counted.
+A message that the link has already taken is no longer in the FIFO, and a
+reset of the user domain alone does not stop it. While
+either domain is in reset, and until both sides of a FIFO have re-based its
+pointers by a handshake after the later reset ends, the FIFO is closed:
+
+* ``o_bc_tx_ready`` or ``o_bc_rx_valid`` is low, and no message is taken for
+  the link or written from it.
+* A side that is not itself in reset closes within five cycles of its own
+  clock after the other domain enters reset. A message accepted at the port in
+  that time is discarded with the rest.
+* The ports open within 40 user clock cycles after the later reset ends. A
+  message held on ``i_bc_tx_valid`` from the first cycle after the reset is
+  accepted in the first cycle in which ``o_bc_tx_ready`` is high again.
 
 Lane sets
 ---------

@@ -1,14 +1,10 @@
 // Asynchronous FIFO
 
-// Pointers are Gray-coded and cross through ldg_sync. The pointer registers
-// are cleared only while both sides are in reset, so a reset of one side
-// alone keeps the contents: the reset side refuses transfers while in reset
-// and carries on from the same pointers afterwards, and the other side goes
-// on as before. Both resets must overlap by at least STAGES + 2 cycles of
-// the slower clock to empty the FIFO, as they do at power-up. A reset that
-// starts or ends while the other side is in reset, with a shorter overlap,
-// can clear one pointer only and corrupt the FIFO, so the reset controller
-// must avoid it.
+// Each side has its own reset. A reset never clears a pointer by itself. The
+// two sides close, re-base both pointers to zero and open again through a
+// handshake, so a reset of either side alone, or of both with any overlap,
+// empties the FIFO. The write side requests with one level and the read side
+// answers with its state, Gray-coded, so neither needs to see a pulse.
 
 module ldg_async_fifo #(
     parameter int WIDTH = 72,
@@ -30,43 +26,69 @@ module ldg_async_fifo #(
   localparam int DEPTH = 2 ** DEPTH_LOG2;
   localparam int POINTER_BITS = DEPTH_LOG2 + 1;
 
+  // The read side opens this long after it sees the request, so the re-based
+  // write pointer has crossed
+  localparam int SETTLE_CYCLES = STAGES + 2;
+  localparam int SETTLE_BITS = $clog2(SETTLE_CYCLES + 1);
+
   typedef logic [POINTER_BITS-1:0] pointer_t;
 
-  logic     [WIDTH-1:0] memory            [DEPTH];
+  typedef enum logic [1:0] {
+    WR_DOWN = 2'd0,
+    WR_UP   = 2'd1,
+    WR_OPEN = 2'd2
+  } wr_state_e;
 
-  logic                 wr_other_in_reset;
-  logic                 wr_clear;
-  pointer_t             wr_binary_r;
-  pointer_t             wr_binary_nxt;
-  pointer_t             wr_gray_r;
-  pointer_t             wr_rd_gray;
-  logic                 wr_full;
-  logic                 wr_push;
+  // Read states step through a Gray cycle, as the write side samples them
+  typedef enum logic [1:0] {
+    RD_DOWN  = 2'b00,
+    RD_READY = 2'b01,
+    RD_OPEN  = 2'b11,
+    RD_CLOSE = 2'b10
+  } rd_state_e;
 
-  logic                 rd_other_in_reset;
-  logic                 rd_clear;
-  pointer_t             rd_binary_r;
-  pointer_t             rd_binary_nxt;
-  pointer_t             rd_gray_r;
-  pointer_t             rd_wr_gray;
-  logic                 rd_empty;
-  logic                 rd_pop;
+  logic     [      WIDTH-1:0] memory             [DEPTH];
+
+  // Write side
+  wr_state_e                  wr_state_r;
+  wr_state_e                  wr_state_nxt;
+  logic                       wr_req_r;
+  rd_state_e                  wr_rd_state;
+  logic                       wr_rebase;
+  pointer_t                   wr_binary_r;
+  pointer_t                   wr_binary_nxt;
+  pointer_t                   wr_gray_r;
+  pointer_t                   wr_rd_gray;
+  logic                       wr_full;
+  logic                       wr_push;
+
+  // Read side
+  rd_state_e                  rd_state_r;
+  rd_state_e                  rd_state_nxt;
+  logic     [SETTLE_BITS-1:0] rd_settle_count_r;
+  logic                       rd_settled;
+  logic                       rd_req;
+  logic                       rd_rebase;
+  pointer_t                   rd_binary_r;
+  pointer_t                   rd_binary_nxt;
+  pointer_t                   rd_gray_r;
+  pointer_t                   rd_wr_gray;
+  logic                       rd_empty;
+  logic                       rd_pop;
 
   // Write side
 
-  // See whether the read side is in reset
+  // Synchronize the read state
   ldg_sync #(
-      .WIDTH(1),
+      .WIDTH(2),
       .STAGES(STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_wr_reset_sync (
+      .RESET_VALUE(RD_DOWN)
+  ) u_rd_state_sync (
       .i_clk  (i_wr_clk),
-      .i_rst_n(1'b1),
-      .i_data (!i_rd_rst_n),
-      .o_data (wr_other_in_reset)
+      .i_rst_n(i_wr_rst_n),
+      .i_data (rd_state_r),
+      .o_data (wr_rd_state)
   );
-
-  assign wr_clear = !i_wr_rst_n && wr_other_in_reset;
 
   ldg_sync #(
       .WIDTH(POINTER_BITS),
@@ -74,20 +96,61 @@ module ldg_async_fifo #(
       .RESET_VALUE('0)
   ) u_rd_pointer_sync (
       .i_clk  (i_wr_clk),
-      .i_rst_n(!wr_clear),
+      .i_rst_n(i_wr_rst_n),
       .i_data (rd_gray_r),
       .o_data (wr_rd_gray)
   );
 
+  // Step the write session
+  // A read state seen for one cycle only, while a read reset moves it two
+  // bits, at worst costs one more round of the handshake.
+  always_comb begin
+    wr_state_nxt = wr_state_r;
+    case (wr_state_r)
+      WR_DOWN: begin
+        if (wr_rd_state == RD_READY) begin
+          wr_state_nxt = WR_UP;
+        end
+      end
+      WR_UP: begin
+        if (wr_rd_state == RD_OPEN) begin
+          wr_state_nxt = WR_OPEN;
+        end else if (wr_rd_state != RD_READY) begin
+          wr_state_nxt = WR_DOWN;
+        end
+      end
+      WR_OPEN: begin
+        if (wr_rd_state != RD_OPEN) begin
+          wr_state_nxt = WR_DOWN;
+        end
+      end
+      default: wr_state_nxt = WR_DOWN;
+    endcase
+  end
+
+  // Raise the request a cycle after the re-base, so the pointer crosses first
+  always_ff @(posedge i_wr_clk) begin
+    if (!i_wr_rst_n) begin
+      wr_state_r <= WR_DOWN;
+      wr_req_r   <= 1'b0;
+    end else begin
+      wr_state_r <= wr_state_nxt;
+      wr_req_r   <= (wr_state_r != WR_DOWN) && (wr_state_nxt != WR_DOWN);
+    end
+  end
+
+  // Re-base on leaving DOWN, while the read side is seen re-based and closed
+  assign wr_rebase = (wr_state_r == WR_DOWN) && (wr_rd_state == RD_READY);
+
   // Full when the pointers differ in the top two Gray bits only
   assign wr_full = (wr_gray_r == {~wr_rd_gray[POINTER_BITS-1-:2], wr_rd_gray[POINTER_BITS-3:0]});
-  assign o_wr_ready = i_wr_rst_n && !wr_full;
+  assign o_wr_ready = (wr_state_r == WR_OPEN) && i_wr_rst_n && !wr_full;
   assign wr_push = i_wr_valid && o_wr_ready;
   assign wr_binary_nxt = wr_binary_r + pointer_t'(wr_push);
 
-  // Advance the write pointer
+  // Advance or re-base the write pointer
   always_ff @(posedge i_wr_clk) begin
-    if (wr_clear) begin
+    if (wr_rebase) begin
       wr_binary_r <= '0;
       wr_gray_r   <= '0;
     end else begin
@@ -105,19 +168,19 @@ module ldg_async_fifo #(
 
   // Read side
 
-  // See whether the write side is in reset
+  // Synchronize the request
+  // Resets to "requesting", so that a low request seen before this side's
+  // reset is not taken as the write side having closed since.
   ldg_sync #(
       .WIDTH(1),
       .STAGES(STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_rd_reset_sync (
+      .RESET_VALUE(1'b1)
+  ) u_rd_handshake_sync (
       .i_clk  (i_rd_clk),
-      .i_rst_n(1'b1),
-      .i_data (!i_wr_rst_n),
-      .o_data (rd_other_in_reset)
+      .i_rst_n(i_rd_rst_n),
+      .i_data (wr_req_r),
+      .o_data (rd_req)
   );
-
-  assign rd_clear = !i_rd_rst_n && rd_other_in_reset;
 
   ldg_sync #(
       .WIDTH(POINTER_BITS),
@@ -125,20 +188,67 @@ module ldg_async_fifo #(
       .RESET_VALUE('0)
   ) u_wr_pointer_sync (
       .i_clk  (i_rd_clk),
-      .i_rst_n(!rd_clear),
+      .i_rst_n(i_rd_rst_n),
       .i_data (wr_gray_r),
       .o_data (rd_wr_gray)
   );
 
+  // Count settling cycles while the request is high
+  always_ff @(posedge i_rd_clk) begin
+    if (!i_rd_rst_n) begin
+      rd_settle_count_r <= '0;
+    end else if (rd_state_r != RD_READY || !rd_req) begin
+      rd_settle_count_r <= '0;
+    end else if (!rd_settled) begin
+      rd_settle_count_r <= rd_settle_count_r + 1'b1;
+    end
+  end
+
+  assign rd_settled = (rd_settle_count_r == SETTLE_BITS'(SETTLE_CYCLES));
+
+  // Step the read session
+  always_comb begin
+    rd_state_nxt = rd_state_r;
+    case (rd_state_r)
+      RD_DOWN: begin
+        if (!rd_req) begin
+          rd_state_nxt = RD_READY;
+        end
+      end
+      RD_READY: begin
+        if (rd_req && rd_settled) begin
+          rd_state_nxt = RD_OPEN;
+        end
+      end
+      RD_OPEN: begin
+        if (!rd_req) begin
+          rd_state_nxt = RD_CLOSE;
+        end
+      end
+      default: rd_state_nxt = RD_DOWN;
+    endcase
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    if (!i_rd_rst_n) begin
+      rd_state_r <= RD_DOWN;
+    end else begin
+      rd_state_r <= rd_state_nxt;
+    end
+  end
+
+  // Re-base on leaving DOWN, once the write side is seen closed
+  assign rd_rebase = (rd_state_r == RD_DOWN) && !rd_req;
+
   assign rd_empty = (rd_gray_r == rd_wr_gray);
-  assign o_rd_valid = i_rd_rst_n && !rd_empty;
+  assign o_rd_valid = (rd_state_r == RD_OPEN) && i_rd_rst_n && !rd_empty;
   assign o_rd_data = memory[rd_binary_r[DEPTH_LOG2-1:0]];
   assign rd_pop = o_rd_valid && i_rd_ready;
   assign rd_binary_nxt = rd_binary_r + pointer_t'(rd_pop);
 
-  // Advance the read pointer
+  // Advance or re-base the read pointer
   always_ff @(posedge i_rd_clk) begin
-    if (rd_clear) begin
+    if (rd_rebase) begin
       rd_binary_r <= '0;
       rd_gray_r   <= '0;
     end else begin
@@ -153,26 +263,30 @@ module ldg_async_fifo #(
   end
 
 `ifndef SYNTHESIS
-  // Write pointer moves one Gray bit at a time
+  // Write pointer moves one Gray bit at a time while the read side may look
   a_wr_gray_step :
-  assert property (@(posedge i_wr_clk) disable iff (wr_clear) $countones(
-      wr_gray_r ^ $past(wr_gray_r)
-  ) <= 1)
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n)
+      $past(wr_state_r) == WR_OPEN |-> $countones(wr_gray_r ^ $past(wr_gray_r)) <= 1)
   else $error("write Gray pointer moved by more than one bit");
 
-  // Read pointer moves one Gray bit at a time
+  // Read pointer moves one Gray bit at a time while the write side may look
   a_rd_gray_step :
-  assert property (@(posedge i_rd_clk) disable iff (rd_clear) $countones(
-      rd_gray_r ^ $past(rd_gray_r)
-  ) <= 1)
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+      $past(rd_state_r) == RD_OPEN |-> $countones(rd_gray_r ^ $past(rd_gray_r)) <= 1)
   else $error("read Gray pointer moved by more than one bit");
+
+  // Pointers are re-based and equal when the read side opens
+  a_rd_open_empty :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+      rd_state_r == RD_READY && rd_state_nxt == RD_OPEN |-> rd_gray_r == '0 && rd_wr_gray == '0)
+  else $error("read side opened with pointers not re-based");
 
   // Presented entry holds until taken
   a_rd_hold :
   assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
-      o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
+      o_rd_valid && !i_rd_ready |=> !i_rd_rst_n || (o_rd_valid && $stable(
       o_rd_data
-  ))
+  )) || rd_state_r != RD_OPEN)
   else $error("read entry changed before it was taken");
 
   // No transfer while in reset
@@ -183,6 +297,18 @@ module ldg_async_fifo #(
   a_rd_reset_closed :
   assert property (@(posedge i_rd_clk) !i_rd_rst_n |-> !o_rd_valid)
   else $error("read side valid in reset");
+
+  // Write side open only while requesting
+  a_wr_open_requesting :
+  assert property (@(posedge i_wr_clk) disable iff (!i_wr_rst_n)
+      wr_state_r == WR_OPEN |-> wr_req_r)
+  else $error("write side open without a request");
+
+  // Read state moves one bit at a time outside reset
+  a_rd_state_step :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+      $past(i_rd_rst_n) |-> $countones(rd_state_r ^ $past(rd_state_r)) <= 1)
+  else $error("read state moved by more than one bit");
 `endif
 
 endmodule

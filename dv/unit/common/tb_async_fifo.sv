@@ -10,6 +10,10 @@ module tb_async_fifo #(
 
   localparam int CYCLE_LIMIT = 40 * TRANSFERS + 10000;
 
+  // Open state codes of the two sides of ldg_async_fifo
+  localparam logic [1:0] WR_OPEN = 2'd2;
+  localparam logic [1:0] RD_OPEN = 2'b11;
+
   typedef logic [WIDTH-1:0] data_t;
 
   logic  wr_clk = 1'b0;
@@ -32,6 +36,9 @@ module tb_async_fifo #(
   int    rd_cycles;
   int    wr_busy_percent;
   int    rd_busy_percent;
+  int    resets;
+  int    opens;
+  int    longest_closed;
 
   ldg_async_fifo #(
       .WIDTH(WIDTH),
@@ -86,12 +93,42 @@ module tb_async_fifo #(
     rd_ready <= ($urandom_range(99) < rd_busy_percent);
   end
 
+  // Empty the model once both sides are closed after a reset
+  // Nothing is read after that until the pointers are re-based, so whatever
+  // is still expected then was discarded.
+  bit flush_pending;
+  int closed_cycles;
+
+  always @(posedge rd_clk) begin
+    if (!wr_rst_n || !rd_rst_n) flush_pending = 1'b1;
+    if (flush_pending && u_dut.wr_state_r != WR_OPEN && u_dut.rd_state_r != RD_OPEN &&
+        wr_rst_n && rd_rst_n) begin
+      flushed += expected.size();
+      expected.delete();
+      flush_pending = 1'b0;
+    end
+  end
+
+  // Measure how long the read port stays closed once both resets are over
+  always @(posedge rd_clk) begin
+    if (!wr_rst_n || !rd_rst_n) begin
+      closed_cycles = 0;
+    end else if (u_dut.rd_state_r != RD_OPEN) begin
+      closed_cycles++;
+    end else if (closed_cycles != 0) begin
+      if (closed_cycles > longest_closed) longest_closed = closed_cycles;
+      closed_cycles = 0;
+      opens++;
+    end
+  end
+
   // Reset one side for a random number of its own cycles
   task automatic reset_write(int cycles);
     @(negedge wr_clk);
     wr_rst_n = 1'b0;
     repeat (cycles) @(negedge wr_clk);
     wr_rst_n = 1'b1;
+    resets++;
   endtask
 
   task automatic reset_read(int cycles);
@@ -99,6 +136,7 @@ module tb_async_fifo #(
     rd_rst_n = 1'b0;
     repeat (cycles) @(negedge rd_clk);
     rd_rst_n = 1'b1;
+    resets++;
   endtask
 
   task automatic run_until(int count);
@@ -108,6 +146,7 @@ module tb_async_fifo #(
   initial begin
     int seed = 1;
     int slow;
+    int offset;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     wr_period = 2 * $urandom_range(1500, 8000);
@@ -128,6 +167,10 @@ module tb_async_fifo #(
     wr_data = '0;
     wr_busy_percent = 70;
     rd_busy_percent = 70;
+    resets = 0;
+    opens = 0;
+    longest_closed = 0;
+    flushed = 0;
     #(slow * 8ps);
     wr_rst_n = 1'b1;
     rd_rst_n = 1'b1;
@@ -144,45 +187,46 @@ module tb_async_fifo #(
     wr_busy_percent = 90;
     rd_busy_percent = 60;
 
-    // Write side reset alone keeps the contents
+    // Write side reset alone empties the FIFO
     for (int k = 0; k < 10; k++) begin
       reset_write($urandom_range(1, 8));
       run_until(received + 50);
     end
-    $display("async_fifo: write resets done at %0d transfers", received);
+    $display("async_fifo: write resets done at %0d transfers, %0d emptied", received, flushed);
 
-    // Read side reset alone keeps the contents
+    // Read side reset alone empties the FIFO
     for (int k = 0; k < 10; k++) begin
       reset_read($urandom_range(1, 8));
       run_until(received + 50);
     end
-    $display("async_fifo: read resets done at %0d transfers", received);
+    $display("async_fifo: read resets done at %0d transfers, %0d emptied", received, flushed);
 
-    // Both sides reset together empties the FIFO
-    for (int k = 0; k < 5; k++) begin
-      @(negedge wr_clk);
-      wr_rst_n = 1'b0;
-      @(negedge rd_clk);
-      rd_rst_n = 1'b0;
-      flushed += expected.size();
-      expected.delete();
-      #(slow * 6ps);
-      @(negedge wr_clk);
-      wr_rst_n = 1'b1;
-      @(negedge rd_clk);
-      rd_rst_n = 1'b1;
+    // Both sides reset with any overlap, from none to complete
+    for (int k = 0; k < 12; k++) begin
+      offset = $urandom_range(0, 12);
+      fork
+        reset_write($urandom_range(1, 10));
+        begin
+          repeat (offset) @(negedge wr_clk);
+          reset_read($urandom_range(1, 10));
+        end
+      join
       run_until(received + 50);
     end
-    $display("async_fifo: joint resets done at %0d transfers", received);
+    $display("async_fifo: overlapping resets done at %0d transfers, %0d emptied", received,
+             flushed);
 
     run_until(TRANSFERS);
     wr_busy_percent = 0;
     rd_busy_percent = 100;
     #(slow * 20ps);
     if (expected.size() != 0) fail($sformatf("%0d entries never read", expected.size()));
-    if (sent != received + flushed) fail("transfers lost outside a joint reset");
-    $display("async_fifo: %0d sent, %0d received, %0d emptied by joint resets", sent, received,
-             flushed);
+    if (sent != received + flushed) fail("transfers lost outside a reset");
+    if (opens < 33) fail($sformatf("read side opened only %0d times after %0d resets", opens, resets));
+    if (longest_closed * rd_period > 40 * slow) fail("ports closed for over 40 cycles of the slower clock");
+    $display("async_fifo: %0d sent, %0d received, %0d emptied by resets", sent, received, flushed);
+    $display("async_fifo: %0d reopenings, longest closed time %0d read cycles", opens,
+             longest_closed);
     $display("TEST PASSED");
     $finish;
   end

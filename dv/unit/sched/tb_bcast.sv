@@ -80,6 +80,12 @@ module tb_bcast
   int rx_valid_percent;
   int rx_ready_percent;
   bit traffic_on;
+  int tx_flushed;
+  int rx_flushed;
+  bit tx_flush_pending;
+  bit rx_flush_pending;
+  int user_closed;
+  int longest_closed;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -115,6 +121,49 @@ module tb_bcast
       {bc_tx_channel, bc_tx_data} <= random_message();
     end
     bc_rx_ready <= $urandom_range(99) < rx_ready_percent;
+  end
+
+  // Empty a FIFO's model once both its sides are closed after a reset
+  // Nothing leaves a FIFO after that until its pointers are re-based, so
+  // whatever is still expected then was discarded.
+  function automatic bit fifo_closed(bit tx);
+    if (tx) begin
+      return u_dut.u_tx_fifo.wr_state_r != u_dut.u_tx_fifo.WR_OPEN &&
+          u_dut.u_tx_fifo.rd_state_r != u_dut.u_tx_fifo.RD_OPEN;
+    end
+    return u_dut.u_rx_fifo.wr_state_r != u_dut.u_rx_fifo.WR_OPEN &&
+        u_dut.u_rx_fifo.rd_state_r != u_dut.u_rx_fifo.RD_OPEN;
+  endfunction
+
+  always @(posedge link_clk) begin
+    if (!user_rst_n || !link_rst_n) begin
+      tx_flush_pending = 1'b1;
+      rx_flush_pending = 1'b1;
+    end else begin
+      if (tx_flush_pending && fifo_closed(1)) begin
+        tx_flushed += tx_expected.size();
+        tx_expected.delete();
+        tx_flush_pending = 1'b0;
+      end
+      if (rx_flush_pending && fifo_closed(0)) begin
+        rx_flushed += rx_expected.size();
+        rx_expected.delete();
+        rx_flush_pending = 1'b0;
+      end
+    end
+  end
+
+  // Measure how long the user ports stay closed once both resets are over
+  always @(posedge user_clk) begin
+    if (!user_rst_n || !link_rst_n) begin
+      user_closed = 0;
+    end else if (u_dut.u_tx_fifo.wr_state_r != u_dut.u_tx_fifo.WR_OPEN ||
+                 u_dut.u_rx_fifo.rd_state_r != u_dut.u_rx_fifo.RD_OPEN) begin
+      user_closed++;
+    end else if (user_closed != 0) begin
+      if (user_closed > longest_closed) longest_closed = user_closed;
+      user_closed = 0;
+    end
   end
 
   // Link side: take transmit messages, offer received ones
@@ -157,6 +206,69 @@ module tb_bcast
       rx_sent++;
     end
   end
+
+  // Reset the user domain, then offer a message in the first cycle after
+  task automatic reset_user(int cycles);
+    @(posedge user_clk);
+    #1;
+    user_rst_n = 1'b0;
+    repeat (cycles) @(posedge user_clk);
+    #1;
+    user_rst_n = 1'b1;
+  endtask
+
+  task automatic reset_link(int cycles);
+    @(posedge link_clk);
+    #1;
+    link_rst_n = 1'b0;
+    repeat (cycles) @(posedge link_clk);
+    #1;
+    link_rst_n = 1'b1;
+  endtask
+
+  // A message held on the transmit port from the first cycle after a reset
+  // goes through once the ports open, and a message arriving from the link in
+  // the first cycle after a link reset finds the FIFO closed and is counted
+  task automatic first_cycle_access();
+    int drops;
+    int wait_cycles;
+    $display("bcast: access in the first cycle after each reset");
+    traffic_on = 1'b0;
+    take_percent = 100;
+    rx_ready_percent = 100;
+    repeat (40) @(posedge user_clk);
+    for (int which = 0; which < 2; which++) begin
+      if (which == 0) reset_user(5);
+      else reset_link(5);
+      force bc_tx_valid = 1'b1;
+      wait_cycles = 0;
+      do begin
+        @(posedge user_clk);
+        wait_cycles++;
+      end while (!bc_tx_ready);
+      #1;
+      release bc_tx_valid;
+      bc_tx_valid = 1'b0;
+      repeat (40) @(posedge link_clk);
+      if (tx_expected.size() != 0) fail("message offered at reset end not taken by the link");
+      $display("bcast: %s reset, held message accepted after %0d user cycles",
+               which == 0 ? "user" : "link", wait_cycles);
+    end
+
+    drops = rx_dropped;
+    reset_link(5);
+    #1;
+    rx_msg_valid = 1'b1;
+    {rx_msg_channel, rx_msg_data} = random_message();
+    rx_offered.push_back({rx_msg_channel, rx_msg_data});
+    rx_offered_cycle.push_back(link_cycles);
+    rx_sent++;
+    repeat (4) @(posedge link_clk);
+    if (rx_dropped != drops + 1) fail("message in the first cycle after a link reset not dropped");
+    repeat (60) @(posedge link_clk);
+    traffic_on = 1'b1;
+    drain();
+  endtask
 
   task automatic drain();
     traffic_on = 1'b0;
@@ -215,25 +327,41 @@ module tb_bcast
     rx_valid_percent = 10;
     rx_ready_percent = 50;
 
-    // User reset alone in mid-traffic
-    $display("bcast: user reset alone");
-    repeat (300) @(posedge user_clk);
-    @(posedge user_clk);
-    user_rst_n <= 1'b0;
-    repeat (6) @(posedge user_clk);
-    user_rst_n <= 1'b1;
-    repeat (500) @(posedge user_clk);
-    drain();
+    // Each reset alone in mid-traffic, then both with small offsets
+    for (int round = 0; round < 8; round++) begin
+      $display("bcast: user reset alone, round %0d", round);
+      repeat ($urandom_range(100, 300)) @(posedge user_clk);
+      reset_user($urandom_range(4, 10));
+      repeat (200) @(posedge user_clk);
+      drain();
 
-    // Link reset alone in mid-traffic
-    $display("bcast: link reset alone");
-    repeat (300) @(posedge link_clk);
-    @(posedge link_clk);
-    link_rst_n <= 1'b0;
-    repeat (6) @(posedge link_clk);
-    link_rst_n <= 1'b1;
-    repeat (500) @(posedge link_clk);
-    drain();
+      $display("bcast: link reset alone, round %0d", round);
+      repeat ($urandom_range(100, 300)) @(posedge link_clk);
+      reset_link($urandom_range(4, 10));
+      repeat (200) @(posedge link_clk);
+      drain();
+
+      $display("bcast: overlapping resets, round %0d", round);
+      repeat ($urandom_range(100, 300)) @(posedge link_clk);
+      fork
+        reset_user($urandom_range(4, 8));
+        begin
+          repeat ($urandom_range(0, 12)) @(posedge link_clk);
+          reset_link($urandom_range(4, 8));
+        end
+      join
+      repeat (200) @(posedge user_clk);
+      drain();
+    end
+    $display("bcast: %0d transmit and %0d receive messages emptied by resets", tx_flushed,
+             rx_flushed);
+    $display("bcast: user ports closed for at most %0d user cycles after a reset",
+             longest_closed);
+    if (tx_flushed == 0 || rx_flushed == 0) fail("resets in mid-traffic emptied nothing");
+    if (longest_closed > 40) fail("user ports closed for more than 40 cycles after a reset");
+
+    // Transfers offered in the first cycle after each reset ends
+    first_cycle_access();
 
     $display("bcast: %0d transmit messages in total", tx_sent);
     $display("TEST PASSED");
