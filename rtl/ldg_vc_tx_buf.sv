@@ -85,6 +85,8 @@ module ldg_vc_tx_buf
   logic ram_rd_en;
   logic [RAM_ADDR_BITS-1:0] ram_rd_addr;
   logic [RAM_WIDTH-1:0] ram_rd_data;
+  logic ram_rd_capture;
+  logic [RAM_WIDTH-1:0] ram_rd_code_r;
   logic [LANES-1:0][WORD_BITS-1:0] dec_words;
   sideband_t dec_sideband;
   logic dec_corrected;
@@ -212,6 +214,14 @@ module ldg_vc_tx_buf
       .o_rd_data(ram_rd_data)
   );
 
+  // Register the RAM output ahead of the decoder
+  // The macro read access alone takes most of the link clock period.
+  always_ff @(posedge i_link_clk) begin
+    if (ram_rd_capture) begin
+      ram_rd_code_r <= ram_rd_data;
+    end
+  end
+
   // Decode the row
   /* verilator lint_off PINCONNECTEMPTY */
   ldg_row_dec #(
@@ -219,7 +229,7 @@ module ldg_vc_tx_buf
       .WORD_BITS(WORD_BITS),
       .SIDEBAND_BITS(SIDEBAND_BITS)
   ) u_dec (
-      .i_code         (ram_rd_data),
+      .i_code         (ram_rd_code_r),
       .o_words        (dec_words),
       .o_sideband     (dec_sideband),
       .o_word_fail    (),
@@ -240,40 +250,41 @@ module ldg_vc_tx_buf
       .BYTE_INDEX_BITS(BYTE_INDEX_BITS),
       .ROW_BYTES_BITS(ROW_BYTES_BITS)
   ) u_read (
-      .i_clk          (i_link_clk),
-      .i_rst_n        (i_link_rst_n),
-      .i_open         (link_open),
-      .i_flush        (link_flush),
-      .i_flush_settled(link_flush_settled),
-      .i_release      (link_release),
-      .i_settle_start (link_settle_start),
-      .o_flush_done   (link_flush_done),
-      .i_written      (link_written),
-      .i_last_flags   (last_flags),
-      .i_drop_mask    (drop_mask),
-      .o_retired      (link_retired),
-      .i_link_reset   (i_link_reset),
-      .i_frame_rows   (i_frame_rows),
-      .o_vc_ready     (o_vc_ready),
-      .i_rd_en        (i_rd_en),
-      .i_rd_vc        (VC_INDEX_BITS'(i_rd_vc)),
-      .o_rd_last_ahead(o_rd_last_ahead),
-      .o_rd_valid     (o_rd_valid),
-      .o_rd_data      (o_rd_data),
-      .o_rd_last      (o_rd_last),
-      .o_rd_bytes     (o_rd_bytes),
-      .o_rd_user_error(o_rd_user_error),
-      .o_rd_corrected (o_rd_corrected),
-      .o_rd_fail      (o_rd_fail),
-      .o_drop_event   (o_drop_event),
-      .o_ram_rd_en    (ram_rd_en),
-      .o_ram_rd_addr  (ram_rd_addr),
-      .i_dec_words    (dec_words),
-      .i_dec_last     (dec_sideband.last),
-      .i_dec_bytes_m1 (dec_sideband.bytes_m1),
-      .i_dec_user     (dec_sideband.user),
-      .i_dec_corrected(dec_corrected),
-      .i_dec_fail     (dec_fail)
+      .i_clk           (i_link_clk),
+      .i_rst_n         (i_link_rst_n),
+      .i_open          (link_open),
+      .i_flush         (link_flush),
+      .i_flush_settled (link_flush_settled),
+      .i_release       (link_release),
+      .i_settle_start  (link_settle_start),
+      .o_flush_done    (link_flush_done),
+      .i_written       (link_written),
+      .i_last_flags    (last_flags),
+      .i_drop_mask     (drop_mask),
+      .o_retired       (link_retired),
+      .i_link_reset    (i_link_reset),
+      .i_frame_rows    (i_frame_rows),
+      .o_vc_ready      (o_vc_ready),
+      .i_rd_en         (i_rd_en),
+      .i_rd_vc         (VC_INDEX_BITS'(i_rd_vc)),
+      .o_rd_last_ahead (o_rd_last_ahead),
+      .o_rd_valid      (o_rd_valid),
+      .o_rd_data       (o_rd_data),
+      .o_rd_last       (o_rd_last),
+      .o_rd_bytes      (o_rd_bytes),
+      .o_rd_user_error (o_rd_user_error),
+      .o_rd_corrected  (o_rd_corrected),
+      .o_rd_fail       (o_rd_fail),
+      .o_drop_event    (o_drop_event),
+      .o_ram_rd_en     (ram_rd_en),
+      .o_ram_rd_addr   (ram_rd_addr),
+      .o_ram_rd_capture(ram_rd_capture),
+      .i_dec_words     (dec_words),
+      .i_dec_last      (dec_sideband.last),
+      .i_dec_bytes_m1  (dec_sideband.bytes_m1),
+      .i_dec_user      (dec_sideband.user),
+      .i_dec_corrected (dec_corrected),
+      .i_dec_fail      (dec_fail)
   );
 
 `ifndef SYNTHESIS

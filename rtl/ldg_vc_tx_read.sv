@@ -45,9 +45,10 @@ module ldg_vc_tx_read
     output logic                                     o_rd_fail,
     output logic [           VCS-1:0]                o_drop_event,
 
-    // RAM read, decoded one cycle after the address
+    // RAM read, its output registered and then decoded two cycles after the address
     output logic                                      o_ram_rd_en,
     output logic [  RAM_ADDR_BITS-1:0]                o_ram_rd_addr,
+    output logic                                      o_ram_rd_capture,
     input  logic [          LANES-1:0][WORD_BITS-1:0] i_dec_words,
     input  logic                                      i_dec_last,
     input  logic [BYTE_INDEX_BITS-1:0]                i_dec_bytes_m1,
@@ -113,12 +114,6 @@ module ldg_vc_tx_read
   flight_t s2_r;
   flight_t s1_nxt;
   logic rewind;
-  logic [LANES-1:0][WORD_BITS-1:0] s2_words_r;
-  logic [BYTE_INDEX_BITS-1:0] s2_bytes_m1_r;
-  logic s2_user_r;
-  logic s2_corrected_r;
-  logic s2_fail_r;
-  logic s2_sideband_last_r;
 
   assign active = i_open || i_flush;
 
@@ -135,7 +130,7 @@ module ldg_vc_tx_read
   end
 
   // Find rows of each VC in flight
-  assign rewind = s2_r.valid && !s2_r.cancel && s2_fail_r;
+  assign rewind = s2_r.valid && !s2_r.cancel && i_dec_fail;
 
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
@@ -207,24 +202,16 @@ module ldg_vc_tx_read
     s2_r.packets <= s1_r.packets;
   end
 
-  // Register the decoded row
-  always_ff @(posedge i_clk) begin
-    s2_words_r <= i_dec_words;
-    s2_bytes_m1_r <= i_dec_bytes_m1;
-    s2_user_r <= i_dec_user;
-    s2_corrected_r <= i_dec_corrected;
-    s2_fail_r <= i_dec_fail;
-    s2_sideband_last_r <= i_dec_last;
-  end
+  assign o_ram_rd_capture = s1_r.valid;
 
-  // Return the row
+  // Return the row as it leaves the decoder
   assign o_rd_valid = s2_r.valid;
-  assign o_rd_data = s2_words_r;
+  assign o_rd_data = i_dec_words;
   assign o_rd_last = s2_r.last;
-  assign o_rd_bytes = ROW_BYTES_BITS'(s2_bytes_m1_r) + 1'b1;
-  assign o_rd_user_error = (s2_user_r && s2_r.last) || s2_r.orphan_end;
-  assign o_rd_fail = s2_r.valid && !s2_r.cancel && s2_fail_r;
-  assign o_rd_corrected = s2_r.valid && !s2_r.cancel && s2_corrected_r && !s2_fail_r;
+  assign o_rd_bytes = ROW_BYTES_BITS'(i_dec_bytes_m1) + 1'b1;
+  assign o_rd_user_error = (i_dec_user && s2_r.last) || s2_r.orphan_end;
+  assign o_rd_fail = s2_r.valid && !s2_r.cancel && i_dec_fail;
+  assign o_rd_corrected = s2_r.valid && !s2_r.cancel && i_dec_corrected && !i_dec_fail;
 
   // Scan committed rows for packet ends
   always_ff @(posedge i_clk) begin
@@ -353,7 +340,7 @@ module ldg_vc_tx_read
   // Stored last flag matches the flop copy
   a_last_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_r.valid && !s2_fail_r && !s2_r.orphan_end |-> s2_sideband_last_r == s2_r.last)
+      s2_r.valid && !i_dec_fail && !s2_r.orphan_end |-> i_dec_last == s2_r.last)
   else $error("stored last flag differs from its flop copy");
 
   for (genvar v = 0; v < VCS; v++) begin : g_check

@@ -111,6 +111,21 @@ module tb_vc_tx_buf #(
     $fatal(1, reason);
   endfunction
 
+  // Ports close within four user cycles of a link domain reset
+  // The reset reaches the user side through a two-stage synchronizer.
+  int link_reset_user_cycles;
+
+  always @(posedge user_clk) begin
+    if (link_rst_n) begin
+      link_reset_user_cycles <= 0;
+    end else begin
+      link_reset_user_cycles <= link_reset_user_cycles + 1;
+      if (link_reset_user_cycles >= 4 && tx_tready != '0) begin
+        fail("port ready with the link domain in reset");
+      end
+    end
+  end
+
   // Cycle watchdog
   int link_cycles;
   always @(posedge link_clk) begin
@@ -552,6 +567,8 @@ module tb_vc_tx_buf #(
       for (int vc = 0; vc < VCS; vc++) begin
         if (source_active[vc] || tx_tvalid[vc]) busy = 1'b1;
         foreach (expected[vc][i]) if (expected[vc][i].id >= skippable_below[vc]) busy = 1'b1;
+        // Every row written, sent or discarded, must be free again
+        if (u_dut.user_written[vc] != u_dut.user_retired[vc]) busy = 1'b1;
       end
       if (!busy && flight.size() == 0) begin
         for (int vc = 0; vc < VCS; vc++) begin
@@ -563,8 +580,10 @@ module tb_vc_tx_buf #(
       waited++;
       if (waited > limit) begin
         for (int vc = 0; vc < VCS; vc++) begin
-          $display("  VC %0d: %0d packets waiting, source active %0b, ready %0b", vc,
-                   expected[vc].size(), source_active[vc], vc_ready[vc]);
+          $display(
+              "  VC %0d: %0d packets waiting, source active %0b, ready %0b, %0d rows not freed",
+              vc, expected[vc].size(), source_active[vc], vc_ready[vc],
+              u_dut.user_written[vc] - u_dut.user_retired[vc]);
         end
         fail("packets not delivered");
       end
