@@ -582,29 +582,66 @@ VC buffers
 ----------
 
 The transmit buffer holds ``TX_REGION_ROWS`` rows per VC and the receive buffer
-``RX_REGION_ROWS``. Each row carries its data and a sideband (last flag, valid
-bytes, error flag and a packet toggle bit that flips at every packet), each
-protected by SECDED.
+``RX_REGION_ROWS``. A row holds ``LANES`` words and a sideband. Each word and
+the sideband is stored as its own SECDED codeword, words from the lowest bit
+of the row upwards and the sideband above them.
 
-SECDED is an extended Hamming code over each 32-bit word and over the sideband.
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Word codeword
+     - Sideband fields, from bit 0
+   * - transmit
+     - 32-bit word, 39 bits
+     - last flag, valid bytes minus one, user error flag
+   * - receive
+     - 32-bit word with the packet toggle as bit 32, 40 bits
+     - last flag, valid bytes, error flag, packet toggle
+
+The packet toggle flips at every packet of a VC, so two rows with different
+toggles belong to different packets.
+
+SECDED is an extended Hamming code over each codeword's data bits.
 Hamming positions 1 to N hold check bits at the powers of two and data bits in
 ascending order elsewhere. The check bit at position 2^i is the even parity of
 the data positions whose index has bit i set. Bit 0 of the stored code is the
-even parity of positions 1 to N. A single-bit error is corrected and counts
-once in EDAC_CORRECT per row. A double-bit error is uncorrectable and counts
-once in EDAC_FAIL per row.
+even parity of positions 1 to N. A single-bit error is corrected. A double-bit
+error is uncorrectable. A row counts once in EDAC_CORRECT when one or more of
+its codewords was corrected and none is uncorrectable, and once in EDAC_FAIL
+when any of its codewords is uncorrectable. Corrected data is delivered intact.
 
 An uncorrectable row in the receive buffer ends the packet with an error end
 beat in its place and discards the rest of the packet, row by row, until the
-toggle bit changes. The discard goes on while the user stalls, it works when
-the damaged row was the packet's last, and every discarded row is freed.
+toggle changes. The discard goes on while the user stalls, it works when the
+damaged row was the packet's last, and every discarded row is freed. A row
+takes its toggle from the sideband when the sideband decodes, and otherwise
+from the lowest word that decodes. The rules for a row with an uncorrectable
+sideband follow from this:
+
+- its last flag and byte count are lost, so it ends its packet with an error
+  end beat and the discard starts, even when it was the packet's last row. The
+  next packet's first row then has the other toggle and ends the discard at
+  once, so that packet is delivered whole.
+- a row met by a discard whose toggle differs from the discarded packet's ends
+  the discard, and is then read as the first row of the next packet, so a
+  damaged first row ends that packet with an error end beat of its own.
+- a row with no codeword that decodes has no toggle and is taken as part of
+  the packet being discarded.
 
 An uncorrectable row in the transmit buffer is sent as read and its frame ends
 with EEP right after it. The rest of the packet is discarded from the transmit
-buffer until the toggle bit changes.
+buffer and its rows are freed. Packet ends in the transmit buffer are also kept
+outside the RAM, so the discard stops at the right row even when the damaged
+row was the packet's last.
 
 A transmit port accepts a beat when its buffer has a free row. A receive port
 presents beats in order, and a stalled port holds up no other VC.
+
+A reset of the link domain reaches the user side of a buffer through a
+synchronizer, so its ports close within four user clock cycles after the link
+domain enters reset. A beat taken or presented in those cycles is part of the
+traffic cut by the reset, as described under Resets.
 
 Broadcast channel
 -----------------

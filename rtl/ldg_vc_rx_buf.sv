@@ -47,8 +47,9 @@ module ldg_vc_rx_buf
   localparam int RAM_ADDR_BITS = $clog2(RAM_WORDS);
   localparam int VC_INDEX_BITS = (VCS > 1) ? $clog2(VCS) : 1;
   localparam int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1);
+  localparam int STORED_WORD_BITS = WORD_BITS + 1;
   localparam int SIDEBAND_BITS = ROW_BYTES_BITS + 3;
-  localparam int RAM_WIDTH = LANES * secded_width(WORD_BITS) + secded_width(SIDEBAND_BITS);
+  localparam int RAM_WIDTH = LANES * secded_width(STORED_WORD_BITS) + secded_width(SIDEBAND_BITS);
 
   typedef logic [CREDIT_BITS-1:0] count_t;
 
@@ -58,6 +59,11 @@ module ldg_vc_rx_buf
     logic [ROW_BYTES_BITS-1:0] bytes;
     logic last;
   } sideband_t;
+
+  typedef struct packed {
+    logic toggle;
+    logic [WORD_BITS-1:0] data;
+  } stored_word_t;
 
   // Session
   logic user_req;
@@ -83,12 +89,17 @@ module ldg_vc_rx_buf
 
   // RAM ports
   logic [RAM_ADDR_BITS-1:0] ram_wr_addr;
+  stored_word_t [LANES-1:0] ram_wr_words;
   sideband_t ram_wr_sideband;
   logic [RAM_WIDTH-1:0] ram_wr_data;
   logic ram_rd_en;
   logic [RAM_ADDR_BITS-1:0] ram_rd_addr;
   logic [RAM_WIDTH-1:0] ram_rd_data;
-  logic [LANES-1:0][WORD_BITS-1:0] dec_words;
+  logic ram_rd_capture;
+  logic [RAM_WIDTH-1:0] ram_rd_code_r;
+  stored_word_t [LANES-1:0] dec_words;
+  logic [LANES-1:0][WORD_BITS-1:0] dec_data;
+  logic [LANES-1:0] dec_word_toggle;
   sideband_t dec_sideband;
   logic [LANES-1:0] dec_word_fail;
   logic dec_sideband_fail;
@@ -173,12 +184,21 @@ module ldg_vc_rx_buf
   assign ram_wr_sideband.bytes = i_wr_bytes;
   assign ram_wr_sideband.last  = i_wr_last;
 
+  // Copy the packet toggle into every word
+  // The flush can then place a row whose sideband is uncorrectable.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      ram_wr_words[lane].toggle = ram_wr_sideband.toggle;
+      ram_wr_words[lane].data   = i_wr_data[lane];
+    end
+  end
+
   ldg_row_enc #(
       .WORDS(LANES),
-      .WORD_BITS(WORD_BITS),
+      .WORD_BITS(STORED_WORD_BITS),
       .SIDEBAND_BITS(SIDEBAND_BITS)
   ) u_enc (
-      .i_words   (i_wr_data),
+      .i_words   (ram_wr_words),
       .i_sideband(ram_wr_sideband),
       .o_code    (ram_wr_data)
   );
@@ -223,14 +243,22 @@ module ldg_vc_rx_buf
     );
   end
 
+  // Register the RAM output ahead of the decoder
+  // The macro read access alone takes most of the user clock period.
+  always_ff @(posedge i_user_clk) begin
+    if (ram_rd_capture) begin
+      ram_rd_code_r <= ram_rd_data;
+    end
+  end
+
   // Decode the row
   /* verilator lint_off PINCONNECTEMPTY */
   ldg_row_dec #(
       .WORDS(LANES),
-      .WORD_BITS(WORD_BITS),
+      .WORD_BITS(STORED_WORD_BITS),
       .SIDEBAND_BITS(SIDEBAND_BITS)
   ) u_dec (
-      .i_code         (ram_rd_data),
+      .i_code         (ram_rd_code_r),
       .o_words        (dec_words),
       .o_sideband     (dec_sideband),
       .o_word_fail    (dec_word_fail),
@@ -239,6 +267,13 @@ module ldg_vc_rx_buf
       .o_fail         ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      dec_data[lane] = dec_words[lane].data;
+      dec_word_toggle[lane] = dec_words[lane].toggle;
+    end
+  end
 
   // User side
   ldg_vc_rx_read #(
@@ -259,13 +294,15 @@ module ldg_vc_rx_buf
       .o_retired          (user_retired),
       .o_ram_rd_en        (ram_rd_en),
       .o_ram_rd_addr      (ram_rd_addr),
-      .i_dec_words        (dec_words),
+      .o_ram_rd_capture   (ram_rd_capture),
+      .i_dec_words        (dec_data),
       .i_dec_last         (dec_sideband.last),
       .i_dec_bytes        (dec_sideband.bytes),
       .i_dec_error        (dec_sideband.error),
       .i_dec_toggle       (dec_sideband.toggle),
+      .i_dec_word_toggle  (dec_word_toggle),
       .i_dec_corrected    (dec_corrected),
-      .i_dec_word_fail    (|dec_word_fail),
+      .i_dec_word_fail    (dec_word_fail),
       .i_dec_sideband_fail(dec_sideband_fail),
       .o_rx_tvalid        (o_rx_tvalid),
       .i_rx_tready        (i_rx_tready),

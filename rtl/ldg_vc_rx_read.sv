@@ -23,16 +23,18 @@ module ldg_vc_rx_read
     input  logic [VCS-1:0][COUNT_BITS-1:0] i_visible,
     output logic [VCS-1:0][COUNT_BITS-1:0] o_retired,
 
-    // RAM read, decoded one cycle after the address
+    // RAM read, its output registered and then decoded two cycles after the address
     output logic                                     o_ram_rd_en,
     output logic [ RAM_ADDR_BITS-1:0]                o_ram_rd_addr,
+    output logic                                     o_ram_rd_capture,
     input  logic [         LANES-1:0][WORD_BITS-1:0] i_dec_words,
     input  logic                                     i_dec_last,
     input  logic [ROW_BYTES_BITS-1:0]                i_dec_bytes,
     input  logic                                     i_dec_error,
     input  logic                                     i_dec_toggle,
+    input  logic [         LANES-1:0]                i_dec_word_toggle,
     input  logic                                     i_dec_corrected,
-    input  logic                                     i_dec_word_fail,
+    input  logic [         LANES-1:0]                i_dec_word_fail,
     input  logic                                     i_dec_sideband_fail,
 
     // AXI4-Stream receive ports
@@ -90,16 +92,10 @@ module ldg_vc_rx_read
   // Pipeline
   flight_t s1_r;
   flight_t s2_r;
-  logic [LANES-1:0][WORD_BITS-1:0] s2_words_r;
-  logic s2_last_r;
-  logic [ROW_BYTES_BITS-1:0] s2_bytes_r;
-  logic s2_error_r;
-  logic s2_toggle_r;
-  logic s2_corrected_r;
-  logic s2_word_fail_r;
-  logic s2_sideband_fail_r;
 
   // Row outcome
+  logic row_toggle;
+  logic toggle_known;
   logic row_fail;
   logic same_packet;
   logic in_discard;
@@ -110,6 +106,8 @@ module ldg_vc_rx_read
   logic push_end;
   logic start_discard;
   logic counted;
+  logic edac_correct_r;
+  logic edac_fail_r;
   beat_t row_beat;
   beat_t end_beat;
 
@@ -151,7 +149,7 @@ module ldg_vc_rx_read
   assign o_ram_rd_en   = pick_valid;
   assign o_ram_rd_addr = RAM_ADDR_BITS'(pick_vc * REGION_ROWS) + RAM_ADDR_BITS'(local_r[pick_vc]);
 
-  // Carry the reads through the RAM and the decoder
+  // Carry the reads through the RAM and its output register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_rebase) begin
       s1_r.valid <= 1'b0;
@@ -167,43 +165,62 @@ module ldg_vc_rx_read
     s1_r.discard_read <= pick_discard;
     s2_r.vc <= s1_r.vc;
     s2_r.discard_read <= s1_r.discard_read;
-    s2_words_r <= i_dec_words;
-    s2_last_r <= i_dec_last;
-    s2_bytes_r <= i_dec_bytes;
-    s2_error_r <= i_dec_error;
-    s2_toggle_r <= i_dec_toggle;
-    s2_corrected_r <= i_dec_corrected;
-    s2_word_fail_r <= i_dec_word_fail;
-    s2_sideband_fail_r <= i_dec_sideband_fail;
+  end
+
+  assign o_ram_rd_capture = s1_r.valid;
+
+  // Take the packet toggle from the sideband, or else from the lowest word that decodes
+  always_comb begin
+    row_toggle   = i_dec_toggle;
+    toggle_known = !i_dec_sideband_fail;
+    if (i_dec_sideband_fail) begin
+      for (int lane = LANES - 1; lane >= 0; lane--) begin
+        if (!i_dec_word_fail[lane]) begin
+          row_toggle   = i_dec_word_toggle[lane];
+          toggle_known = 1'b1;
+        end
+      end
+    end
   end
 
   // Decide what the decoded row becomes
-  // A row whose sideband can't be trusted is taken as part of the packet
-  // being discarded, because its toggle is unknown.
+  // A row with no readable toggle copy is taken as part of the packet being
+  // discarded.
   always_comb begin
-    row_fail = s2_word_fail_r || s2_sideband_fail_r;
+    row_fail = (|i_dec_word_fail) || i_dec_sideband_fail;
     in_discard = discard_r[s2_r.vc];
-    same_packet = s2_sideband_fail_r || (s2_toggle_r == discard_toggle_r[s2_r.vc]);
+    same_packet = !toggle_known || (row_toggle == discard_toggle_r[s2_r.vc]);
     consume_late = s2_r.valid && s2_r.discard_read && same_packet;
     end_discard = s2_r.valid && in_discard && !same_packet;
     drop_row = s2_r.valid && in_discard && same_packet;
     deliver = s2_r.valid && !s2_r.discard_read && !drop_row;
     push_end = deliver && row_fail;
-    start_discard = push_end && !(!s2_sideband_fail_r && s2_last_r);
+    start_discard = push_end && !(!i_dec_sideband_fail && i_dec_last);
     counted = s2_r.valid && !(s2_r.discard_read && !same_packet);
 
-    row_beat.data = s2_words_r;
-    row_beat.bytes = s2_bytes_r;
-    row_beat.last = s2_last_r;
-    row_beat.user = s2_error_r && s2_last_r;
-    end_beat.data = s2_words_r;
+    row_beat.data = i_dec_words;
+    row_beat.bytes = i_dec_bytes;
+    row_beat.last = i_dec_last;
+    row_beat.user = i_dec_error && i_dec_last;
+    end_beat.data = i_dec_words;
     end_beat.bytes = '0;
     end_beat.last = 1'b1;
     end_beat.user = 1'b1;
   end
 
-  assign o_edac_fail = 2'(counted && row_fail);
-  assign o_edac_correct = 2'(counted && s2_corrected_r && !row_fail);
+  // Register the error counts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edac_correct_r <= 1'b0;
+      edac_fail_r <= 1'b0;
+    end else begin
+      edac_correct_r <= counted && i_dec_corrected && !row_fail;
+      edac_fail_r <= counted && row_fail;
+    end
+  end
+
+  assign o_edac_fail = 2'(edac_fail_r);
+  assign o_edac_correct = 2'(edac_correct_r);
 
   // Move the read state of each VC
   always_ff @(posedge i_clk) begin
@@ -221,15 +238,15 @@ module ldg_vc_rx_read
       end
       if (end_discard) begin
         discard_r[s2_r.vc] <= 1'b0;
-        packet_toggle_r[s2_r.vc] <= s2_toggle_r;
+        packet_toggle_r[s2_r.vc] <= row_toggle;
       end
       if (deliver && !row_fail) begin
-        packet_toggle_r[s2_r.vc] <= s2_toggle_r ^ s2_last_r;
+        packet_toggle_r[s2_r.vc] <= i_dec_toggle ^ i_dec_last;
       end else if (push_end) begin
         discard_r[s2_r.vc] <= start_discard;
-        discard_toggle_r[s2_r.vc] <= s2_sideband_fail_r ? packet_toggle_r[s2_r.vc] : s2_toggle_r;
-        if (!s2_sideband_fail_r) begin
-          packet_toggle_r[s2_r.vc] <= s2_toggle_r ^ s2_last_r;
+        discard_toggle_r[s2_r.vc] <= toggle_known ? row_toggle : packet_toggle_r[s2_r.vc];
+        if (!i_dec_sideband_fail) begin
+          packet_toggle_r[s2_r.vc] <= i_dec_toggle ^ i_dec_last;
         end
       end
     end
@@ -322,6 +339,15 @@ module ldg_vc_rx_read
   a_pending_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open |-> pending_end_r == '0)
   else $error("error end still pending with the port open");
+
+  // Every readable copy of the toggle agrees
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_toggle_check
+    a_toggle_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s2_r.valid && !i_dec_sideband_fail && !i_dec_word_fail[lane] |->
+        i_dec_word_toggle[lane] == i_dec_toggle)
+    else $error("toggle copy in word %0d differs from the sideband", lane);
+  end
 
   for (genvar v = 0; v < VCS; v++) begin : g_check
     // AXI beat held until taken

@@ -19,7 +19,8 @@ module tb_vc_rx_buf #(
   localparam int CYCLE_LIMIT = 600000;
 
   // RAM geometry, from the row layout and the two-port wrapper's documentation
-  localparam int WORD_CODE_BITS = 39;
+  // Each word is stored with a copy of the packet toggle.
+  localparam int WORD_CODE_BITS = 40;
   localparam int SIDEBAND_BITS = BYTES_BITS + 3;
   localparam int SIDEBAND_CODE_BITS = ldg_pkg::secded_width(SIDEBAND_BITS);
   localparam int RAM_WORDS = VCS * REGION_ROWS;
@@ -120,6 +121,21 @@ module tb_vc_rx_buf #(
     $fatal(1, reason);
   endfunction
 
+  // Ports close within four user cycles of a link domain reset
+  // The reset reaches the user side through a two-stage synchronizer.
+  int link_reset_user_cycles;
+
+  always @(posedge user_clk) begin
+    if (link_rst_n) begin
+      link_reset_user_cycles <= 0;
+    end else begin
+      link_reset_user_cycles <= link_reset_user_cycles + 1;
+      if (link_reset_user_cycles >= 4 && rx_tvalid != '0) begin
+        fail("receive port valid with the link domain in reset");
+      end
+    end
+  end
+
   // Cycle watchdog
   int link_cycles;
   always @(posedge link_clk) begin
@@ -167,6 +183,8 @@ module tb_vc_rx_buf #(
   bit packet_user[VCS];
   int packet_sent_rows[VCS];
   bit discard_continuation[VCS];
+  int forced_length[VCS][$];
+  int only_vc = -1;
 
   function automatic logic [11:0] credit_left(int vc);
     return credit_limit[vc] - rows_sent[vc];
@@ -239,6 +257,10 @@ module tb_vc_rx_buf #(
       else if (kind < 5) packet_length[vc] = ROW_BYTES * $urandom_range(2 * FRAME_ROWS, 1);
       else packet_length[vc] = $urandom_range(ROW_BYTES * FRAME_ROWS * 3, 1);
       packet_user[vc] = ($urandom_range(15) == 0);
+      if (forced_length[vc].size() != 0) begin
+        packet_length[vc] = forced_length[vc].pop_front();
+        packet_user[vc]   = 1'b0;
+      end
       packet_sent_rows[vc] = 0;
       discard_continuation[vc] = 1'b0;
       expected[vc].push_back('{packet_id[vc], packet_length[vc], packet_user[vc], -1,
@@ -341,7 +363,7 @@ module tb_vc_rx_buf #(
       send_busy = 1'b0;
       if (link_rst_n && !sender_pause) begin
         int vc;
-        vc = $urandom_range(VCS - 1);
+        vc = (only_vc >= 0) ? only_vc : $urandom_range(VCS - 1);
         // Open packets are finished even when no new packet may start
         if ((sender_enable || packet_open[vc]) && credit_left(
                 vc
@@ -603,6 +625,124 @@ module tb_vc_rx_buf #(
     #0.01;
   endtask
 
+  // Flip two bits of one codeword of a stored row, the sideband at LANES
+  task automatic damage_row(int vc, int row, int position);
+    int base;
+    int width;
+    base = position * WORD_CODE_BITS;
+    width = (position == LANES) ? SIDEBAND_CODE_BITS : WORD_CODE_BITS;
+    inject_address = vc * REGION_ROWS + row % REGION_ROWS;
+    inject_bits[0] = base + $urandom_range(width - 1);
+    inject_bits[1] = base + (inject_bits[0] - base + 1 + $urandom_range(width - 2)) % width;
+    inject_count = 2;
+    injected_rows[vc][row] = 1'b1;
+    injected_uncorrectable++;
+    if (trace)
+      $display(
+          "%0t damage VC %0d row %0d codeword %0d bits %0d %0d",
+          $time,
+          vc,
+          row,
+          position,
+          inject_bits[0],
+          inject_bits[1]
+      );
+    ->inject_request;
+    #0.01;
+  endtask
+
+  // Rows the user side has read or discarded, on the model's count
+  function automatic int rows_read(int vc);
+    return rows_committed[vc] - ((rows_committed[vc] - int'(u_dut.u_read.read_r[vc])) & 4095);
+  endfunction
+
+  function automatic int packet_rows(packet_t packet);
+    return (packet.length + ROW_BYTES - 1) / ROW_BYTES;
+  endfunction
+
+  // Damage the sideband of a packet's last row and of the next packet's first row
+  // With flush set, a word of the first packet's second row is damaged too,
+  // so that both boundary rows meet the flush while the user stalls.
+  task automatic boundary_damage(bit flush);
+    int vc;
+    int first_row;
+    int first_rows;
+    int second_row;
+    int found;
+    int flushed_to;
+    int base_read;
+    int base_committed;
+    int waited;
+    packet_t first;
+    packet_t second;
+
+    // Send a packet that fills the output FIFO, then the two packets to damage
+    drain(40000);
+    vc = $urandom_range(VCS - 1);
+    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
+    base_read = rows_read(vc);
+    base_committed = rows_committed[vc];
+    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
+    forced_length[vc].push_back(2 * ROW_BYTES + $urandom_range(ROW_BYTES, 1));
+    forced_length[vc].push_back(ROW_BYTES + $urandom_range(ROW_BYTES, 1));
+    only_vc = vc;
+    sender_enable = 1'b1;
+    waited = 0;
+    while (rows_committed[vc] < base_committed + OUTPUT_FIFO_BEATS + 5 || rows_read(
+        vc
+    ) != base_read + OUTPUT_FIFO_BEATS) begin
+      @(posedge link_clk);
+      waited++;
+      if (waited > 20000) fail($sformatf("VC %0d did not take the boundary case packets", vc));
+    end
+    sender_enable = 1'b0;
+    only_vc = -1;
+    found = 0;
+    foreach (expected[vc][i]) begin
+      if (!found && i + 2 < expected[vc].size() && expected[vc][i].first_row == base_committed) begin
+        first  = expected[vc][i+1];
+        second = expected[vc][i+2];
+        found  = 1;
+      end
+    end
+    if (!found) fail($sformatf("VC %0d boundary case packets not in the model", vc));
+    first_row  = first.first_row;
+    first_rows = packet_rows(first);
+    second_row = second.first_row;
+
+    // Damage the rows and cut both packets where the model expects it
+    damage_row(vc, first_row + first_rows - 1, LANES);
+    damage_row(vc, second_row, LANES);
+    if (flush) begin
+      damage_row(vc, first_row + 1, $urandom_range(LANES - 1));
+      if (!cut_packet(vc, first_row + 1)) fail("boundary case could not cut the first packet");
+    end else begin
+      if (!cut_packet(vc, first_row + first_rows - 1)) begin
+        fail("boundary case could not cut the first packet");
+      end
+    end
+    if (!cut_packet(vc, second_row)) fail("boundary case could not cut the second packet");
+    $display("boundary damage VC %0d: packets %0d and %0d, rows %0d and %0d, flush %0b", vc,
+             first.id, second.id, first_row + first_rows - 1, second_row, flush);
+
+    // Let the user take rows until the first damaged row is read, then stall
+    if (flush) begin
+      sink_stalled[vc] = 1'b0;
+      while (rows_read(vc) <= first_row + 1) @(posedge user_clk);
+      sink_stalled[vc] = 1'b1;
+      repeat (600) @(posedge user_clk);
+      flushed_to = rows_read(vc);
+      if (flushed_to < second_row) begin
+        fail($sformatf(
+             "flush stopped at row %0d while the user stalls, packet ends at %0d",
+             flushed_to,
+             second_row
+             ));
+      end
+    end
+    drain(40000);
+  endtask
+
   // Wait until every packet has come out and all credit is back
   task automatic drain(int limit);
     int waited;
@@ -711,6 +851,10 @@ module tb_vc_rx_buf #(
       for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
       drain(40000);
     end
+    // Damage packet boundaries, alone and inside a flush
+    for (int i = 0; i < 4; i++) boundary_damage(i[0]);
+    $display("boundary damage: %0d packets, %0d cut", delivered_packets, cut_packets);
+
     if (seen_fail != injected_uncorrectable) begin
       fail($sformatf(
            "%0d rows counted uncorrectable, %0d injected", seen_fail, injected_uncorrectable));
