@@ -567,7 +567,7 @@ first. Then a waiting broadcast message goes first unless the broadcast channel
 is held by isolation. Then the VCs are picked. A VC is eligible when its
 transmit buffer holds a full frame or a packet end, its credit covers a full
 frame, the current time slot is set in its slot mask, and it is not held by
-isolation. Among eligible VCs those with a positive balance (below) go first,
+isolation. Among eligible VCs those with a positive bucket (below) go first,
 then the higher ``PRIORITY`` value, then round-robin from the VC after the last
 one served.
 
@@ -595,8 +595,8 @@ floored at -2^24. A link reset seen from the far end leaves it as it is.
 The balance of a VC is its bucket less ``256 * FRAME_WORDS`` for every frame of
 the VC that has started and not yet ended. A frame is therefore charged a full
 ``FRAME_WORDS`` in the cycle it starts, and the words it did not carry come
-back when it ends. The pick uses the balance, so frames in flight count against
-their VC at once.
+back when it ends. The balance decides only whether an isolated VC may start a
+frame (below).
 
 The broadcast channel has its own bucket, reservation and threshold in the same
 form, with three words (one broadcast frame) in place of ``FRAME_WORDS``.
@@ -609,7 +609,8 @@ BABBLE and flagged in ISOLATION. An isolated VC is eligible only while its
 balance is at least ``256 * FRAME_WORDS``, until software clears its flag. A VC
 whose bucket is still below the threshold when its flag is cleared is isolated
 again in the same cycle and counted again. A threshold of zero turns detection
-off. The reservation is the rate a VC is expected to use, so a lone VC that
+off. Because every frame in flight holds a full ``FRAME_WORDS``, an isolated VC
+of short frames can fall below its reservation. The reservation is the rate a VC is expected to use, so a lone VC that
 runs far past it is isolated even on an idle link.
 
 An isolated VC never exceeds its reservation. For an isolated VC, let n be the
@@ -635,37 +636,92 @@ VC buffers
 ----------
 
 The transmit buffer holds ``TX_REGION_ROWS`` rows per VC and the receive buffer
-``RX_REGION_ROWS``. Each row carries its data and a sideband (last flag, valid
-bytes, error flag and a packet toggle bit that flips at every packet), each
-protected by SECDED.
+``RX_REGION_ROWS``. A row holds ``LANES`` words and a sideband. Each word and
+the sideband is stored as its own SECDED codeword, words from the lowest bit
+of the row upwards and the sideband above them.
 
-SECDED is an extended Hamming code over each 32-bit word and over the sideband.
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Word codeword
+     - Sideband fields, from bit 0
+   * - transmit
+     - 32-bit word, 39 bits
+     - last flag, valid bytes minus one, user error flag
+   * - receive
+     - 32-bit word with the packet toggle as bit 32, 40 bits
+     - last flag, valid bytes, error flag, packet toggle
+
+The packet toggle flips at every packet of a VC, so two rows with different
+toggles belong to different packets.
+
+SECDED is an extended Hamming code over each codeword's data bits.
 Hamming positions 1 to N hold check bits at the powers of two and data bits in
 ascending order elsewhere. The check bit at position 2^i is the even parity of
 the data positions whose index has bit i set. Bit 0 of the stored code is the
-even parity of positions 1 to N. A single-bit error is corrected and counts
-once in EDAC_CORRECT per row. A double-bit error is uncorrectable and counts
-once in EDAC_FAIL per row.
+even parity of positions 1 to N. A single-bit error is corrected. A double-bit
+error is uncorrectable. A row counts once in EDAC_CORRECT when one or more of
+its codewords was corrected and none is uncorrectable, and once in EDAC_FAIL
+when any of its codewords is uncorrectable. Corrected data is delivered intact.
 
 An uncorrectable row in the receive buffer ends the packet with an error end
 beat in its place and discards the rest of the packet, row by row, until the
-toggle bit changes. The discard goes on while the user stalls, it works when
-the damaged row was the packet's last, and every discarded row is freed.
+toggle changes. The discard goes on while the user stalls, it works when the
+damaged row was the packet's last, and every discarded row is freed. A row
+takes its toggle from the sideband when the sideband decodes, and otherwise
+from the lowest word that decodes. The rules for a row with an uncorrectable
+sideband follow from this:
+
+- its last flag and byte count are lost, so it ends its packet with an error
+  end beat and the discard starts, even when it was the packet's last row. The
+  next packet's first row then has the other toggle and ends the discard at
+  once, so that packet is delivered whole.
+- a row met by a discard whose toggle differs from the discarded packet's ends
+  the discard, and is then read as the first row of the next packet, so a
+  damaged first row ends that packet with an error end beat of its own.
+- a row with no codeword that decodes has no toggle and is taken as part of
+  the packet being discarded.
 
 An uncorrectable row in the transmit buffer is sent as read and its frame ends
 with EEP right after it. The rest of the packet is discarded from the transmit
-buffer until the toggle bit changes.
+buffer and its rows are freed. Packet ends in the transmit buffer are also kept
+outside the RAM, so the discard stops at the right row even when the damaged
+row was the packet's last.
 
 A transmit port accepts a beat when its buffer has a free row. A receive port
 presents beats in order, and a stalled port holds up no other VC.
+
+A reset of the link domain reaches the user side of a buffer through a
+synchronizer, so its ports close within four user clock cycles after the link
+domain enters reset. A beat taken or presented in those cycles is part of the
+traffic cut by the reset, as described under Resets.
 
 Broadcast channel
 -----------------
 
 A broadcast message is sent as a broadcast frame, numbered and retried like
-data, and needs no credit. Received messages enter a receive FIFO of 4
-messages. A message that arrives while the FIFO is full is dropped and counts
-once in BCAST_DROP. The transmit FIFO holds 4 messages.
+data, and needs no credit. The transmit FIFO holds 4 messages. Received
+messages enter a receive FIFO of 4 messages. A message that arrives while the
+receive FIFO is full or closed (below) is dropped and counts once in
+BCAST_DROP.
+
+Each FIFO crosses between the two clock domains. A reset of either domain
+empties both FIFOs, whatever the other domain does, and no overlap between the
+two resets is needed. The messages a FIFO held are discarded and not counted.
+A message that the link has already taken is no longer in the FIFO, and a
+reset of the user domain alone does not stop it. While
+either domain is in reset, and until both sides of a FIFO have re-based its
+pointers by a handshake after the later reset ends, the FIFO is closed:
+
+* ``o_bc_tx_ready`` or ``o_bc_rx_valid`` is low, and no message is taken for
+  the link or written from it.
+* A side that is not itself in reset closes within five cycles of its own
+  clock after the other domain enters reset. A message accepted at the port in
+  that time is discarded with the rest.
+* The ports open within 40 user clock cycles after the later reset ends. A
+  message held on ``i_bc_tx_valid`` from the first cycle after the reset is
+  accepted in the first cycle in which ``o_bc_tx_ready`` is high again.
 
 Lane sets
 ---------
