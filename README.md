@@ -76,7 +76,7 @@ missed. All of them run in `make test`.
 | figure | target | measured | test |
 |---|---|---|---|
 | recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
-| same, LANES=4 with lane skew | 234 link cycles | worst 215 over 834 damaged words | `top_recovery_time_l4` |
+| same, LANES=4 with lane skew | 234 link cycles | worst 204 over 524 damaged words | `top_recovery_time_l4` |
 | single-lane reinitialization after a disconnect, LANES=1 | 2,343 link cycles | 357 to 362 | `top_reinit_l1` |
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets | 90% of 10 Gbit/s | not measured yet | none |
 | hot-spare takeover after a lane failure | 312 link cycles | not measured yet | none |
@@ -95,7 +95,7 @@ tree. Neither target is part of CI.
 
 | build | cells | area, SRAM macros included | link clock, 12.8 ns | user clock, 10.4 ns |
 |---|---|---|---|---|
-| default | 112,451 | 4.72 mm2 | 2.01 ns slack (15.7%) | 0.63 ns slack (6.1%) |
+| default | 112,827 | 4.72 mm2 | 2.01 ns slack (15.7%) | 0.63 ns slack (6.1%) |
 | LANES=8, VCS=8 | 219,078 | 9.03 mm2 | -4.57 ns slack | 0.38 ns slack (3.7%) |
 
 In both builds the worst link-clock paths run from the deskew FIFOs' read
@@ -105,16 +105,17 @@ followed by the SECDED decode into `ldg_vc_rx_read`, and then the APB read data,
 which is decoded from `paddr` in the same cycle while the constraints give each
 port 40% of the period. Every path of the retry layer and the statistics keeps
 more than 25% of the link period in both builds (worst 4.26 ns, the DROP_TX_RESET
-count in `ldg_link_tx`). These figures were taken on the RTL before the change
-that carries ACK and FCT words in frame rows.
+count in `ldg_link_tx`). The LANES=8, VCS=8 figures were taken on the RTL before
+the change that carries ACK and FCT words in frame rows, and neither build yet
+has the register ahead of the SECDED decoder in the VC buffers.
 
 Cells of each unit in the default build, submodules included (`make timing`):
 
 | unit | cells | unit | cells |
 |---|---|---|---|
-| `ldg_mlane_rx` | 27,029 | `ldg_mgmt` | 16,392 |
-| `ldg_link_tx` | 16,559 | `ldg_vc_rx_buf` | 12,713 |
-| `ldg_vc_tx_buf` | 12,266 | `ldg_link_rx` | 9,560 |
+| `ldg_mlane_rx` | 27,042 | `ldg_link_tx` | 16,850 |
+| `ldg_mgmt` | 16,341 | `ldg_vc_rx_buf` | 12,713 |
+| `ldg_vc_tx_buf` | 12,389 | `ldg_link_rx` | 9,560 |
 | `ldg_mlane_tx` | 5,181 | `ldg_lane`, four | 4,536 |
 | `ldg_sched` | 3,620 | `ldg_bcast` | 1,686 |
 | `ldg_retry_buf` | 1,429 | `ldg_lane_set` | 1,406 |
