@@ -600,9 +600,10 @@ BABBLE and flagged in ISOLATION. An isolated VC is eligible only while its
 balance is at least ``256 * FRAME_WORDS``, until software clears its flag. A VC
 whose bucket is still below the threshold when its flag is cleared is isolated
 again in the same cycle and counted again. A threshold of zero turns detection
-off. Because every frame in flight holds a full ``FRAME_WORDS``, an isolated VC
-of short frames can fall below its reservation. The reservation is the rate a VC is expected to use, so a lone VC that
-runs far past it is isolated even on an idle link.
+off. The reservation is the rate a VC is expected to use, so a lone VC that runs
+far past it is isolated even on an idle link. Because every frame in flight
+holds a full ``FRAME_WORDS``, an isolated VC of short frames can fall below its
+reservation.
 
 An isolated VC never exceeds its reservation. For an isolated VC, let n be the
 number of link cycles since the cycle in which its isolation was counted, and W
@@ -661,21 +662,21 @@ receive FIFO is full or closed (below) is dropped and counts once in
 BCAST_DROP.
 
 Each FIFO crosses between the two clock domains. A reset of either domain
-empties both FIFOs, whatever the other domain does, and no overlap between the
-two resets is needed. The messages a FIFO held are discarded and not counted.
-A message that the link has already taken is no longer in the FIFO, and a
-reset of the user domain alone does not stop it. While
-either domain is in reset, and until both sides of a FIFO have re-based its
-pointers by a handshake after the later reset ends, the FIFO is closed:
+empties both FIFOs, whatever the other domain does, and the two resets need
+not overlap. The messages a FIFO held are discarded and not counted. A message
+that the link has already taken is no longer in the FIFO, so a reset of the
+user domain alone does not stop it.
 
-* ``o_bc_tx_ready`` or ``o_bc_rx_valid`` is low, and no message is taken for
-  the link or written from it.
-* A side that is not itself in reset closes within five cycles of its own
-  clock after the other domain enters reset. A message accepted at the port in
-  that time is discarded with the rest.
-* The ports open within 40 user clock cycles after the later reset ends. A
-  message held on ``i_bc_tx_valid`` from the first cycle after the reset is
-  accepted in the first cycle in which ``o_bc_tx_ready`` is high again.
+A FIFO is closed while either domain is in reset and until both of its sides
+have re-based their pointers by a handshake after the later reset ends. A
+closed transmit FIFO holds ``o_bc_tx_ready`` low and offers nothing to the
+link. A closed receive FIFO holds ``o_bc_rx_valid`` low and drops what the link
+delivers. The side that is not in reset closes within six cycles of its own
+clock after the other domain enters reset, and a message accepted at its port
+in that time is discarded with the rest. The ports open again within 40 user
+clock cycles after the later reset ends. A message held on ``i_bc_tx_valid``
+from the first cycle after a reset is accepted in the first cycle in which
+``o_bc_tx_ready`` is high again.
 
 Lane sets
 ---------

@@ -53,6 +53,7 @@ module ldg_async_fifo #(
   wr_state_e                  wr_state_r;
   wr_state_e                  wr_state_nxt;
   logic                       wr_req_r;
+  logic     [            1:0] wr_rd_state_code;
   rd_state_e                  wr_rd_state;
   logic                       wr_rebase;
   pointer_t                   wr_binary_r;
@@ -87,8 +88,10 @@ module ldg_async_fifo #(
       .i_clk  (i_wr_clk),
       .i_rst_n(i_wr_rst_n),
       .i_data (rd_state_r),
-      .o_data (wr_rd_state)
+      .o_data (wr_rd_state_code)
   );
+
+  assign wr_rd_state = rd_state_e'(wr_rd_state_code);
 
   ldg_sync #(
       .WIDTH(POINTER_BITS),

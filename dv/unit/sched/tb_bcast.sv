@@ -153,6 +153,24 @@ module tb_bcast
     end
   end
 
+  // The side not in reset closes within six cycles of its own clock
+  int user_cycles_in_link_reset;
+  int link_cycles_in_user_reset;
+
+  always @(posedge user_clk) begin
+    user_cycles_in_link_reset = link_rst_n ? 0 : user_cycles_in_link_reset + 1;
+    if (user_cycles_in_link_reset > 6 && (bc_tx_ready || bc_rx_valid)) begin
+      fail("user port open more than six cycles into a link reset");
+    end
+  end
+
+  always @(posedge link_clk) begin
+    link_cycles_in_user_reset = user_rst_n ? 0 : link_cycles_in_user_reset + 1;
+    if (link_cycles_in_user_reset > 6 && (tx_msg_valid || u_dut.rx_ready)) begin
+      fail("link side open more than six cycles into a user reset");
+    end
+  end
+
   // Measure how long the user ports stay closed once both resets are over
   always @(posedge user_clk) begin
     if (!user_rst_n || !link_rst_n) begin
