@@ -20,6 +20,7 @@ module ldg_lane
 
     // Role and configuration
     input logic [1:0] i_role,
+    input logic [1:0] i_dir,
     input logic i_standby,
     input logic [7:0] i_align_interval,
     input logic [15:0] i_error_window,
@@ -77,6 +78,12 @@ module ldg_lane
   lane_state_e state_nxt;
   logic role_on;
   logic init_phase;
+
+  // Direction in use while ACTIVE
+  logic [1:0] live_dir_r;
+  logic tx_unused;
+  logic rx_unused;
+  logic wake;
 
   // Input stage
   word_t in_data_r;
@@ -171,6 +178,22 @@ module ldg_lane
   assign init_phase = (state_r == LANE_STANDBY) || (state_r == LANE_INIT1) ||
       (state_r == LANE_INIT2) || (state_r == LANE_INIT3);
 
+  // Narrow the direction in ACTIVE, and wake when a quiet direction is wanted
+  // again. A woken lane goes through QUIET so that the far end restarts too.
+  assign tx_unused = (state_r == LANE_ACTIVE) && (live_dir_r == DIR_IN);
+  assign rx_unused = (state_r == LANE_ACTIVE) && (live_dir_r == DIR_OUT);
+  assign wake = (live_dir_r != DIR_BOTH) && (i_dir != live_dir_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_dir_r <= DIR_BOTH;
+    end else if ((state_nxt != LANE_ACTIVE) || (state_r != LANE_ACTIVE)) begin
+      live_dir_r <= DIR_BOTH;
+    end else if (live_dir_r == DIR_BOTH) begin
+      live_dir_r <= i_dir;
+    end
+  end
+
   // Register the PHY word and keep one word of history
   always_ff @(posedge i_clk) begin
     in_data_r   <= i_phy_rx_data;
@@ -211,7 +234,7 @@ module ldg_lane
     rotation_nxt = rotation_r;
     if (in_lol_r) begin
       rotation_nxt = '0;
-    end else if ((state_r != LANE_ACTIVE) && (|comma_at)) begin
+    end else if (((state_r != LANE_ACTIVE) || rx_unused) && (|comma_at)) begin
       rotation_nxt = comma_position;
     end
   end
@@ -262,7 +285,7 @@ module ldg_lane
 
   // Pass a word up in ACTIVE while the PHY is locked. The next state is used so
   // that no word is presented in the cycle after a disconnect.
-  assign valid_nxt = (state_nxt == LANE_ACTIVE) && !in_lol_r;
+  assign valid_nxt = (state_nxt == LANE_ACTIVE) && !in_lol_r && !rx_unused;
 
   // Check for missing ALIGN pairs
   assign align_limit = ALIGN_COUNT_BITS'(i_align_interval) + ALIGN_SLACK;
@@ -344,7 +367,7 @@ module ldg_lane
   assign over_threshold = rx_damaged_r && (error_total > {1'b0, i_error_threshold});
   // A good INIT1 or INIT2 word in ACTIVE means the far end has restarted its handshake
   assign far_restart = cls_init_good_r && (cls_init_step_r inside {INIT_1, INIT_2});
-  assign disconnect = cls_lol_r || stuck_r || over_threshold || far_restart;
+  assign disconnect = (cls_lol_r && !rx_unused) || stuck_r || over_threshold || far_restart;
 
   // Choose the next lane state
   always_comb begin
@@ -378,7 +401,7 @@ module ldg_lane
         end
       end
       LANE_ACTIVE: begin
-        if (disconnect) begin
+        if (disconnect || wake) begin
           state_nxt = LANE_QUIET;
         end
       end
@@ -452,7 +475,7 @@ module ldg_lane
       end
       far_reset_seen_r <= init_phase && (far_reset_seen_r || far_reset_hit);
       far_link_reset_r <= far_reset_hit;
-      disconnect_r     <= (state_r == LANE_ACTIVE) && (state_nxt == LANE_QUIET);
+      disconnect_r     <= (state_r == LANE_ACTIVE) && disconnect && role_on;
     end
   end
 
@@ -466,8 +489,9 @@ module ldg_lane
       LANE_INIT2: tx_data_nxt = make_init(INIT_2, link_reset_flag_r, LANE_NUMBER);
       LANE_INIT3: tx_data_nxt = make_init(INIT_3, link_reset_flag_r, LANE_NUMBER);
       LANE_ACTIVE: begin
-        tx_data_nxt = i_tx_word;
-        tx_k_nxt    = i_tx_k;
+        tx_data_nxt  = i_tx_word;
+        tx_k_nxt     = i_tx_k;
+        tx_quiet_nxt = tx_unused;
       end
       default: tx_quiet_nxt = 1'b1;
     endcase
@@ -517,8 +541,18 @@ module ldg_lane
 
   a_send_when_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {LANE_INIT1, LANE_INIT2, LANE_INIT3, LANE_ACTIVE} |=> !o_phy_tx_quiet)
+      state_r inside {LANE_INIT1, LANE_INIT2, LANE_INIT3} || (state_r == LANE_ACTIVE && !tx_unused)
+      |=> !o_phy_tx_quiet)
   else $error("transmitter quiet in an INIT state or ACTIVE");
+
+  a_one_way_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (live_dir_r != DIR_BOTH) |-> (state_r == LANE_ACTIVE))
+  else $error("one-way direction outside ACTIVE");
+
+  a_unused_rx_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_unused |=> !o_rx_valid && !o_rx_error)
+  else $error("unused receiver reported a word or an error");
 
   a_pd_only_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == LANE_OFF) |=> o_phy_pd)
@@ -542,14 +576,14 @@ module ldg_lane
 
   a_disconnect_from_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_disconnect |-> (state_r == LANE_QUIET) && ($past(
+      o_disconnect |-> (state_r inside {LANE_QUIET, LANE_OFF}) && ($past(
       state_r
   ) == LANE_ACTIVE))
   else $error("disconnect pulse without leaving ACTIVE");
 
   a_lol_disconnects :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == LANE_ACTIVE) && cls_lol_r && role_on |=> o_disconnect)
+      (state_r == LANE_ACTIVE) && cls_lol_r && !rx_unused && role_on |=> o_disconnect)
   else $error("loss of lock in ACTIVE did not disconnect");
 
   a_flag_cleared_active :

@@ -24,6 +24,7 @@ module ldg_lane_set
     input logic [3:0] i_rx_align_tag,
     input logic i_align_sent,
     output logic [LANES-1:0][1:0] o_lane_role,
+    output logic [LANES-1:0][1:0] o_lane_dir,
     input logic [LANES-1:0] i_tx_map,
     output logic [LANES-1:0] o_tx_map_next,
     output logic o_switch_now,
@@ -53,6 +54,14 @@ module ldg_lane_set
   localparam int REPEAT_BITS = 6;
   localparam int FIELD_BITS = 2 * LANES;
   localparam int WORD_FIELD_BITS = 2 * MAX_LANES;
+  localparam int WARM_BITS = 12;
+
+  // Cycles a warm-up may take, the single-lane reinitialization bound
+  localparam logic [WARM_BITS-1:0] WARM_LIMIT = WARM_BITS'(2343);
+
+  // ALIGN pairs sent after the warm-up lanes are ready, so that the far end
+  // has deskewed them before the final request arrives
+  localparam int WARM_PAIRS = 2;
 
   typedef logic [LANES-1:0][1:0] field_t;
   typedef logic [LANES-1:0] map_t;
@@ -64,6 +73,14 @@ module ldg_lane_set
     SWITCH_SETTLE,
     SWITCH_WAIT
   } switch_state_e;
+
+  // Steps of a commit
+  typedef enum logic [1:0] {
+    JOB_REQUEST,
+    JOB_WARMING,
+    JOB_FINAL_DUE,
+    JOB_FINAL
+  } job_step_e;
 
   // Frame limit in rows for each count of transmitting lanes
   typedef logic [LIMIT_BITS-1:0] limit_table_t[LANES+1];
@@ -126,6 +143,15 @@ module ldg_lane_set
     return mirrored;
   endfunction
 
+  // Direction a lane runs in, both for any lane that is not active
+  function automatic field_t live_dirs(field_t roles, field_t dirs);
+    field_t live;
+    for (int lane = 0; lane < LANES; lane++) begin
+      live[lane] = (roles[lane] == ROLE_ACTIVE) ? dirs[lane] : DIR_BOTH;
+    end
+    return live;
+  endfunction
+
   function automatic count_t count_of(map_t map);
     count_t count;
     count = '0;
@@ -147,8 +173,9 @@ module ldg_lane_set
     return seal_control(code, bits[7:0], bits[15:8]);
   endfunction
 
-  function automatic word_t header_word(lset_op_e op, logic is_automatic, logic master, tag_t tag);
-    return seal_control(CODE_LSET, {4'b0000, master, is_automatic, op}, tag);
+  function automatic word_t header_word(lset_op_e op, logic is_automatic, logic warm, logic master,
+                                       tag_t tag);
+    return seal_control(CODE_LSET, {3'b000, warm, master, is_automatic, op}, tag);
   endfunction
 
   // Committed table and lane set in force
@@ -158,11 +185,13 @@ module ldg_lane_set
   tag_t set_tag_r;
   logic synced_r;
   field_t role_out_r;
+  field_t dir_out_r;
   map_t rx_keep_r;
 
   // Own request
   logic pending_r;
   logic request_automatic_r;
+  logic request_warm_r;
   field_t request_role_r;
   field_t request_dir_r;
   tag_t tag_r;
@@ -174,12 +203,26 @@ module ldg_lane_set
   tag_t far_tag_r;
   logic far_accepted_r;
   logic far_automatic_r;
+  logic far_warm_r;
   logic answer_due_r;
 
   // Commit waiting for the handshake
   logic held_r;
   field_t held_role_r;
   field_t held_dir_r;
+
+  // Commit being carried out
+  logic job_r;
+  job_step_e job_step_r;
+  logic job_report_r;
+  field_t job_role_r;
+  field_t job_dir_r;
+  map_t warm_map_r;
+  field_t saved_role_r;
+  field_t saved_dir_r;
+  logic [WARM_BITS-1:0] warm_timer_r;
+  logic [1:0] warm_pairs_r;
+  logic restore_due_r;
 
   // LSET sender
   logic send_busy_r;
@@ -204,9 +247,11 @@ module ldg_lane_set
   tag_t set_tag_nxt;
   logic synced_nxt;
   field_t role_out_nxt;
+  field_t dir_out_nxt;
   map_t rx_keep_nxt;
   logic pending_nxt;
   logic request_automatic_nxt;
+  logic request_warm_nxt;
   field_t request_role_nxt;
   field_t request_dir_nxt;
   tag_t tag_nxt;
@@ -216,16 +261,32 @@ module ldg_lane_set
   tag_t far_tag_nxt;
   logic far_accepted_nxt;
   logic far_automatic_nxt;
+  logic far_warm_nxt;
   logic answer_due_nxt;
   logic held_nxt;
   field_t held_role_nxt;
   field_t held_dir_nxt;
+  logic job_nxt;
+  job_step_e job_step_nxt;
+  logic job_report_nxt;
+  field_t job_role_nxt;
+  field_t job_dir_nxt;
+  map_t warm_map_nxt;
+  field_t saved_role_nxt;
+  field_t saved_dir_nxt;
+  logic [WARM_BITS-1:0] warm_timer_nxt;
+  logic [1:0] warm_pairs_nxt;
+  logic restore_due_nxt;
   logic send_busy_nxt;
   logic send_request_nxt;
   word_t [2:0] send_words_nxt;
   switch_state_e switch_state_nxt;
   logic switch_automatic_nxt;
   logic auto_switched_nxt;
+  logic job_done;
+  logic job_refused;
+  logic fast_done;
+  logic answer_report;
   logic commit_done_nxt;
   logic commit_refused_nxt;
 
@@ -234,6 +295,7 @@ module ldg_lane_set
   lset_op_e rx_op;
   logic rx_automatic;
   logic rx_master;
+  logic rx_warm;
   tag_t rx_tag;
   field_t rx_roles;
   field_t rx_dirs;
@@ -243,18 +305,36 @@ module ldg_lane_set
   logic far_wins;
   logic far_ready;
 
-  // Failure handling
+  // Failure handling and restore
   map_t was_up_r;
+  map_t up;
   map_t down;
   map_t spares;
   map_t failed_pick;
   map_t spare_pick;
   logic [1:0] failed_dir;
   count_t active_count;
+  field_t fail_role;
+  field_t fail_dir;
+  field_t restore_role;
+  field_t restore_dir;
   field_t auto_role;
   field_t auto_dir;
+  logic fail_wanted;
+  logic restore_wanted;
+  logic rejoin_wanted;
   logic auto_wanted;
   logic idle;
+
+  // Commit steps
+  map_t warm_need;
+  field_t warm_role;
+  field_t warm_dir;
+  logic warm_ready;
+  logic job_start;
+  logic held_same;
+  logic held_ready;
+  logic final_ready;
 
   // Switch and commit
   logic switch_event;
@@ -262,16 +342,17 @@ module ldg_lane_set
   field_t switch_dir;
   tag_t switch_tag;
   logic switch_automatic;
-  logic commit_taken;
+  logic switch_resize;
+  field_t switch_live;
+  field_t held_live;
   logic cfg_same;
-  logic held_same;
-  logic held_ready;
   tag_t tag_step;
   tag_t new_tag;
   logic load_answer;
   logic load_request;
   map_t far_tx_expected;
   logic far_switched;
+  logic own_switch_done;
   count_t tx_count;
 
   // Decode received LSET words
@@ -279,9 +360,10 @@ module ldg_lane_set
   assign rx_op = lset_op_e'(rx_header[9:8]);
   assign rx_automatic = rx_header[10];
   assign rx_master = rx_header[11];
+  assign rx_warm = rx_header[12];
   assign rx_tag = rx_header[23:16];
   assign rx_roles = i_lset_words[1][8+:FIELD_BITS];
-  assign rx_dirs = mirror(i_lset_words[2][8+:FIELD_BITS]);
+  assign rx_dirs = mirror(live_dirs(rx_roles, i_lset_words[2][8+:FIELD_BITS]));
   assign rx_words_ok = i_lset_valid && (rx_header[7:0] == CODE_LSET) &&
       (i_lset_words[1][7:0] == CODE_LSET_ROLES) && (i_lset_words[2][7:0] == CODE_LSET_DIRS);
   assign request_in = rx_words_ok && (rx_op == LSET_REQUEST);
@@ -303,12 +385,8 @@ module ldg_lane_set
         ((role_is(roles, ROLE_ACTIVE) & receiving(dirs)) != '0);
   endfunction
 
-  assign far_ready = lanes_ready(rx_roles, rx_dirs, i_lane_active & i_deskewed);
-  assign held_ready = lanes_ready(
-      held_role_r, held_dir_r, i_lane_active & i_deskewed
-  ) && usable(
-      held_role_r, held_dir_r
-  );
+  assign up = i_lane_active & i_deskewed;
+  assign far_ready = lanes_ready(rx_roles, rx_dirs, up);
 
   // Remember lanes that have come up since reset
   always_ff @(posedge i_clk) begin
@@ -323,7 +401,7 @@ module ldg_lane_set
   // A lane that has not come up since reset is not a failure, so the lanes of a
   // starting link are not dropped one by one.
   assign down = role_is(role_r, ROLE_ACTIVE) & ~i_lane_active & was_up_r;
-  assign spares = role_is(role_r, ROLE_HOT) & i_lane_active & (i_deskewed | ~receiving(dir_r));
+  assign spares = role_is(role_r, ROLE_HOT) & up;
   assign failed_pick = lowest(down);
   assign spare_pick = lowest(spares);
   assign active_count = count_of(role_is(role_r, ROLE_ACTIVE));
@@ -337,44 +415,94 @@ module ldg_lane_set
     end
   end
 
-  // Build the automatic table
+  // Build the failure table
   // A failed lane becomes a hot spare, so it rejoins once it is up again. A drop
   // that would leave an end with no lane to send on is not requested, because the
   // answer could not come back. The lane layer restarts the failed lane instead.
   always_comb begin
-    auto_role = role_r;
-    auto_dir  = dir_r;
+    fail_role = role_r;
+    fail_dir  = dir_r;
     for (int lane = 0; lane < LANES; lane++) begin
       if (failed_pick[lane]) begin
-        auto_role[lane] = ROLE_HOT;
+        fail_role[lane] = ROLE_HOT;
+        fail_dir[lane]  = DIR_BOTH;
       end
       if (spare_pick[lane]) begin
-        auto_role[lane] = ROLE_ACTIVE;
-        if (down != '0) begin
-          auto_dir[lane] = failed_dir;
-        end
+        fail_role[lane] = ROLE_ACTIVE;
+        fail_dir[lane]  = (down != '0) ? failed_dir : DIR_BOTH;
       end
     end
   end
 
+  // Build the restore table, the lanes of a failed warm-up as they were
+  always_comb begin
+    restore_role = role_r;
+    restore_dir  = dir_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (warm_map_r[lane]) begin
+        restore_role[lane] = saved_role_r[lane];
+        restore_dir[lane]  = saved_dir_r[lane];
+      end
+    end
+  end
+
+  // Choose the automatic request, failures first
+  // A lane is not rejoined while a commit warms up lanes, so that a warming
+  // lane is not taken into the set before the final table.
   assign idle = !pending_r && synced_r;
-  assign auto_wanted = idle && usable(
-      auto_role, auto_dir
-  ) && ((down != '0) || ((active_count < size_r) && (spares != '0)));
+  assign fail_wanted = (down != '0) && usable(fail_role, fail_dir);
+  assign restore_wanted = restore_due_r && usable(restore_role, restore_dir) &&
+      ((restore_role != role_r) || (restore_dir != dir_r));
+  assign rejoin_wanted = !job_r && (down == '0) && (active_count < size_r) && (spares != '0) &&
+      usable(fail_role, fail_dir);
+  assign auto_wanted = idle && (fail_wanted || restore_wanted || rejoin_wanted);
+  assign auto_role = (fail_wanted || !restore_wanted) ? fail_role : restore_role;
+  assign auto_dir = (fail_wanted || !restore_wanted) ? fail_dir : restore_dir;
+
+  // Lanes a commit must warm up first
+  // Cold and off lanes that the table powers, and active one-way lanes whose
+  // quiet direction the table needs again.
+  assign held_live = live_dirs(held_role_r, held_dir_r);
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      warm_need[lane] = (!is_powered(role_r[lane]) && is_powered(held_role_r[lane])) ||
+          ((role_r[lane] == ROLE_ACTIVE) && (dir_r[lane] != DIR_BOTH) &&
+           is_powered(held_role_r[lane]) && (held_live[lane] != dir_r[lane]));
+    end
+    warm_role = role_r;
+    warm_dir  = dir_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (warm_need[lane]) begin
+        warm_role[lane] = ROLE_HOT;
+        warm_dir[lane]  = DIR_BOTH;
+      end
+    end
+  end
+
+  assign held_same = (held_role_r == role_r) && (held_live == dir_r);
+  assign held_ready = lanes_ready(
+      held_role_r, held_dir_r, up | warm_need
+  ) && usable(
+      held_role_r, held_dir_r
+  );
+  assign final_ready = lanes_ready(job_role_r, job_dir_r, up) && usable(job_role_r, job_dir_r);
+  assign warm_ready = (warm_map_r & ~up) == '0;
+  assign job_start = held_r && !job_r && idle && !auto_wanted && !i_lset_valid;
 
   // Choose a new tag that differs in its ALIGN bits from the tag in force
   assign tag_step = tag_r + tag_t'(1);
   assign new_tag = (tag_step[ALIGN_TAG_BITS-1:0] == set_tag_r[ALIGN_TAG_BITS-1:0]) ?
       tag_step + tag_t'(1) : tag_step;
 
-  assign cfg_same = (i_cfg_role == role_r) && (i_cfg_dir == dir_r);
-  assign held_same = (held_role_r == role_r) && (held_dir_r == dir_r);
-  assign commit_taken = i_commit && !held_r && !(pending_r && !request_automatic_r);
+  assign cfg_same = (i_cfg_role == role_r) && (live_dirs(i_cfg_role, i_cfg_dir) == dir_r);
 
-  // Far end transmits on the lanes this end receives on
+  // Far end transmits on the lanes this end receives on, and has seen this
+  // end's own switching ALIGN rows only after they are out
   assign far_tx_expected = role_is(role_r, ROLE_ACTIVE) & receiving(dir_r);
-  assign far_switched = (i_rx_align_tag == set_tag_r[ALIGN_TAG_BITS-1:0]) &&
-      (i_rx_map == far_tx_expected);
+  assign own_switch_done = !switch_now_r && (switch_state_r == SWITCH_IDLE);
+  assign far_switched = own_switch_done &&
+      (i_rx_align_tag == set_tag_r[ALIGN_TAG_BITS-1:0]) && (i_rx_map == far_tx_expected);
 
   // Handshake
   always_comb begin
@@ -384,9 +512,11 @@ module ldg_lane_set
     set_tag_nxt = set_tag_r;
     synced_nxt = synced_r;
     role_out_nxt = role_out_r;
+    dir_out_nxt = dir_out_r;
     rx_keep_nxt = rx_keep_r;
     pending_nxt = pending_r;
     request_automatic_nxt = request_automatic_r;
+    request_warm_nxt = request_warm_r;
     request_role_nxt = request_role_r;
     request_dir_nxt = request_dir_r;
     tag_nxt = tag_r;
@@ -396,20 +526,33 @@ module ldg_lane_set
     far_tag_nxt = far_tag_r;
     far_accepted_nxt = far_accepted_r;
     far_automatic_nxt = far_automatic_r;
+    far_warm_nxt = far_warm_r;
     answer_due_nxt = answer_due_r;
     held_nxt = held_r;
     held_role_nxt = held_role_r;
     held_dir_nxt = held_dir_r;
+    job_nxt = job_r;
+    job_step_nxt = job_step_r;
+    job_report_nxt = job_report_r;
+    job_role_nxt = job_role_r;
+    job_dir_nxt = job_dir_r;
+    warm_map_nxt = warm_map_r;
+    saved_role_nxt = saved_role_r;
+    saved_dir_nxt = saved_dir_r;
+    warm_timer_nxt = warm_timer_r;
+    warm_pairs_nxt = warm_pairs_r;
+    restore_due_nxt = restore_due_r;
     send_busy_nxt = send_busy_r;
     send_request_nxt = send_request_r;
     send_words_nxt = send_words_r;
-    commit_done_nxt = 1'b0;
-    commit_refused_nxt = 1'b0;
+    job_done = 1'b0;
+    job_refused = 1'b0;
     switch_event = 1'b0;
     switch_role = role_r;
     switch_dir = dir_r;
     switch_tag = set_tag_r;
     switch_automatic = 1'b0;
+    switch_resize = 1'b0;
 
     // Send answers first, then the request
     load_answer = !send_busy_r && answer_due_r;
@@ -425,7 +568,7 @@ module ldg_lane_set
       send_busy_nxt = 1'b1;
       send_request_nxt = 1'b0;
       send_words_nxt[0] = header_word(far_accepted_r ? LSET_ACCEPT : LSET_REFUSE, far_automatic_r,
-                                      i_cfg_master, far_tag_r);
+                                      far_warm_r, i_cfg_master, far_tag_r);
       send_words_nxt[1] = table_word(CODE_LSET_ROLES, role_r, ROLE_OFF);
       send_words_nxt[2] = table_word(CODE_LSET_DIRS, dir_r, DIR_BOTH);
     end
@@ -433,7 +576,8 @@ module ldg_lane_set
       request_due_nxt = 1'b0;
       send_busy_nxt = 1'b1;
       send_request_nxt = 1'b1;
-      send_words_nxt[0] = header_word(LSET_REQUEST, request_automatic_r, i_cfg_master, tag_r);
+      send_words_nxt[0] = header_word(LSET_REQUEST, request_automatic_r, request_warm_r,
+                                      i_cfg_master, tag_r);
       send_words_nxt[1] = table_word(CODE_LSET_ROLES, request_role_r, ROLE_OFF);
       send_words_nxt[2] = table_word(CODE_LSET_DIRS, request_dir_r, DIR_BOTH);
     end
@@ -456,9 +600,7 @@ module ldg_lane_set
         switch_dir = request_dir_r;
         switch_tag = tag_r;
         switch_automatic = request_automatic_r;
-        commit_done_nxt = !request_automatic_r;
-      end else begin
-        commit_refused_nxt = !request_automatic_r;
+        switch_resize = !request_automatic_r && !request_warm_r;
       end
     end
 
@@ -469,13 +611,13 @@ module ldg_lane_set
         seen_nxt = 1'b1;
         far_tag_nxt = rx_tag;
         far_automatic_nxt = rx_automatic;
+        far_warm_nxt = rx_warm;
         if (pending_r && !far_wins) begin
           far_accepted_nxt = 1'b0;
         end else begin
           if (pending_r) begin
             pending_nxt = 1'b0;
             request_due_nxt = 1'b0;
-            commit_refused_nxt = !request_automatic_r;
           end
           far_accepted_nxt = rx_automatic || far_ready;
           if (rx_automatic || far_ready) begin
@@ -484,57 +626,147 @@ module ldg_lane_set
             switch_dir = rx_dirs;
             switch_tag = rx_tag;
             switch_automatic = rx_automatic;
+            switch_resize = !rx_automatic && !rx_warm;
           end
         end
       end
     end
 
-    // Take a commit, or hold it until the handshake is free
-    if (commit_taken) begin
-      if (cfg_same && !switch_event) begin
-        commit_done_nxt = 1'b1;
+    // Step the commit on the fate of its own request
+    // A lost collision counts as a refusal like an answer does.
+    if (job_r && pending_r && !pending_nxt && !request_automatic_r) begin
+      if (job_step_r == JOB_REQUEST) begin
+        if (answer_in && (rx_op == LSET_ACCEPT) && request_warm_r) begin
+          job_step_nxt = JOB_WARMING;
+          warm_timer_nxt = '0;
+          warm_pairs_nxt = '0;
+        end else begin
+          job_nxt = 1'b0;
+          job_done = answer_in && (rx_op == LSET_ACCEPT);
+          job_refused = !job_done;
+        end
+      end else begin
+        job_nxt = 1'b0;
+        job_done = answer_in && (rx_op == LSET_ACCEPT);
+        job_refused = !job_done;
+        restore_due_nxt = !job_done;
+      end
+    end
+
+    // Wait for the warm-up lanes, then two ALIGN pairs
+    if (job_r && (job_step_r == JOB_WARMING)) begin
+      if (warm_timer_r != WARM_LIMIT) begin
+        warm_timer_nxt = warm_timer_r + 1'b1;
+      end
+      if (warm_ready && synced_r) begin
+        if (i_align_sent) begin
+          warm_pairs_nxt = warm_pairs_r + 1'b1;
+        end
+      end else begin
+        warm_pairs_nxt = '0;
+      end
+      if (warm_pairs_r == 2'(WARM_PAIRS)) begin
+        job_step_nxt = JOB_FINAL_DUE;
+      end else if (warm_timer_r == WARM_LIMIT) begin
+        job_nxt = 1'b0;
+        job_refused = 1'b1;
+        restore_due_nxt = 1'b1;
+      end
+    end
+
+    // Send the final table once the handshake is free
+    if (job_r && (job_step_r == JOB_FINAL_DUE) && idle && !auto_wanted && !i_lset_valid) begin
+      if (final_ready) begin
+        job_step_nxt = JOB_FINAL;
+        pending_nxt = 1'b1;
+        request_automatic_nxt = 1'b0;
+        request_warm_nxt = 1'b0;
+        request_role_nxt = job_role_r;
+        request_dir_nxt = job_dir_r;
+        tag_nxt = new_tag;
+        request_due_nxt = 1'b1;
+      end else begin
+        job_nxt = 1'b0;
+        job_refused = 1'b1;
+        restore_due_nxt = 1'b1;
+      end
+    end
+
+    // Start the waiting commit
+    if (job_start) begin
+      held_nxt = 1'b0;
+      job_role_nxt = held_role_r;
+      job_dir_nxt = held_live;
+      warm_map_nxt = warm_need;
+      saved_role_nxt = role_r;
+      saved_dir_nxt = dir_r;
+      if (held_same) begin
+        job_done = 1'b1;
+      end else if (!held_ready || ((warm_need != '0) && !usable(warm_role, warm_dir))) begin
+        job_refused = 1'b1;
+      end else begin
+        job_nxt = 1'b1;
+        job_step_nxt = JOB_REQUEST;
+        pending_nxt = 1'b1;
+        request_automatic_nxt = 1'b0;
+        request_warm_nxt = warm_need != '0;
+        request_role_nxt = (warm_need != '0) ? warm_role : held_role_r;
+        request_dir_nxt = (warm_need != '0) ? warm_dir : held_live;
+        tag_nxt = new_tag;
+        request_due_nxt = 1'b1;
+      end
+    end
+
+    // Take a commit
+    // An unchanged table is done at once when nothing is in progress. Any other
+    // commit waits, and replaces an older one that has not started.
+    fast_done = 1'b0;
+    if (i_commit) begin
+      job_report_nxt = 1'b0;
+      if (!job_r && !held_r && !pending_r && cfg_same && !switch_event) begin
+        fast_done = 1'b1;
       end else begin
         held_nxt = 1'b1;
         held_role_nxt = i_cfg_role;
         held_dir_nxt = i_cfg_dir;
       end
-    end else if (held_r && !i_lset_valid) begin
-      if (held_same) begin
-        held_nxt = 1'b0;
-        commit_done_nxt = 1'b1;
-      end else if (idle && !auto_wanted) begin
-        held_nxt = 1'b0;
-        if (!held_ready) begin
-          commit_refused_nxt = 1'b1;
-        end else begin
-          pending_nxt = 1'b1;
-          request_automatic_nxt = 1'b0;
-          request_role_nxt = held_role_r;
-          request_dir_nxt = held_dir_r;
-          tag_nxt = new_tag;
-          request_due_nxt = 1'b1;
-        end
-      end
+    end else if (job_start) begin
+      job_report_nxt = 1'b1;
     end
+
+    // Answer only the newest commit
+    // A commit that arrives now makes every earlier answer stale.
+    answer_report = job_r ? job_report_r : 1'b1;
+    commit_done_nxt = fast_done || (job_done && answer_report && !i_commit);
+    commit_refused_nxt = job_refused && answer_report && !i_commit;
 
     // Start an automatic request
     if (auto_wanted && !i_lset_valid) begin
       pending_nxt = 1'b1;
       request_automatic_nxt = 1'b1;
+      request_warm_nxt = 1'b0;
       request_role_nxt = auto_role;
       request_dir_nxt = auto_dir;
       tag_nxt = new_tag;
       request_due_nxt = 1'b1;
+      if (!fail_wanted && restore_wanted) begin
+        restore_due_nxt = 1'b0;
+      end
+    end
+    if (restore_due_r && !restore_wanted && !fail_wanted && idle) begin
+      restore_due_nxt = 1'b0;
     end
 
     // Switch to the new table
-    // Lanes that leave the set stay powered and received until the far end's
-    // ALIGN rows show that it has switched too.
+    // Lanes that leave the set stay powered and received, and directions that
+    // narrow stay awake, until the far end's ALIGN rows show that it has
+    // switched too.
+    switch_live = live_dirs(switch_role, switch_dir);
     if (switch_event) begin
       role_nxt = switch_role;
-      dir_nxt = switch_dir;
+      dir_nxt = switch_live;
       set_tag_nxt = switch_tag;
-      if (!switch_automatic) begin
+      if (switch_resize) begin
         size_nxt = count_of(role_is(switch_role, ROLE_ACTIVE));
       end
       synced_nxt  = 1'b0;
@@ -543,11 +775,15 @@ module ldg_lane_set
         if (is_powered(switch_role[lane]) || !is_powered(role_out_r[lane])) begin
           role_out_nxt[lane] = switch_role[lane];
         end
+        if ((switch_live[lane] == DIR_BOTH) || (switch_live[lane] == dir_out_r[lane])) begin
+          dir_out_nxt[lane] = switch_live[lane];
+        end
       end
     end else if (!synced_r && far_switched) begin
       synced_nxt   = 1'b1;
       rx_keep_nxt  = '0;
       role_out_nxt = role_r;
+      dir_out_nxt  = dir_r;
     end
   end
 
@@ -583,7 +819,21 @@ module ldg_lane_set
         request_dir_r[lane]  <= DIR_BOTH;
         held_role_r[lane]    <= ROLE_ACTIVE;
         held_dir_r[lane]     <= DIR_BOTH;
+        dir_out_r[lane]      <= DIR_BOTH;
+        job_role_r[lane]     <= ROLE_ACTIVE;
+        job_dir_r[lane]      <= DIR_BOTH;
+        saved_role_r[lane]   <= ROLE_ACTIVE;
+        saved_dir_r[lane]    <= DIR_BOTH;
       end
+      request_warm_r      <= 1'b0;
+      far_warm_r          <= 1'b0;
+      job_r               <= 1'b0;
+      job_step_r          <= JOB_REQUEST;
+      job_report_r        <= 1'b0;
+      warm_map_r          <= '0;
+      warm_timer_r        <= '0;
+      warm_pairs_r        <= '0;
+      restore_due_r       <= 1'b0;
       size_r              <= count_t'(LANES);
       set_tag_r           <= '0;
       synced_r            <= 1'b1;
@@ -616,6 +866,20 @@ module ldg_lane_set
       request_dir_r       <= request_dir_nxt;
       held_role_r         <= held_role_nxt;
       held_dir_r          <= held_dir_nxt;
+      dir_out_r           <= dir_out_nxt;
+      job_role_r          <= job_role_nxt;
+      job_dir_r           <= job_dir_nxt;
+      saved_role_r        <= saved_role_nxt;
+      saved_dir_r         <= saved_dir_nxt;
+      request_warm_r      <= request_warm_nxt;
+      far_warm_r          <= far_warm_nxt;
+      job_r               <= job_nxt;
+      job_step_r          <= job_step_nxt;
+      job_report_r        <= job_report_nxt;
+      warm_map_r          <= warm_map_nxt;
+      warm_timer_r        <= warm_timer_nxt;
+      warm_pairs_r        <= warm_pairs_nxt;
+      restore_due_r       <= restore_due_nxt;
       size_r              <= size_nxt;
       set_tag_r           <= set_tag_nxt;
       synced_r            <= synced_nxt;
@@ -662,13 +926,14 @@ module ldg_lane_set
   end
 
   assign o_lane_role        = role_out_r;
+  assign o_lane_dir         = live_dirs(role_out_r, dir_out_r);
   assign o_tx_map_next      = role_is(role_r, ROLE_ACTIVE) & sending(dir_r);
   assign o_hot_map          = role_is(role_out_r, ROLE_HOT) & i_lane_active;
   assign o_rx_set           = (powered(role_r) & receiving(dir_r)) | rx_keep_r;
   assign o_switch_now       = switch_now_r;
   assign o_tag              = set_tag_r[ALIGN_TAG_BITS-1:0];
-  assign o_commit_done      = commit_done_r;
-  assign o_commit_refused   = commit_refused_r;
+  assign o_commit_done      = commit_done_r && !i_commit;
+  assign o_commit_refused   = commit_refused_r && !i_commit;
   assign o_link_up          = link_up_r;
   assign o_replay_hold      = pending_r || switch_now_r || (switch_state_r != SWITCH_IDLE);
   assign o_auto_switched    = auto_switched_r;
@@ -682,7 +947,7 @@ module ldg_lane_set
   assign unused_inputs = ^{
     i_rx_align_seen,
     rx_header[31:24],
-    rx_header[15:12],
+    rx_header[15:13],
     i_lset_words[1][31:8+FIELD_BITS],
     i_lset_words[2][31:8+FIELD_BITS]
   };
@@ -729,6 +994,30 @@ module ldg_lane_set
 
   a_hold_while_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> o_replay_hold);
+
+  function automatic logic narrows(field_t old_dirs, field_t new_dirs);
+    logic found;
+    found = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      found = found || ((new_dirs[lane] != old_dirs[lane]) && (new_dirs[lane] != DIR_BOTH));
+    end
+    return found;
+  endfunction
+
+  a_narrow_synced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) narrows(
+      dir_out_r, dir_out_nxt
+  ) |-> !synced_r && synced_nxt);
+
+  a_warm_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_timer_r <= WARM_LIMIT);
+
+  a_held_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r && !job_start |=> held_r);
+
+  a_job_request_manual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r && !request_automatic_r |-> job_r);
 
   a_new_tag_differs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

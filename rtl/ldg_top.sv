@@ -88,6 +88,7 @@ module ldg_top
   logic [LANES-1:0] lane_rx_error;
   logic [LANES-1:0] lane_disconnect;
   logic [LANES-1:0][1:0] lane_role;
+  logic [LANES-1:0][1:0] lane_dir;
 
   // Lane set
   logic [LANES-1:0] tx_map;
@@ -245,6 +246,7 @@ module ldg_top
         .i_phy_rx_cv(i_phy_rx_cv[lane]),
         .i_phy_rx_lol(i_phy_rx_lol[lane]),
         .i_role(lane_role[lane]),
+        .i_dir(lane_dir[lane]),
         .i_standby(cfg.standby[lane]),
         .i_align_interval(cfg.align_interval),
         .i_error_window(cfg.error_window),
@@ -289,6 +291,7 @@ module ldg_top
       .i_rx_align_tag(rx_align_tag),
       .i_align_sent(align_sent),
       .o_lane_role(lane_role),
+      .o_lane_dir(lane_dir),
       .i_tx_map(tx_map),
       .o_tx_map_next(tx_map_next),
       .o_switch_now(switch_now),

@@ -29,6 +29,8 @@ module ldg_lane_tb;
   logic rst_cross_n;
   logic [1:0] role_a;
   logic [1:0] role_b;
+  logic [1:0] dir_a = DIR_BOTH;
+  logic [1:0] dir_b = DIR_BOTH;
   logic standby_a;
   logic standby_b;
 
@@ -132,6 +134,7 @@ module ldg_lane_tb;
       .i_phy_rx_cv(a_rx_cv),
       .i_phy_rx_lol(a_rx_lol),
       .i_role(role_a),
+      .i_dir(dir_a),
       .i_standby(standby_a),
       .i_align_interval(align_interval),
       .i_error_window(error_window),
@@ -164,6 +167,7 @@ module ldg_lane_tb;
       .i_phy_rx_cv(b_rx_cv),
       .i_phy_rx_lol(b_rx_lol),
       .i_role(role_b),
+      .i_dir(dir_b),
       .i_standby(standby_b),
       .i_align_interval(align_interval),
       .i_error_window(error_window),
@@ -328,6 +332,7 @@ module ldg_lane_tb;
       .i_phy_rx_cv(c_rx_cv),
       .i_phy_rx_lol(c_rx_lol),
       .i_role(ROLE_ACTIVE),
+      .i_dir(DIR_BOTH),
       .i_standby(1'b0),
       .i_align_interval(align_interval),
       .i_error_window(error_window),
@@ -360,6 +365,7 @@ module ldg_lane_tb;
       .i_phy_rx_cv(d_rx_cv),
       .i_phy_rx_lol(d_rx_lol),
       .i_role(ROLE_ACTIVE),
+      .i_dir(DIR_BOTH),
       .i_standby(1'b0),
       .i_align_interval(align_interval),
       .i_error_window(error_window),
@@ -680,6 +686,52 @@ module ldg_lane_tb;
                 0);
   endtask
 
+  // Case: a one-way lane, then both directions again
+  task automatic case_one_way();
+    int disconnects;
+    int errors_b;
+    $display("[%0d] case: one-way lane", cycle);
+    wait_active(3000, "one-way");
+    step(200);
+    disconnects = u_monitor_a.disconnects + u_monitor_b.disconnects;
+    errors_b = u_monitor_b.errors_seen;
+
+    // B stops using its receiver first, then A's transmitter goes quiet
+    dir_b = DIR_OUT;
+    step(4);
+    u_monitor_b.rx_off = 1'b1;
+    u_source_a.tx_off = 1'b1;
+    dir_a = DIR_IN;
+    step(4);
+    if (!a_tx_quiet) fail("inbound-only lane still transmits");
+    if (b_tx_quiet) fail("outbound-only lane went quiet");
+    step(1000);
+    if (!a_active || !b_active) fail("one-way lane left ACTIVE");
+    if (!a_tx_quiet) fail("inbound-only lane transmits again");
+    check_equal("disconnects on a one-way lane",
+                u_monitor_a.disconnects + u_monitor_b.disconnects - disconnects, 0);
+    check_equal("lane errors at an unused receiver", u_monitor_b.errors_seen - errors_b, 0);
+
+    // Both directions again: each end restarts, which is no disconnect
+    u_monitor_a.wake_ok = 1'b1;
+    u_monitor_b.wake_ok = 1'b1;
+    u_monitor_a.reinit_ignore = 1'b1;
+    u_monitor_b.reinit_ignore = 1'b1;
+    dir_a = DIR_BOTH;
+    dir_b = DIR_BOTH;
+    step(3);
+    if (a_state != 3'(LANE_QUIET) || b_state != 3'(LANE_QUIET)) fail("widened lane did not restart");
+    u_monitor_b.rx_off = 1'b0;
+    u_source_a.tx_off = 1'b0;
+    wait_active(REINIT_LIMIT + 500, "after one-way");
+    u_monitor_a.wake_ok = 1'b0;
+    u_monitor_b.wake_ok = 1'b0;
+    u_monitor_a.reinit_ignore = 1'b0;
+    u_monitor_b.reinit_ignore = 1'b0;
+    check_equal("disconnects after waking a one-way lane",
+                u_monitor_a.disconnects + u_monitor_b.disconnects - disconnects, 0);
+  endtask
+
   // Case: reset of one end in mid-traffic
   task automatic case_reset_one_end();
     int far_resets_a;
@@ -993,6 +1045,7 @@ module ldg_lane_tb;
     case_loss_of_lock();
     case_stuck();
     case_roles();
+    case_one_way();
     case_reset_one_end();
     case_init_timeout();
     case_run_length();

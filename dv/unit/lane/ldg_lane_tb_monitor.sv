@@ -65,6 +65,11 @@ module ldg_lane_tb_monitor
   // Set by the test while it holds the link down on purpose
   bit reinit_ignore;
 
+  // Set by the test while the receiver is unused (outbound only), and while a
+  // direction change may restart the lane
+  bit rx_off;
+  bit wake_ok;
+
   record_t delivered[$];
   record_t pending[$];
   record_t recent[$];
@@ -264,6 +269,7 @@ module ldg_lane_tb_monitor
 
       // Presented words
       if (i_rx_valid && !i_active) fail("word presented outside ACTIVE");
+      if (i_rx_valid && rx_off) fail("word presented while the receiver is off");
       if (i_rx_error !== (i_rx_valid && i_rx_damaged)) fail("rx_error differs from damage");
       if (i_rx_valid) begin
         seen = '{data: i_rx_word, k: i_rx_k, damaged: i_rx_damaged};
@@ -292,7 +298,7 @@ module ldg_lane_tb_monitor
           window_errors++;
           if (window_errors > int'(i_error_threshold)) expect_disconnect("error threshold");
         end
-        if (i_phy_rx_lol) expect_disconnect("loss of lock");
+        if (i_phy_rx_lol && !rx_off) expect_disconnect("loss of lock");
       end
 
       // Disconnects
@@ -308,7 +314,7 @@ module ldg_lane_tb_monitor
       end else if (disconnect_expected && (i_cycle > disconnect_deadline)) begin
         fail($sformatf("no disconnect on %s", disconnect_cause));
       end
-      if (was_active && !i_active && (i_state == 3'(LANE_QUIET)) && !i_disconnect) begin
+      if (was_active && !i_active && (i_state == 3'(LANE_QUIET)) && !i_disconnect && !wake_ok) begin
         fail("left ACTIVE for QUIET without a disconnect pulse");
       end
       if (!i_active) begin

@@ -30,6 +30,9 @@ module ldg_lane_tb_source
   int rows;
   int align_words;
   bit link_reset_expected;
+
+  // Set by the test while the lane may keep its transmitter quiet in ACTIVE
+  bit tx_off;
   logic [2:0] last_state;
   int quiet_cycles;
   logic [31:0] last_word;
@@ -136,8 +139,9 @@ module ldg_lane_tb_source
             end
           end
           LANE_ACTIVE: begin
-            if (i_phy_tx_quiet || i_phy_pd) fail("ACTIVE must send");
-            if (i_phy_tx_data !== last_word || i_phy_tx_k !== last_k) begin
+            if (i_phy_pd) fail("ACTIVE must be powered");
+            if (i_phy_tx_quiet && !tx_off) fail("ACTIVE must send");
+            if (!i_phy_tx_quiet && (i_phy_tx_data !== last_word || i_phy_tx_k !== last_k)) begin
               fail($sformatf(
                    "sent %08h/%h, expected %08h/%h", i_phy_tx_data, i_phy_tx_k, last_word, last_k));
             end

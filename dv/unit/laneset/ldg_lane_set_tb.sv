@@ -44,6 +44,7 @@ module ldg_lane_set_tb
   logic [3:0] rx_align_tag[ENDS];
   logic align_sent[ENDS];
   field_t lane_role[ENDS];
+  field_t lane_dir[ENDS];
   map_t tx_map[ENDS];
   map_t tx_map_next[ENDS];
   logic switch_now[ENDS];
@@ -79,6 +80,7 @@ module ldg_lane_set_tb
         .i_rx_align_tag(rx_align_tag[e]),
         .i_align_sent(align_sent[e]),
         .o_lane_role(lane_role[e]),
+        .o_lane_dir(lane_dir[e]),
         .i_tx_map(tx_map[e]),
         .o_tx_map_next(tx_map_next[e]),
         .o_switch_now(switch_now[e]),
@@ -156,6 +158,8 @@ module ldg_lane_set_tb
   int quiet_count[ENDS][LANES];
   int init_count[LANES];
   bit deskew_join[ENDS];
+  field_t last_dir[ENDS];
+  int wake_count[ENDS];
 
   function automatic void push(int from, message_t message);
     message.due = cycle + int'($urandom_range(max_delay, min_delay));
@@ -197,6 +201,7 @@ module ldg_lane_set_tb
         lane_active[e] <= '1;
         deskewed[e] <= '1;
         for (int lane = 0; lane < LANES; lane++) quiet_count[e][lane] = 0;
+        last_dir[e] = '0;
       end
       for (int lane = 0; lane < LANES; lane++) init_count[lane] = 0;
     end else begin
@@ -295,6 +300,18 @@ module ldg_lane_set_tb
         end
       end
 
+      // A one-way lane that is given its quiet direction again restarts
+      for (int e = 0; e < ENDS; e++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (last_dir[e][lane] != DIR_BOTH && lane_dir[e][lane] != last_dir[e][lane]) begin
+            lane_active[0][lane] <= 1'b0;
+            lane_active[1][lane] <= 1'b0;
+            wake_count[e]++;
+          end
+          last_dir[e][lane] = lane_dir[e][lane];
+        end
+      end
+
       // Receive lanes deskew at the next ALIGN pair
       for (int e = 0; e < ENDS; e++) begin
         automatic map_t keep = deskewed[e] & rx_set[e] & lane_active[e] & ~broken[1-e];
@@ -345,6 +362,17 @@ module ldg_lane_set_tb
         if ((rx_set[e] & ~powered(lane_role[e])) != '0) begin
           fail($sformatf("end %0d receives on a powered-down lane", e));
         end
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lane_dir[e][lane] != DIR_BOTH && lane_role[e][lane] != ROLE_ACTIVE) begin
+            fail($sformatf("end %0d lane %0d one-way but not active", e, lane));
+          end
+          if (tx_map[e][lane] && lane_dir[e][lane] == DIR_IN) begin
+            fail($sformatf("end %0d sends on lane %0d whose transmitter is quiet", e, lane));
+          end
+          if (rx_set[e][lane] && lane_dir[e][lane] == DIR_OUT) begin
+            fail($sformatf("end %0d receives on lane %0d whose receiver is off", e, lane));
+          end
+        end
       end
     end
   end
@@ -362,6 +390,7 @@ module ldg_lane_set_tb
       lose_answer_word[e] = -1;
       outstanding[e] = 0;
       refuse_sent[e] = 0;
+      wake_count[e] = 0;
       done_count[e] = 0;
       refused_count[e] = 0;
       auto_switch_count[e] = 0;
@@ -377,6 +406,17 @@ module ldg_lane_set_tb
     cfg_dir[e]  <= dirs;
     commit[e]   <= 1'b1;
     outstanding[e]++;
+    @(posedge clk);
+    commit[e] <= 1'b0;
+  endtask
+
+  // A commit that overtakes one still in progress, as after a user-domain
+  // reset: only the newest commit is answered
+  task automatic commit_over(int e, field_t roles, field_t dirs);
+    cfg_role[e] <= roles;
+    cfg_dir[e]  <= dirs;
+    commit[e]   <= 1'b1;
+    outstanding[e] = 1;
     @(posedge clk);
     commit[e] <= 1'b0;
   endtask
@@ -446,6 +486,25 @@ module ldg_lane_set_tb
     end
     if (tx_map_next[1] !== (role_map(roles, ROLE_ACTIVE) & dir_map(dirs0, 0))) begin
       fail($sformatf("%s: end 1 transmit map %b", step, tx_map_next[1]));
+    end
+  endtask
+
+  function automatic field_t mirror_dirs(field_t dirs);
+    field_t mirrored;
+    for (int lane = 0; lane < LANES; lane++) begin
+      mirrored[lane] = (dirs[lane] == DIR_OUT) ? DIR_IN : (dirs[lane] == DIR_IN) ? DIR_OUT : dirs[lane];
+    end
+    return mirrored;
+  endfunction
+
+  task automatic expect_dirs(string step, field_t roles, field_t dirs0);
+    field_t live0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      live0[lane] = (roles[lane] == ROLE_ACTIVE) ? dirs0[lane] : DIR_BOTH;
+    end
+    if (lane_dir[0] !== live0 || lane_dir[1] !== mirror_dirs(live0)) begin
+      fail($sformatf("%s: lane directions %p and %p, expected %p at end 0", step, lane_dir[0],
+                     lane_dir[1], live0));
     end
   endtask
 
@@ -541,6 +600,152 @@ module ldg_lane_set_tb
       expect_table("one-way lanes", roles, dirs0);
       expect_answers("one-way lanes", 1, 3, 0);
     end
+  endtask
+
+  // One commit promotes a cold spare: hot lane first, then the switch
+  task automatic case_cold_promote();
+    field_t roles = spare_table();
+    map_t lane = map_t'(1) << (LANES - 2);
+    int start;
+    bit seen_hot;
+    reset_all();
+    setup_spare("promote setup");
+    roles[LANES-2] = ROLE_COLD;
+    commit_at(1, roles, '0);
+    settle("promote, cold spare");
+    expect_table("promote, cold spare", roles, '0);
+    if ((lane_active[0] | lane_active[1]) & lane) fail("promote: cold lane still up");
+
+    roles[LANES-2] = ROLE_ACTIVE;
+    start = cycle;
+    seen_hot = 0;
+    commit_at(0, roles, '0);
+    while (outstanding[0] != 0) begin
+      @(posedge clk);
+      #1;
+      if (lane_role[0][LANES-2] == ROLE_HOT && lane_role[1][LANES-2] == ROLE_HOT) seen_hot = 1;
+      if ((tx_map[0] | tx_map[1]) & lane & ~(lane_active[0] & lane_active[1])) begin
+        fail("promote: traffic on the warming lane before it is up");
+      end
+      if (cycle - start > 6000) fail("promote: commit not answered");
+    end
+    settle("promote, one commit");
+    expect_table("promote, one commit", roles, '0);
+    expect_answers("promote, one commit", 0, 2, 0);
+    if (!seen_hot) fail("promote: the lane was not a hot spare first");
+    $display("lane_set_tb: cold spare promoted by one commit in %0d cycles", cycle - start);
+  endtask
+
+  // One commit turns a lane one way, one turns it back, and it restarts once
+  task automatic case_one_way();
+    field_t roles = spare_table();
+    field_t dirs0 = '0;
+    field_t dirs1 = '0;
+    reset_all();
+    setup_spare("one-way setup");
+    dirs1[0] = DIR_IN;
+    dirs0[0] = DIR_OUT;
+    commit_at(1, roles, dirs1);
+    settle("one-way, narrow");
+    expect_table("one-way, narrow", roles, dirs0);
+    expect_dirs("one-way, narrow", roles, dirs0);
+    expect_answers("one-way, narrow", 1, 1, 0);
+    if (wake_count[0] + wake_count[1] != 0) fail("one-way: narrowing restarted the lane");
+
+    // Back to both directions wakes the lane through a warm-up
+    commit_at(0, roles, '0);
+    settle("one-way, widen");
+    expect_table("one-way, widen", roles, '0);
+    expect_dirs("one-way, widen", roles, '0);
+    expect_answers("one-way, widen", 0, 2, 0);
+    if (wake_count[0] == 0 || wake_count[1] == 0) fail("one-way: widening did not wake the lane");
+
+    // The other direction in one commit
+    dirs0[0] = DIR_IN;
+    commit_at(0, roles, dirs0);
+    settle("one-way, inbound");
+    expect_dirs("one-way, inbound", roles, dirs0);
+    dirs0[0] = DIR_OUT;
+    commit_at(0, roles, dirs0);
+    settle("one-way, flip");
+    expect_table("one-way, flip", roles, dirs0);
+    expect_dirs("one-way, flip", roles, dirs0);
+    expect_answers("one-way, flip", 0, 4, 0);
+  endtask
+
+  // A cold spare that never comes up: refused within the bound, back to cold
+  task automatic case_warm_timeout();
+    field_t roles = spare_table();
+    field_t wanted;
+    int start;
+    reset_all();
+    roles[LANES-1] = ROLE_COLD;
+    commit_at(0, roles, '0);
+    settle("warm-up timeout setup");
+    broken[1][LANES-1] = 1'b1;
+    wanted = roles;
+    wanted[LANES-1] = ROLE_ACTIVE;
+    start = cycle;
+    commit_at(1, wanted, '0);
+    while (outstanding[1] != 0) begin
+      @(posedge clk);
+      if (cycle - start > 4000) fail("warm-up timeout: commit not answered");
+    end
+    expect_answers("warm-up timeout", 1, 0, 1);
+    if (cycle - start < 2343) fail("warm-up timeout: refused before the bound");
+    settle("warm-up timeout");
+    expect_table("warm-up timeout", roles, '0);
+    if ((lane_active[0] | lane_active[1]) & (map_t'(1) << (LANES - 1))) begin
+      fail("warm-up timeout: lane not powered down again");
+    end
+    broken[1] = '0;
+    $display("lane_set_tb: warm-up refused after %0d cycles", cycle - start);
+  endtask
+
+  // The far end refuses the final table: refused, and the lane goes back
+  task automatic case_final_refused();
+    field_t roles = spare_table();
+    field_t wanted;
+    reset_all();
+    roles[LANES-1] = ROLE_COLD;
+    commit_at(0, roles, '0);
+    settle("final refused setup");
+    deskew_fault[1][LANES-1] = 1'b1;
+    wanted = roles;
+    wanted[LANES-1] = ROLE_ACTIVE;
+    commit_at(0, wanted, '0);
+    settle("final refused");
+    expect_answers("final refused", 0, 1, 1);
+    expect_table("final refused", roles, '0);
+    if (refuse_sent[1] == 0) fail("final refused: far end sent no refusal");
+    deskew_fault[1] = '0;
+  endtask
+
+  // A commit that overtakes a pending one is carried out after it
+  task automatic case_overtake();
+    field_t first = spare_table();
+    field_t second = spare_table();
+    reset_all();
+    setup_spare("overtake setup");
+    first[LANES-2] = ROLE_HOT;
+    first[LANES-1] = ROLE_ACTIVE;
+    second[LANES-2] = ROLE_COLD;
+    commit_at(0, first, '0);
+    repeat (5) @(posedge clk);
+    if (!replay_hold[0]) fail("overtake: first commit not pending");
+    commit_over(0, second, '0);
+    settle("overtake");
+    expect_table("overtake", second, '0);
+    expect_answers("overtake", 0, 2, 0);
+
+    // Several commits behind one in progress: the newest is carried out
+    commit_at(0, spare_table(), '0);
+    repeat (3) @(posedge clk);
+    commit_over(0, first, '0);
+    commit_over(0, spare_table(), '0);
+    settle("overtake, newest");
+    expect_table("overtake, newest", spare_table(), '0);
+    expect_answers("overtake, newest", 0, 3, 0);
   endtask
 
   task automatic case_refused();
@@ -765,7 +970,7 @@ module ldg_lane_set_tb
         default: begin
           automatic int e = $urandom_range(1);
           automatic field_t roles;
-          for (int lane = 0; lane < LANES; lane++) roles[lane] = $urandom_range(1);
+          for (int lane = 0; lane < LANES; lane++) roles[lane] = $urandom_range(2);
           roles[$urandom_range(LANES-1)] = ROLE_ACTIVE;
           if (outstanding[e] == 0) commit_at(e, roles, '0);
         end
@@ -798,6 +1003,11 @@ module ldg_lane_set_tb
       case_drop_rejoin();
     end else begin
       case_swap();
+      case_cold_promote();
+      case_one_way();
+      case_warm_timeout();
+      case_final_refused();
+      case_overtake();
       case_refused();
       case_lost_words();
       case_collide_manual();

@@ -23,6 +23,7 @@ module ldg_lane_set_test
   logic [LANES-1:0] lane_active;
   logic [LANES-1:0] deskewed;
   logic [LANES-1:0][1:0] lane_role;
+  logic [LANES-1:0][1:0] lane_dir;
   logic [LANES-1:0] tx_map;
   logic [LANES-1:0] tx_map_next;
   logic switch_now;
@@ -54,6 +55,7 @@ module ldg_lane_set_test
       .i_rx_align_tag(4'd0),
       .i_align_sent(1'b0),
       .o_lane_role(lane_role),
+      .o_lane_dir(lane_dir),
       .i_tx_map(tx_map),
       .o_tx_map_next(tx_map_next),
       .o_switch_now(switch_now),
@@ -139,9 +141,14 @@ module ldg_lane_set_test
       @(posedge clk);
       #1;
 
+      // End the commit pulse, which also masks an answer in its cycle
+      commit <= 1'b0;
+      #1;
+
       // Static outputs
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_role[lane] !== ROLE_ACTIVE) fail("committed role is not active");
+        if (lane_dir[lane] !== DIR_BOTH) fail("committed direction is not both");
       end
       if (tx_map_next !== '1) fail("transmit map is not every active lane");
       if (hot_map !== '0) fail("hot map with no hot lane");
