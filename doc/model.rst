@@ -103,7 +103,7 @@ What the model leaves out
 Lane-set model
 --------------
 
-The model in ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end.
+The model in ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end. A manual commit is carried out in steps, as in the specification: a warm-up request when the table powers a cold lane, the committed table once the lane is up, and an automatic request that puts the lane back when the warm-up fails.
 
 Rows travel in one bounded channel per direction, two rows deep. A row is a request (tag, table, automatic bit, master bit), an accept, a refuse or ALIGN (TX map and lane-set name). A row is sent on several lanes at once and arrives if one copy can cross. The copy is decided when the row is sent: the lane must be up at both ends and sound in that direction, and for LSET rows it must be active or hot at both ends. Any row in flight can be lost. Rows keep their order across lanes, because deskew releases every lane of the receive set together. A model with an independent channel per lane would not be valid for the RTL.
 
@@ -119,9 +119,10 @@ roles                         4               3 (off behaves as cold)
 directions                    3               both only
 rows in flight                line rate       2 per direction
 request tag                   8 bits          modulo 4, rotated
-lane failures                 any number      1, one direction or both
+lane failures                 any number      1, none from a cold spare
 repairs                       any number      1
 manual commits                any number      1, before any failure
+start tables                  any             lane 1 hot spare, or cold
 ============================  ==============  ==========================
 
 Tags are rotated after every rule so that each end's current tag is zero, which is exact because tags are only compared for equality. A run has either a manual commit or a repair, never both, and the manual commit comes before the failure. A failure is allowed only while another lane is sound and stays active or hot at both ends, and in every pending request. Without these cuts the liveness check does not finish within five minutes.
@@ -129,7 +130,9 @@ Tags are rotated after every rule so that each end's current tag is zero, which 
 Lane-set rules
 ~~~~~~~~~~~~~~
 
-A commit at either end starts a request with a new tag, and the request is repeated until an accept or refuse with its tag arrives. An answer with another tag is ignored. The receiver answers a repeated tag with its stored answer. For a new tag it first settles a collision with its own pending request: an automatic request beats a manual one, and between two of the same kind the master's request wins. A losing request is refused, and an end whose own request loses drops it as refused. A manual request is then accepted if every lane that it makes active is up at the receiver. An automatic request is accepted without this check.
+A manual commit whose table makes a cold lane hot or active first sends a warm-up request, which is its table in force with those lanes made hot spares. After the accept, the commit waits until the lanes are up at its end and the far end's ALIGN rows name the set, and then sends the committed table. The warm-up bound is a rule that may fire at any moment while the commit waits. It refuses the commit, and an automatic request then returns the warm-up lanes to their roles before the commit. A warm-up request does not change the committed size at either end. A commit whose table needs no warm-up sends the table at once, and it is refused without a request when a lane that it makes active is not up at its end.
+
+A request starts with a new tag, and the request is repeated until an accept or refuse with its tag arrives. An answer with another tag is ignored. The receiver answers a repeated tag with its stored answer. For a new tag it first settles a collision with its own pending request: an automatic request beats a manual one, and between two of the same kind the master's request wins. A losing request is refused, and an end whose own request loses drops it as refused. A manual request is then accepted if every lane that it makes active is up at the receiver. An automatic request is accepted without this check.
 
 On accept the receiver commits the table, and the requester commits it when the accept arrives. A commit powers every active and hot lane at once. The transmitter takes the new map at its next ALIGN rows. The receiver takes a map from every ALIGN row it receives.
 
@@ -153,7 +156,9 @@ The data-safety invariant follows from the ALIGN map rule. Data rows after an AL
 
 The liveness property says that from every reachable state a state can be reached in which faults have stopped, no request is pending, both ends have the same table, every TX map is the active set of its table and equals the far end's RX map, every active lane is up at both ends and each end's last ALIGN names the other's committed set. As for the retry model, it holds under a fair scheduler and says nothing about time.
 
-The cover points check that an automatic request meets a manual one, that the hot spare takes over after lane 0 fails in both directions, and that a lane is powered down at one end while the other still has it powered.
+The cover points check that an automatic request meets a manual one, that the hot spare takes over after lane 0 fails in both directions, that a lane is powered down at one end while the other still has it powered, that one commit promotes a cold spare to active, and that a refused warm-up leaves the lane cold and powered down again.
+
+An invariant checks that a manual commit has no answer while it is in progress. Liveness now also requires that no commit is in progress and no undo is due.
 
 Active lanes only
 ~~~~~~~~~~~~~~~~~
@@ -171,7 +176,9 @@ The model fixes these rules. The specification must state them and the RTL must 
 * An end sends no request of its own, manual or automatic, until the far end's ALIGN rows name the set that the end has committed. An automatic request waits for this too.
 * A lane that leaves the set is powered down when it is cold in the committed table, is in neither map, and the far end's ALIGN rows name the committed set. The map alone does not show that the far end has switched (see Findings).
 * The end whose request loses a collision drops it as refused. The winning request still needs the lane check, so both may end refused.
-* The receiver checks only the lanes that a manual request makes active. A request that makes a cold spare active is refused, and promoting a cold spare takes a request that makes it hot and then one that makes it active.
+* The receiver checks only the lanes that a manual request makes active. A commit that powers a cold lane therefore warms it up as a hot spare with a request of its own, and sends its table only once the lane is up at the committing end. The far end may still refuse the table, and the warm-up lanes then go back by an automatic request, which the far end must accept.
+* A failed warm-up is undone by an automatic request, not a manual one, so that the undo can't be refused and leave a lane powered that no commit asked for.
+* A lane is not rejoined while a commit is in progress or its undo is due, so that failure handling does not take a warm-up lane into the set before the committed table.
 * An automatic request makes the failed lane a hot spare and picks the lowest hot spare that is up at the requesting end.
 * The committed size is set by manual commits only.
 * The three LSET words of a request are one unit. If one is damaged the request is lost and its repeat covers it.
@@ -194,7 +201,10 @@ Last active lane lost with a cold spare
 What the lane-set model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* More than two lanes, the off role and one-way lanes. The directions word is not modelled.
+* More than two lanes, the off role and one-way lanes. The directions word is not modelled, and neither is the warm-up of a one-way lane whose quiet direction is needed again.
+* A commit that overtakes another one, which the specification allows only after a user-domain reset. There is one manual commit per run.
+* A lane failure during a warm-up. A run that starts with a cold spare has no lane failure, because the run would not finish within five minutes. The random case of the lane-set unit test fails lanes during commits that warm up cold spares instead.
+* The two ALIGN pairs that the RTL waits for after the warm-up lanes are up, and the 2,343-cycle warm-up bound. The bound is a rule that may fire at any time.
 * A manual commit together with a repair, a manual commit after a failure, and more than one failure. The rejoin rule is in the model but is never reached, because reaching it needs a dropped lane (a failure with no hot spare up) followed by a repair.
 * A check that a repeated tag names the same request. It doubled the run time and was taken out. Tag aliasing needs many requests that are dropped without reaching the far end, and it is not covered.
 * Losing every lane, link resets and the cold-spare case above.

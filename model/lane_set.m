@@ -9,8 +9,9 @@ const
   MAX_MANUAL: 1;        -- manual commits, both ends together
 
   -- A run has a manual commit or a lane repair, not both, and a manual
-  -- commit comes before any failure. Without these cuts the liveness
-  -- check runs far past five minutes.
+  -- commit comes before any failure. A run from a cold spare has no lane
+  -- failure. Without these cuts the liveness check runs far past five
+  -- minutes.
 
   -- LSET rows go on every active and hot lane. Set it false for the variant
   -- in which they go on active lanes only, which fails its liveness check.
@@ -31,11 +32,15 @@ type
 
   RowKind: enum {Request, Accept, Refuse, Align};
 
+  -- Steps of a manual commit
+  JobStep: enum {JobNone, JobWarmRequest, JobWarming, JobFinalDue, JobFinal};
+
   Row: record
     kind: RowKind;
     tag: Tag;
     table: Table;
     auto: boolean;
+    warm: boolean;
     master: boolean;
     map: LaneMap;
     origin: Peer;
@@ -61,6 +66,13 @@ type
     tag: Tag;
     request: Table;
     auto: boolean;
+    warm: boolean;
+
+    -- manual commit in progress and its warm-up lanes, which were cold
+    job: JobStep;
+    job_table: Table;
+    warm_map: LaneMap;
+    restore_due: boolean;
 
     -- last request from the far end and its answer
     seen: boolean;
@@ -83,6 +95,7 @@ var
   repairs: 0..MAX_REPAIRS;
   manual: 0..MAX_MANUAL;
   calm: boolean;
+  cold_start: boolean;
 
 -- Helpers
 
@@ -219,6 +232,7 @@ begin
   row.tag := side[e].tag;
   row.table := side[e].request;
   row.auto := side[e].auto;
+  row.warm := side[e].warm;
   row.master := is_master(e);
   push(e, row);
 end;
@@ -271,13 +285,13 @@ end;
 
 -- Table changes
 
-procedure commit(e: Peer; t: Table; auto: boolean; origin: Peer; tag: Tag);
+procedure commit(e: Peer; t: Table; auto: boolean; warm: boolean; origin: Peer; tag: Tag);
 begin
   side[e].table := t;
   side[e].set_origin := origin;
   side[e].set_tag := tag;
   side[e].synced := false;
-  if !auto then
+  if !auto & !warm then
     side[e].size := active_count(t);
   endif;
 
@@ -289,19 +303,42 @@ begin
   endfor;
 end;
 
-procedure clear_request(e: Peer);
+procedure end_job(e: Peer; restore: boolean);
 begin
+  side[e].job := JobNone;
+  undefine side[e].job_table;
+  if restore & exists l: Lane do side[e].warm_map[l] endexists then
+    side[e].restore_due := true;
+  else
+    undefine side[e].warm_map;
+  endif;
+end;
+
+-- The own request ends, answered or beaten in a collision
+procedure clear_request(e: Peer; accepted: boolean);
+begin
+  if !side[e].auto then
+    if side[e].job = JobWarmRequest & side[e].warm & accepted then
+      side[e].job := JobWarming;
+    elsif side[e].job = JobWarmRequest then
+      end_job(e, false);
+    elsif side[e].job = JobFinal then
+      end_job(e, !accepted);
+    endif;
+  endif;
   side[e].pending := false;
   undefine side[e].request;
   undefine side[e].auto;
+  undefine side[e].warm;
 end;
 
-procedure start_request(e: Peer; t: Table; auto: boolean);
+procedure start_request(e: Peer; t: Table; auto: boolean; warm: boolean);
 begin
   side[e].pending := true;
   side[e].tag := (side[e].tag + 1) % TAG_MOD;
   side[e].request := t;
   side[e].auto := auto;
+  side[e].warm := warm;
 end;
 
 procedure record_answer(e: Peer; tag: Tag; accepted: boolean);
@@ -333,6 +370,8 @@ begin
     side[e].set_tag := 0;
     side[e].synced := true;
     side[e].pending := false;
+    side[e].job := JobNone;
+    side[e].restore_due := false;
     side[e].tag := 0;
     side[e].seen := false;
     side[e].answer_due := false;
@@ -347,24 +386,115 @@ end;
 startstate "lane 0 active, lane 1 hot spare"
 begin
   power_on(Hot);
+  cold_start := false;
+end;
+
+startstate "lane 0 active, lane 1 cold spare"
+begin
+  power_on(Cold);
+  cold_start := true;
+  for e: Peer do
+    side[e].powered[1] := false;
+    side[e].up[1] := false;
+  endfor;
 end;
 
 -- Requests
 
 ruleset e: Peer; first: Role; second: Role do
+  -- Lanes that are cold in force and powered in the table warm up first as
+  -- hot spares. A lane outside them that the table makes active must be up.
   rule "manual commit"
     manual < MAX_MANUAL & faults = 0 & repairs = 0
-    & !side[e].pending & side[e].synced
+    & !side[e].pending & side[e].synced & side[e].job = JobNone & !side[e].restore_due
     & (first = Active | second = Active) & first != Cold
     & (first != side[e].table[0] | second != side[e].table[1])
   ==>
   var
     t: Table;
+    w: Table;
+    warm: LaneMap;
+    any_warm: boolean;
+    ready: boolean;
   begin
     t[0] := first;
     t[1] := second;
-    start_request(e, t, false);
+    w := side[e].table;
+    any_warm := false;
+    ready := true;
+    for l: Lane do
+      warm[l] := side[e].table[l] = Cold & t[l] != Cold;
+      if warm[l] then
+        w[l] := Hot;
+        any_warm := true;
+      elsif t[l] = Active & !side[e].up[l] then
+        ready := false;
+      endif;
+    endfor;
     manual := manual + 1;
+    if ready then
+      side[e].job_table := t;
+      side[e].warm_map := warm;
+      if any_warm then
+        side[e].job := JobWarmRequest;
+        start_request(e, w, false, true);
+      else
+        side[e].job := JobFinal;
+        start_request(e, t, false, false);
+      endif;
+    endif;
+    normalize();
+  end;
+endruleset;
+
+ruleset e: Peer do
+  rule "warm-up lanes up"
+    side[e].job = JobWarming & side[e].synced
+    & forall l: Lane do !side[e].warm_map[l] | side[e].up[l] endforall
+  ==>
+  begin
+    side[e].job := JobFinalDue;
+    normalize();
+  end;
+
+  -- The bound of the warm-up may pass at any moment
+  rule "warm-up times out"
+    side[e].job = JobWarming
+  ==>
+  begin
+    end_job(e, true);
+    normalize();
+  end;
+
+  rule "send the committed table"
+    side[e].job = JobFinalDue & !side[e].pending & side[e].synced
+    & !exists l: Lane do side[e].table[l] = Active & !side[e].up[l] endexists
+  ==>
+  begin
+    side[e].job := JobFinal;
+    start_request(e, side[e].job_table, false, false);
+    normalize();
+  end;
+
+  -- Put the lanes of a failed warm-up back, by an automatic request
+  rule "automatic request to restore"
+    side[e].restore_due & !side[e].pending & side[e].synced
+    & !exists l: Lane do side[e].table[l] = Active & !side[e].up[l] endexists
+  ==>
+  var
+    t: Table;
+  begin
+    t := side[e].table;
+    for l: Lane do
+      if side[e].warm_map[l] then
+        t[l] := Cold;
+      endif;
+    endfor;
+    side[e].restore_due := false;
+    undefine side[e].warm_map;
+    if active_count(t) > 0 & !same_table(t, side[e].table) then
+      start_request(e, t, true, false);
+    endif;
     normalize();
   end;
 endruleset;
@@ -395,12 +525,12 @@ ruleset e: Peer do
         done := true;
       endif;
     endfor;
-    start_request(e, t, true);
+    start_request(e, t, true, false);
     normalize();
   end;
 
   rule "automatic request to rejoin"
-    !side[e].pending & side[e].synced
+    !side[e].pending & side[e].synced & side[e].job = JobNone & !side[e].restore_due
     & active_count(side[e].table) < side[e].size
     & exists l: Lane do side[e].table[l] = Hot & side[e].up[l] endexists
   ==>
@@ -416,7 +546,7 @@ ruleset e: Peer do
         done := true;
       endif;
     endfor;
-    start_request(e, t, true);
+    start_request(e, t, true, false);
     normalize();
   end;
 
@@ -475,7 +605,7 @@ begin
       record_answer(f, row.tag, false);
       return;
     endif;
-    clear_request(f);
+    clear_request(f, false);
   endif;
 
   -- Every lane to be received on must be up, unless automatic
@@ -489,7 +619,7 @@ begin
   endif;
   record_answer(f, row.tag, accept);
   if accept then
-    commit(f, row.table, row.auto, e, row.tag);
+    commit(f, row.table, row.auto, row.warm, e, row.tag);
   endif;
 end;
 
@@ -497,9 +627,9 @@ procedure receive_answer(e: Peer; row: Row);
 begin
   if side[e].pending & row.tag = side[e].tag then
     if row.kind = Accept then
-      commit(e, side[e].request, side[e].auto, e, side[e].tag);
+      commit(e, side[e].request, side[e].auto, side[e].warm, e, side[e].tag);
     endif;
-    clear_request(e);
+    clear_request(e, row.kind = Accept);
   endif;
 end;
 
@@ -583,7 +713,7 @@ end;
 
 ruleset e: Peer; l: Lane do
   rule "lane fails in one direction"
-    !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
+    !calm & !cold_start & faults < MAX_FAULTS & healthy(l) & spare_path(l)
   ==>
   begin
     broken[e][l] := true;
@@ -594,7 +724,7 @@ endruleset;
 
 ruleset l: Lane do
   rule "lane fails in both directions"
-    !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
+    !calm & !cold_start & faults < MAX_FAULTS & healthy(l) & spare_path(l)
   ==>
   begin
     broken[0][l] := true;
@@ -653,6 +783,10 @@ begin
   if side[0].pending | side[1].pending | !side[0].synced | !side[1].synced then
     return false;
   endif;
+  if side[0].job != JobNone | side[1].job != JobNone
+     | side[0].restore_due | side[1].restore_due then
+    return false;
+  endif;
   if !same_table(side[0].table, side[1].table) then
     return false;
   endif;
@@ -674,6 +808,14 @@ end;
 
 liveness "requests answered and lanes settled once faults stop"
   calm & settled();
+
+-- Only a commit makes a cold lane warm, so these follow a cold start
+cover "cold spare promoted by one commit"
+  settled() & cold_start & side[0].table[1] = Active & side[1].table[1] = Active;
+
+cover "warm-up refused and the lane back to cold"
+  settled() & cold_start & manual = 1 & side[0].table[1] = Cold & !side[0].powered[1]
+  & !side[1].powered[1];
 
 cover "automatic beats manual"
   side[0].pending & side[1].pending & side[0].auto != side[1].auto;
