@@ -120,6 +120,7 @@ module ldg_lane
   logic align_good;
   logic init_good;
   logic valid_nxt;
+  logic word_nxt;
 
   // ALIGN pair tracking
   logic align_armed_r;
@@ -285,12 +286,13 @@ module ldg_lane
 
   // Pass a word up in ACTIVE while the PHY is locked. The next state is used so
   // that no word is presented in the cycle after a disconnect.
-  assign valid_nxt = (state_nxt == LANE_ACTIVE) && !in_lol_r && !rx_unused;
+  assign valid_nxt = (state_nxt == LANE_ACTIVE) && !in_lol_r;
+  assign word_nxt = valid_nxt && !rx_unused;
 
   // Check for missing ALIGN pairs
   assign align_limit = ALIGN_COUNT_BITS'(i_align_interval) + ALIGN_SLACK;
   assign pair_start = align_good && !align_last_r;
-  assign pair_missing = valid_nxt && align_armed_r && !pair_start && (align_count_r >= align_limit);
+  assign pair_missing = word_nxt && align_armed_r && !pair_start && (align_count_r >= align_limit);
   assign stuck_lane = pair_missing && align_missed_r;
 
   always_ff @(posedge i_clk) begin
@@ -304,7 +306,7 @@ module ldg_lane
       align_last_r   <= 1'b0;
       align_missed_r <= 1'b0;
       align_count_r  <= '0;
-    end else if (valid_nxt) begin
+    end else if (word_nxt) begin
       align_last_r <= align_good;
       if (pair_start) begin
         align_armed_r  <= 1'b1;
@@ -336,8 +338,8 @@ module ldg_lane
       cls_link_reset_r <= 1'b0;
       cls_word_ok_r    <= 1'b0;
     end else begin
-      rx_valid_r       <= valid_nxt;
-      rx_damaged_r     <= valid_nxt && (word_error || pair_missing);
+      rx_valid_r       <= word_nxt;
+      rx_damaged_r     <= word_nxt && (word_error || pair_missing);
       stuck_r          <= stuck_lane;
       cls_lol_r        <= in_lol_r;
       cls_init_good_r  <= init_good && !in_lol_r;

@@ -77,7 +77,17 @@ package ldg_mgmt_pkg;
   localparam register_t MASK_VC_THRESHOLD = 32'h0000_FFFF;
 
   // Smallest ALIGN_INTERVAL that LINK_CFG stores
+  // A shorter interval lets a joining lane lock onto the wrong ALIGN pair.
   localparam logic [7:0] ALIGN_INTERVAL_MIN = 8'd40;
+
+  function automatic register_t clamp_link_cfg(register_t value);
+    register_t clamped;
+    clamped = value;
+    if (clamped[15:8] < ALIGN_INTERVAL_MIN) begin
+      clamped[15:8] = ALIGN_INTERVAL_MIN;
+    end
+    return clamped;
+  endfunction
 
   // COMMIT_STATUS codes
   typedef enum logic [1:0] {

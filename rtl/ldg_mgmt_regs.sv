@@ -86,7 +86,6 @@ module ldg_mgmt_regs
   register_t vc_slots_lo_r[VCS];
   register_t vc_slots_hi_r[VCS];
   link_cfg_t shadow_cfg;
-  register_t link_cfg_write;
 
   // Decoded accesses
   logic lane_hit;
@@ -151,15 +150,6 @@ module ldg_mgmt_regs
   assign vc_index = word_address[6:4];
   assign vc_register = word_address[3:0];
 
-  // Clamp ALIGN_INTERVAL to its minimum
-  // A shorter interval lets a joining lane lock onto the wrong ALIGN pair.
-  always_comb begin
-    link_cfg_write = i_apb_pwdata & MASK_LINK_CFG;
-    if (link_cfg_write[15:8] < ALIGN_INTERVAL_MIN) begin
-      link_cfg_write[15:8] = ALIGN_INTERVAL_MIN;
-    end
-  end
-
   // Write global shadows
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,7 +163,7 @@ module ldg_mgmt_regs
       bcast_cfg_r <= RESET_BCAST_CFG;
     end else if (user_write) begin
       case (word_address)
-        ADDR_LINK_CFG: link_cfg_r <= link_cfg_write;
+        ADDR_LINK_CFG: link_cfg_r <= clamp_link_cfg(i_apb_pwdata & MASK_LINK_CFG);
         ADDR_ERROR_CFG: error_cfg_r <= i_apb_pwdata & MASK_ERROR_CFG;
         ADDR_QUIET_CFG: quiet_cfg_r <= i_apb_pwdata & MASK_QUIET_CFG;
         ADDR_ACK_CFG: ack_cfg_r <= i_apb_pwdata & MASK_ACK_CFG;
