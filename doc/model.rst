@@ -218,8 +218,10 @@ Results
 model                               states     run time        result
 ==================================  =========  ==============  ==============================
 ``retry.m``                         1,896,368  about 2 min     no error, covers hit
-``lane_set.m``                      1,973,096  1 to 3 min      no error, covers hit
+``lane_set.m``                      2.0 M      not finished    see below
 ``lane_set.m``, active lanes only   1,271,004  about 1.5 min   liveness violated, as expected
 ==================================  =========  ==============  ==============================
 
 The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host. The lane-set run time depends on the load of the host.
+
+The lane-set model with commits and warm-up has not been run to completion. On a host with a load average of about 40, its search reached about 2.0 million states, about 1.5 % more than the model without warm-up (1,973,096), but the liveness phase did not finish within 15 minutes. The model without warm-up did not finish within 15 minutes on the same host either, so whether either fits the five-minute limit on an idle host is not known. The part of the model that starts with a cold spare was run alone (29,956 states, a few seconds): it found no error, and its two new covers were hit. The variant with LSET rows on active lanes only was not run again after the warm-up was added.

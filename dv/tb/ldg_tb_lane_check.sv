@@ -5,6 +5,7 @@ module ldg_tb_lane_check
 (
     input logic i_clk,
     input logic i_enable,
+    input logic i_deskewed_with_others,
     input int i_align_interval,
     input int i_rotation,
     input logic [31:0] i_rx_data,
@@ -16,6 +17,7 @@ module ldg_tb_lane_check
   // Results read by the test
   int errors = 0;
   int missing_pairs = 0;
+  int deskew_misses = 0;
   bit counting = 1'b0;
   bit lol_seen = 1'b0;
   realtime lol_time;
@@ -29,6 +31,9 @@ module ldg_tb_lane_check
   longint unsigned pair_start = 0;
   bit pair_known = 1'b0;
   bit last_align = 1'b0;
+  longint unsigned run_start = 0;
+  bit run_known = 1'b0;
+  bit last_run = 1'b0;
 
   function automatic bit known_code(input logic [7:0] code);
     return code inside {8'hBC, 8'h3C, 8'hFB, 8'hFD, 8'h1C, 8'h5C, 8'h7C, 8'h9C, 8'hDC, 8'hF7};
@@ -64,7 +69,9 @@ module ldg_tb_lane_check
     logic [3:0] cv;
     int shift;
     bit is_align;
+    bit is_run;
     bit missing;
+    bit run_missing;
 
     // Count from the test's enable until loss of lock, which disconnects the lane
     if (!i_enable) begin
@@ -83,6 +90,8 @@ module ldg_tb_lane_check
       previous_valid = 1'b0;
       pair_known = 1'b0;
       last_align = 1'b0;
+      run_known = 1'b0;
+      last_run = 1'b0;
     end else begin
       // Realign the stream to the sender's word boundary
       shift = (4 - i_rotation) % 4;
@@ -101,13 +110,34 @@ module ldg_tb_lane_check
             pair_start = word_index;
             pair_known = 1'b1;
           end
-        end else if (pair_known && word_index - pair_start > longint'(i_align_interval + 4)) begin
+        end else if (pair_known && word_index - pair_start >= longint'(i_align_interval + 4)) begin
           missing = 1'b1;
           missing_pairs++;
           pair_start += longint'(i_align_interval + 2);
         end
         if (missing || word_error(data, k, cv)) count();
         last_align = is_align;
+
+        // Deskew marks a lane after any K28.1 word, damaged or not. A pair
+        // with none leaves the lane without a mark, which is a deskew error
+        // in a later cycle when other lanes release. The lane is then out of
+        // the deskewed set until its next K28.1 word.
+        is_run = k[0] && data[7:0] == 8'h3C;
+        run_missing = 1'b0;
+        if (is_run) begin
+          if (!last_run) begin
+            run_start = word_index;
+            run_known = 1'b1;
+          end
+        end else if (run_known && word_index - run_start >= longint'(i_align_interval + 4)) begin
+          run_missing = 1'b1;
+          run_known = 1'b0;
+        end
+        if (run_missing && i_deskewed_with_others) begin
+          deskew_misses++;
+          count();
+        end
+        last_run = is_run;
       end
       previous_valid = 1'b1;
     end

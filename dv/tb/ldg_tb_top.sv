@@ -278,6 +278,7 @@ module ldg_tb_top
     ldg_tb_lane_check u_at_b (
         .i_clk(link_clk),
         .i_enable(check_enable[AB][l]),
+        .i_deskewed_with_others(LANES > 1),
         .i_align_interval(ALIGN_INTERVAL),
         .i_rotation(u_link.gen_lane[l].u_a_to_b.rotation),
         .i_rx_data(phy_rx_data[END_B][l]),
@@ -289,6 +290,7 @@ module ldg_tb_top
     ldg_tb_lane_check u_at_a (
         .i_clk(link_clk),
         .i_enable(check_enable[BA][l]),
+        .i_deskewed_with_others(LANES > 1),
         .i_align_interval(ALIGN_INTERVAL),
         .i_rotation(u_link.gen_lane[l].u_b_to_a.rotation),
         .i_rx_data(phy_rx_data[END_A][l]),
