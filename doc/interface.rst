@@ -261,7 +261,8 @@ bytes 0 to 2 with a CRC-8 in byte 3.
      - CRC-8
    * - LSET
      - K28.4 (0x9C)
-     - [1:0] 1 request, 2 accept, 3 refuse, [2] automatic, [3] master
+     - [1:0] 1 request, 2 accept, 3 refuse, [2] automatic, [3] master,
+       [4] warm-up (see Commits), others zero
      - [7:0] tag
      - CRC-8
    * - LSET roles
@@ -389,10 +390,33 @@ Lane errors and disconnection
 
 In ACTIVE, a cycle is a lane error if its word has a code violation, a K flag
 outside byte 0, an unknown K character, a bad K28.5 word, a bad ALIGN CRC-8 or
-a misplaced comma, or if an ALIGN pair is missing. A pair is missing when no
-ALIGN word arrives within ``ALIGN_INTERVAL + 4`` words of the start of the
-previous ALIGN pair. Each lane-error cycle counts once in that lane's RX_ERROR
-and marks the word as damaged for the layers above.
+a misplaced comma, or if an ALIGN pair is missing. Each lane-error cycle counts
+once in that lane's RX_ERROR and marks the word as damaged for the layers
+above.
+
+A pair starts at a good ALIGN word (no lane error, good CRC-8) that follows a
+word that is not a good ALIGN word. Words are numbered from the start of the
+last pair, which is word 0. The first word numbered ``ALIGN_INTERVAL + 4`` or
+higher that does not start a pair has the missing-pair error, and counting then
+goes on as if a pair had started at word ``ALIGN_INTERVAL + 2``. A word that
+has the missing-pair error and is damaged as well is one lane-error cycle.
+
+Deskew adds its own lane error to RX_ERROR (see Deskew), in a later cycle than
+the words of the lane. A lane whose ALIGN pair brings no K28.1 word at all,
+while another lane of the receive set brings its pair, gets one such error.
+These rules give the count of a burst:
+
+* A burst that damages an ALIGN pair counts each damaged word, plus the
+  missing-pair error when no good ALIGN word of the pair is left and word
+  ``ALIGN_INTERVAL + 4`` is not damaged, plus one deskew error when the burst
+  also removed the K28.1 code of both ALIGN words and the receive set has
+  another lane. A damaged word after the burst (a disparity error found one
+  symbol late) counts like any other.
+* A burst that straddles an edge of the error window counts in RX_ERROR in
+  full. The window only decides the disconnection, and each window compares
+  its own part of the burst with ``ERROR_THRESHOLD``.
+* A burst that damages words on two lanes counts on each lane separately, in
+  that lane's RX_ERROR.
 
 Errors are counted in consecutive windows of ``ERROR_WINDOW`` cycles, the first
 starting when the lane enters ACTIVE. A count
@@ -641,11 +665,11 @@ its mirror image (a lane outbound at one end is inbound at the other).
 
 On accept, each end switches its transmitter at its next ALIGN rows, sent at
 once, and its receiver at the far end's ALIGN rows that carry the new map. A
-lane that joins the set is powered up, and a direction that is used again
-wakes, at the switch. A lane that leaves the set is powered down, and a
-direction that is no longer used goes quiet, only after this end has sent its
-own switching ALIGN rows and the far end's ALIGN rows name the new set, which
-shows that the far end has switched too. The map alone does not show it.
+lane that joins the set is powered up at the switch. A lane that leaves the
+set is powered down, a direction that is no longer used goes quiet, and a
+quiet direction of a lane that was active wakes, only after this end has sent
+its own switching ALIGN rows and the far end's ALIGN rows name the new set,
+which shows that the far end has switched too. The map alone does not show it.
 
 ALIGN words name the lane set in force by its tag and by which end requested
 it. An end sends no request of its own until the far end's ALIGN rows name the
@@ -679,14 +703,19 @@ dropped. A commit is carried out on the link side in this order:
 5. With an empty warm-up set a request with the table is sent. Its accept
    completes the commit as done and a refusal as refused.
 6. Otherwise a warm-up request is sent first. Its table is the one in force
-   with every lane of the warm-up set made a hot spare. A refusal, or a
+   with every lane of the warm-up set made a hot spare, and its LSET word has
+   the warm-up bit, so that neither end takes its active set as the committed
+   size. A refusal, or a
    warm-up table that leaves no active lane in a direction, completes the
    commit as refused with nothing changed. After the accept the lanes of the
    warm-up set initialize in both directions as hot spares while traffic stays
    on the active set in force.
-7. Once every lane of the warm-up set is up and deskewed at this end and this
-   end has sent two more ALIGN pairs, a request with the committed table is
-   sent. Its accept completes the commit as done.
+7. Once every lane of the warm-up set is up and deskewed at this end and the
+   far end's ALIGN rows name the warm-up table, this end sends two more ALIGN
+   pairs, so that the far end has deskewed the lanes too, and then a request
+   with the committed table. The lanes it makes active and received at this
+   end must then be up and deskewed, or the commit is refused as in step 8.
+   Its accept completes the commit as done.
 8. If the lanes are not all up and deskewed within 2,343 cycles (30 us) of the
    warm-up accept, or the request with the committed table is refused, the
    commit completes as refused. The lanes of the warm-up set then return to
@@ -709,11 +738,13 @@ Failure handling
 ~~~~~~~~~~~~~~~~
 
 While an active lane is down and no LSET is pending, the end that sees it
-sends an automatic request that replaces the lane with the lowest hot spare,
-which takes over the failed lane's direction, or drops it when there is none.
+sends an automatic request that replaces the lane with the lowest hot spare
+that is up and deskewed at that end, which takes over the failed lane's
+direction, or drops it when there is none.
 The failed lane becomes a hot spare. The far end must accept an automatic
-request. A lane that comes back becomes a hot spare, or rejoins the active set
-when the set is below the size of the last committed table. While a commit
+request. A lane that comes back becomes a hot spare, or rejoins the active set in both
+directions when the set is below the committed size, which is the number of active lanes
+in the last table agreed by a manual request without the warm-up bit. While a commit
 warms up lanes, a lane is not rejoined, so that the warm-up set is not taken
 over. A replay waits until a pending switch is done, and after an automatic
 switch the transmitter replays from A.
@@ -802,7 +833,7 @@ the access completes with ``pslverr`` set on the next cycle and reads zero.
      - COMMIT_STATUS
      - RO
      - 0
-     - [1:0] 0 none, 1 pending, 2 done, 3 refused (see Commits)
+     - [1:0] 0 none, 1 pending, 2 done, 3 refused
    * - 0x014
      - IRQ_STATUS
      - W1C

@@ -758,9 +758,10 @@ module ldg_lane_set
     end
 
     // Switch to the new table
-    // Lanes that leave the set stay powered and received, and directions that
-    // narrow stay awake, until the far end's ALIGN rows show that it has
-    // switched too.
+    // Lanes that leave the set stay powered and received, and keep their
+    // directions, until the far end's ALIGN rows show that it has switched too.
+    // A quiet direction of an active lane wakes only then, because waking
+    // restarts the lane while the far end may still send on it.
     switch_live = live_dirs(switch_role, switch_dir);
     if (switch_event) begin
       role_nxt = switch_role;
@@ -775,7 +776,8 @@ module ldg_lane_set
         if (is_powered(switch_role[lane]) || !is_powered(role_out_r[lane])) begin
           role_out_nxt[lane] = switch_role[lane];
         end
-        if ((switch_live[lane] == DIR_BOTH) || (switch_live[lane] == dir_out_r[lane])) begin
+        if ((switch_live[lane] == dir_out_r[lane]) ||
+            ((switch_live[lane] == DIR_BOTH) && (role_r[lane] != ROLE_ACTIVE))) begin
           dir_out_nxt[lane] = switch_live[lane];
         end
       end
