@@ -173,6 +173,14 @@ module ldg_tb_link_channel
         .o_rx_lol(o_a_rx_lol[lane])
     );
 
+    // Put even and odd lanes at the two ends of the skew range when asked
+    initial begin
+      if ($test$plusargs("SKEW_SPREAD")) begin
+        u_a_to_b.set_skew(lane % 2 == 0 ? 0 : MAX_SKEW);
+        u_b_to_a.set_skew(lane % 2 == 0 ? MAX_SKEW : 0);
+      end
+    end
+
     // Carry out posted calls
     always @(request_event) begin
       if (request_valid[A_TO_B][lane]) begin

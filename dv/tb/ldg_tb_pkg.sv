@@ -356,6 +356,7 @@ package ldg_tb_pkg;
     int end_kind;
     logic [31:0] first_word;
     bit broken;
+    int limit_words;
   } frame_record_t;
 
   // A frame word seen on one lane, for locating a damaged word
@@ -407,6 +408,10 @@ package ldg_tb_pkg;
     logic [7:0] tx_map[ENDS];
     bit after_quiet[ENDS];
 
+    // Frame limit of the transmit map, and the one before the last map change
+    int frame_limit[ENDS];
+    int previous_limit[ENDS];
+
     // Per-cycle duplicates of row-wide words
     logic [31:0] cycle_words[ENDS][$];
 
@@ -437,6 +442,8 @@ package ldg_tb_pkg;
       quiet_now[tx_end] = '0;
       tx_map[tx_end] = 8'((1 << lanes) - 1);
       after_quiet[tx_end] = 1'b0;
+      frame_limit[tx_end] = frame_words;
+      previous_limit[tx_end] = frame_words;
       next_new_seq[tx_end] = 0;
       for (int s = 0; s < SEQ_COUNT; s++) seq_charged[tx_end][s] = 1'b1;
       for (int v = 0; v < TB_MAX_VCS; v++) begin
@@ -534,7 +541,30 @@ package ldg_tb_pkg;
 
     // The map in a good ALIGN word names the lanes that carry the rows after it
     function void tx_align(input int tx_end, input logic [31:0] data);
-      if (crc8(data) == data[31:24]) tx_map[tx_end] = data[15:8];
+      if (crc8(data) == data[31:24]) begin
+        tx_map[tx_end] = data[15:8];
+        update_limit(tx_end);
+      end
+    endfunction
+
+    // The frame limit is 32 words per lane of the map, at most FRAME_WORDS, in whole rows
+    function void update_limit(input int tx_end);
+      int limit;
+      limit = 32 * $countones(tx_map[tx_end]);
+      if (limit > frame_words || limit == 0) limit = frame_words;
+      limit -= limit % lanes;
+      if (limit != frame_limit[tx_end]) begin
+        previous_limit[tx_end] = frame_limit[tx_end];
+        frame_limit[tx_end] = limit;
+      end
+    endfunction
+
+    // Rows a new frame needs, taking the smaller limit while a map change settles
+    function int limit_rows(input int tx_end);
+      int limit;
+      limit = frame_limit[tx_end] < previous_limit[tx_end] ? frame_limit[tx_end] :
+          previous_limit[tx_end];
+      return limit / lanes;
     endfunction
 
     // Take one word sent on one lane, lanes in ascending order
@@ -638,6 +668,7 @@ package ldg_tb_pkg;
       frame.vc = int'(data[10:8]);
       frame.bcast = data[15];
       frame.first = data[14];
+      frame.limit_words = frame_limit[tx_end];
       frame_count[tx_end]++;
       in_frame[tx_end] = 1'b1;
       after_quiet[tx_end] = (quiet_now[tx_end] & tx_map[tx_end]) != '0;
@@ -681,7 +712,7 @@ package ldg_tb_pkg;
       deliver_fcts(tx_end, now);
       credit = (known_limit[tx_end][vc] - charged[tx_end][vc] + CREDIT_MODULO) % CREDIT_MODULO;
       if (credit < lowest_credit[tx_end][vc]) lowest_credit[tx_end][vc] = credit;
-      if (!limit_seen[tx_end][vc] || credit < frame_rows || credit >= CREDIT_MODULO / 2)
+      if (!limit_seen[tx_end][vc] || credit < limit_rows(tx_end) || credit >= CREDIT_MODULO / 2)
         fail($sformatf(
              "end %s started frame %0d of vc %0d with %0d rows of credit (limit %0d, rows sent %0d)",
              end_name(
@@ -748,7 +779,8 @@ package ldg_tb_pkg;
               CREDIT_MODULO;
         end else if (frame.end_kind == 1) begin
           seq_charged[tx_end][frame.seq] = 1'b1;
-          charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + frame_rows) % CREDIT_MODULO;
+          charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + frame.limit_words / lanes) %
+              CREDIT_MODULO;
         end
       end
       if (frame.bcast) bc_frames[tx_end]++;
@@ -771,7 +803,8 @@ package ldg_tb_pkg;
              current[tx_end].seq,
              current[tx_end].words
              ));
-      else if (kind == 1 && current[tx_end].words != frame_words)
+      else if (kind == 1 && current[tx_end].words != current[tx_end].limit_words &&
+               current[tx_end].words != frame_limit[tx_end])
         fail($sformatf(
              "end %s frame %0d ended with EOF after %0d words, frame limit %0d",
              end_name(
@@ -779,7 +812,7 @@ package ldg_tb_pkg;
              ),
              current[tx_end].seq,
              current[tx_end].words,
-             frame_words
+             current[tx_end].limit_words
              ));
       else if (current[tx_end].bcast &&
                (current[tx_end].words != 3 || kind != 2 || current[tx_end].vc != 0 ||

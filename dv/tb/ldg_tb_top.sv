@@ -595,6 +595,7 @@ module ldg_tb_top
   `include "ldg_tb_test_retry.svh"
   `include "ldg_tb_test_lane.svh"
   `include "ldg_tb_test_regs.svh"
+  `include "ldg_tb_test_mlane.svh"
 
   // Select and run the test
   initial begin
@@ -634,6 +635,15 @@ module ldg_tb_top
       "recovery_time": test_recovery_time();
       "apb_smoke": test_apb_smoke();
       "credit_stall": test_credit_stall();
+      "mlane_stripe": test_mlane_stripe();
+      "mlane_throughput": test_mlane_throughput();
+      "mlane_hot_spare": test_mlane_hot_spare();
+      "mlane_degrade": test_mlane_degrade();
+      "mlane_cold_spare": test_mlane_cold_spare();
+      "mlane_one_way": test_mlane_one_way();
+      "mlane_lset_damage": test_mlane_lset_damage();
+      "mlane_fail_in_change": test_mlane_fail_in_change();
+      "mlane_manual_both": test_mlane_manual_both();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (!failed) $display("TEST PASSED");

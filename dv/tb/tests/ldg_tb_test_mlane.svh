@@ -1,0 +1,1121 @@
+// Multi-lane tests: striping, throughput, lane failures and lane-set changes
+
+localparam int MLANE_ROLE_ACTIVE = 0;
+localparam int MLANE_ROLE_HOT = 1;
+localparam int MLANE_ROLE_COLD = 2;
+localparam int MLANE_DIR_BOTH = 0;
+localparam int MLANE_DIR_OUT = 1;
+localparam int MLANE_DIR_IN = 2;
+localparam int MLANE_COMMIT_PENDING = 1;
+localparam int MLANE_COMMIT_DONE = 2;
+localparam int MLANE_COMMIT_REFUSED = 3;
+localparam int MLANE_TAKEOVER_LIMIT = 312;
+localparam int MLANE_REINIT_LIMIT = 2343;
+localparam int MLANE_COMMIT_WAIT = 8000;
+localparam int MLANE_SETTLE_WAIT = 8000;
+localparam int MLANE_DISAGREE_LIMIT = 2000;
+localparam logic [11:0] MLANE_REG_VC_THRESHOLD = 12'h084;
+
+typedef struct {
+  logic [7:0] tx_map;
+  logic [7:0] rx_map;
+  logic [7:0] active;
+  bit up;
+} mlane_status_t;
+
+// Lane-set agreement watch
+bit mlane_watch_on = 1'b0;
+longint mlane_longest_disagreement = 0;
+int mlane_watch_samples = 0;
+
+// Send times of frame words, for finding the first beat sent after a failure
+bit mlane_track_on = 1'b0;
+realtime mlane_sent[ENDS][int unsigned];
+realtime mlane_fail_time;
+bit mlane_resume_armed[ENDS];
+bit mlane_resume_seen[ENDS];
+realtime mlane_resume_time[ENDS];
+
+// Lanes a test has failed, left out of the RX_ERROR comparison
+logic [7:0] mlane_touched = '0;
+
+// Lane state poll started with a failure
+bit mlane_back_done;
+bit mlane_back_ok;
+realtime mlane_back_time;
+
+// Note every data word sent on a lane that is not quiet
+always @(posedge link_clk) begin
+  if (mlane_track_on) begin
+    for (int e = 0; e < ENDS; e++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (phy_tx_k[e][l] == 4'b0000 && phy_tx_quiet[e][l] == 1'b0 && phy_pd[e][l] == 1'b0)
+          mlane_sent[e][int'(phy_tx_data[e][l])] = $realtime;
+      end
+    end
+  end
+end
+
+// Catch the first beat whose first word left the far end after the failure had reached the line
+for (genvar e = 0; e < ENDS; e++) begin : gen_mlane_resume
+  always @(posedge user_clk[e]) begin
+    int unsigned tag;
+    if (mlane_resume_armed[e] && !mlane_resume_seen[e]) begin
+      for (int v = 0; v < VCS; v++) begin
+        if (rx_tvalid[e][v] && rx_tready[e][v]) begin
+          tag = int'(rx_tdata[e][v][31:0]);
+          if (mlane_sent[1-e].exists(tag) &&
+              mlane_sent[1-e][tag] >= mlane_fail_time - CHANNEL_LATENCY * LINK_PERIOD) begin
+            mlane_resume_seen[e] = 1'b1;
+            mlane_resume_time[e] = $realtime;
+          end
+        end
+      end
+    end
+  end
+end
+
+function automatic string mlane_map_text(input logic [7:0] map);
+  string text;
+  text = "";
+  for (int l = LANES - 1; l >= 0; l--) text = {text, map[l] ? "1" : "0"};
+  return text;
+endfunction
+
+task automatic mlane_status(input int end_id, output mlane_status_t status);
+  logic [31:0] value;
+  apb_read(end_id, REG_LINK_STATUS, value);
+  status.active = value[7:0];
+  status.tx_map = value[15:8];
+  status.rx_map = value[23:16];
+  status.up = value[24];
+endtask
+
+// Poll both ends and fail when their maps disagree for too long
+task automatic mlane_watch();
+  mlane_status_t a;
+  mlane_status_t b;
+  realtime since;
+  bit apart;
+  apart = 1'b0;
+  while (mlane_watch_on) begin
+    mlane_status(END_A, a);
+    mlane_status(END_B, b);
+    mlane_watch_samples++;
+    if (a.tx_map != b.rx_map || b.tx_map != a.rx_map) begin
+      if (!apart) since = now();
+      apart = 1'b1;
+      if (link_cycles(since, now()) > mlane_longest_disagreement)
+        mlane_longest_disagreement = link_cycles(since, now());
+      if (link_cycles(since, now()) > MLANE_DISAGREE_LIMIT)
+        fail($sformatf(
+             "lane sets disagree for %0d link cycles: A sends on %s and B receives on %s, B sends on %s and A receives on %s",
+             link_cycles(
+                 since, now()
+             ),
+             mlane_map_text(
+                 a.tx_map
+             ),
+             mlane_map_text(
+                 b.rx_map
+             ),
+             mlane_map_text(
+                 b.tx_map
+             ),
+             mlane_map_text(
+                 a.rx_map
+             )
+             ));
+    end else begin
+      apart = 1'b0;
+    end
+    run_link(64);
+  end
+endtask
+
+task automatic mlane_start_watch();
+  mlane_watch_on = 1'b1;
+  fork
+    mlane_watch();
+  join_none
+endtask
+
+task automatic mlane_stop_watch();
+  mlane_watch_on = 1'b0;
+  run_link(200);
+  $display("  lane-set watch: %0d samples, longest disagreement %0d link cycles",
+           mlane_watch_samples, mlane_longest_disagreement);
+endtask
+
+// Wait until A sends on a_tx and receives on a_rx, and B mirrors both
+task automatic mlane_expect_maps(input string what, input logic [7:0] a_tx, input logic [7:0] a_rx,
+                                 input int max_cycles);
+  mlane_status_t a;
+  mlane_status_t b;
+  realtime start;
+  start = now();
+  forever begin
+    mlane_status(END_A, a);
+    mlane_status(END_B, b);
+    if (a.tx_map == a_tx && b.rx_map == a_tx && a.rx_map == a_rx && b.tx_map == a_rx) break;
+    if (link_cycles(start, now()) > max_cycles) begin
+      report_link_state();
+      fail($sformatf(
+           "%s: lane maps not reached within %0d link cycles, A sends on %s and receives on %s, B sends on %s and receives on %s, expected A %s and %s",
+           what,
+           max_cycles,
+           mlane_map_text(
+               a.tx_map
+           ),
+           mlane_map_text(
+               a.rx_map
+           ),
+           mlane_map_text(
+               b.tx_map
+           ),
+           mlane_map_text(
+               b.rx_map
+           ),
+           mlane_map_text(
+               a_tx
+           ),
+           mlane_map_text(
+               a_rx
+           )
+           ));
+      return;
+    end
+    run_link(16);
+  end
+  $display("  %s: A sends on %s and receives on %s, B mirrors it, after %0d link cycles", what,
+           mlane_map_text(a_tx), mlane_map_text(a_rx), link_cycles(start, now()));
+endtask
+
+// Wait until the ends agree, A sends on a_tx and receives on either of two maps
+task automatic mlane_wait_rejoin(input string what, input logic [7:0] a_tx,
+                                 input logic [7:0] a_rx_one, input logic [7:0] a_rx_other);
+  mlane_status_t a;
+  mlane_status_t b;
+  realtime start;
+  start = now();
+  forever begin
+    mlane_status(END_A, a);
+    mlane_status(END_B, b);
+    if (a.tx_map == a_tx && b.rx_map == a_tx && b.tx_map == a.rx_map &&
+        (a.rx_map == a_rx_one || a.rx_map == a_rx_other))
+      break;
+    if (link_cycles(start, now()) > MLANE_SETTLE_WAIT) begin
+      report_link_state();
+      fail($sformatf("%s: lane maps not reached within %0d link cycles", what, MLANE_SETTLE_WAIT));
+      return;
+    end
+    run_link(16);
+  end
+  $display("  %s: A sends on %s and receives on %s, B mirrors it", what, mlane_map_text(
+           a.tx_map), mlane_map_text(a.rx_map));
+endtask
+
+function automatic logic [31:0] mlane_lane_cfg(input int role, input int direction);
+  return 32'((direction << 2) | role);
+endfunction
+
+// Write a whole role table at one end
+task automatic mlane_write_table(input int end_id, input int roles[TB_MAX_LANES],
+                                 input int directions[TB_MAX_LANES]);
+  for (int l = 0; l < LANES; l++)
+    apb_write(end_id, REG_LANE_CFG + 12'(4 * l), mlane_lane_cfg(roles[l], directions[l]));
+endtask
+
+// Commit at one end and wait for the outcome
+task automatic mlane_commit(input int end_id, output int outcome, output longint cycles_taken);
+  logic [31:0] status;
+  realtime start;
+  apb_write(end_id, REG_COMMIT, 1);
+  start = now();
+  do begin
+    run_link(8);
+    apb_read(end_id, REG_COMMIT_STATUS, status);
+  end while (status[1:0] == 2'(MLANE_COMMIT_PENDING) && link_cycles(
+      start, now()
+  ) < MLANE_COMMIT_WAIT);
+  outcome = int'(status[1:0]);
+  cycles_taken = link_cycles(start, now());
+endtask
+
+function automatic string mlane_outcome_text(input int outcome);
+  case (outcome)
+    MLANE_COMMIT_PENDING: return "still pending";
+    MLANE_COMMIT_DONE: return "done";
+    MLANE_COMMIT_REFUSED: return "refused";
+    default: return "none";
+  endcase
+endfunction
+
+task automatic mlane_commit_expect(input string what, input int end_id, input int expected);
+  int outcome;
+  longint cycles_taken;
+  mlane_commit(end_id, outcome, cycles_taken);
+  $display("  %s: commit at %s %s after %0d link cycles", what, end_name(end_id),
+           mlane_outcome_text(outcome), cycles_taken);
+  if (outcome != expected)
+    fail($sformatf(
+         "%s: COMMIT_STATUS at %s is %s, expected %s",
+         what,
+         end_name(
+             end_id
+         ),
+         mlane_outcome_text(
+             outcome
+         ),
+         mlane_outcome_text(
+             expected
+         )
+         ));
+endtask
+
+function automatic logic [7:0] mlane_mask(input int roles[TB_MAX_LANES], input int role);
+  logic [7:0] mask;
+  mask = '0;
+  for (int l = 0; l < LANES; l++) if (roles[l] == role) mask[l] = 1'b1;
+  return mask;
+endfunction
+
+// Default table: every lane active and bidirectional
+task automatic mlane_default_table(output int roles[TB_MAX_LANES],
+                                   output int directions[TB_MAX_LANES]);
+  for (int l = 0; l < TB_MAX_LANES; l++) begin
+    roles[l] = MLANE_ROLE_ACTIVE;
+    directions[l] = MLANE_DIR_BOTH;
+  end
+endtask
+
+// Bring the link up and make A the master, as the two ends' master bits must differ
+task automatic mlane_bring_up();
+  bring_up();
+  apb_write(END_A, REG_LINK_CFG, {16'h0000, 8'(ALIGN_INTERVAL), 8'h01});
+  mlane_commit_expect("master bit at A", END_A, MLANE_COMMIT_DONE);
+endtask
+
+// Make the backlogged VC 0 free to use the whole link, with babbling detection off
+task automatic mlane_open_vc0();
+  for (int e = 0; e < ENDS; e++) apb_write(e, MLANE_REG_VC_THRESHOLD, 0);
+  commit_both(REG_VC_CFG, 32'h0000_FF00);
+  $display("VC 0 at both ends: reservation 255/256, babbling threshold 0 (detection off)");
+endtask
+
+// Fail one lane direction and time the first beat sent after the failure
+task automatic mlane_fail_lane(input string what, input int direction, input int lane,
+                               input bit stuck, input int limit, output longint takeover,
+                               output realtime fail_time, input bit poll_state = 1'b0);
+  int rx_end;
+  rx_end = direction == AB ? END_B : END_A;
+  for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
+  mlane_track_on = 1'b1;
+  run_link(300);
+
+  // Poll the lane state from before the failure, so a quick return is not missed
+  mlane_back_done = 1'b0;
+  if (poll_state) begin
+    fork
+      begin
+        realtime back;
+        bit ok;
+        wait_lane_back(rx_end, lane, 20000, back, ok);
+        mlane_back_time = back;
+        mlane_back_ok = ok;
+        mlane_back_done = 1'b1;
+      end
+    join_none
+  end
+
+  // A stuck lane freezes its receive port on a data word, so the lane-error rules see it
+  if (stuck) begin
+    do begin
+      run_link(1);
+      #1ps;
+    end while (phy_rx_k[rx_end][lane] != 4'b0000 || phy_rx_lol[rx_end][lane]);
+    u_link.stuck(direction, lane, 1'b1);
+  end else begin
+    u_link.lose_lock(direction, lane, 300);
+  end
+  run_link(1);
+  fail_time = now();
+  mlane_fail_time = fail_time;
+  mlane_touched[lane] = 1'b1;
+  mlane_resume_seen[rx_end] = 1'b0;
+  mlane_resume_armed[rx_end] = 1'b1;
+  while (!mlane_resume_seen[rx_end] && link_cycles(fail_time, now()) < 20000) run_link(1);
+  mlane_resume_armed[rx_end] = 1'b0;
+  mlane_track_on = 1'b0;
+  if (!mlane_resume_seen[rx_end]) begin
+    report_link_state();
+    fail($sformatf("%s: no new beat at %s within 20000 link cycles", what, end_name(rx_end)));
+  end
+  takeover = link_cycles(fail_time, mlane_resume_time[rx_end]);
+  $display("  %s: %s on lane %0d %s at link cycle %0d, first new beat at %s after %0d link cycles%s",
+           what, stuck ? "stuck lane" : "loss of lock", lane, direction == AB ? "A to B" : "B to A",
+           link_cycles(0, fail_time), end_name(rx_end), takeover, limit > 0 ? $sformatf(
+           ", limit %0d", limit) : "");
+  if (limit > 0 && takeover > limit)
+    env.mismatches.push_back($sformatf(
+                             "%s: traffic resumed after %0d link cycles, limit %0d",
+                             what,
+                             takeover,
+                             limit
+                             ));
+  for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
+endtask
+
+// Wait for the poll started with the failure, and time the lane's return
+task automatic mlane_time_reinit(input string what, input int end_id, input int lane,
+                                 input realtime lost_time, input int limit);
+  realtime back;
+  bit ok;
+  while (!mlane_back_done) run_link(8);
+  back = mlane_back_time;
+  ok = mlane_back_ok;
+  if (!ok) begin
+    report_link_state();
+    fail($sformatf("%s: lane %0d of %s not ACTIVE again", what, lane, end_name(end_id)));
+  end
+  $display("  %s: lane %0d of %s ACTIVE again %0d link cycles after the disconnect, limit %0d",
+           what, lane, end_name(end_id), link_cycles(lost_time, back), limit);
+  if (link_cycles(lost_time, back) > limit)
+    env.mismatches.push_back($sformatf(
+                             "%s: reinitialization took %0d link cycles, limit %0d",
+                             what,
+                             link_cycles(
+                                 lost_time, back
+                             ),
+                             limit
+                             ));
+endtask
+
+// Counters after lane failures: untouched lanes exact, nothing dropped, failed lanes printed
+task automatic mlane_check_counters(input int retry_max);
+  counters_t c;
+  int direction;
+  int reference;
+  string name;
+  for (int e = 0; e < ENDS; e++) begin
+    name = end_name(e);
+    direction = (e == END_B) ? AB : BA;
+    read_counters(e, c);
+    print_counters(e, c);
+    for (int l = 0; l < LANES; l++) begin
+      if (mlane_touched[l]) continue;
+      reference = lane_errors[direction][l] - lane_error_base[direction][l];
+      expect_equal($sformatf("end %s RX_ERROR[%0d]", name, l), c.rx_error[l], reference);
+      expect_equal($sformatf("end %s LANE_DISCONNECT[%0d]", name, l), c.lane_disconnect[l], 0);
+    end
+    expect_range($sformatf("end %s RETRY", name), c.retry, 0, retry_max);
+    expect_equal($sformatf("end %s EDAC_CORRECT", name), c.edac_correct, 0);
+    expect_equal($sformatf("end %s EDAC_FAIL", name), c.edac_fail, 0);
+    expect_equal($sformatf("end %s DROP_TX_RESET", name), c.drop_tx_reset, 0);
+    expect_equal($sformatf("end %s DROP_RX_RESET", name), c.drop_rx_reset, 0);
+    expect_equal($sformatf("end %s DROP_CONTINUATION", name), c.drop_continuation, 0);
+    expect_equal($sformatf("end %s BABBLE", name), c.babble, 0);
+  end
+  report_mismatches("statistics");
+endtask
+
+// Random traffic both ways on every VC, without end
+task automatic mlane_background_traffic(input int length_max, input int ready);
+  env.cfg.length_min = 1;
+  env.cfg.length_max = length_max;
+  env.cfg.gap_percent = 10;
+  env.cfg.ready_percent = ready;
+  set_traffic(END_A, -1);
+  set_traffic(END_B, -1);
+endtask
+
+// Drain, then check delivery, credit and the lane-set watch
+task automatic mlane_finish(input string what, input realtime start, input int retry_max);
+  stop_traffic();
+  wait_delivered(what);
+  mlane_stop_watch();
+  print_traffic(start);
+  check_credit_returned();
+  mlane_check_counters(retry_max);
+endtask
+
+// Run with traffic for a while under the AXI watchdog
+task automatic mlane_run(input int cycles);
+  note_progress();
+  watchdog_armed = 1'b1;
+  run_link(cycles);
+  watchdog_armed = 1'b0;
+endtask
+
+function automatic void mlane_print_skew();
+  string text;
+  for (int d = 0; d < 2; d++) begin
+    text = "";
+    for (int l = 0; l < LANES; l++) text = {text, $sformatf(" %0d", u_link.skew[d][l])};
+    $display("  skew %s in words, lane 0 first:%s", d == AB ? "A to B" : "B to A", text);
+  end
+endfunction
+
+// Striping and deskew: random and multi-frame packets over skewed lanes
+task automatic test_mlane_stripe();
+  realtime start;
+  int lost[ENDS];
+  int packets;
+  expected_t expected_a;
+  expected_t expected_b;
+  if (!$value$plusargs("PACKETS=%d", packets)) packets = 400 / VCS;
+  env.cfg.gap_percent = 5;
+  env.cfg.ready_percent = 80;
+  env.cfg.random_keep = 1'b1;
+  env.cfg.tuser_percent = 5;
+  bring_up();
+  mlane_print_skew();
+  start = now();
+
+  // Lengths across one to three frames
+  env.cfg.length_min = 1;
+  env.cfg.length_max = 3 * 4 * FRAME_WORDS + 4 * LANES;
+  set_traffic(END_A, packets);
+  set_traffic(END_B, packets);
+  for (int e = 0; e < ENDS; e++) env.cfg.bc_messages[e] = 20;
+  $display("phase: %0d packets per VC each way of 1 to %0d bytes, 5%% with tuser", packets,
+           env.cfg.length_max);
+  wait_delivered("random lengths");
+
+  // Two frames and up to one row either side, so the last frame ends anywhere in a row
+  env.cfg.length_min = 2 * 4 * FRAME_WORDS - 4 * LANES;
+  env.cfg.length_max = 2 * 4 * FRAME_WORDS + 4 * LANES;
+  env.cfg.tuser_percent = 0;
+  set_traffic(END_A, env.sb.accepted[END_A][0] + 2 * 8 * LANES);
+  set_traffic(END_B, env.sb.accepted[END_B][0] + 2 * 8 * LANES);
+  $display("phase: lengths %0d to %0d bytes", env.cfg.length_min, env.cfg.length_max);
+  wait_delivered("two-frame lengths");
+  print_traffic(start);
+  check_credit_returned();
+  settle_broadcast(lost);
+  expected_a = clean_expectation();
+  expected_b = clean_expectation();
+  expected_a.bcast_drop = lost[END_B];
+  expected_b.bcast_drop = lost[END_A];
+  check_both(expected_a, expected_b);
+endtask
+
+// Payload rate of a backlogged VC 0 over a window, in percent of the line rate
+task automatic mlane_measure_rate(input int cycles, input bit both, output real rate[ENDS]);
+  longint unsigned bytes_before[ENDS];
+  int acks_before[ENDS];
+  int fcts_before[ENDS];
+  int nacks_before[ENDS];
+  realtime start;
+  longint window;
+  for (int e = 0; e < ENDS; e++) begin
+    bytes_before[e] = env.sb.bytes_delivered[e];
+    acks_before[e] = env.link.acks[e];
+    fcts_before[e] = env.link.fcts[e];
+    nacks_before[e] = env.link.nacks[e];
+  end
+  start = now();
+  for (int step = 0; step < 10; step++) begin
+    mlane_run(cycles / 10);
+    $display("  %0d%% of the window, A to B %0d bytes so far", 10 * (step + 1),
+             env.sb.bytes_delivered[END_A] - bytes_before[END_A]);
+  end
+  window = link_cycles(start, now());
+  for (int e = 0; e < ENDS; e++) begin
+    rate[e] = 100.0 * real'(env.sb.bytes_delivered[e] - bytes_before[e]) /
+        (real'(window) * 4.0 * LANES);
+    if (!both && e == END_B) continue;
+    $display(
+        "  %s to %s: %0.2f%% of the line rate over %0d link cycles, %0d frames at most unacknowledged",
+        end_name(e), end_name(1 - e), rate[e], window, env.link.max_outstanding[e]);
+    $display("    control words sent back by %s: %0d ACK, %0d FCT, %0d NACK, %0.2f%% of its lane slots",
+             end_name(1 - e), env.link.acks[1-e] - acks_before[1-e],
+             env.link.fcts[1-e] - fcts_before[1-e], env.link.nacks[1-e] - nacks_before[1-e],
+             100.0 * real'(env.link.acks[1-e] - acks_before[1-e] + env.link.fcts[1-e] -
+                           fcts_before[1-e] + env.link.nacks[1-e] - nacks_before[1-e]) /
+                 (real'(window) * LANES));
+  end
+endtask
+
+// Payload rate with one backlogged VC of 256-byte packets, one way and then both ways
+task automatic test_mlane_throughput();
+  int cycles;
+  real rate[ENDS];
+  longint unsigned corrections;
+  realtime start;
+  int directions;
+  if (!$value$plusargs("WINDOW=%d", cycles)) cycles = 40000;
+  if (!$value$plusargs("DIRECTIONS=%d", directions)) directions = 1;
+  env.cfg.length_min = 256;
+  env.cfg.length_max = 256;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  bring_up();
+  mlane_print_skew();
+  mlane_open_vc0();
+  clear_all_counters();
+  start = now();
+
+  if (directions != 3) begin
+    $display("phase: A to B, VC 0 backlogged with 256-byte packets, %0d-cycle window", cycles);
+    env.cfg.packets[END_A][0] = -1;
+    mlane_run(3000);
+    mlane_measure_rate(cycles, 1'b0, rate);
+    if (rate[END_A] < 90.0)
+      env.mismatches.push_back($sformatf(
+                               "one way: payload %0.2f%% of the line rate, limit 90%%", rate[END_A]
+                               ));
+  end else begin
+    $display("phase: both ways, VC 0 backlogged at each end with 256-byte packets, %0d-cycle window",
+             cycles);
+    env.cfg.packets[END_A][0] = -1;
+    env.cfg.packets[END_B][0] = -1;
+    mlane_run(3000);
+    mlane_measure_rate(cycles, 1'b1, rate);
+  end
+  for (int e = 0; e < ENDS; e++)
+    if (directions == 3 && rate[e] < 90.0)
+      env.mismatches.push_back($sformatf(
+                               "both ways: payload %s to %s %0.2f%% of the line rate, limit 90%%",
+                               end_name(
+                                   e
+                               ),
+                               end_name(
+                                   1 - e
+                               ),
+                               rate[e]
+                               ));
+
+  // The run must have had clock correction, or the check means nothing
+  corrections = 0;
+  for (int d = 0; d < 2; d++)
+    for (int l = 0; l < LANES; l++)
+      corrections += u_link.stats[d][l].align_dropped + u_link.stats[d][l].align_repeated;
+  $display("  clock correction: %0d ALIGN words dropped or repeated", corrections);
+  if (corrections == 0) env.mismatches.push_back("no ALIGN word was dropped or repeated");
+  report_mismatches("payload rate");
+  finish_traffic("throughput", start);
+  check_both(clean_expectation(), clean_expectation());
+endtask
+
+// Hot spare takes over from a lane that loses lock, then from a stuck lane
+task automatic test_mlane_hot_spare();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  longint takeover;
+  realtime fail_time;
+  realtime start;
+  logic [7:0] all;
+  all = 8'((1 << LANES) - 1);
+  env.cfg.length_min = 256;
+  env.cfg.length_max = 256;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  mlane_bring_up();
+  mlane_print_skew();
+  mlane_open_vc0();
+  mlane_start_watch();
+  start = now();
+
+  // Highest lane as hot spare, committed at A alone
+  mlane_default_table(roles, directions);
+  roles[LANES-1] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lane %0d made a hot spare", LANES - 1);
+  mlane_commit_expect("hot spare", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("hot spare", all & ~(8'(1) << (LANES - 1)), all & ~(8'(1) << (LANES - 1)),
+                    MLANE_SETTLE_WAIT);
+  clear_all_counters();
+
+  // VC 0 backlogged both ways, other VCs idle, so every frame spans every lane
+  env.cfg.packets[END_A][0] = -1;
+  env.cfg.packets[END_B][0] = -1;
+  mlane_run(3000);
+
+  // Loss of lock on lane 1 from A to B; the lane comes back as a hot spare
+  $display("phase: loss of lock on active lane 1, A to B");
+  mlane_fail_lane("loss of lock", AB, 1, 1'b0, MLANE_TAKEOVER_LIMIT, takeover, fail_time, 1'b1);
+  mlane_time_reinit("loss of lock", END_B, 1, fail_time, MLANE_REINIT_LIMIT);
+  mlane_expect_maps("after loss of lock", all & ~8'b0010, all & ~8'b0010, MLANE_SETTLE_WAIT);
+  mlane_run(3000);
+
+  // Stuck lane 0 from B to A, lane 1 takes over
+  $display("phase: stuck active lane 0, B to A");
+  mlane_fail_lane("stuck lane", BA, 0, 1'b1, MLANE_TAKEOVER_LIMIT, takeover, fail_time);
+  mlane_expect_maps("after stuck lane", all & ~8'b0001, all & ~8'b0001, MLANE_SETTLE_WAIT);
+  mlane_run(3000);
+
+  // The stuck lane recovers and comes back as a hot spare
+  $display("phase: lane 0 released");
+  u_link.stuck(BA, 0, 1'b0);
+  mlane_expect_maps("lane 0 back", all & ~8'b0001, all & ~8'b0001, MLANE_SETTLE_WAIT);
+  mlane_run(3000);
+  report_mismatches("takeover");
+  mlane_finish("hot spare", start, 40);
+endtask
+
+// Lanes fail one by one under traffic until one is left, then all come back
+task automatic test_mlane_degrade();
+  longint takeover;
+  realtime fail_time;
+  realtime start;
+  logic [7:0] map;
+  int order[3];
+  int direction[3];
+  order = '{3, 1, 0};
+  direction = '{AB, BA, AB};
+  mlane_bring_up();
+  mlane_print_skew();
+  mlane_start_watch();
+  start = now();
+  mlane_background_traffic(1100, 90);
+  mlane_run(3000);
+  map = 8'((1 << LANES) - 1);
+
+  foreach (order[i]) begin
+    $display("phase: lane %0d stuck with %0d lanes active", order[i], $countones(map));
+    mlane_fail_lane($sformatf("lane %0d stuck", order[i]), direction[i], order[i], 1'b1, 0,
+                    takeover, fail_time);
+    map[order[i]] = 1'b0;
+    mlane_expect_maps($sformatf("lane %0d dropped", order[i]), map, map, MLANE_SETTLE_WAIT);
+    mlane_run(4000);
+  end
+
+  // Release every lane: the set is below its committed size, so all rejoin
+  $display("phase: every lane released");
+  foreach (order[i]) u_link.stuck(direction[i], order[i], 1'b0);
+  mlane_expect_maps("all lanes back", 8'((1 << LANES) - 1), 8'((1 << LANES) - 1),
+                    MLANE_REINIT_LIMIT + MLANE_SETTLE_WAIT);
+  mlane_run(4000);
+  mlane_finish("degrade", start, 60);
+endtask
+
+// A cold spare is powered down, then promoted to active by one commit
+task automatic test_mlane_cold_spare();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  realtime start;
+  logic [7:0] all;
+  bit down;
+  all = 8'((1 << LANES) - 1);
+  mlane_bring_up();
+  mlane_start_watch();
+  start = now();
+  mlane_background_traffic(1100, 90);
+  mlane_run(2000);
+
+  // Highest lane as cold spare
+  mlane_default_table(roles, directions);
+  roles[LANES-1] = MLANE_ROLE_COLD;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lane %0d made a cold spare from A", LANES - 1);
+  mlane_commit_expect("cold spare", END_A, MLANE_COMMIT_DONE);
+  mlane_touched[LANES-1] = 1'b1;
+  mlane_expect_maps("cold spare", all & ~(8'(1) << (LANES - 1)), all & ~(8'(1) << (LANES - 1)),
+                    MLANE_SETTLE_WAIT);
+  run_link(500);
+  down = phy_pd[END_A][LANES-1] && phy_pd[END_B][LANES-1];
+  $display("  lane %0d powered down: A %0d, B %0d", LANES - 1, phy_pd[END_A][LANES-1],
+           phy_pd[END_B][LANES-1]);
+  if (!down) fail($sformatf("cold spare lane %0d is not powered down at both ends", LANES - 1));
+  mlane_run(2000);
+
+  // One commit promotes it to active
+  roles[LANES-1] = MLANE_ROLE_ACTIVE;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lane %0d promoted to active by one commit at A", LANES - 1);
+  mlane_commit_expect("promotion", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("promotion", all, all, MLANE_REINIT_LIMIT + MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+
+  // The same from B, on lane 0
+  mlane_default_table(roles, directions);
+  roles[0] = MLANE_ROLE_COLD;
+  mlane_write_table(END_B, roles, directions);
+  $display("phase: lane 0 made a cold spare from B");
+  mlane_commit_expect("cold spare from B", END_B, MLANE_COMMIT_DONE);
+  mlane_touched[0] = 1'b1;
+  mlane_expect_maps("cold spare from B", all & ~8'b0001, all & ~8'b0001, MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  roles[0] = MLANE_ROLE_ACTIVE;
+  mlane_write_table(END_B, roles, directions);
+  $display("phase: lane 0 promoted to active by one commit at B");
+  mlane_commit_expect("promotion from B", END_B, MLANE_COMMIT_DONE);
+  mlane_expect_maps("promotion from B", all, all, MLANE_REINIT_LIMIT + MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  mlane_finish("cold spare", start, 20);
+endtask
+
+// A lane outbound only from A, its reinitialization, and a lane turned to receive
+task automatic test_mlane_one_way();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  realtime start;
+  realtime fail_time;
+  longint takeover;
+  logic [7:0] all;
+  logic [7:0] top_lane;
+  bit quiet;
+  all = 8'((1 << LANES) - 1);
+  top_lane = 8'(1) << (LANES - 1);
+  mlane_bring_up();
+  mlane_start_watch();
+  start = now();
+  mlane_background_traffic(1100, 90);
+  mlane_run(2000);
+
+  // Highest lane outbound only at A, so inbound only at B
+  mlane_default_table(roles, directions);
+  directions[LANES-1] = MLANE_DIR_OUT;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lane %0d outbound only from A", LANES - 1);
+  mlane_commit_expect("one-way lane", END_A, MLANE_COMMIT_DONE);
+  mlane_touched[LANES-1] = 1'b1;
+  mlane_expect_maps("one-way lane", all, all & ~top_lane, MLANE_SETTLE_WAIT);
+  mlane_run(1000);
+  quiet = 1'b1;
+  repeat (200) begin
+    @(posedge link_clk);
+    if (!phy_tx_quiet[END_B][LANES-1] && !phy_pd[END_B][LANES-1]) quiet = 1'b0;
+  end
+  $display("  B's transmitter on lane %0d %s", LANES - 1, quiet ? "quiet" : "not quiet");
+  if (!quiet) fail($sformatf("B still sends on lane %0d, which is inbound only at B", LANES - 1));
+  mlane_run(3000);
+
+  // Loss of lock on the used direction: the lane reinitializes and rejoins one-way
+  $display("phase: loss of lock on the one-way lane, A to B");
+  mlane_fail_lane("one-way loss of lock", AB, LANES - 1, 1'b0, 0, takeover, fail_time, 1'b1);
+  mlane_time_reinit("one-way lane", END_B, LANES - 1, fail_time, MLANE_REINIT_LIMIT);
+
+  // The specification does not say whether a lane that rejoins keeps its committed direction
+  mlane_wait_rejoin("one-way lane back", all, all & ~top_lane, all);
+  mlane_run(3000);
+
+  // Lane 0 turned to receive only at A, by one commit
+  directions[0] = MLANE_DIR_IN;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lane 0 inbound only at A");
+  mlane_commit_expect("lane turned to receive", END_A, MLANE_COMMIT_DONE);
+  mlane_touched[0] = 1'b1;
+  mlane_expect_maps("lane turned to receive", all & ~8'b0001, all & ~top_lane, MLANE_SETTLE_WAIT);
+  mlane_run(3000);
+
+  // Back to both directions everywhere
+  mlane_default_table(roles, directions);
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: every lane both ways again");
+  mlane_commit_expect("both ways", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("both ways", all, all, MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  mlane_finish("one-way", start, 20);
+endtask
+
+// Arm one damaged word of a kind on every lane that is up in one direction
+task automatic mlane_arm_kind(input int direction, input word_kind_e kind,
+                              input logic [7:0] lanes_up);
+  for (int l = 0; l < LANES; l++) begin
+    if (!lanes_up[l]) continue;
+    wait_fault_idle(direction, l);
+    u_link.burst(direction, l, 1, kind);
+  end
+  run_link(3);
+endtask
+
+// Count the lanes the armed fault has hit, and withdraw the rest
+task automatic mlane_disarm(input int direction, input logic [7:0] lanes_up, output int hit);
+  hit = 0;
+  for (int l = 0; l < LANES; l++) begin
+    if (!lanes_up[l]) continue;
+    if (u_link.damage_seen[direction][l]) hit++;
+    else u_link.cancel(direction, l);
+  end
+  run_link(2);
+endtask
+
+// Every kind of LSET word damaged on every lane once during a change
+task automatic test_mlane_lset_damage();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  realtime start;
+  logic [7:0] all;
+  logic [7:0] active;
+  word_kind_e kinds[3] = '{KIND_LSET, KIND_LSET_ROLE, KIND_LSET_DIR};
+  int roles_b[TB_MAX_LANES];
+  int outcome[ENDS];
+  longint cycles_taken[ENDS];
+  int hit;
+  int spare;
+  int other;
+  int lsets_before;
+  bit refusal_hit;
+  realtime asked;
+  all = 8'((1 << LANES) - 1);
+  spare = LANES - 1;
+  other = LANES - 2;
+  mlane_bring_up();
+  mlane_start_watch();
+  start = now();
+  mlane_background_traffic(1100, 90);
+  mlane_run(2000);
+  mlane_default_table(roles, directions);
+  roles[spare] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lane %0d made a hot spare", spare);
+  mlane_commit_expect("hot spare", END_A, MLANE_COMMIT_DONE);
+  active = mlane_mask(roles, MLANE_ROLE_ACTIVE);
+  mlane_expect_maps("hot spare", active, active, MLANE_SETTLE_WAIT);
+  clear_all_counters();
+
+  // Swap the two highest lanes, with one word kind damaged each time
+  for (int direction = AB; direction <= BA; direction++) begin
+    foreach (kinds[k]) begin
+      int swap;
+      swap = roles[spare];
+      roles[spare] = roles[other];
+      roles[other] = swap;
+      mlane_write_table(END_A, roles, directions);
+      $display("phase: swap lanes %0d and %0d from A, first %s damaged on every lane %s", other,
+               spare, kinds[k].name(), direction == AB ? "A to B" : "B to A");
+      mlane_arm_kind(direction, kinds[k], all);
+      mlane_commit_expect($sformatf("swap with %s damaged", kinds[k].name()), END_A,
+                          MLANE_COMMIT_DONE);
+      mlane_disarm(direction, all, hit);
+      $display("  %0d lanes carried a damaged %s", hit, kinds[k].name());
+      if (direction == AB && hit == 0)
+        fail($sformatf("the request from A carried no %s word", kinds[k].name()));
+      active = mlane_mask(roles, MLANE_ROLE_ACTIVE);
+      mlane_expect_maps("swap", active, active, MLANE_SETTLE_WAIT);
+      mlane_run(1500);
+    end
+  end
+
+  // A refusal: both ends ask at once, A is master and its refusal of B's request is damaged
+  $display("phase: both ends ask at once with A as master, A's refusal damaged on every lane");
+  roles[spare] = MLANE_ROLE_HOT;
+  roles[other] = MLANE_ROLE_ACTIVE;
+  mlane_write_table(END_B, roles, directions);
+  for (int e = 0; e < ENDS; e++) begin
+    apb_write(e, REG_LINK_CFG, {16'h0000, 8'(ALIGN_INTERVAL), 7'd0, 1'(e == END_A)});
+    mlane_commit_expect("master bit at A", e, MLANE_COMMIT_DONE);
+  end
+  roles_b = roles;
+  roles_b[1] = MLANE_ROLE_HOT;
+  roles_b[spare] = MLANE_ROLE_ACTIVE;
+  roles[other] = MLANE_ROLE_HOT;
+  roles[spare] = MLANE_ROLE_ACTIVE;
+  mlane_write_table(END_A, roles, directions);
+  mlane_write_table(END_B, roles_b, directions);
+  lsets_before = env.link.lsets[END_A];
+  refusal_hit = 1'b0;
+  fork
+    mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
+    mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
+    begin
+      // Skip A's own request, then damage LSET rows until the refusal is hit
+      asked = now();
+      while (env.link.lsets[END_A] == lsets_before && link_cycles(asked, now()) < 2000)
+        run_link(1);
+      for (int attempt = 0; attempt < 4 && !refusal_hit; attempt++) begin
+        mlane_arm_kind(AB, KIND_LSET, all);
+        asked = now();
+        while (!u_link.damage_seen[AB][0] && link_cycles(asked, now()) < 400) run_link(1);
+        mlane_disarm(AB, all, hit);
+        refusal_hit = u_link.damage_seen[AB][0] && u_link.gen_lane[0].u_a_to_b.hit_data[9:8] == 2'd3;
+        $display("  damaged LSET word %08x from A on %0d lanes", u_link.gen_lane[0].u_a_to_b.hit_data,
+                 hit);
+      end
+    end
+  join
+  for (int e = 0; e < ENDS; e++)
+    $display("  commit at %s %s after %0d link cycles", end_name(e), mlane_outcome_text(outcome[e]),
+             cycles_taken[e]);
+  if (!refusal_hit) fail("A's refusal was never damaged");
+  if (outcome[END_A] != MLANE_COMMIT_DONE || outcome[END_B] != MLANE_COMMIT_REFUSED)
+    fail($sformatf(
+         "commit at A %s and at B %s, expected A's done and B's refused",
+         mlane_outcome_text(
+             outcome[END_A]
+         ),
+         mlane_outcome_text(
+             outcome[END_B]
+         )
+         ));
+  active = mlane_mask(roles, MLANE_ROLE_ACTIVE);
+  mlane_expect_maps("after the refusal", active, active, MLANE_SETTLE_WAIT);
+  mlane_write_table(END_B, roles, directions);
+  mlane_run(3000);
+  mlane_finish("LSET damage", start, 20);
+endtask
+
+// A manual change from one end meets a lane failure seen at either end
+task automatic test_mlane_fail_in_change();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  realtime start;
+  logic [7:0] all;
+  logic [7:0] expected;
+  int outcome;
+  int lsets_before;
+  longint cycles_taken;
+  realtime asked;
+  all = 8'((1 << LANES) - 1);
+  mlane_bring_up();
+  mlane_start_watch();
+  start = now();
+  mlane_background_traffic(1100, 90);
+  mlane_run(2000);
+
+  // Lane 3 hot spare, lanes 0 to 2 active
+  mlane_default_table(roles, directions);
+  roles[3] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  mlane_commit_expect("hot spare", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("hot spare", 8'b0111, 8'b0111, MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+
+  // A asks to swap lanes 2 and 3 and lane 0 sticks from A to B as the request goes out
+  $display("phase: A swaps lanes 2 and 3 while lane 0 fails from A to B");
+  roles[2] = MLANE_ROLE_HOT;
+  roles[3] = MLANE_ROLE_ACTIVE;
+  mlane_write_table(END_A, roles, directions);
+  lsets_before = env.link.lsets[END_A];
+  asked = now();
+  fork
+    mlane_commit(END_A, outcome, cycles_taken);
+    begin
+      while (env.link.lsets[END_A] == lsets_before && link_cycles(asked, now()) < MLANE_COMMIT_WAIT)
+        run_link(1);
+      u_link.stuck(AB, 0, 1'b1);
+      mlane_touched[0] = 1'b1;
+    end
+  join
+  $display("  A's commit %s after %0d link cycles", mlane_outcome_text(outcome), cycles_taken);
+  if (outcome != MLANE_COMMIT_DONE && outcome != MLANE_COMMIT_REFUSED)
+    fail($sformatf("A's commit ended %s", mlane_outcome_text(outcome)));
+
+  // Either way lane 0 is replaced by the lowest hot spare, which leaves lanes 1 to 3
+  mlane_expect_maps("manual change and failure", 8'b1110, 8'b1110, MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  u_link.stuck(AB, 0, 1'b0);
+  $display("phase: lane 0 released, back as a hot spare");
+  run_link(MLANE_REINIT_LIMIT);
+  mlane_expect_maps("lane 0 back", 8'b1110, 8'b1110, MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+
+  // B asks to swap lanes 0 and 3 and lane 1 sticks from A to B, which B itself sees
+  $display("phase: B swaps lanes 0 and 3 while lane 1 fails from A to B");
+  roles[0] = MLANE_ROLE_ACTIVE;
+  roles[1] = MLANE_ROLE_ACTIVE;
+  roles[2] = MLANE_ROLE_ACTIVE;
+  roles[3] = MLANE_ROLE_HOT;
+  mlane_write_table(END_B, roles, directions);
+  lsets_before = env.link.lsets[END_B];
+  asked = now();
+  fork
+    mlane_commit(END_B, outcome, cycles_taken);
+    begin
+      while (env.link.lsets[END_B] == lsets_before && link_cycles(asked, now()) < MLANE_COMMIT_WAIT)
+        run_link(1);
+      u_link.stuck(AB, 1, 1'b1);
+      mlane_touched[1] = 1'b1;
+    end
+  join
+  $display("  B's commit %s after %0d link cycles", mlane_outcome_text(outcome), cycles_taken);
+  if (outcome != MLANE_COMMIT_DONE && outcome != MLANE_COMMIT_REFUSED)
+    fail($sformatf("B's commit ended %s", mlane_outcome_text(outcome)));
+
+  // Done: lanes 0 to 2 with lane 1 replaced by 3. Refused: lanes 1 to 3 with 1 replaced by 0.
+  expected = 8'b1101;
+  mlane_expect_maps("second manual change and failure", expected, expected, MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  u_link.stuck(AB, 1, 1'b0);
+  run_link(MLANE_REINIT_LIMIT);
+  mlane_expect_maps("lane 1 back", expected, expected, MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  mlane_finish("failure during a change", start, 40);
+endtask
+
+// Manual changes committed at both ends in the same cycle, settled by the master bit
+task automatic test_mlane_manual_both();
+  int roles_a[TB_MAX_LANES];
+  int roles_b[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int outcome[ENDS];
+  longint cycles_taken[ENDS];
+  realtime start;
+  mlane_bring_up();
+  mlane_start_watch();
+  start = now();
+  mlane_background_traffic(1100, 90);
+  mlane_run(2000);
+
+  // Lane 3 hot spare
+  mlane_default_table(roles_a, directions);
+  roles_a[3] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles_a, directions);
+  mlane_commit_expect("hot spare", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("hot spare", 8'b0111, 8'b0111, MLANE_SETTLE_WAIT);
+  mlane_write_table(END_B, roles_a, directions);
+
+  for (int round = 0; round < 2; round++) begin
+    int master;
+    int winner;
+    master = round == 0 ? END_A : END_B;
+    winner = master;
+
+    // Master bit at one end only, committed without a lane change
+    for (int e = 0; e < ENDS; e++) begin
+      apb_write(e, REG_LINK_CFG, {16'h0000, 8'(ALIGN_INTERVAL), 7'd0, 1'(e == master)});
+      mlane_commit_expect($sformatf("master bit at %s", end_name(master)), e, MLANE_COMMIT_DONE);
+    end
+    mlane_run(1000);
+
+    // A wants lane 3 for lane 2, B wants lane 3 for lane 1
+    mlane_default_table(roles_a, directions);
+    mlane_default_table(roles_b, directions);
+    roles_a[2] = MLANE_ROLE_HOT;
+    roles_b[1] = MLANE_ROLE_HOT;
+    mlane_write_table(END_A, roles_a, directions);
+    mlane_write_table(END_B, roles_b, directions);
+    $display("phase: both ends commit at once, master %s", end_name(master));
+    fork
+      mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
+      mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
+    join
+    for (int e = 0; e < ENDS; e++)
+      $display("  commit at %s %s after %0d link cycles", end_name(e), mlane_outcome_text(
+               outcome[e]), cycles_taken[e]);
+    if (outcome[winner] != MLANE_COMMIT_DONE || outcome[1-winner] != MLANE_COMMIT_REFUSED)
+      fail($sformatf(
+           "master %s: commit at A %s and at B %s, expected the master's done and the other refused",
+           end_name(
+               master
+           ),
+           mlane_outcome_text(
+               outcome[END_A]
+           ),
+           mlane_outcome_text(
+               outcome[END_B]
+           )
+           ));
+    if (winner == END_A) begin
+      mlane_expect_maps("master's table", mlane_mask(roles_a, MLANE_ROLE_ACTIVE), mlane_mask(
+                        roles_a, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
+      mlane_write_table(END_B, roles_a, directions);
+    end else begin
+      mlane_expect_maps("master's table", mlane_mask(roles_b, MLANE_ROLE_ACTIVE), mlane_mask(
+                        roles_b, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
+      mlane_write_table(END_A, roles_b, directions);
+    end
+    mlane_run(2000);
+
+    // Back to lane 3 as the spare, from the master
+    mlane_default_table(roles_a, directions);
+    roles_a[3] = MLANE_ROLE_HOT;
+    mlane_write_table(END_A, roles_a, directions);
+    mlane_write_table(END_B, roles_a, directions);
+    mlane_commit_expect("lane 3 spare again", master, MLANE_COMMIT_DONE);
+    mlane_expect_maps("lane 3 spare again", 8'b0111, 8'b0111, MLANE_SETTLE_WAIT);
+  end
+  mlane_finish("manual changes from both ends", start, 20);
+endtask
