@@ -231,6 +231,67 @@ Tests
      - ID, BUILD, every reset value in the register table, read back of every
        shadow register, unmapped addresses, IRQ_STATUS clear, an unchanged
        commit completing as done
+   * - ``mlane_stripe``
+     - every LANES, 1 to 8, with VCS and buffer depths across their ranges
+     - random skew of 0 to 16 words per lane direction, packets of 1 byte to
+       three frames on every VC both ways with random ``tkeep`` and 5% with
+       ``tuser``, then packets within one row of two frames, broadcast both
+       ways
+     - every counter zero, full beats inside packets at LANES 3, 5, 6 and 7
+       (design review row 11)
+   * - ``mlane_throughput``
+     - LANES 4, and LANES 8 with ``+SKEW_SPREAD``
+     - VC 0 backlogged with 256-byte packets from A, ready sink, reservation
+       255 and babbling threshold 0, clock correction on, a 40,000-cycle window.
+       ``+DIRECTIONS=3`` backlogs VC 0 at both ends
+     - payload at B's RX AXI port at least 90% of the line rate, ACK, FCT and
+       NACK words sent back reported, ALIGN drops and repeats seen, no lane
+       error and no RETRY (rows 8, 9 and 15)
+   * - ``mlane_hot_spare``
+     - LANES 4
+     - highest lane made a hot spare by one commit at A, VC 0 backlogged both
+       ways, loss of lock on active lane 1 from A to B, then a stuck active
+       lane 0 from B to A, then lane 0 released
+     - takeover against 312 link cycles for each failure, reinitialization of
+       lane 1 against 2,343, each failed lane back as a hot spare, ends agree
+       on the lane set (rows 14 and 16)
+   * - ``mlane_degrade``
+     - LANES 4
+     - random traffic both ways, lanes 3, 1 and 0 stuck one after another
+       until one lane is left, then all released
+     - each failed lane dropped at both ends, all four active again once
+       released, nothing lost
+   * - ``mlane_cold_spare``
+     - LANES 4
+     - highest lane made a cold spare from A, promoted by one commit, then the
+       same for lane 0 from B
+     - cold spare powered down at both ends, promotion done and the lane
+       active at both ends
+   * - ``mlane_one_way``
+     - LANES 4
+     - highest lane outbound only from A, loss of lock on it, lane 0 turned to
+       inbound only at A, then both ways again, each by one commit
+     - B's transmitter quiet on the inbound-only lane, reinitialization of the
+       one-way lane against 2,343 link cycles, maps as committed (row 12)
+   * - ``mlane_lset_damage``
+     - LANES 4
+     - lanes 2 and 3 swapped six times under traffic, with the first LSET,
+       roles or directions word damaged on every lane in one direction each
+       time, then both ends asking at once and A's refusal damaged
+     - every commit done, the master's request done and the other refused,
+       maps as committed (row 6)
+   * - ``mlane_fail_in_change``
+     - LANES 4
+     - a manual swap from A as lane 0 sticks from A to B, then a manual swap
+       from B as lane 1 sticks from A to B
+     - commit done or refused, and in both cases the lane set that the
+       specification gives (rows 5 and 6)
+   * - ``mlane_manual_both``
+     - LANES 4
+     - both ends commit different lane tables in the same cycle, once with A
+       as master and once with B
+     - the master's commit done and the other refused, the master's table in
+       force at both ends
 
 Measuring the targets
 ---------------------
@@ -246,6 +307,25 @@ worst is above 234 link cycles. At ``LANES`` above 1 the channel model can
 target the n-th payload word of a lane only, so the test sweeps every lane and
 every per-lane index and prints the frame position that each one hit. A word
 kind that never appears on a lane within 3,000 cycles is skipped and counted.
+
+Payload rate is the number of packet bytes delivered at B's RX AXI port within
+the measuring window, over the bytes that the active lanes carry in the same
+window (4 bytes per lane per link cycle). The window starts 3,000 cycles after
+the traffic does. Bytes count when the packet's last beat is taken, so the
+figure is exact to one packet.
+
+Takeover time is measured from the link cycle in which the failure reaches
+the receiving PHY port (the first cycle of loss of lock, or the first cycle
+of a port frozen on a data word) to the first beat at the RX AXI port whose
+first word was last sent by the far end no earlier than 40 cycles before the
+failure. Such a word reached the receiving port after the failure, so the
+beat carries data that had to cross the failed link. Only VC 0 sends, with
+256-byte packets, so every frame uses every active lane.
+
+The lane-set tests read LINK_STATUS at both ends every 64 cycles and fail when
+the transmit map of one end and the receive map of the other differ for more
+than 2,000 link cycles. They make A the master first, because the master bits
+must differ at the two ends and both reset to zero.
 
 Reinitialization time is measured from the loss of lock at the receiving port
 to the first LANE_STATE read that shows the lane ACTIVE again. LANE_STATE is
@@ -277,13 +357,15 @@ Corner cases
    * - standby start
      - ``standby``, see the note below
    * - a lane failing during a lane-set change
-     - not covered yet
+     - ``mlane_fail_in_change``
    * - a far-end reset mid-frame, and each reset alone under traffic
      - not covered yet
    * - an uncorrectable EDAC error in a receive buffer while the user stalls
      - not covered yet (needs a fault hook in the buffer RAM)
    * - hot-spare takeover, cold-spare promotion, one-way lanes
-     - not covered yet
+     - ``mlane_hot_spare``, ``mlane_cold_spare``, ``mlane_one_way``
+   * - every LSET word damaged once, both ends asking at once
+     - ``mlane_lset_damage``, ``mlane_manual_both``
    * - babbling isolation, reservations, time slots
      - not covered yet
    * - broadcast receive FIFO overflow
@@ -310,6 +392,19 @@ Limits of the testbench
 * CRC8_ERR is not compared after code violations, because the specification
   does not say whether a word that is already a lane error is also checked
   for its CRC-8.
+* A stuck lane is modelled as a receive port frozen on one word, and the
+  lane-set tests freeze it on a data word. A port frozen on an ALIGN word is
+  not tested, because the specification does not say whether an ALIGN run
+  longer than a pair is a lane error.
+* After a change of the transmit map the link monitor accepts an EOF frame of
+  the frame limit before or after the change, and checks credit against the
+  smaller of the two, because the specification does not say which limit a
+  frame started before the change keeps.
+* The ``mlane_*`` tests are in the list as known issues because most of them
+  have not been run yet. Two have: ``mlane_throughput`` at LANES 4 gave
+  93.7% one way and 87.9% both ways (below the 90% target), and a first
+  ``mlane_hot_spare`` run, made before the tests set a master bit, hung when
+  both ends sent automatic requests with equal master bits.
 * With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
   differed from the reference by one in either direction (``bursts`` with
   seeds 23 and 24, not in the list). It has not yet been found whether the
