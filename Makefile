@@ -2,34 +2,33 @@ BUILD ?= build
 
 # Builds checked by lint and elab, each TOP or TOP:PARAM=VALUE,PARAM=VALUE
 BUILDS ?= ldg_top ldg_top:LANES=1 ldg_top:LANES=8,VCS=8,RX_FRAMES=2,TX_FRAMES=8 \
-	ldg_top:LANES=3,VCS=1,RX_FRAMES=16,TX_FRAMES=2 ldg_top:LANES=1,VCS=8,RX_FRAMES=16,TX_FRAMES=8
+	ldg_top:LANES=3,VCS=1,RX_FRAMES=16,TX_FRAMES=2 ldg_top:LANES=1,VCS=8,RX_FRAMES=16,TX_FRAMES=8 \
+	ldg_top:LANES=5,VCS=5,RX_FRAMES=9,TX_FRAMES=6 ldg_top:LANES=7,VCS=7,RX_FRAMES=3,TX_FRAMES=2
 LINT_BUILDS ?= $(BUILDS)
 ELAB_BUILDS ?= $(BUILDS)
 TESTS ?= dv/tests.list
 
-RTL_LISTS := -f rtl/ldg.f -f rtl/sram_models.f
+JOBS ?= $(shell nproc)
 
-# Split TOP:P=V,P=V into the top and its parameters
-top_of = $(firstword $(subst :, ,$(1)))
-params_of = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
+# Synthesis and timing, outside CI: SYNTH_PARAMS=LANES=8,VCS=8 picks another build
 comma := ,
+SYNTH_PARAMS ?=
+SYNTH_WORK ?= $(BUILD)/syn$(if $(SYNTH_PARAMS),_$(subst $(comma),_,$(subst =,,$(SYNTH_PARAMS))))
+FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
+	WORK_HOME=$(abspath $(SYNTH_WORK)) SYNTH_PARAMS=$(SYNTH_PARAMS)
 
-.PHONY: lint test elab mutants model synth clean
+.PHONY: lint test elab mutants model synth timing clean
 
+# Each build is checked on its own job
 lint:
-	@$(foreach b,$(LINT_BUILDS),\
-	echo "lint $(b)" && \
-	verilator --lint-only --quiet -Wall rtl/lint_waivers.vlt $(RTL_LISTS) \
-		--top-module $(call top_of,$(b)) $(addprefix -G,$(call params_of,$(b))) && \
-	slang -q $(RTL_LISTS) --top $(call top_of,$(b)) $(addprefix -G ,$(call params_of,$(b))) && ) true
+	@printf '%s\n' $(LINT_BUILDS) | xargs -P $(JOBS) -n 1 scripts/lint.sh
 
 test:
 	python3 scripts/check_regs.py
-	python3 scripts/run_tests.py $(TESTS) --build-dir $(BUILD)
+	python3 scripts/run_tests.py $(TESTS) --build-dir $(BUILD) -j $(JOBS)
 
 elab:
-	@$(foreach b,$(ELAB_BUILDS),\
-	scripts/elab.sh $(BUILD)/elab $(call top_of,$(b)) $(call params_of,$(b)) && ) true
+	@printf '%s\n' $(ELAB_BUILDS) | xargs -P $(JOBS) -n 1 scripts/elab.sh $(BUILD)/elab
 
 mutants:
 	python3 scripts/mutants.py run
@@ -38,7 +37,10 @@ model:
 	model/run.sh
 
 synth:
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk synth
+	TMPDIR=/tmp $(FLOW) synth
+
+timing:
+	python3 scripts/timing.py $(SYNTH_WORK) "$(SYNTH_PARAMS)"
 
 clean:
 	rm -rf $(BUILD)

@@ -362,6 +362,15 @@ another lane number restarts the run count of the INIT states. Loss of lock in
 INIT2 or INIT3 returns the lane to INIT1. A lane that spends 4,096 cycles in
 INIT2 or INIT3 without moving on returns to INIT1.
 
+A lane in ACTIVE uses its direction. An inbound-only lane keeps its
+transmitter quiet. An outbound-only lane ignores its receiver: it reports no
+lane errors and does not disconnect on loss of lock, missing ALIGN pairs or the
+error threshold, and it keeps looking for commas as outside ACTIVE. It still
+disconnects on a good INIT1 or INIT2 word, so a far end that restarts the lane
+wakes it too. Every lane initializes in both directions. A lane in ACTIVE whose
+direction changes to use a direction that has gone quiet goes to QUIET and
+initializes again, and this is not counted as a disconnect.
+
 INIT words carry the link-reset flag from a reset of the link domain until the
 lane first reaches ACTIVE. When a good INIT word with the flag arrives while no
 lane of the receiving end is ACTIVE, the receiving end performs a link reset of
@@ -558,80 +567,185 @@ first. Then a waiting broadcast message goes first unless the broadcast channel
 is held by isolation. Then the VCs are picked. A VC is eligible when its
 transmit buffer holds a full frame or a packet end, its credit covers a full
 frame, the current time slot is set in its slot mask, and it is not held by
-isolation. Among eligible VCs those with a positive bucket go first, then the
-higher ``PRIORITY`` value, then round-robin from the VC after the last one
-served.
+isolation. Among eligible VCs those with a positive bucket (below) go first,
+then the higher ``PRIORITY`` value, then round-robin from the VC after the last
+one served.
 
-Each VC has a token bucket in 1/256 words. Every link cycle it gains
-``RESERVATION * LANES`` and every frame sent takes ``256`` per payload word.
-It starts at zero after a link reset, is capped at ``512 * FRAME_WORDS`` and
-is floored at -2^24. A VC whose bucket falls below
-``-256 * THRESHOLD`` is isolated, counted once in BABBLE and flagged in
-ISOLATION. An isolated VC is eligible only while its bucket is positive, until
-software clears its flag. A VC whose bucket is still below the threshold when
-its flag is cleared is isolated again at once and counted again. A threshold of zero turns detection off. The
-reservation is the rate a VC is expected to use, so a lone VC that runs far past
-it is isolated even on an idle link. The broadcast channel has its own bucket,
-reservation and threshold in the same form.
+A new frame can start in every link cycle in which the frame before it issues
+its last row, so frames of one row (short packets and broadcast messages at
+``LANES`` of 3 or more) can start in consecutive cycles.
 
 The time-slot index advances every ``SLOT_PERIOD`` cycles through 64 slots.
-Scheduler settings take effect at the first frame boundary after a commit
-reaches the link side.
+
+A commit's scheduler settings are used from the cycle in which the commit
+reaches the link side. A frame that has started always finishes, so new
+priorities and slot masks first decide a pick at the next frame boundary. New
+reservations and thresholds act on the buckets from that cycle.
+
+Reservations
+~~~~~~~~~~~~
+
+Each VC has a token bucket counted in 1/256 words. Every link cycle it gains
+``RESERVATION * LANES``, whatever the number of active lanes, so a reservation
+is a share of full-width bandwidth and holds when lanes are lost. When a frame
+ends, the bucket loses 256 per payload word of that frame. The bucket starts at
+zero when the link domain is reset, is capped at ``512 * FRAME_WORDS`` and is
+floored at -2^24. A link reset seen from the far end leaves it as it is.
+
+The balance of a VC is its bucket less ``256 * FRAME_WORDS`` for every frame of
+the VC that has started and not yet ended. A frame is therefore charged a full
+``FRAME_WORDS`` in the cycle it starts, and the words it did not carry come
+back when it ends. The balance decides only whether an isolated VC may start a
+frame (below).
+
+The broadcast channel has its own bucket, reservation and threshold in the same
+form, with three words (one broadcast frame) in place of ``FRAME_WORDS``.
+
+Babbling isolation
+~~~~~~~~~~~~~~~~~~
+
+A VC whose bucket falls below ``-256 * THRESHOLD`` is isolated, counted once in
+BABBLE and flagged in ISOLATION. An isolated VC is eligible only while its
+balance is at least ``256 * FRAME_WORDS``, until software clears its flag. A VC
+whose bucket is still below the threshold when its flag is cleared is isolated
+again in the same cycle and counted again. A threshold of zero turns detection
+off. Because every frame in flight holds a full ``FRAME_WORDS``, an isolated VC
+of short frames can fall below its reservation. The reservation is the rate a VC is expected to use, so a lone VC that
+runs far past it is isolated even on an idle link.
+
+An isolated VC never exceeds its reservation. For an isolated VC, let n be the
+number of link cycles since the cycle in which its isolation was counted, and W
+the payload words of the frames that the transmitter started on that VC in
+those n cycles. In every link cycle until its flag is cleared,
+
+   256 * W <= G
+
+where G is the sum of ``RESERVATION * LANES`` over the n cycles (``RESERVATION
+* LANES * n`` while the reservation is unchanged). The broadcast channel obeys
+the same rule with its own reservation. Replays are not started frames and do
+not count. A reset of the link domain ends the isolation.
+
+The rule holds where frames start. At the transmit PHY port a frame's SOF
+leaves a few cycles after it starts, and frames started before the isolation
+can leave after it. A check at the port counts W over the new data frames of
+the VC (sequence numbers not sent before) by their SOF, and it may allow for
+the frames of that VC already started at the isolation, which the transmitter
+limits to ``14 * LANES + 32`` payload words.
 
 VC buffers
 ----------
 
 The transmit buffer holds ``TX_REGION_ROWS`` rows per VC and the receive buffer
-``RX_REGION_ROWS``. Each row carries its data and a sideband (last flag, valid
-bytes, error flag and a packet toggle bit that flips at every packet), each
-protected by SECDED.
+``RX_REGION_ROWS``. A row holds ``LANES`` words and a sideband. Each word and
+the sideband is stored as its own SECDED codeword, words from the lowest bit
+of the row upwards and the sideband above them.
 
-SECDED is an extended Hamming code over each 32-bit word and over the sideband.
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Word codeword
+     - Sideband fields, from bit 0
+   * - transmit
+     - 32-bit word, 39 bits
+     - last flag, valid bytes minus one, user error flag
+   * - receive
+     - 32-bit word with the packet toggle as bit 32, 40 bits
+     - last flag, valid bytes, error flag, packet toggle
+
+The packet toggle flips at every packet of a VC, so two rows with different
+toggles belong to different packets.
+
+SECDED is an extended Hamming code over each codeword's data bits.
 Hamming positions 1 to N hold check bits at the powers of two and data bits in
 ascending order elsewhere. The check bit at position 2^i is the even parity of
 the data positions whose index has bit i set. Bit 0 of the stored code is the
-even parity of positions 1 to N. A single-bit error is corrected and counts
-once in EDAC_CORRECT per row. A double-bit error is uncorrectable and counts
-once in EDAC_FAIL per row.
+even parity of positions 1 to N. A single-bit error is corrected. A double-bit
+error is uncorrectable. A row counts once in EDAC_CORRECT when one or more of
+its codewords was corrected and none is uncorrectable, and once in EDAC_FAIL
+when any of its codewords is uncorrectable. Corrected data is delivered intact.
 
 An uncorrectable row in the receive buffer ends the packet with an error end
 beat in its place and discards the rest of the packet, row by row, until the
-toggle bit changes. The discard goes on while the user stalls, it works when
-the damaged row was the packet's last, and every discarded row is freed.
+toggle changes. The discard goes on while the user stalls, it works when the
+damaged row was the packet's last, and every discarded row is freed. A row
+takes its toggle from the sideband when the sideband decodes, and otherwise
+from the lowest word that decodes. The rules for a row with an uncorrectable
+sideband follow from this:
+
+- its last flag and byte count are lost, so it ends its packet with an error
+  end beat and the discard starts, even when it was the packet's last row. The
+  next packet's first row then has the other toggle and ends the discard at
+  once, so that packet is delivered whole.
+- a row met by a discard whose toggle differs from the discarded packet's ends
+  the discard, and is then read as the first row of the next packet, so a
+  damaged first row ends that packet with an error end beat of its own.
+- a row with no codeword that decodes has no toggle and is taken as part of
+  the packet being discarded.
 
 An uncorrectable row in the transmit buffer is sent as read and its frame ends
 with EEP right after it. The rest of the packet is discarded from the transmit
-buffer until the toggle bit changes.
+buffer and its rows are freed. Packet ends in the transmit buffer are also kept
+outside the RAM, so the discard stops at the right row even when the damaged
+row was the packet's last.
 
 A transmit port accepts a beat when its buffer has a free row. A receive port
 presents beats in order, and a stalled port holds up no other VC.
+
+A reset of the link domain reaches the user side of a buffer through a
+synchronizer, so its ports close within four user clock cycles after the link
+domain enters reset. A beat taken or presented in those cycles is part of the
+traffic cut by the reset, as described under Resets.
 
 Broadcast channel
 -----------------
 
 A broadcast message is sent as a broadcast frame, numbered and retried like
-data, and needs no credit. Received messages enter a receive FIFO of 4
-messages. A message that arrives while the FIFO is full is dropped and counts
-once in BCAST_DROP. The transmit FIFO holds 4 messages.
+data, and needs no credit. The transmit FIFO holds 4 messages. Received
+messages enter a receive FIFO of 4 messages. A message that arrives while the
+receive FIFO is full or closed (below) is dropped and counts once in
+BCAST_DROP.
+
+Each FIFO crosses between the two clock domains. A reset of either domain
+empties both FIFOs, whatever the other domain does, and no overlap between the
+two resets is needed. The messages a FIFO held are discarded and not counted.
+A message that the link has already taken is no longer in the FIFO, and a
+reset of the user domain alone does not stop it. While
+either domain is in reset, and until both sides of a FIFO have re-based its
+pointers by a handshake after the later reset ends, the FIFO is closed:
+
+* ``o_bc_tx_ready`` or ``o_bc_rx_valid`` is low, and no message is taken for
+  the link or written from it.
+* A side that is not itself in reset closes within five cycles of its own
+  clock after the other domain enters reset. A message accepted at the port in
+  that time is discarded with the rest.
+* The ports open within 40 user clock cycles after the later reset ends. A
+  message held on ``i_bc_tx_valid`` from the first cycle after the reset is
+  accepted in the first cycle in which ``o_bc_tx_ready`` is high again.
 
 Lane sets
 ---------
 
 Each lane has a role (active, hot spare, cold spare, off) and a direction
-(both, outbound only, inbound only). The committed table is agreed with the far
-end by LSET. A commit that changes roles or directions sends an LSET request
-(the LSET word with a new tag, then the roles word and the directions word)
-and repeats it every 64 cycles until answered. The far end accepts if every
-lane it must receive on is up and deskewed, and refuses otherwise. It answers a
-repeated tag again with the same answer. The table in a request is written from
-the sender's side, and the receiver applies its mirror image (a lane outbound at
-one end is inbound at the other).
+(both, outbound only, inbound only). The direction applies to active lanes
+only. Hot spares always run in both directions, so that they stay deskewed, and
+the direction of a lane that is not active is ignored and read as both. The
+table of roles and directions in force is agreed with the far end by LSET.
+
+A request is the LSET word with a new tag, then the roles word and the
+directions word, and it is repeated every 64 cycles until it is answered. The
+far end accepts if every lane that it must receive on is up and deskewed, and
+refuses otherwise. It answers a repeated tag again with the same answer. The
+table in a request is written from the sender's side, and the receiver applies
+its mirror image (a lane outbound at one end is inbound at the other).
 
 On accept, each end switches its transmitter at its next ALIGN rows, sent at
 once, and its receiver at the far end's ALIGN rows that carry the new map. A
-lane that leaves the set is powered down only after the far end's ALIGN rows
-name the committed set, which shows that the far end has switched too. The map
-alone does not show it.
+lane that joins the set is powered up, and a direction that is used again
+wakes, at the switch. A lane that leaves the set is powered down, and a
+direction that is no longer used goes quiet, only after this end has sent its
+own switching ALIGN rows and the far end's ALIGN rows name the new set, which
+shows that the far end has switched too. The map alone does not show it.
 
 ALIGN words name the lane set in force by its tag and by which end requested
 it. An end sends no request of its own until the far end's ALIGN rows name the
@@ -639,18 +753,73 @@ set it has committed, so an answer still in flight can't be overtaken by a new
 request.
 
 A request that meets a request from the far end is settled by the master bit,
-which must differ at the two ends: the master's request wins and the other is
+which must differ at the two ends. The master's request wins and the other is
 refused. An automatic request beats a manual one whatever the master bit says.
 
-While an active lane is down and no LSET is pending, the end that sees it
-sends an automatic request that replaces the lane with the lowest hot spare, or
-drops it when there is none. The far end must accept an automatic request. A
-lane that comes back becomes a hot spare, or rejoins the active set when the set
-is below its committed size. A replay waits until a pending switch is done, and
-after an automatic switch the transmitter replays from A.
+Commits
+~~~~~~~
 
-Promoting a cold spare first brings it up as a hot lane while traffic stays on
-the old set, then switches.
+Every COMMIT carries the whole table of the LANE_CFG registers, and every
+commit ends as done or refused in COMMIT_STATUS. Nothing that you commit is
+dropped. A commit is carried out on the link side in this order:
+
+1. It waits until no request of this end is pending, the far end's ALIGN rows
+   name the set in force and no automatic request is due. A commit that
+   reaches the link side while an earlier one is still being carried out waits
+   behind it.
+2. A table equal to the one in force completes as done at once.
+3. The warm-up set is every lane that is cold spare or off in force and active
+   or hot spare in the table, and every lane that is active and one-way in
+   force and whose committed entry needs its quiet direction (a hot spare,
+   both directions, or the other direction).
+4. The commit is refused, and no request is sent, if the table leaves this end
+   no active lane to send on or none to receive on, or if a lane outside the
+   warm-up set that is active and received at this end is not up and
+   deskewed.
+5. With an empty warm-up set a request with the table is sent. Its accept
+   completes the commit as done and a refusal as refused.
+6. Otherwise a warm-up request is sent first. Its table is the one in force
+   with every lane of the warm-up set made a hot spare. A refusal, or a
+   warm-up table that leaves no active lane in a direction, completes the
+   commit as refused with nothing changed. After the accept the lanes of the
+   warm-up set initialize in both directions as hot spares while traffic stays
+   on the active set in force.
+7. Once every lane of the warm-up set is up and deskewed at this end and this
+   end has sent two more ALIGN pairs, a request with the committed table is
+   sent. Its accept completes the commit as done.
+8. If the lanes are not all up and deskewed within 2,343 cycles (30 us) of the
+   warm-up accept, or the request with the committed table is refused, the
+   commit completes as refused. The lanes of the warm-up set then return to
+   their roles and directions from before the commit by an automatic request,
+   which the far end must accept.
+
+Promoting a cold spare, and turning a lane to one direction or back, is thus
+one commit. A commit with no warm-up completes about one LSET round trip after
+step 1 (about 120 cycles with a 40-cycle channel). A warm-up adds the lane
+initialization and two ALIGN intervals.
+
+The management unit takes a new COMMIT only after the previous one is
+answered, so a second commit can reach the link side early only when the user
+domain is reset in the middle of a commit. The earlier commit is then still
+carried out, but its answer is not shown, because COMMIT_STATUS was reset with
+the user domain. The later commit shows its own answer. Of several commits that
+wait behind one in progress, only the newest is carried out.
+
+Failure handling
+~~~~~~~~~~~~~~~~
+
+While an active lane is down and no LSET is pending, the end that sees it
+sends an automatic request that replaces the lane with the lowest hot spare,
+which takes over the failed lane's direction, or drops it when there is none.
+The failed lane becomes a hot spare. The far end must accept an automatic
+request. A lane that comes back becomes a hot spare, or rejoins the active set
+when the set is below the size of the last committed table. While a commit
+warms up lanes, a lane is not rejoined, so that the warm-up set is not taken
+over. A replay waits until a pending switch is done, and after an automatic
+switch the transmitter replays from A.
+
+An automatic request that would leave an end no active lane to send on is not
+sent. The lane layer restarts the failed lane instead.
 
 Resets
 ------
@@ -676,13 +845,12 @@ Resets
        until the next commit.
    * - far end link domain
      - Seen as the link-reset flag in INIT words. Sequence numbers, retry
-       buffer and credit restart. The rest of a partly sent transmit packet is
-       discarded from the transmit buffer and counted in DROP_TX_RESET. A
-       packet whose frames were sent but not all acknowledged may or may not
-       have been delivered, and also counts in DROP_TX_RESET. A partly received
-       packet ends with an error end beat and counts in DROP_RX_RESET. Whole
-       packets waiting in the transmit buffer are sent after the link is back,
-       and complete packets in the receive buffer are delivered.
+       buffer and credit restart. Each transmit packet that the reset leaves
+       unfinished counts once in DROP_TX_RESET (see Lost packets). A partly
+       received packet ends with an error end beat and counts in
+       DROP_RX_RESET. Whole packets waiting in the transmit buffer are sent
+       after the link is back, and complete packets in the receive buffer are
+       delivered.
 
 While either side of a buffer is in reset or being emptied after one, its AXI
 ports neither accept nor present a transfer (``tready`` and ``tvalid`` low). A
@@ -690,6 +858,22 @@ reset never moves a crossing pointer by itself. The two sides re-base their
 pointers together by a handshake while the ports are closed, and the link side
 adds the discarded rows to the freed count. The first AXI transfer can happen
 in the first cycle after the ports open again.
+
+Lost packets
+~~~~~~~~~~~~
+
+At a reset of the far end's link domain a transmit packet counts once in
+DROP_TX_RESET in either of two cases:
+
+* Some of its rows had been taken for sending but not its last row. The rest
+  of the packet is discarded from the transmit buffer.
+* Its last row had been taken for sending, and the frame that ends it (EOP or
+  EEP) is not acknowledged. Such a packet may or may not have been delivered
+  at the far end.
+
+Frames are acknowledged in order, so a packet that spans several frames counts
+once however many of its frames were acknowledged, and it does not count when
+its end frame was. Broadcast messages are not counted.
 
 Registers
 ---------
@@ -722,7 +906,8 @@ the access completes with ``pslverr`` set on the next cycle and reads zero.
      - LINK_CFG
      - RW
      - 0x0000_4000
-     - [0] master, [15:8] ALIGN_INTERVAL (rows, 40 to 255)
+     - [0] master, [15:8] ALIGN_INTERVAL (rows, 40 to 255). A value below
+       40 is stored and read back as 40.
    * - 0x00C
      - COMMIT
      - WO
@@ -732,7 +917,7 @@ the access completes with ``pslverr`` set on the next cycle and reads zero.
      - COMMIT_STATUS
      - RO
      - 0
-     - [1:0] 0 none, 1 pending, 2 done, 3 refused
+     - [1:0] 0 none, 1 pending, 2 done, 3 refused (see Commits)
    * - 0x014
      - IRQ_STATUS
      - W1C
@@ -923,6 +1108,12 @@ Where requests meet
        broadcast channel, the order is kept.
    * - LSET requests from both ends
      - settled by the automatic bit, then the master bit
+   * - commit reaching the link side while an earlier commit is carried out
+     - carried out after it (see Commits). COMMIT_STATUS shows the answer of
+       the later commit only.
+   * - active lane fails while a commit is waiting or warming up
+     - the automatic request goes first, and the commit goes on against the
+       table that it leaves
 
 Error outcomes
 --------------

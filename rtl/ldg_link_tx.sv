@@ -86,13 +86,14 @@ module ldg_link_tx
     input  word_t [    LANES-1:0] i_rtb_rd_data,
     input  logic                  i_rtb_rd_fail,
 
-    output logic o_retry
+    output logic                       o_retry,
+    output logic [DROP_COUNT_BITS-1:0] o_drop_tx_reset
 );
 
   localparam int WORD_COUNT_BITS = $clog2(LANES + 1);
   localparam int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1);
   localparam int FIFO_DEPTH = 8;
-  localparam int LEVEL_BITS = $clog2(FIFO_DEPTH + 2);
+  localparam int LEVEL_BITS = $clog2(FIFO_DEPTH + 3);
   localparam int BCAST_ROWS = (BCAST_FRAME_WORDS + LANES - 1) / LANES;
   localparam int BCAST_LAST_WORDS = BCAST_FRAME_WORDS - (BCAST_ROWS - 1) * LANES;
   localparam int HOLD_CYCLES = 4;
@@ -121,6 +122,12 @@ module ldg_link_tx
     logic [WORD_COUNT_BITS-1:0] last_words;
     logic [1:0] last_bytes_m1;
   } issue_t;
+
+  // Broadcast message carried beside its rows
+  typedef struct packed {
+    logic [BCAST_DATA_BITS-1:0] data;
+    logic [BCAST_CHANNEL_BITS-1:0] channel;
+  } bc_msg_t;
 
   // Frame header and end kept per retry slot
   typedef struct packed {
@@ -165,7 +172,6 @@ module ldg_link_tx
   logic new_in_flight;
   logic background_open;
   logic window_open;
-  logic take_r;
   logic take;
   logic pick_held;
   logic replay_active_r;
@@ -190,9 +196,10 @@ module ldg_link_tx
   logic [VCS-1:0] epoch_r;
   logic [2:0] hold_r;
   vc_t hold_vc_r;
-  logic [BCAST_CHANNEL_BITS-1:0] bc_channel_r;
-  logic [BCAST_DATA_BITS-1:0] bc_data_r;
-  logic bc_in_flight;
+  bc_msg_t bc_msg;
+  bc_msg_t bc_msg_r;
+  bc_msg_t p1_msg_r;
+  bc_msg_t p2_msg_r;
   logic port_busy;
 
   // Return stage
@@ -234,6 +241,13 @@ module ldg_link_tx
   logic sent_bcast_r;
   vc_t sent_vc_r;
   logic [6:0] sent_words_r;
+
+  // Packets lost to a link reset
+  logic [RETRY_SLOTS-1:0] packet_end_r;
+  logic [RETRY_SLOTS-1:0] window_mask;
+  logic [3:0] flight_end;
+  logic [DROP_COUNT_BITS-1:0] drop_count;
+  logic [DROP_COUNT_BITS-1:0] drop_count_r;
 
   ldg_link_tx_window u_window (
       .i_clk(i_clk),
@@ -279,8 +293,6 @@ module ldg_link_tx
   assign new_in_flight = (p1_r.valid && p1_r.source != SOURCE_RTB) ||
       (p2_r.valid && p2_r.source != SOURCE_RTB) || (s3_r.valid && s3_r.source != SOURCE_RTB);
   assign background_open = new_busy_r || new_in_flight;
-  assign bc_in_flight = (p1_r.valid && p1_r.source == SOURCE_BCAST) ||
-      (p2_r.valid && p2_r.source == SOURCE_BCAST);
 
   // The retry buffer port is taken by a write from the return stage
   assign port_busy = s3_r.valid && s3_r.source != SOURCE_RTB;
@@ -327,9 +339,9 @@ module ldg_link_tx
   ) && vc_bit(
       i_vc_ready, i_pick_vc
   ) && !pick_held;
-  assign take = !new_busy_r && !background && !soft_pending_r && !take_r && i_link_up &&
+  assign take = !new_busy_r && !background && !soft_pending_r && i_link_up &&
       i_pick_valid && room && window_open &&
-      (i_pick_bcast ? (i_bc_msg_valid && !bc_in_flight) : pick_credit);
+      (i_pick_bcast ? i_bc_msg_valid : pick_credit);
 
   assign o_pick_take = take;
   assign o_bc_msg_take = take && i_pick_bcast;
@@ -393,9 +405,7 @@ module ldg_link_tx
       new_vc_r <= '0;
       new_row_r <= '0;
       new_limit_r <= '0;
-      take_r <= 1'b0;
     end else begin
-      take_r <= take;
       if (take) begin
         new_busy_r <= !issue.end_row;
         new_source_r <= issue.source;
@@ -466,15 +476,14 @@ module ldg_link_tx
     end
   end
 
-  // Capture the broadcast message
+  // Carry the broadcast message down the read pipeline
+  // A frame of one row can follow another at once, so each stage holds its own message.
+  assign bc_msg = (take && i_pick_bcast) ? {i_bc_msg_data, i_bc_msg_channel} : bc_msg_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bc_channel_r <= '0;
-      bc_data_r <= '0;
-    end else if (take && i_pick_bcast) begin
-      bc_channel_r <= i_bc_msg_channel;
-      bc_data_r <= i_bc_msg_data;
-    end
+    bc_msg_r <= bc_msg;
+    p1_msg_r <= bc_msg;
+    p2_msg_r <= p1_msg_r;
   end
 
   // Pipeline through the read latency
@@ -522,11 +531,11 @@ module ldg_link_tx
       default: begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (int'(p2_r.row) * LANES + lane == 0) begin
-            p2_data[lane] = word_t'(bc_channel_r);
+            p2_data[lane] = word_t'(p2_msg_r.channel);
           end else if (int'(p2_r.row) * LANES + lane == 1) begin
-            p2_data[lane] = bc_data_r[31:0];
+            p2_data[lane] = p2_msg_r.data[31:0];
           end else if (int'(p2_r.row) * LANES + lane == 2) begin
-            p2_data[lane] = bc_data_r[63:32];
+            p2_data[lane] = p2_msg_r.data[63:32];
           end
         end
         if (p2_r.end_row) begin
@@ -638,6 +647,7 @@ module ldg_link_tx
       sent_bcast_r <= 1'b0;
       sent_vc_r <= '0;
       sent_words_r <= '0;
+      packet_end_r <= '0;
       for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
         slot_info_r[slot] <= '0;
       end
@@ -652,8 +662,21 @@ module ldg_link_tx
         replay_fail_r <= (replay_fail_r && s3_r.row != '0) || s3_fail_r;
       end
 
+      // Report a frame dropped before its first row as ended, so that the scheduler
+      // releases the frame it holds for it
+      if (s3_r.valid && s3_r.source == SOURCE_TXB && s3_discard && s3_r.row == '0) begin
+        sent_valid_r <= 1'b1;
+        sent_bcast_r <= 1'b0;
+        sent_vc_r <= s3_r.vc;
+        sent_words_r <= '0;
+      end
+
       // Record the slot header and end of a new frame
       if (s3_keep && s3_new) begin
+        if (s3_r.row == '0 || s3_frame_end) begin
+          packet_end_r[s3_seq[SLOT_BITS-1:0]] <= s3_frame_end && !s3_bcast &&
+              (s3_end_kind != END_EOF);
+        end
         if (s3_r.row == '0) begin
           slot_info_r[s3_seq[SLOT_BITS-1:0]].vc <= s3_sof_vc;
           slot_info_r[s3_seq[SLOT_BITS-1:0]].bcast <= s3_bcast;
@@ -689,6 +712,44 @@ module ldg_link_tx
       end
     end
   end
+
+  // Count packets whose end has left the transmit buffer but is not acknowledged
+  // A packet with a frame still unacknowledged has its end frame unacknowledged too,
+  // because ACKs are cumulative, so each lost packet shows as one end frame. Ends
+  // of numbered frames sit in the slots of the window, and the rest are still in
+  // the read pipeline. A packet whose end is still in the transmit buffer is
+  // counted there.
+  always_comb begin
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      window_mask[slot] = 7'(SLOT_BITS'(slot - int'(oldest[SLOT_BITS-1:0]))) <
+          7'(seq_t'(next - oldest));
+    end
+  end
+
+  always_comb begin
+    flight_end[0] = issue.valid && issue.source == SOURCE_TXB && issue.last_ahead &&
+        !(p2_r.valid && p2_r.source == SOURCE_TXB && i_txb_rd_fail && p2_r.vc == issue.vc);
+    flight_end[1] = p1_r.valid && p1_r.source == SOURCE_TXB && p1_r.last_ahead &&
+        !(p2_r.valid && p2_r.source == SOURCE_TXB && i_txb_rd_fail && p2_r.vc == p1_r.vc) &&
+        !(fail_event && s3_r.vc == p1_r.vc) &&
+        !(vc_bit(fail_active_r, p1_r.vc) && p1_r.epoch == vc_bit(fail_epoch_r, p1_r.vc));
+    flight_end[2] = p2_r.valid && p2_r.source == SOURCE_TXB && (p2_r.last_ahead || i_txb_rd_fail) &&
+        !(fail_event && s3_r.vc == p2_r.vc) &&
+        !(vc_bit(fail_active_r, p2_r.vc) && p2_r.epoch == vc_bit(fail_epoch_r, p2_r.vc));
+    flight_end[3] = s3_keep && s3_r.source == SOURCE_TXB && (s3_r.last_ahead || s3_fail_r);
+    drop_count = DROP_COUNT_BITS'($countones(packet_end_r & window_mask)) +
+        DROP_COUNT_BITS'($countones(flight_end));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_count_r <= '0;
+    end else begin
+      drop_count_r <= i_link_reset ? drop_count : '0;
+    end
+  end
+
+  assign o_drop_tx_reset = drop_count_r;
 
   assign o_sent_valid = sent_valid_r;
   assign o_sent_bcast = sent_bcast_r;

@@ -31,26 +31,25 @@ module ldg_retry_buf
   logic [WIDTH-1:0] write_code;
   logic [WIDTH-1:0] read_code;
   logic read_pending_r;
-  logic [LANES-1:0] word_corrected;
-  logic [LANES-1:0] word_fail;
+  logic [WIDTH-1:0] read_code_r;
   word_t [LANES-1:0] decoded;
+  logic row_corrected;
+  logic row_fail;
   logic valid_r;
-  word_t [LANES-1:0] data_r;
-  logic corrected_r;
-  logic fail_r;
 
   // Slots sit at a power-of-two row stride
   assign address = i_wr_en ? {i_wr_slot, i_wr_row[ROW_BITS-1:0]} : {i_rd_slot, i_rd_row[ROW_BITS-1:0]};
 
-  // Encode each word
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_encode
-    ldg_secded_enc #(
-        .DATA_BITS(WORD_BITS)
-    ) u_enc (
-        .i_data(i_wr_data[lane]),
-        .o_code(write_code[lane*CODE_BITS+:CODE_BITS])
-    );
-  end
+  // Encode the row
+  ldg_row_enc #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(0)
+  ) u_enc (
+      .i_words(i_wr_data),
+      .i_sideband(1'b0),
+      .o_code(write_code)
+  );
 
   ldg_ram_1p #(
       .WORDS(WORDS),
@@ -64,17 +63,31 @@ module ldg_retry_buf
       .o_rdata(read_code)
   );
 
-  // Decode each word
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_decode
-    ldg_secded_dec #(
-        .DATA_BITS(WORD_BITS)
-    ) u_dec (
-        .i_code(read_code[lane*CODE_BITS+:CODE_BITS]),
-        .o_data(decoded[lane]),
-        .o_corrected(word_corrected[lane]),
-        .o_uncorrectable(word_fail[lane])
-    );
+  // Register the RAM word ahead of the decoder
+  // The macro's read access takes most of the cycle, so the decode runs in the
+  // next one and feeds the transmitter's return stage directly.
+  always_ff @(posedge i_clk) begin
+    if (read_pending_r) begin
+      read_code_r <= read_code;
+    end
   end
+
+  // Decode the row
+  /* verilator lint_off PINCONNECTEMPTY */
+  ldg_row_dec #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(0)
+  ) u_dec (
+      .i_code(read_code_r),
+      .o_words(decoded),
+      .o_sideband(),
+      .o_word_fail(),
+      .o_sideband_fail(),
+      .o_corrected(row_corrected),
+      .o_fail(row_fail)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Track the read through the RAM
   always_ff @(posedge i_clk) begin
@@ -87,19 +100,10 @@ module ldg_retry_buf
     end
   end
 
-  // Register the decoded row
-  always_ff @(posedge i_clk) begin
-    if (read_pending_r) begin
-      data_r <= decoded;
-      corrected_r <= |word_corrected;
-      fail_r <= |word_fail;
-    end
-  end
-
   assign o_rd_valid = valid_r;
-  assign o_rd_data = data_r;
-  assign o_rd_corrected = valid_r && corrected_r;
-  assign o_rd_fail = valid_r && fail_r;
+  assign o_rd_data = decoded;
+  assign o_rd_corrected = valid_r && row_corrected;
+  assign o_rd_fail = valid_r && row_fail;
 
 `ifndef SYNTHESIS
   // One access per cycle on the single port

@@ -47,10 +47,9 @@ module ldg_vc_rx_buf
   localparam int RAM_ADDR_BITS = $clog2(RAM_WORDS);
   localparam int VC_INDEX_BITS = (VCS > 1) ? $clog2(VCS) : 1;
   localparam int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1);
-  localparam int WORD_CODE_BITS = secded_width(WORD_BITS);
+  localparam int STORED_WORD_BITS = WORD_BITS + 1;
   localparam int SIDEBAND_BITS = ROW_BYTES_BITS + 3;
-  localparam int SIDEBAND_CODE_BITS = secded_width(SIDEBAND_BITS);
-  localparam int RAM_WIDTH = LANES * WORD_CODE_BITS + SIDEBAND_CODE_BITS;
+  localparam int RAM_WIDTH = LANES * secded_width(STORED_WORD_BITS) + secded_width(SIDEBAND_BITS);
 
   typedef logic [CREDIT_BITS-1:0] count_t;
 
@@ -60,6 +59,11 @@ module ldg_vc_rx_buf
     logic [ROW_BYTES_BITS-1:0] bytes;
     logic last;
   } sideband_t;
+
+  typedef struct packed {
+    logic toggle;
+    logic [WORD_BITS-1:0] data;
+  } stored_word_t;
 
   // Session
   logic user_req;
@@ -85,15 +89,21 @@ module ldg_vc_rx_buf
 
   // RAM ports
   logic [RAM_ADDR_BITS-1:0] ram_wr_addr;
+  stored_word_t [LANES-1:0] ram_wr_words;
   sideband_t ram_wr_sideband;
   logic [RAM_WIDTH-1:0] ram_wr_data;
   logic ram_rd_en;
   logic [RAM_ADDR_BITS-1:0] ram_rd_addr;
   logic [RAM_WIDTH-1:0] ram_rd_data;
-  logic [LANES-1:0][WORD_BITS-1:0] dec_words;
+  logic ram_rd_capture;
+  logic [RAM_WIDTH-1:0] ram_rd_code_r;
+  stored_word_t [LANES-1:0] dec_words;
+  logic [LANES-1:0][WORD_BITS-1:0] dec_data;
+  logic [LANES-1:0] dec_word_toggle;
   sideband_t dec_sideband;
-  logic [LANES:0] dec_corrected;
-  logic [LANES:0] dec_fail;
+  logic [LANES-1:0] dec_word_fail;
+  logic dec_sideband_fail;
+  logic dec_corrected;
 
   // Sessions
   ldg_vc_session_user u_session_user (
@@ -174,20 +184,23 @@ module ldg_vc_rx_buf
   assign ram_wr_sideband.bytes = i_wr_bytes;
   assign ram_wr_sideband.last  = i_wr_last;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_encode
-    ldg_secded_enc #(
-        .DATA_BITS(WORD_BITS)
-    ) u_enc (
-        .i_data(i_wr_data[lane]),
-        .o_code(ram_wr_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS])
-    );
+  // Copy the packet toggle into every word
+  // The flush can then place a row whose sideband is uncorrectable.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      ram_wr_words[lane].toggle = ram_wr_sideband.toggle;
+      ram_wr_words[lane].data   = i_wr_data[lane];
+    end
   end
 
-  ldg_secded_enc #(
-      .DATA_BITS(SIDEBAND_BITS)
-  ) u_sideband_enc (
-      .i_data(ram_wr_sideband),
-      .o_code(ram_wr_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS])
+  ldg_row_enc #(
+      .WORDS(LANES),
+      .WORD_BITS(STORED_WORD_BITS),
+      .SIDEBAND_BITS(SIDEBAND_BITS)
+  ) u_enc (
+      .i_words   (ram_wr_words),
+      .i_sideband(ram_wr_sideband),
+      .o_code    (ram_wr_data)
   );
 
   // Shared RAM
@@ -230,26 +243,37 @@ module ldg_vc_rx_buf
     );
   end
 
-  // Decode the row
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_decode
-    ldg_secded_dec #(
-        .DATA_BITS(WORD_BITS)
-    ) u_dec (
-        .i_code         (ram_rd_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS]),
-        .o_data         (dec_words[lane]),
-        .o_corrected    (dec_corrected[lane]),
-        .o_uncorrectable(dec_fail[lane])
-    );
+  // Register the RAM output ahead of the decoder
+  // The macro read access alone takes most of the user clock period.
+  always_ff @(posedge i_user_clk) begin
+    if (ram_rd_capture) begin
+      ram_rd_code_r <= ram_rd_data;
+    end
   end
 
-  ldg_secded_dec #(
-      .DATA_BITS(SIDEBAND_BITS)
-  ) u_sideband_dec (
-      .i_code         (ram_rd_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS]),
-      .o_data         (dec_sideband),
-      .o_corrected    (dec_corrected[LANES]),
-      .o_uncorrectable(dec_fail[LANES])
+  // Decode the row
+  /* verilator lint_off PINCONNECTEMPTY */
+  ldg_row_dec #(
+      .WORDS(LANES),
+      .WORD_BITS(STORED_WORD_BITS),
+      .SIDEBAND_BITS(SIDEBAND_BITS)
+  ) u_dec (
+      .i_code         (ram_rd_code_r),
+      .o_words        (dec_words),
+      .o_sideband     (dec_sideband),
+      .o_word_fail    (dec_word_fail),
+      .o_sideband_fail(dec_sideband_fail),
+      .o_corrected    (dec_corrected),
+      .o_fail         ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      dec_data[lane] = dec_words[lane].data;
+      dec_word_toggle[lane] = dec_words[lane].toggle;
+    end
+  end
 
   // User side
   ldg_vc_rx_read #(
@@ -270,14 +294,16 @@ module ldg_vc_rx_buf
       .o_retired          (user_retired),
       .o_ram_rd_en        (ram_rd_en),
       .o_ram_rd_addr      (ram_rd_addr),
-      .i_dec_words        (dec_words),
+      .o_ram_rd_capture   (ram_rd_capture),
+      .i_dec_words        (dec_data),
       .i_dec_last         (dec_sideband.last),
       .i_dec_bytes        (dec_sideband.bytes),
       .i_dec_error        (dec_sideband.error),
       .i_dec_toggle       (dec_sideband.toggle),
-      .i_dec_corrected    (|dec_corrected),
-      .i_dec_word_fail    (|dec_fail[LANES-1:0]),
-      .i_dec_sideband_fail(dec_fail[LANES]),
+      .i_dec_word_toggle  (dec_word_toggle),
+      .i_dec_corrected    (dec_corrected),
+      .i_dec_word_fail    (dec_word_fail),
+      .i_dec_sideband_fail(dec_sideband_fail),
       .o_rx_tvalid        (o_rx_tvalid),
       .i_rx_tready        (i_rx_tready),
       .o_rx_tdata         (o_rx_tdata),

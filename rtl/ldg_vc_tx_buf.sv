@@ -43,10 +43,8 @@ module ldg_vc_tx_buf
   localparam int VC_INDEX_BITS = (VCS > 1) ? $clog2(VCS) : 1;
   localparam int BYTE_INDEX_BITS = $clog2(LANES * BYTES_PER_WORD);
   localparam int ROW_BYTES_BITS = $clog2(LANES * BYTES_PER_WORD + 1);
-  localparam int WORD_CODE_BITS = secded_width(WORD_BITS);
   localparam int SIDEBAND_BITS = BYTE_INDEX_BITS + 2;
-  localparam int SIDEBAND_CODE_BITS = secded_width(SIDEBAND_BITS);
-  localparam int RAM_WIDTH = LANES * WORD_CODE_BITS + SIDEBAND_CODE_BITS;
+  localparam int RAM_WIDTH = LANES * secded_width(WORD_BITS) + secded_width(SIDEBAND_BITS);
 
   typedef logic [CREDIT_BITS-1:0] count_t;
 
@@ -87,10 +85,12 @@ module ldg_vc_tx_buf
   logic ram_rd_en;
   logic [RAM_ADDR_BITS-1:0] ram_rd_addr;
   logic [RAM_WIDTH-1:0] ram_rd_data;
+  logic ram_rd_capture;
+  logic [RAM_WIDTH-1:0] ram_rd_code_r;
   logic [LANES-1:0][WORD_BITS-1:0] dec_words;
   sideband_t dec_sideband;
-  logic [LANES:0] dec_corrected;
-  logic [LANES:0] dec_fail;
+  logic dec_corrected;
+  logic dec_fail;
 
   // Sessions
   // The up state and the user-back strobe are used by the receive buffer only.
@@ -189,20 +189,14 @@ module ldg_vc_tx_buf
   end
 
   // Encode the row
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_encode
-    ldg_secded_enc #(
-        .DATA_BITS(WORD_BITS)
-    ) u_enc (
-        .i_data(ram_wr_words[lane]),
-        .o_code(ram_wr_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS])
-    );
-  end
-
-  ldg_secded_enc #(
-      .DATA_BITS(SIDEBAND_BITS)
-  ) u_sideband_enc (
-      .i_data(ram_wr_sideband),
-      .o_code(ram_wr_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS])
+  ldg_row_enc #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(SIDEBAND_BITS)
+  ) u_enc (
+      .i_words   (ram_wr_words),
+      .i_sideband(ram_wr_sideband),
+      .o_code    (ram_wr_data)
   );
 
   // Shared RAM
@@ -220,26 +214,30 @@ module ldg_vc_tx_buf
       .o_rd_data(ram_rd_data)
   );
 
-  // Decode the row
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_decode
-    ldg_secded_dec #(
-        .DATA_BITS(WORD_BITS)
-    ) u_dec (
-        .i_code         (ram_rd_data[lane*WORD_CODE_BITS+:WORD_CODE_BITS]),
-        .o_data         (dec_words[lane]),
-        .o_corrected    (dec_corrected[lane]),
-        .o_uncorrectable(dec_fail[lane])
-    );
+  // Register the RAM output ahead of the decoder
+  // The macro read access alone takes most of the link clock period.
+  always_ff @(posedge i_link_clk) begin
+    if (ram_rd_capture) begin
+      ram_rd_code_r <= ram_rd_data;
+    end
   end
 
-  ldg_secded_dec #(
-      .DATA_BITS(SIDEBAND_BITS)
-  ) u_sideband_dec (
-      .i_code         (ram_rd_data[LANES*WORD_CODE_BITS+:SIDEBAND_CODE_BITS]),
-      .o_data         (dec_sideband),
-      .o_corrected    (dec_corrected[LANES]),
-      .o_uncorrectable(dec_fail[LANES])
+  // Decode the row
+  /* verilator lint_off PINCONNECTEMPTY */
+  ldg_row_dec #(
+      .WORDS(LANES),
+      .WORD_BITS(WORD_BITS),
+      .SIDEBAND_BITS(SIDEBAND_BITS)
+  ) u_dec (
+      .i_code         (ram_rd_code_r),
+      .o_words        (dec_words),
+      .o_sideband     (dec_sideband),
+      .o_word_fail    (),
+      .o_sideband_fail(),
+      .o_corrected    (dec_corrected),
+      .o_fail         (dec_fail)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Link side
   ldg_vc_tx_read #(
@@ -252,40 +250,41 @@ module ldg_vc_tx_buf
       .BYTE_INDEX_BITS(BYTE_INDEX_BITS),
       .ROW_BYTES_BITS(ROW_BYTES_BITS)
   ) u_read (
-      .i_clk          (i_link_clk),
-      .i_rst_n        (i_link_rst_n),
-      .i_open         (link_open),
-      .i_flush        (link_flush),
-      .i_flush_settled(link_flush_settled),
-      .i_release      (link_release),
-      .i_settle_start (link_settle_start),
-      .o_flush_done   (link_flush_done),
-      .i_written      (link_written),
-      .i_last_flags   (last_flags),
-      .i_drop_mask    (drop_mask),
-      .o_retired      (link_retired),
-      .i_link_reset   (i_link_reset),
-      .i_frame_rows   (i_frame_rows),
-      .o_vc_ready     (o_vc_ready),
-      .i_rd_en        (i_rd_en),
-      .i_rd_vc        (VC_INDEX_BITS'(i_rd_vc)),
-      .o_rd_last_ahead(o_rd_last_ahead),
-      .o_rd_valid     (o_rd_valid),
-      .o_rd_data      (o_rd_data),
-      .o_rd_last      (o_rd_last),
-      .o_rd_bytes     (o_rd_bytes),
-      .o_rd_user_error(o_rd_user_error),
-      .o_rd_corrected (o_rd_corrected),
-      .o_rd_fail      (o_rd_fail),
-      .o_drop_event   (o_drop_event),
-      .o_ram_rd_en    (ram_rd_en),
-      .o_ram_rd_addr  (ram_rd_addr),
-      .i_dec_words    (dec_words),
-      .i_dec_last     (dec_sideband.last),
-      .i_dec_bytes_m1 (dec_sideband.bytes_m1),
-      .i_dec_user     (dec_sideband.user),
-      .i_dec_corrected(|dec_corrected),
-      .i_dec_fail     (|dec_fail)
+      .i_clk           (i_link_clk),
+      .i_rst_n         (i_link_rst_n),
+      .i_open          (link_open),
+      .i_flush         (link_flush),
+      .i_flush_settled (link_flush_settled),
+      .i_release       (link_release),
+      .i_settle_start  (link_settle_start),
+      .o_flush_done    (link_flush_done),
+      .i_written       (link_written),
+      .i_last_flags    (last_flags),
+      .i_drop_mask     (drop_mask),
+      .o_retired       (link_retired),
+      .i_link_reset    (i_link_reset),
+      .i_frame_rows    (i_frame_rows),
+      .o_vc_ready      (o_vc_ready),
+      .i_rd_en         (i_rd_en),
+      .i_rd_vc         (VC_INDEX_BITS'(i_rd_vc)),
+      .o_rd_last_ahead (o_rd_last_ahead),
+      .o_rd_valid      (o_rd_valid),
+      .o_rd_data       (o_rd_data),
+      .o_rd_last       (o_rd_last),
+      .o_rd_bytes      (o_rd_bytes),
+      .o_rd_user_error (o_rd_user_error),
+      .o_rd_corrected  (o_rd_corrected),
+      .o_rd_fail       (o_rd_fail),
+      .o_drop_event    (o_drop_event),
+      .o_ram_rd_en     (ram_rd_en),
+      .o_ram_rd_addr   (ram_rd_addr),
+      .o_ram_rd_capture(ram_rd_capture),
+      .i_dec_words     (dec_words),
+      .i_dec_last      (dec_sideband.last),
+      .i_dec_bytes_m1  (dec_sideband.bytes_m1),
+      .i_dec_user      (dec_sideband.user),
+      .i_dec_corrected (dec_corrected),
+      .i_dec_fail      (dec_fail)
   );
 
 `ifndef SYNTHESIS

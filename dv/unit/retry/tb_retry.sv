@@ -6,7 +6,6 @@ module tb_retry #(
     parameter int LANES = 4,
     parameter int VCS = 4,
     parameter int RX_FRAMES = 4,
-    parameter int FRAME_LIMIT = 0,
     parameter int PACKETS = 1500
 );
   import ldg_pkg::word_t;
@@ -24,7 +23,6 @@ module tb_retry #(
   localparam int FRAME_WORDS_MAX = (32 * LANES < 64) ? 32 * LANES : 64;
   localparam int FRAME_WORDS = FRAME_WORDS_MAX - FRAME_WORDS_MAX % LANES;
   localparam int FRAME_ROWS = FRAME_WORDS / LANES;
-  localparam int LIMIT_ROWS = (FRAME_LIMIT == 0) ? FRAME_ROWS : FRAME_LIMIT;
   localparam int UNIT_ROWS = (64 + LANES - 1) / LANES;
   localparam int REGION_ROWS = RX_FRAMES * UNIT_ROWS;
   localparam int ROW_BYTES = 4 * LANES;
@@ -94,6 +92,11 @@ module tb_retry #(
     return 8'((id * 97 + index * 31 + (index >> 3) * 7) ^ (id >> 3));
   endfunction
 
+  // ACKs past the span are held back to leave frames unacknowledged at a link reset
+  function automatic bit ack_held(seq_t seq);
+    return ack_pass_span >= 0 && int'(seq_t'(seq - ack_base)) > ack_pass_span;
+  endfunction
+
   function automatic int random_range(int low, int high);
     return low + int'($urandom % (high - low + 1));
   endfunction
@@ -106,7 +109,8 @@ module tb_retry #(
   logic link_up = 1'b0;
   logic replay_hold = 1'b0;
   logic auto_switched = 1'b0;
-  logic [5:0] frame_limit_rows = 6'(LIMIT_ROWS);
+  int limit_rows = FRAME_ROWS;
+  logic [5:0] frame_limit_rows = 6'(FRAME_ROWS);
 
   logic grp_valid;
   logic grp_ready = 1'b0;
@@ -171,6 +175,7 @@ module tb_retry #(
   logic rtb_rd_corrected;
   logic rtb_rd_fail;
   logic retry;
+  logic [ldg_pkg::DROP_COUNT_BITS-1:0] drop_tx_reset;
 
   logic row_valid = 1'b0;
   logic row_sof_valid = 1'b0;
@@ -285,7 +290,8 @@ module tb_retry #(
       .i_rtb_rd_valid(rtb_rd_valid),
       .i_rtb_rd_data(rtb_rd_data),
       .i_rtb_rd_fail(rtb_rd_fail),
-      .o_retry(retry)
+      .o_retry(retry),
+      .o_drop_tx_reset(drop_tx_reset)
   );
 
   ldg_retry_buf #(
@@ -510,6 +516,8 @@ module tb_retry #(
   int rtb_fail_seq = -1;
   int rtb_fail_id = -1;
   int rtb_fail_prefix = 0;
+  int ack_pass_span = -1;
+  seq_t ack_base = '0;
 
   // Transmit monitor
   frame_record_t records[64];
@@ -531,6 +539,11 @@ module tb_retry #(
   int crc16_errors = 0;
   int continuation_drops = 0;
   int rx_reset_drops = 0;
+  int tx_reset_drops = 0;
+  int ends_read = 0;
+  int last_read_id = 0;
+  int last_read_row = 0;
+  bit last_read_last = 1'b0;
   int rtb_fails_seen = 0;
   int controls_checked = 0;
   int lsets_checked = 0;
@@ -719,7 +732,7 @@ module tb_retry #(
     if (kind == 2'b00) fail("END kind 00 sent");
     if (end_word[13:10] != '0 || end_word[7:0] != CODE_END) fail("malformed END word");
     if (current.words == 0 || current.words > FRAME_WORDS) fail("frame length out of range");
-    if (kind == 2'b01 && current.words != LIMIT_ROWS * LANES) begin
+    if (kind == 2'b01 && current.words != limit_rows * LANES) begin
       fail($sformatf("EOF frame with %0d words", current.words));
     end
     last_bytes = int'(end_word[9:8]) + 1;
@@ -1046,6 +1059,10 @@ module tb_retry #(
         if (cancel_left > 0 && cancel_vc == vc) begin
           txb_p1.cancel = 1'b1;
         end else begin
+          last_read_id = txb_p1.row.id;
+          last_read_row = txb_p1.row.row;
+          last_read_last = txb_p1.row.last;
+          if (txb_p1.row.last) ends_read++;
           void'(txb_queue[vc].pop_front());
         end
       end
@@ -1207,7 +1224,9 @@ module tb_retry #(
       if (b_ack_taken) begin
         acks_sent++;
         if (drop_ack > 0) drop_ack--;
-        else if (cycle >= ack_blackout_until) push_reverse('{REV_ACK, b_ack_seq, '0, '0, '0, 0});
+        else if (cycle >= ack_blackout_until && !ack_held(b_ack_seq)) begin
+          push_reverse('{REV_ACK, b_ack_seq, '0, '0, '0, 0});
+        end
       end
       if (b_fct_taken) begin
         fcts_sent++;
@@ -1335,6 +1354,7 @@ module tb_retry #(
       if (crc8_error) crc8_errors++;
       if (crc16_error) crc16_errors++;
       if (drop_continuation) continuation_drops++;
+      tx_reset_drops += int'(drop_tx_reset);
       if (drop_rx_reset) rx_reset_drops++;
       if (seq_t'(u_link_tx.u_window.next_r - u_link_tx.u_window.oldest_r) == seq_t'(16)) begin
         window_full_seen = 1'b1;
@@ -1523,6 +1543,98 @@ module tb_retry #(
   // A first frame on a VC whose packet is still open
   // Run on an idle link at the end of the test, because the injected frames
   // take sequence numbers that the transmitter never used.
+  // Empty the link and hold back ACKs past base + span
+  task automatic lost_count_setup(int span, output seq_t base);
+    generate_on = 1'b0;
+    wait_idle();
+    wait_cycles(300);
+    wait_idle();
+    base = seq_t'(highest_new + 1);
+    ack_base = base;
+    ack_pass_span = span;
+  endtask
+
+  // Reset the link and check the transmitter's DROP_TX_RESET count
+  task automatic lost_count_reset(int expected_drops, string name);
+    int drops_before = tx_reset_drops;
+    link_reset = 1'b1;
+    link_up = 1'b0;
+    @(negedge clk);
+    link_reset = 1'b0;
+    wait_cycles(200);
+    if (tx_reset_drops - drops_before != expected_drops) begin
+      fail($sformatf("%s: DROP_TX_RESET from the retry layer %0d, expected %0d", name,
+                     tx_reset_drops - drops_before, expected_drops));
+    end
+    $display("[%0d] %s: %0d packets counted in DROP_TX_RESET", cycle, name, expected_drops);
+    ack_pass_span = -1;
+    link_up = 1'b1;
+    wait_cycles(100);
+  endtask
+
+  // Packets lost to a link reset: each counts once when its end has left the
+  // transmit buffer and is not acknowledged
+  task automatic lost_count_sequence();
+    int limit_bytes = limit_rows * ROW_BYTES;
+    int ends_before;
+    int long_id;
+    int waited;
+    seq_t base;
+
+    // Three packets, the first acknowledged, the second only in part
+    $display("[%0d] link reset with a packet partly acknowledged", cycle);
+    lost_count_setup(2, base);
+    ends_before = ends_read;
+    make_packet(0, ROW_BYTES);
+    wait_cycles(300);
+    make_packet(0, 2 * limit_bytes + 5);
+    make_packet(0, 7);
+    waited = 0;
+    while (highest_new != int'(base + seq_t'(4))) begin
+      @(negedge clk);
+      if (++waited > 20000) fail("frames of the partly acknowledged packets not sent");
+    end
+    wait_cycles(300);
+    if (ends_read - ends_before != 3) fail("packet ends not all read");
+    $display("[%0d] acknowledged up to %0d of frames %0d to %0d", cycle,
+             u_link_tx.u_window.oldest_r, base, base + seq_t'(4));
+    lost_count_reset(2, "partly acknowledged packet");
+
+    // Reset in the middle of a packet's second frame, its end still in the buffer
+    $display("[%0d] link reset in the middle of a frame", cycle);
+    lost_count_setup(0, base);
+    ends_before = ends_read;
+    make_packet(0, 7);
+    make_packet(0, 2 * limit_bytes + 5);
+    long_id = next_id - 1;
+    waited = 0;
+    while (!(last_read_id == long_id && last_read_row == limit_rows + 1)) begin
+      @(negedge clk);
+      if (++waited > 20000) fail("second frame of the long packet not read");
+    end
+    if (ends_read - ends_before != 1) fail("packet ends read before the mid-frame reset");
+    lost_count_reset(1, "mid-frame reset");
+
+    // Reset while the end row is on its way through the read pipeline, or just past it
+    for (int delay = 0; delay < 5; delay++) begin
+      $display("[%0d] link reset %0d cycles after a packet end was read", cycle, delay);
+      lost_count_setup(0, base);
+      ends_before = ends_read;
+      make_packet(0, 7);
+      make_packet(0, limit_bytes + 5);
+      long_id = next_id - 1;
+      waited = 0;
+      while (!(last_read_id == long_id && last_read_last)) begin
+        @(negedge clk);
+        if (++waited > 20000) fail("end of the long packet not read");
+      end
+      wait_cycles(delay);
+      if (ends_read - ends_before != 2) fail("packet ends not read");
+      lost_count_reset(2, $sformatf("reset %0d cycles after the end was read", delay));
+    end
+    generate_on = 1'b1;
+  endtask
+
   task automatic first_on_open_packet();
     int vc;
     seq_t seq;
@@ -1554,9 +1666,9 @@ module tb_retry #(
     // Expect the open packet cut after its first frame, then the new packet whole
     entry = '{default: 0};
     entry.id = cut_id;
-    entry.bytes = LIMIT_ROWS * ROW_BYTES;
+    entry.bytes = limit_rows * ROW_BYTES;
     entry.expect_error = 1'b1;
-    entry.prefix_rows = LIMIT_ROWS;
+    entry.prefix_rows = limit_rows;
     expected[vc].push_back(entry);
     entry = '{default: 0};
     entry.id = next_packet_id;
@@ -1565,8 +1677,8 @@ module tb_retry #(
     expected[vc].push_back(entry);
 
     // Send a first frame ending EOF, then a first frame ending EOP
-    inject_frame(vc, seq, 1'b1, 2'b01, cut_id, 0, LIMIT_ROWS * ROW_BYTES);
-    wait_cycles(fwd_latency + 4 * LIMIT_ROWS + 40);
+    inject_frame(vc, seq, 1'b1, 2'b01, cut_id, 0, limit_rows * ROW_BYTES);
+    wait_cycles(fwd_latency + 4 * limit_rows + 40);
     inject_frame(vc, seq + seq_t'(1), 1'b1, 2'b10, next_packet_id, 0, next_bytes);
 
     // Wait for both packets to be read
@@ -1591,6 +1703,10 @@ module tb_retry #(
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
     end
+    // The lane set's frame limit, in rows
+    if ($value$plusargs("frame_limit=%d", limit_rows)) begin
+      frame_limit_rows = 6'(limit_rows);
+    end
     void'($urandom(seed));
     verbose = $test$plusargs("verbose");
     for (int v = 0; v < VCS; v++) begin
@@ -1599,7 +1715,7 @@ module tb_retry #(
     end
     $display(
         "retry layer test: LANES=%0d VCS=%0d FRAME_ROWS=%0d limit %0d rows, region %0d rows, seed %0d",
-        LANES, VCS, FRAME_ROWS, LIMIT_ROWS, REGION_ROWS, seed);
+        LANES, VCS, FRAME_ROWS, limit_rows, REGION_ROWS, seed);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
@@ -1758,6 +1874,8 @@ module tb_retry #(
     fwd_command = FWD_NONE;
     wait_cycles(1000);
     wait_quiet(5000);
+
+    lost_count_sequence();
 
     // Link reset in mid-traffic
     $display("[%0d] link reset in mid-traffic", cycle);
