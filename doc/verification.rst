@@ -400,11 +400,13 @@ Limits of the testbench
   the frame limit before or after the change, and checks credit against the
   smaller of the two, because the specification does not say which limit a
   frame started before the change keeps.
-* The ``mlane_*`` tests are in the list as known issues because most of them
-  have not been run yet. Two have: ``mlane_throughput`` at LANES 4 gave
-  93.7% one way and 87.9% both ways (below the 90% target), and a first
-  ``mlane_hot_spare`` run, made before the tests set a master bit, hung when
-  both ends sent automatic requests with equal master bits.
+* The ``mlane_*`` tests are in the list as known issues. At LANES 4, on the
+  design before the latest merge, ``mlane_throughput`` gave 93.7% one way,
+  and 87.9% both ways (below 90%), ``mlane_hot_spare`` gave a takeover of 308
+  link cycles after loss of lock and 290 after a stuck lane with a
+  reinitialization of 385, and ``mlane_fail_in_change`` and
+  ``mlane_manual_both`` passed. The other tests failed or have not been run,
+  and the list says why for each.
 * With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
   differed from the reference by one in either direction (``bursts`` with
   seeds 23 and 24, not in the list). It has not yet been found whether the

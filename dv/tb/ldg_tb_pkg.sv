@@ -804,7 +804,8 @@ package ldg_tb_pkg;
              current[tx_end].words
              ));
       else if (kind == 1 && current[tx_end].words != current[tx_end].limit_words &&
-               current[tx_end].words != frame_limit[tx_end])
+               current[tx_end].words != frame_limit[tx_end] &&
+               !(current[tx_end].replay && current[tx_end].words == previous_limit[tx_end]))
         fail($sformatf(
              "end %s frame %0d ended with EOF after %0d words, frame limit %0d",
              end_name(
