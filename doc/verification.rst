@@ -80,11 +80,50 @@ deliver, on the same VC:
   for exactly the bytes of the packet in that beat;
 * ``tuser`` on the last beat exactly for packets that were sent with ``tuser``.
 
-A beat that is withdrawn or changed before it is taken fails the test. Because
-no test here loses data on purpose, an error end beat on a packet sent without
+A beat that is withdrawn or changed before it is taken fails the test. Outside
+the loss tests, an error end beat on a packet sent without
 ``tuser`` is a failure. Broadcast messages must arrive in order and at most
 once. A message that is missing counts as dropped, and the dropped count must
 equal BCAST_DROP of the receiving end.
+
+Loss model
+~~~~~~~~~~
+
+The loss tests (``loss_*``) switch the scoreboard to a loss model. A test marks
+the packets that the specification allows to be lost, and words of damaged
+rows that may arrive changed. A delivered packet is matched to its queue entry
+by its first tag. Marked packets passed over on the way count as missing, and
+an unmarked packet passed over fails the test. A marked packet may also arrive
+intact, or end early with ``tuser`` or an error end beat, provided that every
+byte before the end is right outside the damaged words. The order within a VC
+is still checked, and every packet outside the marked set must arrive intact.
+The test then compares the numbers of missing and error-ended packets with the
+counters that the specification names for them.
+
+The reset tests also check the ports of the end in reset at every user clock
+edge. While its user domain is in reset, ``o_tx_tready``, ``o_rx_tvalid``,
+``o_bc_tx_ready`` and ``o_bc_rx_valid`` must be low from the first edge after
+the reset is sampled. While its link domain is in reset, the AXI ports must be
+closed from the fourth user edge on, which leaves time for a synchronizer. A
+source and a sink in a user-domain reset drop the packet they are in, and a
+sink accepts a withdrawn beat while its end is in reset and for 140 link cycles
+after the ports reopen.
+
+Errors in the buffers
+~~~~~~~~~~~~~~~~~~~~~
+
+Errors are put into the storage arrays of the RAM models (the flop array or the
+``memory`` array of each macro in the wrapper's grid) by hierarchical
+reference. The product has no injection hook. The testbench computes the
+SECDED code of each payload tag as the specification defines it, finds where
+in a stored row each word's code lies by searching the array for the codes of
+words it has sent, and takes the sideband code to be the rest of the row. One
+flipped bit in a code is a correctable error and two flipped bits in the same
+code are uncorrectable, whatever the design's decoder does. A row is damaged
+only while the test knows that it is stored and not yet read: with both
+buffers held full by a stalled sink, in the retry buffer between a damaged
+frame and its replay, or in the receive buffer in the cycle after the row is
+written.
 
 Link monitor
 ~~~~~~~~~~~~

@@ -171,6 +171,127 @@ package ldg_tb_pkg;
     endfunction
   endclass
 
+  // Delivery under losses: a packet marked lossable may end early with an error end or go
+  // missing, and a word marked corrupt may arrive damaged in a packet that ends with an error end
+  class loss_model_c;
+    int lanes;
+    bit lossable[ENDS][TB_MAX_VCS][int];
+    bit corrupt[logic [31:0]];
+    int missing[ENDS][TB_MAX_VCS];
+    int error_ended[ENDS][TB_MAX_VCS];
+    int intact_marked[ENDS][TB_MAX_VCS];
+    int outcome_kind[ENDS][TB_MAX_VCS][int];
+    int outcome_bytes[ENDS][TB_MAX_VCS][int];
+    string lost_names[$];
+
+    function new(input int lanes);
+      this.lanes = lanes;
+      foreach (missing[e, v]) begin
+        missing[e][v] = 0;
+        error_ended[e][v] = 0;
+        intact_marked[e][v] = 0;
+      end
+    endfunction
+
+    function void mark(input int source_end, input int vc, input int number);
+      lossable[source_end][vc][number] = 1'b1;
+    endfunction
+
+    function bit marked(input packet_c packet);
+      return lossable[packet.source_end][packet.vc].exists(packet.number);
+    endfunction
+
+    function bit has_corrupt(input packet_c packet);
+      for (int w = 0; w < (packet.length + 3) / 4; w++)
+      if (corrupt.exists(payload_tag(packet.source_end, packet.vc, packet.number, w))) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // First byte that differs, outside words that may be corrupt, or -1
+    function int first_difference(input packet_c packet, input logic [7:0] bytes[$]);
+      for (int i = 0; i < bytes.size() && i < packet.length; i++) begin
+        if (corrupt.exists(payload_tag(packet.source_end, packet.vc, packet.number, i / 4)))
+          continue;
+        if (bytes[i] !== packet.data[i]) return i;
+      end
+      return -1;
+    endfunction
+
+    // Take one delivered packet, return 1 when it was intact
+    function bit receive(ref packet_c queue[$], input int sink_end, input int vc,
+                         input logic [7:0] bytes[$], input bit tuser, input bit error_beat);
+      packet_c packet;
+      logic [31:0] tag;
+      int source_end;
+      int target;
+      int difference;
+      source_end = 1 - sink_end;
+      if (queue.size() == 0) begin
+        fail($sformatf("end %s vc %0d delivered an unexpected packet of %0d bytes",
+                       end_name(sink_end), vc, bytes.size()));
+        return 1'b0;
+      end
+
+      // Find the packet named by the first word, else take the head
+      target = 0;
+      if (bytes.size() >= 4) begin
+        tag = {bytes[3], bytes[2], bytes[1], bytes[0]};
+        foreach (queue[i]) begin
+          if (tag == payload_tag(source_end, vc, queue[i].number, 0)) begin
+            target = i;
+            break;
+          end
+        end
+      end
+
+      // Packets passed over went missing, which only a lossable packet may
+      for (int i = 0; i < target; i++) begin
+        packet = queue.pop_front();
+        if (!marked(packet) && !has_corrupt(packet)) begin
+          fail($sformatf("end %s vc %0d: %s is missing, the next delivered is packet %0d",
+                         end_name(sink_end), vc, packet.name(), queue[0].number));
+          return 1'b0;
+        end
+        missing[source_end][vc]++;
+        lost_names.push_back(packet.name());
+      end
+      packet = queue.pop_front();
+      difference = first_difference(packet, bytes);
+      outcome_kind[source_end][vc][packet.number] = error_beat ? 2 : int'(tuser != packet.error_end);
+      outcome_bytes[source_end][vc][packet.number] = bytes.size();
+
+      // Intact, or a prefix ended in error where a loss was allowed
+      if (difference < 0 && bytes.size() == packet.length && !error_beat &&
+          tuser == packet.error_end) begin
+        if (marked(packet) || has_corrupt(packet)) intact_marked[source_end][vc]++;
+        return 1'b1;
+      end
+      if ((tuser || error_beat) && (marked(packet) || has_corrupt(packet)) && difference < 0 &&
+          bytes.size() <= packet.length) begin
+        error_ended[source_end][vc]++;
+        return 1'b0;
+      end
+      fail($sformatf(
+           "end %s vc %0d: expected %s, got %0d bytes%s%s, first difference at byte %0d%s",
+           end_name(sink_end), vc, packet.name(), bytes.size(), pick(tuser, ", tuser", ""),
+           pick(error_beat, ", error end beat", ""), difference,
+           pick(marked(packet) || has_corrupt(packet), "", " (no loss allowed for it)")));
+      return 1'b0;
+    endfunction
+
+    function int total_missing(input int source_end);
+      int count = 0;
+      for (int v = 0; v < TB_MAX_VCS; v++) count += missing[source_end][v];
+      return count;
+    endfunction
+
+    function int total_error_ended(input int source_end);
+      int count = 0;
+      for (int v = 0; v < TB_MAX_VCS; v++) count += error_ended[source_end][v];
+      return count;
+    endfunction
+  endclass
+
   // Reference model of delivery: every accepted packet once, in order, per VC
   class scoreboard_c;
     packet_c expected[ENDS][TB_MAX_VCS][$];
@@ -182,6 +303,7 @@ package ldg_tb_pkg;
     int bc_sent[ENDS];
     int bc_delivered[ENDS];
     int bc_skipped[ENDS];
+    loss_model_c loss;
 
     function new();
       foreach (accepted[e, v]) begin
@@ -234,6 +356,13 @@ package ldg_tb_pkg;
       int first_diff;
       logic [31:0] seen_word;
       source_end = 1 - sink_end;
+      if (loss != null) begin
+        if (loss.receive(expected[source_end][vc], sink_end, vc, bytes, tuser, error_beat)) begin
+          delivered[source_end][vc]++;
+          bytes_delivered[source_end] += longint'(bytes.size());
+        end
+        return;
+      end
       if (expected[source_end][vc].size() == 0) begin
         fail($sformatf(
              "end %s vc %0d delivered an unexpected packet of %0d bytes%s (first word %s)",

@@ -595,6 +595,7 @@ module ldg_tb_top
   `include "ldg_tb_test_retry.svh"
   `include "ldg_tb_test_lane.svh"
   `include "ldg_tb_test_regs.svh"
+  `include "ldg_tb_test_loss.svh"
 
   // Select and run the test
   initial begin
@@ -634,6 +635,12 @@ module ldg_tb_top
       "recovery_time": test_recovery_time();
       "apb_smoke": test_apb_smoke();
       "credit_stall": test_credit_stall();
+      "loss_edac_correct": test_loss_edac_correct();
+      "loss_edac_fail": test_loss_edac_fail();
+      "loss_rx_stall": test_loss_rx_stall();
+      "loss_link_reset": test_loss_link_reset();
+      "loss_user_reset": test_loss_user_reset();
+      "loss_far_reset": test_loss_far_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (!failed) $display("TEST PASSED");

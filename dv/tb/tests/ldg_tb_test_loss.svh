@@ -1,0 +1,1372 @@
+// Loss-path tests: EDAC faults, resets of one domain, far-end resets
+
+// Buffer RAM geometry from the region sizes. The wrapper keeps arrays of up to
+// 4,096 bits in flops and puts larger ones in a grid of macros.
+localparam int CODE_BITS = 39;
+localparam int SIDEBAND_GUESS = 12;
+localparam int RAM_TX = 0;
+localparam int RAM_RX = 1;
+localparam int RAM_RETRY = 2;
+
+localparam int TX_WORDS = VCS * TX_FRAMES * UNIT_ROWS;
+localparam int RX_WORDS = VCS * RX_REGION_ROWS;
+localparam int RETRY_WORDS = 16 * FRAME_ROWS;
+localparam int VC_WIDTH = LANES * CODE_BITS + SIDEBAND_GUESS;
+localparam int RETRY_WIDTH = LANES * CODE_BITS;
+
+localparam bit TX_MACRO = TX_WORDS * VC_WIDTH > 4096;
+localparam bit RX_MACRO = RX_WORDS * VC_WIDTH > 4096;
+localparam bit RETRY_MACRO = RETRY_WORDS * RETRY_WIDTH > 4096;
+localparam int TX_DEPTH = TX_WORDS <= 256 ? 256 : TX_WORDS <= 512 ? 512 : 1024;
+localparam int RX_DEPTH = RX_WORDS <= 256 ? 256 : RX_WORDS <= 512 ? 512 : 1024;
+localparam int RETRY_DEPTH = RETRY_WORDS <= 256 ? 256 : RETRY_WORDS <= 512 ? 512 : 1024;
+localparam int TX_GRID_ROWS = (TX_WORDS + TX_DEPTH - 1) / TX_DEPTH;
+localparam int RX_GRID_ROWS = (RX_WORDS + RX_DEPTH - 1) / RX_DEPTH;
+localparam int RETRY_GRID_ROWS = (RETRY_WORDS + RETRY_DEPTH - 1) / RETRY_DEPTH;
+localparam int VC_COLUMNS = (VC_WIDTH + 31) / 32;
+localparam int RETRY_MACRO_WIDTH = RETRY_WIDTH <= 32 ? 32 : 64;
+localparam int RETRY_COLUMNS = (RETRY_WIDTH + RETRY_MACRO_WIDTH - 1) / RETRY_MACRO_WIDTH;
+localparam int SNAP_BITS = 256;
+localparam int SNAP_WORDS = RX_WORDS > TX_WORDS ? (RX_WORDS > RETRY_WORDS ? RX_WORDS : RETRY_WORDS) :
+    (TX_WORDS > RETRY_WORDS ? TX_WORDS : RETRY_WORDS);
+localparam int BEAT_BYTES = 4 * LANES;
+
+// Storage access, served by the blocks below
+int ram_end;
+int ram_kind;
+int ram_op;
+int ram_address;
+int ram_bit;
+event ram_event;
+logic [SNAP_BITS-1:0] snapshot[SNAP_WORDS];
+
+for (genvar e = 0; e < ENDS; e++) begin : gen_ram_access
+  if (TX_MACRO) begin : g_tx
+    for (genvar r = 0; r < TX_GRID_ROWS; r++) begin : g_row
+      for (genvar c = 0; c < VC_COLUMNS; c++) begin : g_column
+        always @(ram_event) begin
+          if (ram_end == e && ram_kind == RAM_TX) begin
+            if (ram_op == 0) begin
+              for (int a = 0; a < TX_DEPTH && r * TX_DEPTH + a < TX_WORDS; a++)
+              snapshot[r*TX_DEPTH+a][c*32+:32] =
+                  gen_end[e].u_dut.u_vc_tx_buf.u_ram.g_macro.g_row[r].g_column[c].g_shape.u_macro.memory[a];
+            end else if (ram_address / TX_DEPTH == r && ram_bit / 32 == c) begin
+              gen_end[e].u_dut.u_vc_tx_buf.u_ram.g_macro.g_row[r].g_column[c].g_shape.u_macro.memory[ram_address % TX_DEPTH][ram_bit % 32] ^= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end else begin : g_tx_flop
+    always @(ram_event) begin
+      if (ram_end == e && ram_kind == RAM_TX) begin
+        if (ram_op == 0) begin
+          for (int a = 0; a < TX_WORDS; a++)
+          snapshot[a] = SNAP_BITS'(gen_end[e].u_dut.u_vc_tx_buf.u_ram.g_flop.memory[a]);
+        end else begin
+          gen_end[e].u_dut.u_vc_tx_buf.u_ram.g_flop.memory[ram_address][ram_bit] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  if (RX_MACRO) begin : g_rx
+    for (genvar r = 0; r < RX_GRID_ROWS; r++) begin : g_row
+      for (genvar c = 0; c < VC_COLUMNS; c++) begin : g_column
+        always @(ram_event) begin
+          if (ram_end == e && ram_kind == RAM_RX) begin
+            if (ram_op == 0) begin
+              for (int a = 0; a < RX_DEPTH && r * RX_DEPTH + a < RX_WORDS; a++)
+              snapshot[r*RX_DEPTH+a][c*32+:32] =
+                  gen_end[e].u_dut.u_vc_rx_buf.u_ram.g_macro.g_row[r].g_column[c].g_shape.u_macro.memory[a];
+            end else if (ram_address / RX_DEPTH == r && ram_bit / 32 == c) begin
+              gen_end[e].u_dut.u_vc_rx_buf.u_ram.g_macro.g_row[r].g_column[c].g_shape.u_macro.memory[ram_address % RX_DEPTH][ram_bit % 32] ^= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end else begin : g_rx_flop
+    always @(ram_event) begin
+      if (ram_end == e && ram_kind == RAM_RX) begin
+        if (ram_op == 0) begin
+          for (int a = 0; a < RX_WORDS; a++)
+          snapshot[a] = SNAP_BITS'(gen_end[e].u_dut.u_vc_rx_buf.u_ram.g_flop.memory[a]);
+        end else begin
+          gen_end[e].u_dut.u_vc_rx_buf.u_ram.g_flop.memory[ram_address][ram_bit] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  if (RETRY_MACRO) begin : g_retry
+    for (genvar r = 0; r < RETRY_GRID_ROWS; r++) begin : g_row
+      for (genvar c = 0; c < RETRY_COLUMNS; c++) begin : g_column
+        always @(ram_event) begin
+          if (ram_end == e && ram_kind == RAM_RETRY) begin
+            if (ram_op == 0) begin
+              for (int a = 0; a < RETRY_DEPTH && r * RETRY_DEPTH + a < RETRY_WORDS; a++)
+              snapshot[r*RETRY_DEPTH+a][c*RETRY_MACRO_WIDTH+:RETRY_MACRO_WIDTH] =
+                  gen_end[e].u_dut.u_retry_buf.u_ram.g_macro.g_row[r].g_column[c].g_shape.u_macro.memory[a];
+            end else if (ram_address / RETRY_DEPTH == r && ram_bit / RETRY_MACRO_WIDTH == c) begin
+              gen_end[e].u_dut.u_retry_buf.u_ram.g_macro.g_row[r].g_column[c].g_shape.u_macro.memory[ram_address % RETRY_DEPTH][ram_bit % RETRY_MACRO_WIDTH] ^= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end else begin : g_retry_flop
+    always @(ram_event) begin
+      if (ram_end == e && ram_kind == RAM_RETRY) begin
+        if (ram_op == 0) begin
+          for (int a = 0; a < RETRY_WORDS; a++)
+          snapshot[a] = SNAP_BITS'(gen_end[e].u_dut.u_retry_buf.u_ram.g_flop.memory[a]);
+        end else begin
+          gen_end[e].u_dut.u_retry_buf.u_ram.g_flop.memory[ram_address][ram_bit] ^= 1'b1;
+        end
+      end
+    end
+  end
+end
+
+function automatic string ram_name(input int kind);
+  case (kind)
+    RAM_TX: return "TX buffer";
+    RAM_RX: return "RX buffer";
+    default: return "retry buffer";
+  endcase
+endfunction
+
+function automatic int ram_words(input int kind);
+  case (kind)
+    RAM_TX: return TX_WORDS;
+    RAM_RX: return RX_WORDS;
+    default: return RETRY_WORDS;
+  endcase
+endfunction
+
+function automatic int ram_bits(input int kind);
+  case (kind)
+    RAM_TX: return TX_MACRO ? 32 * VC_COLUMNS : VC_WIDTH;
+    RAM_RX: return RX_MACRO ? 32 * VC_COLUMNS : VC_WIDTH;
+    default: return RETRY_MACRO ? RETRY_MACRO_WIDTH * RETRY_COLUMNS : RETRY_WIDTH;
+  endcase
+endfunction
+
+// Copy one RAM of one end into the snapshot
+task automatic take_snapshot(input int end_id, input int kind);
+  ram_end  = end_id;
+  ram_kind = kind;
+  ram_op   = 0;
+  ->ram_event;
+  #1ps;
+endtask
+
+task automatic flip_ram_bit(input int end_id, input int kind, input int address, input int bit_index);
+  ram_end = end_id;
+  ram_kind = kind;
+  ram_op = 1;
+  ram_address = address;
+  ram_bit = bit_index;
+  ->ram_event;
+  #1ps;
+endtask
+
+// SECDED as the specification defines it: Hamming positions 1 to N, check bits at the powers
+// of two, data bits ascending elsewhere, and bit 0 the even parity of positions 1 to N
+function automatic logic [63:0] secded_code(input logic [31:0] data, input int data_bits);
+  logic [63:0] code;
+  int position;
+  int placed;
+  int last;
+  bit parity;
+  code = '0;
+  placed = 0;
+  position = 1;
+  while (placed < data_bits) begin
+    if ((position & (position - 1)) != 0) begin
+      code[position] = data[placed];
+      placed++;
+    end
+    position++;
+  end
+  last = position - 1;
+  for (int i = 0; (1 << i) <= last; i++) begin
+    parity = 1'b0;
+    for (int p = 1; p <= last; p++) if ((p & (1 << i)) != 0 && p != (1 << i)) parity ^= code[p];
+    code[1<<i] = parity;
+  end
+  parity = 1'b0;
+  for (int p = 1; p <= last; p++) parity ^= code[p];
+  code[0] = parity;
+  return code;
+endfunction
+
+// A stored code of n bits with a zero syndrome and even overall parity
+function automatic bit secded_valid(input logic [63:0] code, input int n);
+  int syndrome;
+  bit parity;
+  syndrome = 0;
+  parity = 1'b0;
+  for (int p = 0; p < n; p++) begin
+    parity ^= code[p];
+    if (p > 0 && code[p]) syndrome ^= p;
+  end
+  return syndrome == 0 && !parity;
+endfunction
+
+// Row layout, learned from stored rows: code offset per word slot and of the sideband
+int slot_offset[3][TB_MAX_LANES];
+int sideband_offset[3];
+bit layout_known[3];
+
+function automatic logic [CODE_BITS-1:0] word_code(input logic [31:0] word);
+  logic [63:0] code;
+  code = secded_code(word, 32);
+  return code[CODE_BITS-1:0];
+endfunction
+
+// Search the snapshot for the code of one word; -1 when it is not stored
+function automatic int find_word(input int kind, input logic [31:0] word, output int slot);
+  logic [CODE_BITS-1:0] code;
+  code = word_code(word);
+  slot = -1;
+  for (int a = 0; a < ram_words(kind); a++) begin
+    if (layout_known[kind]) begin
+      for (int j = 0; j < LANES; j++) begin
+        if (snapshot[a][slot_offset[kind][j]+:CODE_BITS] == code) begin
+          slot = j;
+          return a;
+        end
+      end
+    end else begin
+      for (int o = 0; o + CODE_BITS <= ram_bits(kind); o++) begin
+        if (snapshot[a][o+:CODE_BITS] == code) begin
+          slot = o;
+          return a;
+        end
+      end
+    end
+  end
+  return -1;
+endfunction
+
+// Learn the layout from a stored row whose first word is word 0 of a row of a packet
+task automatic learn_layout(input int end_id, input int kind, input int source_end, input int vc,
+                            input int number, output bit ok);
+  int address;
+  int offset;
+  int lowest;
+  logic [63:0] sideband;
+  logic [CODE_BITS-1:0] code;
+  ok = 1'b0;
+  if (layout_known[kind]) begin
+    ok = 1'b1;
+    return;
+  end
+  take_snapshot(end_id, kind);
+  address = find_word(kind, payload_tag(source_end, vc, number, 0), offset);
+  if (address < 0) return;
+  slot_offset[kind][0] = offset;
+  lowest = offset;
+  for (int j = 1; j < LANES; j++) begin
+    code = word_code(payload_tag(source_end, vc, number, j));
+    slot_offset[kind][j] = -1;
+    for (int o = 0; o + CODE_BITS <= ram_bits(kind); o++)
+    if (snapshot[address][o+:CODE_BITS] == code) slot_offset[kind][j] = o;
+    if (slot_offset[kind][j] < 0) return;
+    if (slot_offset[kind][j] < lowest) lowest = slot_offset[kind][j];
+  end
+  sideband_offset[kind] = -1;
+  if (kind != RAM_RETRY) begin
+    // The sideband code sits below or above the word codes; check that it is a codeword
+    sideband_offset[kind] = lowest > 0 ? 0 : LANES * CODE_BITS;
+    sideband = 64'(snapshot[address] >> sideband_offset[kind]);
+    ok = 1'b0;
+    for (int n = 5; n <= 16; n++) if (secded_valid(sideband, n) && sideband[n-1+:8] == '0) ok = 1'b1;
+    if (!ok) begin
+      $display("  %s row %0d: no valid sideband code at bit %0d (%016x)", ram_name(kind), address,
+               sideband_offset[kind], sideband);
+      return;
+    end
+  end
+  layout_known[kind] = 1'b1;
+  ok = 1'b1;
+  $display("  %s layout from row %0d: word codes at bits %0d%s%s, sideband code at bit %0d",
+           ram_name(kind), address, slot_offset[kind][0], LANES > 1 ? $sformatf(
+           ", %0d", slot_offset[kind][1]) : "", LANES > 2 ? " ..." : "", sideband_offset[kind]);
+endtask
+
+// Damage one stored code: one bit is correctable, two bits are not
+task automatic damage_code(input int end_id, input int kind, input int address, input int slot,
+                           input bit uncorrectable);
+  int base;
+  int first;
+  int second;
+  base  = slot < 0 ? sideband_offset[kind] : slot_offset[kind][slot];
+  first = slot < 0 ? 1 : test_rng.below(CODE_BITS);
+  flip_ram_bit(end_id, kind, address, base + first);
+  if (uncorrectable) begin
+    second = slot < 0 ? 2 : (first + 1 + test_rng.below(CODE_BITS - 1)) % CODE_BITS;
+    flip_ram_bit(end_id, kind, address, base + second);
+  end
+endtask
+
+// Find a packet word in one RAM and damage its row; return 0 when the word is not stored
+task automatic damage_word(input int end_id, input int kind, input int source_end, input int vc,
+                           input int number, input int word, input bit sideband,
+                           input bit uncorrectable, output bit done);
+  int address;
+  int slot;
+  take_snapshot(end_id, kind);
+  address = find_word(kind, payload_tag(source_end, vc, number, word), slot);
+  done = address >= 0;
+  if (!done) return;
+  damage_code(end_id, kind, address, sideband ? -1 : slot, uncorrectable);
+  $display("  %s of end %s row %0d: %s error in the %s of the row holding word %0d of packet %0d vc %0d",
+           ram_name(kind), end_name(end_id), address, pick(uncorrectable, "double", "single"),
+           pick(sideband, "sideband", "data"), word, number, vc);
+endtask
+
+// Mark the words of a row that may be delivered damaged
+function automatic void mark_row_corrupt(input int source_end, input int vc, input int number,
+                                         input int row);
+  for (int j = 0; j < LANES; j++)
+  env.sb.loss.corrupt[payload_tag(source_end, vc, number, row * LANES + j)] = 1'b1;
+endfunction
+
+// Outcome of one damaged packet, recorded at the sink
+typedef struct {
+  int source_end;
+  int vc;
+  int number;
+  int length;
+  int kind;
+  int bytes_low;
+  int bytes_high;
+  string what;
+} loss_expect_t;
+
+localparam int OUTCOME_INTACT = 0;
+localparam int OUTCOME_TUSER = 1;
+localparam int OUTCOME_ERROR_BEAT = 2;
+
+loss_expect_t outcome_expected[$];
+
+// Compare each damaged packet's ending with what the specification gives
+function automatic void check_outcomes();
+  loss_expect_t x;
+  string kinds[3] = '{"intact", "tuser on a data beat", "an error end beat"};
+  foreach (outcome_expected[i]) begin
+    x = outcome_expected[i];
+    if (!env.sb.loss.outcome_kind[x.source_end][x.vc].exists(x.number)) begin
+      env.mismatches.push_back($sformatf(
+                               "%s: packet %0d of end %s vc %0d never ended at the far sink",
+                               x.what,
+                               x.number,
+                               end_name(
+                                   x.source_end
+                               ),
+                               x.vc
+                               ));
+      continue;
+    end
+    $display("  %s: packet %0d of end %s vc %0d (%0d bytes) ended with %s after %0d bytes",
+             x.what, x.number, end_name(x.source_end), x.vc, x.length, kinds[env.sb.loss.outcome_kind[
+             x.source_end][x.vc][x.number]], env.sb.loss.outcome_bytes[x.source_end][x.vc][x.number]);
+    if (env.sb.loss.outcome_kind[x.source_end][x.vc][x.number] != x.kind)
+      env.mismatches.push_back($sformatf(
+                               "%s: packet %0d ended with %s, expected %s",
+                               x.what,
+                               x.number,
+                               kinds[env.sb.loss.outcome_kind[x.source_end][x.vc][x.number]],
+                               kinds[x.kind]
+                               ));
+    else if (env.sb.loss.outcome_bytes[x.source_end][x.vc][x.number] < x.bytes_low ||
+             env.sb.loss.outcome_bytes[x.source_end][x.vc][x.number] > x.bytes_high)
+      env.mismatches.push_back($sformatf(
+                               "%s: packet %0d ended after %0d bytes, expected %0d to %0d",
+                               x.what,
+                               x.number,
+                               env.sb.loss.outcome_bytes[x.source_end][x.vc][x.number],
+                               x.bytes_low,
+                               x.bytes_high
+                               ));
+  end
+endfunction
+
+function automatic void expect_outcome(input string what, input int source_end, input int vc,
+                                       input int number, input int kind, input int bytes_low,
+                                       input int bytes_high);
+  loss_expect_t x;
+  packet_c packet;
+  x.what = what;
+  x.source_end = source_end;
+  x.vc = vc;
+  x.number = number;
+  x.kind = kind;
+  x.bytes_low = bytes_low;
+  x.bytes_high = bytes_high;
+  x.length = 0;
+  foreach (env.sb.expected[source_end][vc][i])
+  if (env.sb.expected[source_end][vc][i].number == number)
+    x.length = env.sb.expected[source_end][vc][i].length;
+  outcome_expected.push_back(x);
+endfunction
+
+function automatic int packet_length(input int source_end, input int vc, input int number);
+  foreach (env.sb.expected[source_end][vc][i])
+  if (env.sb.expected[source_end][vc][i].number == number)
+    return env.sb.expected[source_end][vc][i].length;
+  return -1;
+endfunction
+
+function automatic int rows_of_bytes(input int bytes);
+  return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
+endfunction
+
+// Highest packet number of a VC with a frame seen on the sending PHY port
+function automatic int last_packet_sent(input int source_end, input int vc);
+  int highest;
+  logic [31:0] tag;
+  highest = -1;
+  foreach (env.link.frames[source_end][i]) begin
+    if (env.link.frames[source_end][i].bcast || env.link.frames[source_end][i].vc != vc) continue;
+    tag = env.link.frames[source_end][i].first_word;
+    if (int'(tag[27:16]) > highest) highest = int'(tag[27:16]);
+  end
+  if (env.link.in_frame[source_end] && !env.link.current[source_end].bcast &&
+      env.link.current[source_end].vc == vc && env.link.current[source_end].words > 0) begin
+    tag = env.link.current[source_end].first_word;
+    if (int'(tag[27:16]) > highest) highest = int'(tag[27:16]);
+  end
+  return highest;
+endfunction
+
+// Fill both buffers: A sends on vc 0 and 1 while B's sink is stalled, until A stops accepting
+task automatic fill_and_stall(input int length_min, input int length_max);
+  int accepted_before;
+  int waited;
+  env.cfg.length_min = length_min;
+  env.cfg.length_max = length_max;
+  env.cfg.ready_percent = 0;
+  env.cfg.gap_percent = 0;
+  for (int v = 0; v < VCS; v++) env.cfg.packets[END_A][v] = v < 2 ? -1 : 0;
+  waited = 0;
+  do begin
+    accepted_before = env.sb.accepted_total(END_A);
+    run_link(1000);
+    waited += 1000;
+  end while (env.sb.accepted_total(END_A) != accepted_before && waited < 60000);
+  if (env.sb.accepted_total(END_A) != accepted_before)
+    fail("A still accepts packets with B's sink stalled after 60000 link cycles");
+  stop_traffic();
+  $display("  buffers full: %0d packets accepted at A and not delivered", env.sb.outstanding());
+endtask
+
+// Release the sinks and wait until everything is delivered
+task automatic release_and_drain(input string what);
+  env.cfg.ready_percent = 100;
+  wait_delivered(what);
+endtask
+
+// Counters of one end, printed
+task automatic loss_counters(input int end_id, output counters_t c);
+  read_counters(end_id, c);
+  print_counters(end_id, c);
+endtask
+
+function automatic void expect_no_link_errors(input string name, input counters_t c);
+  for (int l = 0; l < LANES; l++)
+  expect_equal($sformatf("%s LANE_DISCONNECT[%0d]", name, l), c.lane_disconnect[l], 0);
+  expect_equal({name, " CRC8_ERR"}, c.crc8, 0);
+  expect_equal({name, " BABBLE"}, c.babble, 0);
+endfunction
+
+// Correctable errors in the TX, RX and retry buffers are fixed and counted
+task automatic test_loss_edac_correct();
+  int rounds;
+  int tx_done;
+  int rx_done;
+  int retry_done;
+  int head;
+  int sent;
+  int number;
+  int length;
+  int lane;
+  int frame_index;
+  int position;
+  int attempts;
+  bit ok;
+  bit hit;
+  realtime start;
+  realtime damage_time;
+  realtime hit_time;
+  frame_record_t frame;
+  counters_t ca;
+  counters_t cb;
+  logic [31:0] tag;
+  test_rng = new(env.cfg.seed, 32'h501);
+  rounds = 3;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  bring_up();
+  start = now();
+  clear_all_counters();
+  tx_done = 0;
+  rx_done = 0;
+  retry_done = 0;
+
+  // Stored rows stay in the RAM, so the layouts can be learned from packets already delivered
+  env.cfg.length_min = 4 * BEAT_BYTES;
+  env.cfg.length_max = 8 * BEAT_BYTES;
+  set_traffic(END_A, 4);
+  wait_delivered("layout packets");
+  run_link(200);
+  learn_layout(END_B, RAM_RX, END_A, 0, 3, ok);
+  if (!ok) fail("can't find the code of a delivered word in B's RX buffer RAM");
+  learn_layout(END_A, RAM_TX, END_A, 0, 3, ok);
+  if (!ok) fail("can't find the code of a sent word in A's TX buffer RAM");
+  learn_layout(END_A, RAM_RETRY, END_A, 0, 3, ok);
+  if (!ok) fail("can't find the code of a sent word in A's retry buffer RAM");
+
+  for (int round = 0; round < rounds; round++) begin
+    $display("phase: round %0d, single-bit errors in stored rows with both buffers full", round);
+    fill_and_stall(6 * BEAT_BYTES, 40 * BEAT_BYTES);
+
+    // RX buffer at B: packets two or more behind the head, data and sideband
+    for (int v = 0; v < 2; v++) begin
+      for (int i = 2; i < env.sb.expected[END_A][v].size() && i < 5; i++) begin
+        number = env.sb.expected[END_A][v][i].number;
+        length = env.sb.expected[END_A][v][i].length;
+        if (number > last_packet_sent(END_A, v) - 1) break;
+        damage_word(END_B, RAM_RX, END_A, v, number, LANES * test_rng.below(rows_of_bytes(length)),
+                    i == 3, 1'b0, ok);
+        if (ok) rx_done++;
+      end
+    end
+
+    // TX buffer at A: packets not yet sent, past the next one
+    for (int v = 0; v < 2; v++) begin
+      sent = last_packet_sent(END_A, v);
+      for (int i = 0; i < env.sb.expected[END_A][v].size(); i++) begin
+        number = env.sb.expected[END_A][v][i].number;
+        length = env.sb.expected[END_A][v][i].length;
+        if (number < sent + 1) continue;
+        damage_word(END_A, RAM_TX, END_A, v, number,
+                    LANES * (2 + test_rng.below(rows_of_bytes(length) - 2)), (number % 2) == 1,
+                    1'b0, ok);
+        if (ok) tx_done++;
+        if (number >= sent + 2) break;
+      end
+    end
+    release_and_drain($sformatf("round %0d", round));
+  end
+
+  // Retry buffer at A: damage a frame on the line, then its stored first row before the replay
+  $display("phase: single-bit errors in retry-buffer rows of frames that are replayed");
+  env.cfg.length_min = 1;
+  env.cfg.length_max = 600;
+  env.cfg.ready_percent = 100;
+  env.cfg.gap_percent = 10;
+  set_traffic(END_A, -1);
+  attempts = 0;
+  while (retry_done < rounds * 2 && attempts < 40) begin
+    attempts++;
+    run_link(300 + test_rng.below(300));
+    lane = test_rng.below(LANES);
+    inject(AB, lane, INJECT_SILENT, KIND_DATA, 0, test_rng.below(4), 3000, hit, damage_time,
+           hit_time);
+    if (!hit) continue;
+    if (!env.link.locate(END_A, lane, hit_time, frame_index, position)) continue;
+    if (!env.link.find_frame(END_A, frame_index, frame) || frame.bcast || frame.replay) continue;
+    tag = frame.first_word;
+    damage_word(END_A, RAM_RETRY, END_A, int'(tag[30:28]), int'(tag[27:16]), int'(tag[15:0]),
+                1'b0, 1'b0, ok);
+    if (ok) retry_done++;
+    run_link(400);
+  end
+  finish_traffic("retry-buffer errors", start);
+
+  // Every error corrected, counted once per row, and nothing lost
+  loss_counters(END_A, ca);
+  loss_counters(END_B, cb);
+  $display("  single-bit errors: %0d in B's RX buffer, %0d in A's TX buffer, %0d in A's retry buffer",
+           rx_done, tx_done, retry_done);
+  if (rx_done == 0 || tx_done == 0 || retry_done == 0)
+    fail("a buffer received no injected error, so the test checked nothing there");
+  expect_equal("end B EDAC_CORRECT", cb.edac_correct, rx_done);
+  expect_equal("end A EDAC_CORRECT", ca.edac_correct, tx_done + retry_done);
+  expect_equal("end A EDAC_FAIL", ca.edac_fail, 0);
+  expect_equal("end B EDAC_FAIL", cb.edac_fail, 0);
+  expect_range("end A RETRY", ca.retry, retry_done, attempts * 3);
+  expect_no_link_errors("end A", ca);
+  expect_no_link_errors("end B", cb);
+  report_mismatches("EDAC counters");
+endtask
+
+// Uncorrectable errors: RX rows end the packet with an error end beat, TX and retry rows with
+// EEP, and no credit leaks
+task automatic test_loss_edac_fail();
+  int rounds;
+  int tx_done;
+  int rx_done;
+  int retry_done;
+  int continuation;
+  int sent;
+  int number;
+  int length;
+  int row;
+  int rows;
+  int lane;
+  int frame_index;
+  int position;
+  int attempts;
+  int first_word_index;
+  int frame_number;
+  int frames;
+  bit ok;
+  bit hit;
+  realtime start;
+  realtime damage_time;
+  realtime hit_time;
+  frame_record_t frame;
+  counters_t ca;
+  counters_t cb;
+  logic [31:0] tag;
+  test_rng = new(env.cfg.seed, 32'h502);
+  rounds = 3;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  bring_up();
+  env.sb.loss = new(LANES);
+  start = now();
+  clear_all_counters();
+  tx_done = 0;
+  rx_done = 0;
+  retry_done = 0;
+  continuation = 0;
+
+  env.cfg.length_min = 4 * BEAT_BYTES;
+  env.cfg.length_max = 8 * BEAT_BYTES;
+  set_traffic(END_A, 4);
+  wait_delivered("layout packets");
+  run_link(200);
+  learn_layout(END_B, RAM_RX, END_A, 0, 3, ok);
+  if (!ok) fail("can't find the code of a delivered word in B's RX buffer RAM");
+  learn_layout(END_A, RAM_TX, END_A, 0, 3, ok);
+  if (!ok) fail("can't find the code of a sent word in A's TX buffer RAM");
+  learn_layout(END_A, RAM_RETRY, END_A, 0, 3, ok);
+  if (!ok) fail("can't find the code of a sent word in A's retry buffer RAM");
+
+  for (int round = 0; round < rounds; round++) begin
+    $display("phase: round %0d, double-bit errors in stored rows with both buffers full", round);
+    fill_and_stall(6 * BEAT_BYTES, 40 * BEAT_BYTES);
+
+    // RX buffer at B: a middle row, then a last row, of packets behind the head
+    for (int v = 0; v < 2; v++) begin
+      for (int i = 2; i < env.sb.expected[END_A][v].size() && i < 4; i++) begin
+        number = env.sb.expected[END_A][v][i].number;
+        length = env.sb.expected[END_A][v][i].length;
+        if (number > last_packet_sent(END_A, v) - 1) break;
+        rows = rows_of_bytes(length);
+        row = i == 2 ? 1 + test_rng.below(rows - 2) : rows - 1;
+        damage_word(END_B, RAM_RX, END_A, v, number, row * LANES, 1'b0, 1'b1, ok);
+        if (!ok) continue;
+        rx_done++;
+        env.sb.loss.corrupt[payload_tag(END_A, v, number, row * LANES)] = 1'b1;
+        expect_outcome(pick(i == 2, "RX row in the middle", "RX last row"), END_A, v, number,
+                       OUTCOME_ERROR_BEAT, row * BEAT_BYTES, row * BEAT_BYTES);
+      end
+    end
+
+    // TX buffer at A: a row of a packet not yet sent; the frame ends with EEP after it
+    for (int v = 0; v < 2; v++) begin
+      sent = last_packet_sent(END_A, v);
+      for (int i = 0; i < env.sb.expected[END_A][v].size(); i++) begin
+        number = env.sb.expected[END_A][v][i].number;
+        length = env.sb.expected[END_A][v][i].length;
+        if (number < sent + 1) continue;
+        rows = rows_of_bytes(length);
+        row = 2 + test_rng.below(rows - 2);
+        damage_word(END_A, RAM_TX, END_A, v, number, row * LANES, 1'b0, 1'b1, ok);
+        if (ok) begin
+          tx_done++;
+          mark_row_corrupt(END_A, v, number, row);
+          expect_outcome("TX row", END_A, v, number, OUTCOME_TUSER, row * BEAT_BYTES + 1,
+                         row * BEAT_BYTES + BEAT_BYTES < length ? row * BEAT_BYTES + BEAT_BYTES :
+                             length);
+        end
+        break;
+      end
+    end
+    release_and_drain($sformatf("round %0d", round));
+  end
+
+  // Retry buffer at A: the replayed frame ends with EEP, later frames of its packet are dropped
+  $display("phase: double-bit errors in retry-buffer rows of frames that are replayed");
+  env.cfg.length_min = 2 * 4 * FRAME_WORDS;
+  env.cfg.length_max = 4 * 4 * FRAME_WORDS;
+  env.cfg.ready_percent = 100;
+  env.cfg.gap_percent = 10;
+  set_traffic(END_A, -1);
+  attempts = 0;
+  while (retry_done < rounds * 2 && attempts < 40) begin
+    attempts++;
+    run_link(300 + test_rng.below(300));
+    lane = test_rng.below(LANES);
+    inject(AB, lane, INJECT_SILENT, KIND_DATA, 0, test_rng.below(4), 3000, hit, damage_time,
+           hit_time);
+    if (!hit) continue;
+    if (!env.link.locate(END_A, lane, hit_time, frame_index, position)) continue;
+    if (!env.link.find_frame(END_A, frame_index, frame) || frame.bcast || frame.replay) continue;
+    tag = frame.first_word;
+    number = int'(tag[27:16]);
+    first_word_index = int'(tag[15:0]);
+    length = packet_length(END_A, int'(tag[30:28]), number);
+    if (length < 0) continue;
+    damage_word(END_A, RAM_RETRY, END_A, int'(tag[30:28]), number, first_word_index, 1'b0, 1'b1,
+                ok);
+    if (!ok) continue;
+    retry_done++;
+    mark_row_corrupt(END_A, int'(tag[30:28]), number, first_word_index / LANES);
+    frame_number = first_word_index / FRAME_WORDS;
+    frames = (length + 4 * FRAME_WORDS - 1) / (4 * FRAME_WORDS);
+    continuation += frames - frame_number - 1;
+    expect_outcome("retry row", END_A, int'(tag[30:28]), number, OUTCOME_TUSER,
+                   (frame_number + 1) * 4 * FRAME_WORDS < length ?
+                       (frame_number + 1) * 4 * FRAME_WORDS : length,
+                   (frame_number + 1) * 4 * FRAME_WORDS < length ?
+                       (frame_number + 1) * 4 * FRAME_WORDS : length);
+    run_link(600);
+  end
+  stop_traffic();
+  wait_delivered("retry-buffer errors");
+
+  // A full-rate run on every VC must still reach full credit
+  $display("phase: full-rate run on every VC after the uncorrectable errors");
+  env.cfg.length_min = 1;
+  env.cfg.length_max = 1100;
+  env.cfg.gap_percent = 0;
+  for (int v = 0; v < VCS; v++) env.cfg.packets[END_A][v] = env.sb.accepted[END_A][v] + 60;
+  finish_traffic("full-rate run", start);
+
+  loss_counters(END_A, ca);
+  loss_counters(END_B, cb);
+  $display("  double-bit errors: %0d in B's RX buffer, %0d in A's TX buffer, %0d in A's retry buffer",
+           rx_done, tx_done, retry_done);
+  if (rx_done == 0 || tx_done == 0 || retry_done == 0)
+    fail("a buffer received no injected error, so the test checked nothing there");
+  check_outcomes();
+  expect_equal("end B EDAC_FAIL", cb.edac_fail, rx_done);
+  expect_equal("end A EDAC_FAIL", ca.edac_fail, tx_done + retry_done);
+  expect_equal("end A EDAC_CORRECT", ca.edac_correct, 0);
+  expect_equal("end B EDAC_CORRECT", cb.edac_correct, 0);
+  expect_equal("end B DROP_CONTINUATION", cb.drop_continuation, continuation);
+  expect_equal("end B DROP_RX_RESET", cb.drop_rx_reset, 0);
+  expect_equal("packets missing at B", env.sb.loss.total_missing(END_A), 0);
+  expect_no_link_errors("end A", ca);
+  expect_no_link_errors("end B", cb);
+  report_mismatches("uncorrectable errors");
+endtask
+
+// Damage a row as soon as it is written, before the RX side can read it
+task automatic damage_on_write(input int number, input int word, input bit sideband,
+                               input int max_cycles, output bit done);
+  int waited;
+  waited = 0;
+  done = 1'b0;
+  while (!done && waited < max_cycles) begin
+    @(posedge link_clk);
+    #1ps;
+    waited++;
+    damage_word(END_B, RAM_RX, END_A, 0, number, word, sideband, 1'b1, done);
+  end
+endtask
+
+// Wait for FCTs, then return B's credit for A on vc 0
+task automatic credit_now(output int credit);
+  run_link(2 * CHANNEL_LATENCY + 300);
+  credit = (env.link.latest_limit[END_B][0] - env.link.charged[END_A][0] + CREDIT_MODULO) %
+      CREDIT_MODULO;
+endtask
+
+// One or two packets from A on vc 0, sent while B's sink is stalled
+task automatic send_stalled(input int lengths[$], output int first_number);
+  first_number = env.sb.accepted[END_A][0];
+  foreach (lengths[i]) begin
+    env.cfg.length_min = lengths[i];
+    env.cfg.length_max = lengths[i];
+    env.cfg.packets[END_A][0] = env.sb.accepted[END_A][0] + 1;
+    while (env.sb.accepted[END_A][0] < env.cfg.packets[END_A][0]) run_link(1);
+  end
+endtask
+
+// An uncorrectable RX row read while the user stalls: the flush goes on and frees every row
+task automatic test_loss_rx_stall();
+  int number;
+  int credit;
+  int rows;
+  int lengths[$];
+  int edac_expected;
+  bit ok;
+  bit presented;
+  realtime start;
+  counters_t ca;
+  counters_t cb;
+  test_rng = new(env.cfg.seed, 32'h503);
+  bring_up();
+  env.sb.loss = new(LANES);
+  start = now();
+  clear_all_counters();
+  env.cfg.gap_percent = 0;
+  env.cfg.length_min = 4 * BEAT_BYTES;
+  env.cfg.length_max = 8 * BEAT_BYTES;
+  set_traffic(END_A, 4);
+  wait_delivered("layout packets");
+  run_link(200);
+  learn_layout(END_B, RAM_RX, END_A, 0, 3, ok);
+  if (!ok) fail("can't find the code of a delivered word in B's RX buffer RAM");
+  edac_expected = 0;
+
+  // Case 1: the first row of a three-frame packet, user stalled
+  $display("phase: double-bit error in the first row of a three-frame packet, B's sink stalled");
+  env.cfg.ready_percent = 0;
+  run_link(50);
+  lengths = '{3 * 4 * FRAME_WORDS - 6};
+  fork
+    send_stalled(lengths, number);
+    damage_on_write(env.sb.accepted[END_A][0], 0, 1'b0, 400, ok);
+  join
+  if (!ok) fail("the first row of the stalled packet was not found in B's RX buffer RAM");
+  edac_expected++;
+  env.sb.loss.corrupt[payload_tag(END_A, 0, number, 0)] = 1'b1;
+  expect_outcome("first row, user stalled", END_A, 0, number, OUTCOME_ERROR_BEAT, 0, 0);
+  rows = rows_of_bytes(lengths[0]);
+  credit_now(credit);
+  presented = rx_tvalid[END_B][0] && rx_tlast[END_B][0] && rx_tuser[END_B][0] &&
+      rx_tkeep[END_B][0] == '0;
+  $display("  with the sink stalled: credit %0d rows of %0d, error end beat %s", credit,
+           RX_REGION_ROWS - 1, pick(presented, "presented", "not presented"));
+  expect_range($sformatf("credit after flushing a stalled packet of %0d rows", rows), credit,
+               RX_REGION_ROWS - 2, RX_REGION_ROWS - 1);
+  report_mismatches("flush while the user stalls");
+  env.cfg.ready_percent = 100;
+  run_link(200);
+
+  // Case 2: a one-row packet whose only row is damaged, another packet right behind it
+  $display("phase: double-bit error in the last row of a packet, the next packet behind it");
+  env.cfg.ready_percent = 0;
+  run_link(50);
+  lengths = '{BEAT_BYTES - 1, 2 * 4 * FRAME_WORDS + 5};
+  fork
+    send_stalled(lengths, number);
+    damage_on_write(env.sb.accepted[END_A][0], 0, 1'b0, 400, ok);
+  join
+  if (!ok) fail("the row of the one-row packet was not found in B's RX buffer RAM");
+  edac_expected++;
+  env.sb.loss.corrupt[payload_tag(END_A, 0, number, 0)] = 1'b1;
+  expect_outcome("only row, user stalled", END_A, 0, number, OUTCOME_ERROR_BEAT, 0, 0);
+  expect_outcome("packet after a damaged last row", END_A, 0, number + 1, OUTCOME_INTACT,
+                 lengths[1], lengths[1]);
+  run_link(1000);
+  env.cfg.ready_percent = 100;
+  run_link(1500);
+
+  // Case 3: sidebands of the last row of one packet and the first row of the next
+  $display("phase: uncorrectable sidebands of a packet's last row and the next packet's first row");
+  env.cfg.ready_percent = 0;
+  run_link(50);
+  lengths = '{2 * BEAT_BYTES, 4 * 4 * FRAME_WORDS, 3 * BEAT_BYTES};
+  fork
+    send_stalled(lengths, number);
+    begin
+      damage_on_write(env.sb.accepted[END_A][0], LANES, 1'b1, 400, ok);
+      if (!ok) fail("the last row of the first packet was not found in B's RX buffer RAM");
+      damage_on_write(env.sb.accepted[END_A][0] + 1, 0, 1'b1, 400, ok);
+      if (!ok) fail("the first row of the second packet was not found in B's RX buffer RAM");
+    end
+  join
+  edac_expected += 2;
+  env.sb.loss.corrupt[payload_tag(END_A, 0, number, LANES)] = 1'b1;
+  env.sb.loss.corrupt[payload_tag(END_A, 0, number + 1, 0)] = 1'b1;
+  expect_outcome("sideband of a last row", END_A, 0, number, OUTCOME_ERROR_BEAT, BEAT_BYTES,
+                 BEAT_BYTES);
+  expect_outcome("sideband of the next first row", END_A, 0, number + 1, OUTCOME_ERROR_BEAT, 0, 0);
+  expect_outcome("packet after the two sidebands", END_A, 0, number + 2, OUTCOME_INTACT,
+                 lengths[2], lengths[2]);
+  run_link(1000);
+  credit_now(credit);
+  $display("  with the sink stalled: credit %0d rows of %0d", credit, RX_REGION_ROWS - 1);
+
+  // More traffic after the flushes, then every counter and outcome
+  env.cfg.ready_percent = 60;
+  env.cfg.length_min = 1;
+  env.cfg.length_max = 1100;
+  set_traffic(END_A, env.sb.accepted[END_A][0] + 40);
+  finish_traffic("rx_stall", start);
+  loss_counters(END_A, ca);
+  loss_counters(END_B, cb);
+  check_outcomes();
+  expect_equal("end B EDAC_FAIL", cb.edac_fail, edac_expected);
+  expect_equal("end B EDAC_CORRECT", cb.edac_correct, 0);
+  expect_equal("packets missing at B", env.sb.loss.total_missing(END_A), 0);
+  expect_no_link_errors("end A", ca);
+  expect_no_link_errors("end B", cb);
+  report_mismatches("uncorrectable RX rows with the user stalled");
+endtask
+
+// Reset of one domain alone: ports, first access after the reset, losses and their counts
+
+bit port_check = 1'b0;
+bit sink_restart[ENDS];
+bit sink_withdraw_ok[ENDS];
+int link_reset_seen[ENDS];
+realtime port_open_time[ENDS];
+bit port_open_wait[ENDS];
+
+for (genvar e = 0; e < ENDS; e++) begin : gen_loss_ports
+  bit user_reset_q = 1'b0;
+  always @(posedge user_clk[e]) begin
+    if (port_check) begin
+      // Ports of an end whose user domain is in reset, or whose link domain has been in reset
+      // for four user cycles (the time to see it across the crossing), must be closed
+      if (user_reset_q || link_reset_seen[e] >= 4) begin
+        if (tx_tready[e] != '0)
+          fail($sformatf("end %s: o_tx_tready %b while %s domain is in reset", end_name(e),
+                         tx_tready[e], pick(user_reset_q, "the user", "the link")));
+        if (rx_tvalid[e] != '0)
+          fail($sformatf("end %s: o_rx_tvalid %b while %s domain is in reset", end_name(e),
+                         rx_tvalid[e], pick(user_reset_q, "the user", "the link")));
+      end
+      if (user_reset_q && (bc_tx_ready[e] || bc_rx_valid[e]))
+        fail($sformatf("end %s: broadcast port open while the user domain is in reset", end_name(e)));
+      if (port_open_wait[e] && user_rst_n[e] && link_rst_n[e] && (tx_tready[e] & tx_tvalid[e]) != '0)
+      begin
+        port_open_time[e] = $realtime;
+        port_open_wait[e] = 1'b0;
+      end
+    end
+    user_reset_q = !user_rst_n[e];
+    link_reset_seen[e] = link_rst_n[e] ? 0 : link_reset_seen[e] + 1;
+  end
+
+  for (genvar v = 0; v < VCS; v++) begin : g_vc
+    // A source and sink in reset drop the packet they are in; withdrawals are allowed by reset
+    always @(negedge user_clk[e]) begin
+      if (sink_withdraw_ok[e]) gen_end[e].gen_vc[v].u_sink.held = 1'b0;
+      if (sink_restart[e]) begin
+        gen_end[e].gen_vc[v].u_sink.bytes.delete();
+        gen_end[e].gen_vc[v].u_sink.beats = 0;
+        if (gen_end[e].gen_vc[v].u_source.packet != null && gen_end[e].gen_vc[v].u_source.beat > 0)
+        begin
+          gen_end[e].gen_vc[v].u_source.packet = null;
+          gen_end[e].gen_vc[v].u_source.beat = 0;
+          gen_end[e].gen_vc[v].u_source.o_tvalid = 1'b0;
+        end
+      end
+    end
+  end
+end
+
+// Packets of one end with a frame seen on its PHY port before a time
+function automatic void mark_sent_before(input int source_end, input realtime limit,
+                                         output int count);
+  logic [31:0] tag;
+  count = 0;
+  foreach (env.link.frames[source_end][i]) begin
+    if (env.link.frames[source_end][i].bcast || env.link.frames[source_end][i].sof_time >= limit)
+      continue;
+    tag = env.link.frames[source_end][i].first_word;
+    if (tag[31] != 1'(source_end)) continue;
+    if (!env.sb.loss.lossable[source_end][int'(tag[30:28])].exists(int'(tag[27:16]))) count++;
+    env.sb.loss.mark(source_end, int'(tag[30:28]), int'(tag[27:16]));
+  end
+  if (env.link.in_frame[source_end] && !env.link.current[source_end].bcast &&
+      env.link.current[source_end].words > 0) begin
+    tag = env.link.current[source_end].first_word;
+    env.sb.loss.mark(source_end, int'(tag[30:28]), int'(tag[27:16]));
+  end
+endfunction
+
+function automatic void mark_queued(input int source_end);
+  for (int v = 0; v < VCS; v++)
+  foreach (env.sb.expected[source_end][v][i])
+  env.sb.loss.mark(source_end, v, env.sb.expected[source_end][v][i].number);
+endfunction
+
+// Packets of one end not yet sent to their end word, and VCs left with an open packet
+function automatic void sending_state(input int source_end, output int not_sent,
+                                      output int open_vcs);
+  bit complete[TB_MAX_VCS][int];
+  int last_kind[TB_MAX_VCS];
+  logic [31:0] tag;
+  foreach (last_kind[v]) last_kind[v] = 2;
+  foreach (env.link.frames[source_end][i]) begin
+    if (env.link.frames[source_end][i].bcast || env.link.frames[source_end][i].broken ||
+        env.link.frames[source_end][i].end_kind < 1)
+      continue;
+    tag = env.link.frames[source_end][i].first_word;
+    last_kind[int'(tag[30:28])] = env.link.frames[source_end][i].end_kind;
+    if (env.link.frames[source_end][i].end_kind >= 2) complete[int'(tag[30:28])][int'(tag[27:16])] = 1'b1;
+  end
+  not_sent = 0;
+  open_vcs = 0;
+  for (int v = 0; v < VCS; v++) begin
+    if (last_kind[v] == 1) open_vcs++;
+    foreach (env.sb.expected[source_end][v][i]) begin
+      if (!complete[v].exists(env.sb.expected[source_end][v][i].number)) begin
+        not_sent++;
+        env.sb.loss.mark(source_end, v, env.sb.expected[source_end][v][i].number);
+      end
+    end
+  end
+endfunction
+
+// Packets of the far end at its link restart: unacknowledged and partly sent
+function automatic void far_end_state(input int source_end, output int unacked,
+                                      output int partial, output int either);
+  bit in_unacked[TB_MAX_VCS][int];
+  bit in_partial[TB_MAX_VCS][int];
+  int last_number[TB_MAX_VCS];
+  int last_kind[TB_MAX_VCS];
+  int acked;
+  int distance;
+  int outstanding;
+  logic [31:0] tag;
+  foreach (last_kind[v]) begin
+    last_kind[v]   = 2;
+    last_number[v] = -1;
+  end
+  env.link.deliver_acks(source_end, $realtime);
+  acked = env.link.known_ack[source_end];
+  outstanding = (env.link.next_new_seq[source_end] - acked + SEQ_COUNT) % SEQ_COUNT;
+  foreach (env.link.frames[source_end][i]) begin
+    if (env.link.frames[source_end][i].bcast) continue;
+    tag = env.link.frames[source_end][i].first_word;
+    if (env.link.frames[source_end][i].words == 0) continue;
+    distance = (env.link.frames[source_end][i].seq - acked + SEQ_COUNT) % SEQ_COUNT;
+    if (distance < outstanding && i >= env.link.frames[source_end].size() - 40)
+      in_unacked[int'(tag[30:28])][int'(tag[27:16])] = 1'b1;
+    last_kind[int'(tag[30:28])] = env.link.frames[source_end][i].broken ? -1 :
+        env.link.frames[source_end][i].end_kind;
+    last_number[int'(tag[30:28])] = int'(tag[27:16]);
+  end
+  if (env.link.in_frame[source_end] && !env.link.current[source_end].bcast &&
+      env.link.current[source_end].words > 0) begin
+    tag = env.link.current[source_end].first_word;
+    last_kind[int'(tag[30:28])] = -1;
+    last_number[int'(tag[30:28])] = int'(tag[27:16]);
+  end
+  for (int v = 0; v < VCS; v++) if (last_kind[v] < 2 && last_number[v] >= 0)
+    in_partial[v][last_number[v]] = 1'b1;
+  unacked = 0;
+  partial = 0;
+  either  = 0;
+  for (int v = 0; v < VCS; v++) begin
+    foreach (in_unacked[v][n]) unacked++;
+    foreach (in_partial[v][n]) begin
+      partial++;
+      if (!in_unacked[v].exists(n)) either++;
+    end
+  end
+  either += unacked;
+endfunction
+
+// Queue an APB read so that the setup phase is seen in the first user cycle after a reset
+task automatic queue_first_access(input int end_id, input logic [11:0] address,
+                                  output apb_request_c request);
+  request = new(1'b0, address, '0);
+  env.apb_requests[end_id].push_back(request);
+endtask
+
+task automatic wait_request(input apb_request_c request, input string what);
+  realtime start;
+  start = now();
+  while (!request.done) begin
+    if (link_cycles(start, now()) > 2000) begin
+      fail($sformatf("%s: APB access not completed in 2000 link cycles", what));
+      return;
+    end
+    run_link(1);
+  end
+endtask
+
+task automatic user_edge(input int end_id);
+  if (end_id == END_A) @(posedge user_clk[END_A]);
+  else @(posedge user_clk[END_B]);
+endtask
+
+task automatic user_negedge(input int end_id);
+  if (end_id == END_A) @(negedge user_clk[END_A]);
+  else @(negedge user_clk[END_B]);
+endtask
+
+// Broadcast messages left over from a loss window count as lost there
+task automatic close_broadcast_window(output int lost[ENDS]);
+  for (int e = 0; e < ENDS; e++) env.cfg.bc_messages[e] = env.sb.bc_sent[e];
+  run_link(3000);
+  for (int e = 0; e < ENDS; e++) begin
+    lost[e] = bc_lost(e);
+    env.sb.bc_expected[e].delete();
+    env.sb.bc_skipped[e] = 0;
+  end
+endtask
+
+// Reset one domain of one end in mid-traffic and check everything the specification says
+task automatic loss_reset_case(input bit link_domain, input int reset_end, input bit mid_frame,
+                               input bit far_check);
+  int other;
+  int not_sent;
+  int open_vcs;
+  int unacked;
+  int partial;
+  int either;
+  int count;
+  int window_lost[ENDS];
+  int lost[ENDS];
+  int waited;
+  longint cycles_taken;
+  realtime start;
+  realtime asserted;
+  realtime released;
+  apb_request_c during;
+  apb_request_c first;
+  apb_request_c second;
+  counters_t c[ENDS];
+  expected_t expected[ENDS];
+  string domain;
+  other = 1 - reset_end;
+  domain = link_domain ? "link" : "user";
+  test_rng = new(env.cfg.seed, 32'h504);
+  unacked = 0;
+  partial = 0;
+  either = 0;
+  bring_up();
+  env.sb.loss = new(LANES);
+  clear_all_counters();
+  start = now();
+  env.cfg.length_min = 1;
+  env.cfg.length_max = 1100;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 80;
+  env.cfg.bc_gap_percent = 80;
+  env.cfg.bc_messages[END_A] = 1000000;
+  env.cfg.bc_messages[END_B] = 1000000;
+  set_traffic(END_A, -1);
+  set_traffic(END_B, -1);
+  port_check = 1'b1;
+
+  // A shadow value that a user-domain reset must clear
+  if (!link_domain) apb_write(reset_end, 12'h030, 32'd99);
+  run_link(2500 + test_rng.below(1500));
+  if (mid_frame) begin
+    waited = 0;
+    while (!(env.link.in_frame[reset_end] && env.link.in_frame[other] &&
+             env.link.current[reset_end].words > 2 && !env.link.current[reset_end].bcast) &&
+           waited < 5000) begin
+      run_link(1);
+      waited++;
+    end
+    if (waited >= 5000) fail("no cycle found with both ends in the middle of a frame");
+    $display("  both ends in mid-frame at link cycle %0d: %s frame %0d of vc %0d after %0d words",
+             link_cycle, end_name(reset_end), env.link.current[reset_end].seq,
+             env.link.current[reset_end].vc, env.link.current[reset_end].words);
+  end
+
+  $display("phase: %s domain reset of end %s at link cycle %0d", domain, end_name(reset_end),
+           link_cycle);
+  sink_withdraw_ok[reset_end] = 1'b1;
+  if (link_domain) begin
+    enable_checks(1'b0);
+    assert_link_reset(reset_end);
+    asserted = now();
+    run_link(2);
+
+    // What the resetting end had not sent in full, and what the far end holds open
+    sending_state(reset_end, not_sent, open_vcs);
+    $display("  end %s: %0d accepted packets not sent to their end word, %0d VCs open at end %s",
+             end_name(reset_end), not_sent, open_vcs, end_name(other));
+
+    // A link register read while the link domain is in reset completes with an error
+    queue_first_access(reset_end, REG_RETRY, during);
+    wait_request(during, "read during the link reset");
+    $display("  RETRY read during the link reset: pslverr %0d, data %08x", during.slverr,
+             during.rdata);
+    if (!during.slverr || during.rdata != 0)
+      env.mismatches.push_back($sformatf(
+                               "read of RETRY during the link reset: pslverr %0d, data %08x, expected pslverr and zero",
+                               during.slverr,
+                               during.rdata
+                               ));
+
+    // The far end loses the lanes and stops sending
+    waited = 0;
+    while (env.link.quiet_now[other] != 8'((1 << LANES) - 1) && waited < 3000) begin
+      run_link(1);
+      waited++;
+    end
+    if (waited >= 3000)
+      fail($sformatf(
+           "end %s kept sending 3000 link cycles after the far end reset", end_name(other)));
+    if (far_check) begin
+      far_end_state(other, unacked, partial, either);
+      $display(
+          "  end %s quiet after %0d link cycles, %0d packets unacknowledged and %0d partly sent (%0d in all)",
+          end_name(other), waited, unacked, partial, either);
+    end
+    mark_sent_before(other, now(), count);
+    env.link.reset(reset_end);
+    env.link.reset(other);
+
+    // Release with a read of a link register in the first user cycle after the reset
+    while (link_cycles(asserted, now()) < 150) run_link(1);
+    fork
+      begin
+        @(posedge link_clk);
+        link_rst_n[reset_end] <= 1'b1;
+      end
+      begin
+        @(posedge link_clk);
+        user_negedge(reset_end);
+        queue_first_access(reset_end, REG_LINK_STATUS, first);
+      end
+    join
+    released = now();
+    port_open_wait[reset_end] = 1'b1;
+    wait_request(first, "first read after the link reset");
+    $display("  LINK_STATUS read in the first user cycle after the link reset: pslverr %0d, data %08x",
+             first.slverr, first.rdata);
+    if (first.slverr)
+      env.mismatches.push_back(
+          "read of LINK_STATUS in the first cycle after the link reset returned pslverr");
+    wait_link_up(20000, cycles_taken);
+    $display("  link up again %0d link cycles after the reset ended", link_cycles(released, now()));
+  end else begin
+    mark_queued(reset_end);
+    sink_restart[reset_end] = 1'b1;
+    assert_user_reset(reset_end);
+    repeat (20) user_edge(reset_end);
+
+    // Release with a read of ID and of a shadow register in the first user cycle after it
+    user_negedge(reset_end);
+    queue_first_access(reset_end, REG_ID, first);
+    queue_first_access(reset_end, 12'h030, second);
+    user_edge(reset_end);
+    user_rst_n[reset_end] <= 1'b1;
+    released = now();
+    user_negedge(reset_end);
+    sink_restart[reset_end] = 1'b0;
+    port_open_wait[reset_end] = 1'b1;
+    wait_request(first, "first read after the user reset");
+    wait_request(second, "second read after the user reset");
+    $display("  reads in the first user cycles after the reset: ID %08x pslverr %0d, SLOT_CFG %0d",
+             first.rdata, first.slverr, second.rdata);
+    if (first.slverr || first.rdata != 32'h4C44_4701)
+      env.mismatches.push_back($sformatf(
+                               "ID read in the first cycle after the user reset gave %08x, pslverr %0d",
+                               first.rdata,
+                               first.slverr
+                               ));
+    if (second.rdata != 64)
+      env.mismatches.push_back($sformatf(
+                               "SLOT_CFG reads %0d after the user reset, reset value 64", second.rdata
+                               ));
+  end
+
+  // Ports open again: packets accepted from here on must all arrive
+  waited = 0;
+  while (port_open_wait[reset_end] && waited < 20000) begin
+    run_link(1);
+    waited++;
+  end
+  if (port_open_wait[reset_end])
+    fail($sformatf(
+         "end %s accepted no transmit beat within 20000 link cycles after the reset",
+         end_name(
+             reset_end
+         )
+         ));
+  $display("  first transmit beat accepted at end %s %0d link cycles after the reset ended",
+           end_name(reset_end), link_cycles(released, port_open_time[reset_end]));
+  if (!link_domain) begin
+    mark_queued(reset_end);
+    run_link(CHANNEL_LATENCY + 100);
+    mark_sent_before(other, now(), count);
+  end else begin
+    run_link(CHANNEL_LATENCY + 100);
+  end
+  sink_withdraw_ok[reset_end] = 1'b0;
+  if (link_domain) enable_checks(1'b1);
+  report_mismatches("accesses around the reset");
+
+  // Counters of the window, once every loss has been counted
+  run_link(4000);
+  close_broadcast_window(window_lost);
+  $display("  broadcast messages lost in the reset window: %0d from A, %0d from B",
+           window_lost[END_A], window_lost[END_B]);
+  loss_counters(END_A, c[END_A]);
+  loss_counters(END_B, c[END_B]);
+
+  // Traffic after the window, with broadcast on a clean slate
+  for (int e = 0; e < ENDS; e++) env.cfg.bc_messages[e] = env.sb.bc_sent[e] + 40;
+  clear_all_counters();
+  run_link(2000);
+  finish_traffic($sformatf("%s reset of %s", domain, end_name(reset_end)), start);
+  settle_broadcast(lost);
+  port_check = 1'b0;
+  for (int e = 0; e < ENDS; e++) begin
+    $display(
+        "  %s to %s: %0d packets missing, %0d ended with an error end, %0d in the window arrived intact",
+        end_name(e), end_name(1 - e), env.sb.loss.total_missing(e),
+        env.sb.loss.total_error_ended(e), env.sb.loss.intact_marked[e][0] +
+        env.sb.loss.intact_marked[e][1] + env.sb.loss.intact_marked[e][2] +
+        env.sb.loss.intact_marked[e][3]);
+    expect_equal($sformatf("broadcast messages lost after the window, %s to %s", end_name(e),
+                           end_name(1 - e)), lost[e], 0);
+  end
+
+  // Losses against their counted causes
+  if (link_domain) begin
+    expect_equal($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
+                 c[reset_end].drop_tx_reset, not_sent);
+    expect_equal($sformatf("packets of end %s missing or ended in error", end_name(reset_end)),
+                 env.sb.loss.total_missing(reset_end) + env.sb.loss.total_error_ended(reset_end),
+                 not_sent);
+    expect_equal($sformatf("end %s DROP_RX_RESET", end_name(other)), c[other].drop_rx_reset,
+                 open_vcs);
+    expect_equal($sformatf("packets of end %s ended in error", end_name(reset_end)),
+                 env.sb.loss.total_error_ended(reset_end), open_vcs);
+    expect_equal($sformatf("end %s DROP_RX_RESET", end_name(reset_end)),
+                 c[reset_end].drop_rx_reset, env.sb.loss.total_error_ended(other));
+    if (far_check)
+      expect_range($sformatf("end %s DROP_TX_RESET", end_name(other)), c[other].drop_tx_reset,
+                   either, unacked + partial);
+  end else begin
+    for (int e = 0; e < ENDS; e++) begin
+      expect_no_link_errors($sformatf("end %s", end_name(e)), c[e]);
+      expect_equal($sformatf("end %s RETRY", end_name(e)), c[e].retry, 0);
+      expect_equal($sformatf("end %s CRC16_ERR", end_name(e)), c[e].crc16, 0);
+      expect_equal($sformatf("end %s EDAC_FAIL", end_name(e)), c[e].edac_fail, 0);
+    end
+  end
+  report_mismatches("losses and their counts");
+  expected[END_A] = clean_expectation();
+  expected[END_B] = clean_expectation();
+  check_both(expected[END_A], expected[END_B]);
+endtask
+
+task automatic test_loss_link_reset();
+  int reset_end;
+  if (!$value$plusargs("RESET_END=%d", reset_end)) reset_end = END_A;
+  loss_reset_case(1'b1, reset_end, 1'b0, 1'b0);
+endtask
+
+task automatic test_loss_user_reset();
+  int reset_end;
+  if (!$value$plusargs("RESET_END=%d", reset_end)) reset_end = END_A;
+  loss_reset_case(1'b0, reset_end, 1'b0, 1'b0);
+endtask
+
+// The far end resets its link domain while both ends are in mid-frame
+task automatic test_loss_far_reset();
+  loss_reset_case(1'b1, END_A, 1'b1, 1'b1);
+endtask
