@@ -37,8 +37,9 @@ row whose test has not been written yet says so.
        that are not stored count as freed at once, and a replay keeps the
        original row count (row 21).
      - retry unit tests (uncorrectable transmit-buffer and retry-buffer rows,
-       credit checked); the full-rate run to full credit at the top level is
-       not yet covered
+       credit checked) and top_loss_edac_fail_l1 and top_loss_edac_fail_l4
+       (uncorrectable rows in all three buffers, then a full-rate run on every
+       VC that must reach full credit)
    * - 3
      - A reset of one clock domain moves a crossing pointer. The user domain
        of one end resets, its read pointer jumps to zero and the far end is
@@ -47,8 +48,11 @@ row whose test has not been written yet says so.
      - A reset never moves a crossing pointer by itself. Both sides re-base
        through a handshake with the ports closed, and the discarded rows are
        added to the freed count.
-     - vc_tx and vc_rx unit tests (each domain reset alone in mid-traffic);
-       the top-level reset tests are not yet covered
+     - vc_tx and vc_rx unit tests (each domain reset alone in mid-traffic),
+       and top_loss_link_reset_a_l1, top_loss_link_reset_b_l4,
+       top_loss_user_reset_a_l4 and top_loss_user_reset_b_l1 (each domain
+       alone at either end in mid-traffic, ports checked closed, an access in
+       the first cycle after, credit and delivery checked)
    * - 4
      - A one-bit NACK identifier aliases. Recovery 1 is acted on, recovery 2
        (started by a lane error on an idle word) is ignored as out of window,
@@ -177,15 +181,18 @@ row whose test has not been written yet says so.
      - high
      - At a link reset the freed count restarts at minus the rows still held,
        error-end rows included.
-     - vc_rx unit tests (credit re-based with rows held at a link reset); the
-       far-end reset at the top level is not yet covered
+     - vc_rx unit tests (credit re-based with rows held at a link reset) and
+       top_loss_far_reset_l1 and top_loss_far_reset_l4 (every FCT checked
+       against the rows held after the far end's reset)
    * - 19
      - After a user-domain reset, the tail of a packet emptied from the
        receive buffer is delivered as a good packet.
      - high
      - A VC emptied in mid-packet discards continuation frames until a frame
        with the first bit, as after an EEP, and counts them.
-     - not yet covered (user-domain reset during a four-frame packet)
+     - top_loss_user_reset_a_l4 and top_loss_user_reset_b_l1 (user-domain
+       reset with packets of up to 1,100 bytes, several frames each, in
+       flight)
    * - 20
      - No CRC protects the K character that tells EOF, EOP and EEP apart, so
        a two-bit error can turn EEP into EOP undetected.
@@ -258,14 +265,16 @@ row whose test has not been written yet says so.
      - The packet toggle bit is kept in the codeword of every word of a row
        as well as in the sideband, and the flush takes a correctable copy.
      - vc_rx unit tests (sidebands of the last row of a packet and the first
-       row of the next made uncorrectable with the user stalled)
+       row of the next made uncorrectable with the user stalled), and at the
+       top level top_loss_rx_sideband_l1 and top_loss_rx_sideband_l4
    * - 28
      - Packets sent but not acknowledged when the far end resets are lost
        without a count.
      - medium
      - They are counted in DROP_TX_RESET.
-     - retry unit tests; the far-end reset at the top level (see the
-       verification plan)
+     - retry unit tests, and top_loss_far_reset_l1 and top_loss_far_reset_l4
+       (DROP_TX_RESET compared with the packets left unfinished, a far-end
+       reset in mid-frame)
    * - 29
      - The broadcast FIFOs are emptied only when both domains are reset, and
        resets that overlap by less than a few cycles are not supported.
@@ -274,7 +283,9 @@ row whose test has not been written yet says so.
        handshake, with both ports closed until it is done, as for the VC
        buffers.
      - bcast unit tests (each domain reset alone in mid-traffic, with an
-       access in the first cycle after the reset)
+       access in the first cycle after the reset), and at the top level
+       top_loss_bcast_user_reset_a_l1, top_loss_bcast_user_reset_b_l4,
+       top_loss_bcast_link_reset_a_l4 and top_loss_bcast_link_reset_b_l1
    * - 30
      - A lane-set commit that arrives while a manual request is pending is
        dropped, so a user's change can vanish.

@@ -109,6 +109,15 @@ source and a sink in a user-domain reset drop the packet they are in, and a
 sink accepts a withdrawn beat while its end is in reset and for 140 link cycles
 after the ports reopen.
 
+A reset of one end's link domain leaves the far end with packets that the
+specification counts in DROP_TX_RESET. The test takes them from the far end's
+words on the line when its lanes go quiet: packets with a frame on the line and
+no acknowledged end frame, counted once each. A packet whose rows were taken
+for sending but never reached the line can't be seen at the port. The test
+therefore allows up to 16 further packets per VC after the last one on the
+line to be lost, and every one of them that is lost must be counted, so the
+expected DROP_TX_RESET is the first number plus those losses.
+
 Errors in the buffers
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -270,6 +279,67 @@ Tests
      - ID, BUILD, every reset value in the register table, read back of every
        shadow register, unmapped addresses, IRQ_STATUS clear, an unchanged
        commit completing as done
+   * - ``loss_edac_correct``
+     - LANES 1 and 4
+     - A to B on VC 0 and 1 with B's sink stalled until both buffers are
+       full, single-bit errors in data and sideband codes of stored rows in
+       B's RX buffer and A's TX buffer, three rounds, then single-bit errors
+       in the retry-buffer row of frames damaged on the line before their
+       replay
+     - every packet intact, EDAC_CORRECT at each end equal to the rows
+       damaged there, EDAC_FAIL zero, credit fully returned
+   * - ``loss_edac_fail``
+     - LANES 1 and 4
+     - as ``loss_edac_correct`` with double-bit errors: a middle row and a
+       last row in the RX buffer, a row of a packet not yet sent in the TX
+       buffer, the first row of a replayed frame in the retry buffer, then a
+       full-rate run on every VC
+     - each damaged packet ends as the specification says (error end beat in
+       place of the RX row, ``tuser`` right after the TX row, ``tuser`` at
+       the end of the replayed frame), EDAC_FAIL at each end equal to the rows
+       damaged there, DROP_CONTINUATION at B equal to the frames left in the
+       packets cut by an EEP replay, no packet missing, credit fully returned
+   * - ``loss_rx_stall``
+     - LANES 1 and 4
+     - B's sink stalled: a double-bit error in the first row of a three-frame
+       packet as soon as it is written, then in the only row of a one-row
+       packet with a long packet behind it; with ``+SIDEBAND`` instead
+       uncorrectable sidebands in the last row of one packet and the first
+       row of the next
+     - all rows of the damaged packet freed while the sink stalls (credit
+       within one row of the region), error end beats in place of the damaged
+       rows, the packet after them intact, EDAC_FAIL equal to the damaged rows
+   * - ``loss_link_reset``
+     - LANES 1 and 4
+     - traffic both ways on every VC, the link domain of one end
+       (``+RESET_END``) reset for 150 link cycles, a read of RETRY during the
+       reset and of LINK_STATUS in the first user cycle after it;
+       ``+LOCAL_DROPS`` adds the resetting end's own drop counters and
+       ``+BROADCAST`` adds broadcast traffic
+     - AXI ports closed during the reset, pslverr and zero for the read
+       during it, no pslverr after it, every packet that the resetting end
+       had sent to its end word delivered, the rest missing or ended in
+       error and equal in number to its DROP_TX_RESET, error ends at the far
+       end equal to its DROP_RX_RESET and to the VCs it held open, the far
+       end's DROP_TX_RESET equal to its packets left unfinished (below),
+       packets accepted after the link is back delivered exactly once in
+       order, full credit and clean counters after the window
+   * - ``loss_far_reset``
+     - LANES 1 and 4
+     - as ``loss_link_reset`` at end A, started while both ends are in the
+       middle of a data frame
+     - as ``loss_link_reset``
+   * - ``loss_user_reset``
+     - LANES 1 and 4
+     - traffic both ways, the user domain of one end reset for 20 user
+       cycles, reads of ID and of a shadow register in the first user cycle
+       after it; ``+BROADCAST`` adds broadcast traffic and checks the
+       broadcast port
+     - AXI ports (and the broadcast port with ``+BROADCAST``) closed during
+       the reset, ID and the shadow register's reset value read back, no
+       lane disconnect, retry or CRC error, packets accepted after the ports
+       reopen and packets of the far end first sent after that delivered,
+       full credit and clean counters after the window
 
 Measuring the targets
 ---------------------
@@ -294,15 +364,32 @@ cycles).
 Corner cases
 ------------
 
+The corner cases that the requirements name are each covered by a test of the
+list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case of the requirements
+     - Test
+   * - an error burst that hits the NACK itself
+     - ``top_nack_hit_l1``, also with the first repeat lost
+   * - a lane failing during a lane-set change
+     - ``top_mlane_fail_change_l4``
+   * - sequence wrap with the retry buffer full
+     - ``top_seq_wrap_l1``
+   * - a far-end reset mid-frame
+     - ``top_loss_far_reset_l1``, ``top_loss_far_reset_l4``
+   * - an uncorrectable EDAC error in a receive buffer while the user stalls
+     - ``top_loss_rx_stall_l1``, ``top_loss_rx_stall_l4``
+
+Other cases are covered as follows.
+
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Covered by
-   * - an error burst that hits the NACK itself
-     - ``nack_hit``, also with the first repeat lost
-   * - sequence wrap with the retry buffer full
-     - ``seq_wrap``
    * - every length mod 4 and mod ``4 * LANES``, frame-size boundaries
      - ``lengths``
    * - ``tkeep`` zero on a one-byte last beat, random ``tkeep`` elsewhere
@@ -315,12 +402,14 @@ Corner cases
      - ``reinit``
    * - standby start
      - ``standby``, see the note below
-   * - a lane failing during a lane-set change
-     - not covered yet
-   * - a far-end reset mid-frame, and each reset alone under traffic
-     - not covered yet
-   * - an uncorrectable EDAC error in a receive buffer while the user stalls
-     - not covered yet (needs a fault hook in the buffer RAM)
+   * - each reset of one domain alone under traffic, at either end, with an
+       access in the first cycle after it
+     - ``loss_link_reset``, ``loss_user_reset``
+   * - correctable and uncorrectable errors in every buffer, and credit after
+       many of them
+     - ``loss_edac_correct``, ``loss_edac_fail``
+   * - a lane reinitialization under traffic at LANES=4
+     - ``reinit`` (``top_loss_lane_reinit_l4``)
    * - hot-spare takeover, cold-spare promotion, one-way lanes
      - not covered yet
    * - babbling isolation, reservations, time slots
@@ -338,6 +427,21 @@ when the link does not come up.
 
 Limits of the testbench
 -----------------------
+* The loss tests allow, and do not count, losses that the specification
+  leaves open: complete packets in the receive buffer of an end whose own
+  link domain is reset ("both buffers are emptied", with no counter named),
+  and packets in the transmit and receive buffers of an end whose user domain
+  is reset, for which no counter is named either.
+* After a link-domain reset the AXI ports are checked closed only from the
+  fourth user clock edge, and the sinks accept withdrawn beats from the reset
+  until 140 link cycles after the ports open. The specification gives no
+  latency for either.
+* The sideband code is taken to be the bits of a row outside the word codes,
+  starting right below or right above them, and it is checked only to be a
+  valid codeword.
+* A row damaged as soon as it is written is found by copying the RAM model
+  once per link cycle, so a design that reads a row less than one link cycle
+  after writing it would read it undamaged.
 
 * Credit and ACK arrival are modelled at the earliest possible cycle, so a
   transmitter that runs ahead of a limit it has not yet received is not

@@ -182,6 +182,7 @@ package ldg_tb_pkg;
     int intact_marked[ENDS][TB_MAX_VCS];
     int outcome_kind[ENDS][TB_MAX_VCS][int];
     int outcome_bytes[ENDS][TB_MAX_VCS][int];
+    bit missing_set[ENDS][TB_MAX_VCS][int];
     string lost_names[$];
 
     function new(input int lanes);
@@ -253,6 +254,7 @@ package ldg_tb_pkg;
           return 1'b0;
         end
         missing[source_end][vc]++;
+        missing_set[source_end][vc][packet.number] = 1'b1;
         lost_names.push_back(packet.name());
       end
       packet = queue.pop_front();

@@ -102,7 +102,8 @@ models (`make model`, outside CI) are described in [doc/model.rst](doc/model.rst
 | payload rate, takeover and stall targets not measured | the top-level tests of one backlogged VC, hot-spare takeover and live lane-set changes are not written yet |
 | lane-set changes, hot and cold spares and one-way lanes tested only in the unit test | the LSET handshake and failure handling pass `laneset_*`, but no top-level test changes the lane set or fails a lane beside a spare |
 | scheduler reservations, time slots, babbling isolation and broadcast babbling tested only in the unit test | no top-level QoS test yet |
-| resets of one clock domain alone tested only in the VC buffer unit tests | the top-level reset tests, the far-end reset in mid-frame and EDAC faults at the top level are not written yet |
+| `top_loss_link_drops_a_l4` fails (listed as xfail) | after a reset of an end's own link domain, its DROP_TX_RESET and DROP_RX_RESET read 1 and 0 where it dropped about ten transmit packets and ended one receive packet in error; the losses themselves are as specified |
+| losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
 | `top_bursts_l4_s23` and `top_bursts_l4_s24` fail (listed as xfail) | at LANES=4, RX_ERROR differs from the testbench reference by one after a 2-word burst on one lane; not yet known whether the design or the reference is wrong |
 | `mlane_l4_align16` fails (listed as xfail) | with ALIGN_INTERVAL below 33 a lane joining a running set can lock onto the wrong ALIGN pair. The specification requires 40 or more, but the register does not enforce it |
 | the scheduler makes no pick in the cycle after a take | back-to-back one-row frames go out at most every other cycle |
@@ -111,9 +112,8 @@ models (`make model`, outside CI) are described in [doc/model.rst](doc/model.rst
 | a lane-set commit that arrives while a manual request is pending is dropped | management waits for every answer, so this needs a user-domain reset in the middle of a commit |
 | promoting a cold spare or turning a lane to receive takes two commits | the first makes it a hot spare with both directions |
 | recovery time on a degraded link (one active lane of four) not measured | frames are limited to 32 words per active lane, but no test fails lanes at the top level yet |
-| a user-domain reset during a multi-frame packet is not tested | the receive side discards the rest of such a packet until a first frame, but no test drives it yet |
 | the retry window is about one round trip at LANES=8, not two | the retry buffer is fixed at 16 frames; the effect on throughput is not measured yet |
-| an uncorrectable sideband during a receive-buffer flush can take the next packet's first row | the flush cannot tell which packet such a row belongs to; not tested |
+| `top_loss_rx_sideband_l1` and `top_loss_rx_sideband_l4` fail (listed as xfail) | with uncorrectable sidebands in the last row of a packet and the first row of the next, the flush takes the next packet's first row and the rest of that packet is delivered as a good packet |
 | the broadcast FIFOs are emptied only when both domains are reset | a reset of one domain alone keeps their contents, and resets that overlap by less than a few cycles are not supported |
 | coverage, formal proofs, timing after `make synth`, and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
 | `make lint test elab mutants` takes about 25 minutes on 8 cores, above the ten-minute aim | the two top-level builds take 5 to 9 minutes each because Verilator compiles the test program as one large coroutine, and there are 68 unit-test builds |
