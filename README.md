@@ -103,6 +103,9 @@ models (`make model`, outside CI) are described in [doc/model.rst](doc/model.rst
 | lane-set changes, hot and cold spares and one-way lanes tested only in the unit test | the LSET handshake and failure handling pass `laneset_*`, but no top-level test changes the lane set or fails a lane beside a spare |
 | scheduler reservations, time slots, babbling isolation and broadcast babbling tested only in the unit test | no top-level QoS test yet |
 | `top_loss_link_drops_a_l4` fails (listed as xfail) | after a reset of an end's own link domain, its DROP_TX_RESET and DROP_RX_RESET read 1 and 0 where it dropped about ten transmit packets and ended one receive packet in error; the losses themselves are as specified |
+| `top_loss_link_reset_b_l4`, `top_loss_far_reset_l4`, `top_loss_bcast_link_reset_a_l4` and `top_loss_user_reset_b_l1` fail (listed as xfail) | a far-end DROP_TX_RESET or DROP_RX_RESET one below the testbench's count, a missing packet that had been sent in full, and a 1-byte packet after a user-domain reset; not yet traced to the design or the testbench |
+| `top_loss_bcast_user_reset_a_l1` and `top_loss_bcast_user_reset_b_l4` fail (listed as xfail) | the broadcast port shows ready and valid in the first cycle of a user-domain reset |
+| the loss model matches a delivered packet of fewer than 4 bytes to the head of its queue | it has no complete tag to name it, so after lost packets it can be compared with the wrong one |
 | losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
 | `top_bursts_l4_s23` and `top_bursts_l4_s24` fail (listed as xfail) | at LANES=4, RX_ERROR differs from the testbench reference by one after a 2-word burst on one lane; not yet known whether the design or the reference is wrong |
 | `mlane_l4_align16` fails (listed as xfail) | with ALIGN_INTERVAL below 33 a lane joining a running set can lock onto the wrong ALIGN pair. The specification requires 40 or more, but the register does not enforce it |
