@@ -598,6 +598,7 @@ module ldg_tb_top
   `include "ldg_tb_test_lane.svh"
   `include "ldg_tb_test_regs.svh"
   `include "ldg_tb_test_mlane.svh"
+  `include "ldg_tb_test_loss.svh"
 
   // Select and run the test
   initial begin
@@ -646,6 +647,12 @@ module ldg_tb_top
       "mlane_lset_damage": test_mlane_lset_damage();
       "mlane_fail_in_change": test_mlane_fail_in_change();
       "mlane_manual_both": test_mlane_manual_both();
+      "loss_edac_correct": test_loss_edac_correct();
+      "loss_edac_fail": test_loss_edac_fail();
+      "loss_rx_stall": test_loss_rx_stall();
+      "loss_link_reset": test_loss_link_reset();
+      "loss_user_reset": test_loss_user_reset();
+      "loss_far_reset": test_loss_far_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (!failed) $display("TEST PASSED");
