@@ -32,6 +32,9 @@ for any configuration with ``-G``.
    * - ``ldg_tb_pkg.sv``
      - stimulus knobs, payload tags, the delivery scoreboard and the link-word
        model
+   * - ``ldg_tb_qos_pkg.sv``
+     - reference buckets of the scheduler, delivery gaps and expected shares
+       for the QoS tests
    * - ``ldg_tb_axi_source.sv``, ``ldg_tb_axi_sink.sv``
      - AXI4-Stream packet source and checking sink for one VC
    * - ``ldg_tb_bcast.sv``
@@ -231,6 +234,64 @@ Tests
      - ID, BUILD, every reset value in the register table, read back of every
        shadow register, unmapped addresses, IRQ_STATUS clear, an unchanged
        commit completing as done
+   * - ``qos_throughput``
+     - LANES 4
+     - VC 0 of A backlogged with 256-byte packets, then VC 0 both ways, then
+       one-row packets, 1-byte packets, and every VC both ways with 1 to 16
+       bytes beside broadcast messages offered back to back at both ends
+     - payload rate one way and both ways against 90% of the line rate, new
+       frames per link cycle of one-row and one-word frames printed, every
+       counter zero (clock correction causes no lane error and no retry)
+   * - ``qos_babble``
+     - LANES 1, 4 and 8
+     - per VC by its number modulo 4: a backlogged babbler (reservation 16,
+       threshold 512 words), a backlogged VC with detection off, and two VCs
+       fed at half their reservations. Broadcast from A backlogged with
+       reservation 1 and threshold 30 words. The babbler's flag is later
+       cleared at A.
+     - the isolation rule at every new frame of an isolated channel (see
+       below), ISOLATION and BABBLE equal to the reference buckets, no other
+       VC isolated
+   * - ``qos_live``
+     - LANES 4
+     - every VC backlogged both ways with 256-byte packets. Reservations and
+       priorities changed and restored, the top lane retired to hot spare and
+       brought back, then lane 0 likewise, each commit at both ends.
+     - longest delivery gap of every VC in each change window against 156 link
+       cycles, lane maps in LINK_STATUS at both ends
+   * - ``qos_shares``
+     - LANES 4
+     - every VC of A backlogged, reservations in proportion to the VC number
+       plus one and summing to 7/8 of the link, priority by VC number. Then
+       time slots, then the top two lanes lost one by one in both directions.
+     - payload rate of each VC against the reference share within 0.05 words
+       per cycle plus 5%, the top VC's frames inside its 16 slots of each
+       rotation, no frame from a VC with an empty slot mask, LANE_DISCONNECT
+       of the lost lanes
+   * - ``qos_reconfig``
+     - LANES 1 and 4, and the VCS and depth sweep
+     - random commits at random ends while traffic runs both ways: priorities,
+       reservations, thresholds, slot masks, slot period, broadcast
+       reservation and threshold, error threshold, and lane roles at both ends
+       with at least the lanes that a full frame needs
+     - every commit done, lane maps in force at both ends, every counter zero
+       except BABBLE, which is printed
+   * - ``qos_bcast``
+     - LANES 4
+     - data on every VC both ways, 300 broadcast messages each way offered
+       back to back, with the receivers ready in every cycle, then in 3% of
+       cycles, then in every cycle again
+     - losses equal to BCAST_DROP, overflow reached at both ends, transmit
+       backpressure seen at both broadcast ports
+   * - ``qos_stats``
+     - LANES 4
+     - a 2-word burst and a silent byte in payload words from A, silent bytes
+       in an ACK and an FCT from B, broadcast receive overflow, a reservation
+       of 8 for VC 0 of A, then a loss of lock on lane 0
+     - RX_ERROR equal to the reference, RETRY 2 or 3 at A and 0 at B,
+       CRC16_ERR 1 at B, CRC8_ERR 2 at A, BCAST_DROP equal to the losses,
+       BABBLE 1 at A, every counter zero after a write clears it, then
+       LANE_DISCONNECT 1 at both ends
 
 Measuring the targets
 ---------------------
@@ -251,6 +312,28 @@ Reinitialization time is measured from the loss of lock at the receiving port
 to the first LANE_STATE read that shows the lane ACTIVE again. LANE_STATE is
 polled over APB, so the figure includes up to one poll interval (about 10 link
 cycles).
+
+The stall of a live change is the longest time between two delivered beats
+of a VC at its RX AXI port, in link cycles, while every VC is backlogged. Each
+change window opens 500 cycles before the first commit and closes 4,000
+cycles after the last one, and the same gap is first measured over 4,000
+cycles without a change, so that you can tell the change from the traffic.
+The test fails when a change window holds a gap above 156 link cycles.
+
+The payload rate is the bytes delivered at the RX AXI ports over 20,000 link
+cycles after 3,000 cycles of warm-up, against ``4 * LANES`` bytes per link
+cycle.
+
+The isolation rule is checked at the transmit PHY port by a reference bucket
+per channel and end. It gains ``RESERVATION * LANES`` every link cycle and
+loses 256 per payload word at each new frame's END, and a channel is isolated
+when it falls below ``-256 * THRESHOLD``. At every new frame of an isolated
+channel it checks that the bucket held a full frame (``FRAME_WORDS``, or 3
+words for broadcast) at the SOF, and that the payload words of new frames
+since the isolation are within the reservation over that time plus the
+allowance of ``14 * LANES + 32`` words for frames started at the isolation.
+The reference sees each frame a few cycles after the transmitter starts it,
+so both checks allow the reservation of ``FRAME_ROWS + 24`` cycles more.
 
 Corner cases
 ------------
@@ -285,10 +368,10 @@ Corner cases
    * - hot-spare takeover, cold-spare promotion, one-way lanes
      - not covered yet
    * - babbling isolation, reservations, time slots
-     - not covered yet
+     - ``qos_babble``, ``qos_shares``
    * - broadcast receive FIFO overflow
-     - counted when it happens (``clean`` compares losses with BCAST_DROP),
-       not forced
+     - ``qos_bcast`` and ``qos_stats`` force it, and ``clean`` compares losses
+       with BCAST_DROP
 
 The specification defines the standby bit only for a lane leaving reset or
 OFF, and after a link reset the link side uses the register reset values until

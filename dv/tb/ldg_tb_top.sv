@@ -596,6 +596,9 @@ module ldg_tb_top
   `include "ldg_tb_test_lane.svh"
   `include "ldg_tb_test_regs.svh"
 
+  // QoS tests
+  `include "ldg_tb_test_qos.svh"
+
   // Select and run the test
   initial begin
     string test_name;
@@ -634,6 +637,16 @@ module ldg_tb_top
       "recovery_time": test_recovery_time();
       "apb_smoke": test_apb_smoke();
       "credit_stall": test_credit_stall();
+
+      // QoS tests
+      "qos_throughput": test_qos_throughput();
+      "qos_babble": test_qos_babble();
+      "qos_live": test_qos_live();
+      "qos_shares": test_qos_shares();
+      "qos_reconfig": test_qos_reconfig();
+      "qos_bcast": test_qos_bcast();
+      "qos_stats": test_qos_stats();
+
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (!failed) $display("TEST PASSED");

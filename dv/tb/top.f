@@ -4,6 +4,7 @@ dv/tb/ldg_tb_8b10b_pkg.sv
 dv/tb/ldg_tb_phy_channel.sv
 dv/tb/ldg_tb_link_channel.sv
 dv/tb/ldg_tb_pkg.sv
+dv/tb/ldg_tb_qos_pkg.sv
 dv/tb/ldg_tb_axi_source.sv
 dv/tb/ldg_tb_axi_sink.sv
 dv/tb/ldg_tb_bcast.sv
