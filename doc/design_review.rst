@@ -94,14 +94,16 @@ row whose test has not been written yet says so.
        one, deskew releases on the last word of the pair, and only a pair
        missing entirely is a lane error.
      - lane and mlane unit tests (dropped and repeated ALIGN words give no
-       error); the throughput run with clock correction is not yet covered
+       error); top_qos_throughput_l4 (the throughput run with clock
+       correction, no lane error and no retry counted)
    * - 9
      - An FCT on every freed row takes about a quarter of each direction with
        both directions backlogged.
      - medium
      - FCT for a VC only when its limit has moved by a full frame of rows, or
        once per FCT_REFRESH, and ACK at most once per ACK_GAP.
-     - not yet covered (throughput with both directions backlogged)
+     - top_qos_throughput_both_l4 (both directions backlogged), which
+       measures 87.8% against 90% and is a known issue
    * - 10
      - The end word and LSET can't hold their fields with a CRC-8 in every
        control word.

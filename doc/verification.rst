@@ -239,11 +239,12 @@ Tests
      - VC 0 of A backlogged with 256-byte packets, then VC 0 both ways, then
        one-row packets, 1-byte packets, and every VC both ways with 1 to 16
        bytes beside broadcast messages offered back to back at both ends
-     - payload rate one way and both ways against 90% of the line rate, new
-       frames per link cycle of one-row and one-word frames printed, every
-       counter zero (clock correction causes no lane error and no retry)
+     - payload rate one way against 90% of the line rate, and both ways too
+       with ``+BOTH_WAYS``, new frames per link cycle of one-row and one-word
+       frames printed, every counter zero (clock correction causes no lane
+       error and no retry)
    * - ``qos_babble``
-     - LANES 1, 4 and 8
+     - LANES 4
      - per VC by its number modulo 4: a backlogged babbler (reservation 16,
        threshold 512 words), a backlogged VC with detection off, and two VCs
        fed at half their reservations. Broadcast from A backlogged with
@@ -269,7 +270,7 @@ Tests
        rotation, no frame from a VC with an empty slot mask, LANE_DISCONNECT
        of the lost lanes
    * - ``qos_reconfig``
-     - LANES 1 and 4, and the VCS and depth sweep
+     - LANES 4, and LANES 2 with VCS 1 and the smallest buffers
      - random commits at random ends while traffic runs both ways: priorities,
        reservations, thresholds, slot masks, slot period, broadcast
        reservation and threshold, error threshold, and lane roles at both ends

@@ -201,8 +201,12 @@ task automatic qos_rate_window(input string what, input int warmup, input int wi
   longint bytes_before[ENDS];
   int frames_before[ENDS];
   int messages_before[ENDS];
+  int acks_before[ENDS];
+  int fcts_before[ENDS];
   run_link(warmup);
   for (int e = 0; e < ENDS; e++) begin
+    acks_before[e] = env.link.acks[e];
+    fcts_before[e] = env.link.fcts[e];
     bytes_before[e] = env.sb.bytes_delivered[e];
     frames_before[e] = qos.new_frames[e];
     messages_before[e] = env.sb.bc_delivered[e];
@@ -217,8 +221,9 @@ task automatic qos_rate_window(input string what, input int warmup, input int wi
     frames[e] = real'(qos.new_frames[e] - frames_before[e]) / real'(4 * (window / 4));
     messages[e] = 1000.0 * real'(env.sb.bc_delivered[e] - messages_before[e]) /
         real'(4 * (window / 4));
-    $display("  %s, %s to %s: payload %0.2f%% of the line rate, %0.3f new frames per link cycle, %0.1f broadcast messages per 1000 cycles",
-             what, end_name(e), end_name(1 - e), rate[e], frames[e], messages[e]);
+    $display("  %s, %s to %s: payload %0.2f%% of the line rate, %0.3f new frames per link cycle, %0.1f broadcast messages per 1000 cycles, %0d ACK and %0d FCT words sent by %s",
+             what, end_name(e), end_name(1 - e), rate[e], frames[e], messages[e],
+             env.link.acks[e] - acks_before[e], env.link.fcts[e] - fcts_before[e], end_name(e));
   end
 endtask
 
