@@ -84,7 +84,10 @@ row whose test has not been written yet says so.
        VC far past it is babbling even on an idle link. A threshold of zero
        turns detection off, and the throughput test configures the VC for its
        load.
-     - sched unit tests (isolation past the reservation, none within it)
+     - sched unit tests (isolation past the reservation, none within it);
+       top_qos_babble_l4 checks the isolation rule at every new frame at the
+       top level and is a known issue (an isolated VC starts frames with too
+       small a balance)
    * - 8
      - Clock correction in the PHY is counted as a lane error. Each ALIGN word
        dropped by the elastic buffer forces a NACK and a replay, and payload
