@@ -89,7 +89,10 @@ row whose test has not been written yet says so.
        VC far past it is babbling even on an idle link. A threshold of zero
        turns detection off, and the throughput test configures the VC for its
        load.
-     - sched unit tests (isolation past the reservation, none within it)
+     - sched unit tests (isolation past the reservation, none within it);
+       top_qos_babble_l4 checks the isolation rule at every new frame at the
+       top level and is a known issue (an isolated VC starts frames with too
+       small a balance)
    * - 8
      - Clock correction in the PHY is counted as a lane error. Each ALIGN word
        dropped by the elastic buffer forces a NACK and a replay, and payload
@@ -99,14 +102,16 @@ row whose test has not been written yet says so.
        one, deskew releases on the last word of the pair, and only a pair
        missing entirely is a lane error.
      - lane and mlane unit tests (dropped and repeated ALIGN words give no
-       error); the throughput run with clock correction is not yet covered
+       error); top_qos_throughput_l4 (the throughput run with clock
+       correction, no lane error and no retry counted)
    * - 9
      - An FCT on every freed row takes about a quarter of each direction with
        both directions backlogged.
      - medium
      - FCT for a VC only when its limit has moved by a full frame of rows, or
        once per FCT_REFRESH, and ACK at most once per ACK_GAP.
-     - not yet covered (throughput with both directions backlogged)
+     - top_qos_throughput_both_l4 (both directions backlogged), which
+       measures 87.8% against 90% and is a known issue
    * - 10
      - The end word and LSET can't hold their fields with a CRC-8 in every
        control word.

@@ -599,6 +599,7 @@ module ldg_tb_top
   `include "ldg_tb_test_regs.svh"
   `include "ldg_tb_test_mlane.svh"
   `include "ldg_tb_test_loss.svh"
+  `include "ldg_tb_test_qos.svh"
 
   // Select and run the test
   initial begin
@@ -653,6 +654,14 @@ module ldg_tb_top
       "loss_link_reset": test_loss_link_reset();
       "loss_user_reset": test_loss_user_reset();
       "loss_far_reset": test_loss_far_reset();
+      "qos_throughput": test_qos_throughput();
+      "qos_babble": test_qos_babble();
+      "qos_live": test_qos_live();
+      "qos_shares": test_qos_shares();
+      "qos_reconfig": test_qos_reconfig();
+      "qos_bcast": test_qos_bcast();
+      "qos_stats": test_qos_stats();
+
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (!failed) $display("TEST PASSED");
