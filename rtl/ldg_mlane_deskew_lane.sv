@@ -28,7 +28,7 @@ module ldg_mlane_deskew_lane
 
     // Oldest mark not yet read
     output logic o_mark_pending,
-    output logic [TIME_BITS-1:0] o_mark_time,
+    output logic [TIME_BITS-1:0] o_mark_age,
     output logic o_mark_good,
     output logic [LANES-1:0] o_mark_map,
     output logic [3:0] o_mark_tag,
@@ -50,7 +50,6 @@ module ldg_mlane_deskew_lane
 
   typedef struct packed {
     logic [PTR_BITS:0] position;
-    logic [TIME_BITS-1:0] time_stamp;
     logic good;
     logic [LANES-1:0] map;
     logic [3:0] tag;
@@ -78,6 +77,10 @@ module ldg_mlane_deskew_lane
   logic fifo_full;
   logic marks_full;
   logic pop_mark;
+  logic [MARK_PTR_BITS-1:0] mark_rd_ptr_nxt;
+  logic [MARK_PTR_BITS:0] marks_left;
+  logic [TIME_BITS-1:0] mark_times[MARK_DEPTH];
+  logic [TIME_BITS-1:0] mark_age_r;
   entry_t head;
   mark_t mark_head;
   mark_t mark_new;
@@ -103,7 +106,6 @@ module ldg_mlane_deskew_lane
   assign entry_new.word = i_word;
 
   assign mark_new.position = wr_ptr_r;
-  assign mark_new.time_stamp = i_now;
   assign mark_new.good = run_good_r;
   assign mark_new.map = run_map_r;
   assign mark_new.tag = run_tag_r;
@@ -140,6 +142,7 @@ module ldg_mlane_deskew_lane
     end
     if (write && write_mark) begin
       marks[mark_wr_ptr_r] <= mark_new;
+      mark_times[mark_wr_ptr_r] <= i_now;
     end
   end
 
@@ -172,6 +175,20 @@ module ldg_mlane_deskew_lane
     end
   end
 
+  // Age the next oldest mark a cycle ahead, so the release logic starts from a flop
+  assign mark_rd_ptr_nxt = mark_rd_ptr_r + MARK_PTR_BITS'(pop_mark);
+  assign marks_left = mark_count_r - (MARK_PTR_BITS + 1)'(pop_mark);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      mark_age_r <= '0;
+    end else if (marks_left == '0) begin
+      mark_age_r <= TIME_BITS'(1);
+    end else begin
+      mark_age_r <= TIME_BITS'(i_now + TIME_BITS'(1) - mark_times[mark_rd_ptr_nxt]);
+    end
+  end
+
   // Report a word lost to a full FIFO
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -187,7 +204,7 @@ module ldg_mlane_deskew_lane
   assign o_head_control = head.control;
   assign o_head_damaged = head.damaged;
   assign o_mark_pending = mark_count_r != '0;
-  assign o_mark_time    = mark_head.time_stamp;
+  assign o_mark_age     = mark_age_r;
   assign o_mark_good    = mark_head.good;
   assign o_mark_map     = mark_head.map;
   assign o_mark_tag     = mark_head.tag;

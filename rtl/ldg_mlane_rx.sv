@@ -76,7 +76,7 @@ module ldg_mlane_rx
   logic [LANES-1:0] head_control;
   logic [LANES-1:0] head_damaged;
   logic [LANES-1:0] mark_pending;
-  logic [LANES-1:0][TIME_BITS-1:0] mark_time;
+  logic [LANES-1:0][TIME_BITS-1:0] mark_age;
   logic [LANES-1:0] mark_good;
   logic [LANES-1:0][LANES-1:0] mark_map;
   logic [LANES-1:0][3:0] mark_tag;
@@ -102,9 +102,9 @@ module ldg_mlane_rx
   logic seekers_ready;
   logic read_row;
   logic release_row;
-  logic [AGE_BITS-1:0] ref_min;
-  logic [AGE_BITS-1:0] ref_max;
-  logic [AGE_BITS-1:0] pending_max;
+  logic [LANES-1:0] over_spread;
+  logic [LANES-1:0] over_hold;
+  logic [LANES-1:0][LANES-1:0] older;
   logic map_update;
   logic [LANES-1:0] map_new;
   logic [3:0] tag_new;
@@ -137,6 +137,7 @@ module ldg_mlane_rx
   logic [LANES-1:0] lset_scope;
 
   // Frame words packed for the row former
+  logic [LANES-1:0][COUNT_BITS-1:0] frame_rank;
   logic [COUNT_BITS-1:0] push_count;
   logic [LANES-1:0][1:0] push_kind;
   logic [LANES-1:0] push_damaged;
@@ -195,29 +196,34 @@ module ldg_mlane_rx
         .o_head_control(head_control[lane]),
         .o_head_damaged(head_damaged[lane]),
         .o_mark_pending(mark_pending[lane]),
-        .o_mark_time(mark_time[lane]),
+        .o_mark_age(mark_age[lane]),
         .o_mark_good(mark_good[lane]),
         .o_mark_map(mark_map[lane]),
         .o_mark_tag(mark_tag[lane]),
         .o_overflow(overflow[lane])
     );
 
-    assign age[lane] = AGE_BITS'(TIME_BITS'(now_r - mark_time[lane]));
+    assign age[lane] = AGE_BITS'(mark_age[lane]);
+  end
+
+  // Compare the marks of every lane pair at once, so no decision waits on a running min or max
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      over_spread[lane] = age[lane] > AGE_BITS'(MARK_SPREAD);
+      over_hold[lane]   = age[lane] > AGE_BITS'(HOLD_LIMIT);
+      for (int other = 0; other < LANES; other++) begin
+        older[lane][other] = age[lane] > age[other] + AGE_BITS'(MARK_SPREAD);
+      end
+    end
   end
 
   // Decide the read of this cycle
   always_comb begin
     logic any_held;
     logic any_seek_marked;
-    expired = 1'b0;
-    any_seek_marked = 1'b0;
 
     // Lanes of the running set that missed the release window
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (aligned_r[lane] && mark_pending[lane] && (age[lane] > AGE_BITS'(MARK_SPREAD))) begin
-        expired = 1'b1;
-      end
-    end
+    expired = |(aligned_r & mark_pending & over_spread);
     late = expired ? (aligned_r & live & ~mark_pending) : '0;
     kept = aligned_r & live & ~late;
     any_held = |kept;
@@ -228,15 +234,15 @@ module ldg_mlane_rx
     seek_unmarked = live & ~kept & head_valid & ~head_mark;
 
     // A seeker's mark older than every pending mark of the set by more than the spread is stale
-    pending_max = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (kept[lane] && mark_pending[lane] && (age[lane] > pending_max)) pending_max = age[lane];
-    end
     stale = '0;
     for (int lane = 0; lane < LANES; lane++) begin
+      logic older_than_set;
+      older_than_set = over_spread[lane];
+      for (int other = 0; other < LANES; other++) begin
+        if (kept[other] && mark_pending[other] && !older[lane][other]) older_than_set = 1'b0;
+      end
       if (live[lane] && !kept[lane] && head_valid[lane] && head_mark[lane] &&
-          ((any_held && (age[lane] > pending_max + AGE_BITS'(MARK_SPREAD))) ||
-           (age[lane] > AGE_BITS'(HOLD_LIMIT)))) begin
+          ((any_held && older_than_set) || over_hold[lane])) begin
         stale[lane] = 1'b1;
       end
     end
@@ -244,12 +250,8 @@ module ldg_mlane_rx
     seekers_ready = ((live & ~kept) & ~seek_marked) == '0;
 
     // With no running set the seekers time their own window
-    if (!any_held) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (seek_marked[lane] && (age[lane] > AGE_BITS'(MARK_SPREAD))) begin
-          expired = 1'b1;
-        end
-      end
+    if (!any_held && ((seek_marked & over_spread) != '0)) begin
+      expired = 1'b1;
     end
     any_seek_marked = |seek_marked;
 
@@ -260,23 +262,18 @@ module ldg_mlane_rx
       release_row = any_seek_marked && (expired || seekers_ready);
     end
 
-    // Reference ages of the release
-    ref_min = '1;
-    ref_max = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (any_held ? kept[lane] : seek_marked[lane]) begin
-        if (age[lane] < ref_min) ref_min = age[lane];
-        if (any_held && (age[lane] > ref_max)) ref_max = age[lane];
-      end
-    end
-
-    // Seekers join when their mark is close to the others
+    // Seekers join when their mark is within the spread of every reference mark
     joiners = '0;
     rejects = '0;
     for (int lane = 0; lane < LANES; lane++) begin
+      logic close;
+      close = 1'b1;
+      for (int other = 0; other < LANES; other++) begin
+        if ((any_held ? kept[other] : seek_marked[other]) && older[lane][other]) close = 1'b0;
+        if (any_held && kept[other] && older[other][lane]) close = 1'b0;
+      end
       if (seek_marked[lane] && release_row) begin
-        if ((age[lane] <= ref_min + AGE_BITS'(MARK_SPREAD)) &&
-            (age[lane] + AGE_BITS'(MARK_SPREAD) >= ref_max)) begin
+        if (close) begin
           joiners[lane] = 1'b1;
         end else begin
           rejects[lane] = 1'b1;
@@ -385,22 +382,31 @@ module ldg_mlane_rx
     end
   end
 
-  // Pack frame words in lane order
+  // Count the frame words below each lane
   always_comb begin
-    int slot;
-    slot         = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      frame_rank[lane] = '0;
+      for (int lower = 0; lower < lane; lower++) begin
+        frame_rank[lane] = frame_rank[lane] + COUNT_BITS'(frame_word[lower]);
+      end
+    end
+    push_count = frame_rank[LANES-1] + COUNT_BITS'(frame_word[LANES-1]);
+  end
+
+  // Pack frame words in lane order, slot j from the lane of rank j
+  always_comb begin
     push_kind    = '0;
     push_damaged = '0;
     push_words   = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (frame_word[lane]) begin
-        push_kind[slot]    = frame_kind[lane];
-        push_damaged[slot] = slot_damaged[lane];
-        push_words[slot]   = row_word_r[lane];
-        slot               = slot + 1;
+    for (int slot = 0; slot < LANES; slot++) begin
+      for (int lane = slot; lane < LANES; lane++) begin
+        if (frame_word[lane] && (frame_rank[lane] == COUNT_BITS'(slot))) begin
+          push_kind[slot]    = push_kind[slot] | frame_kind[lane];
+          push_damaged[slot] = push_damaged[slot] | slot_damaged[lane];
+          push_words[slot]   = push_words[slot] | row_word_r[lane];
+        end
       end
     end
-    push_count = COUNT_BITS'(slot);
   end
 
   ldg_mlane_row_former #(
