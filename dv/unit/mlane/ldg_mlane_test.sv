@@ -7,7 +7,6 @@ module ldg_mlane_test
     parameter int VCS = 4,
     parameter int SEED = 1,
     parameter int GROUPS = 4000,
-    parameter int ALIGN_INTERVAL = 32,
     parameter int DAMAGE_PERCENT = 1
 );
 
@@ -20,6 +19,9 @@ module ldg_mlane_test
   localparam int MAX_SPREAD = 17;
   localparam int CYCLE_LIMIT = 40 * GROUPS + 20000;
   localparam realtime PERIOD = 12.8ns;
+
+  // ALIGN interval register value, +align_interval=N
+  int align_interval = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -78,7 +80,7 @@ module ldg_mlane_test
       .i_tx_map_next(tx_map_next),
       .i_switch_now(switch_now),
       .i_hot_map(hot_map),
-      .i_align_interval(8'(ALIGN_INTERVAL)),
+      .i_align_interval(8'(align_interval)),
       .i_tag(tag),
       .i_grp_valid(grp_valid),
       .o_grp_ready(grp_ready),
@@ -419,9 +421,9 @@ module ldg_mlane_test
           end
         end
         if (pair_open) fail("first ALIGN word inside a pair");
-        if (!switch_seen && data_rows != ALIGN_INTERVAL && align_pairs > 0) begin
+        if (!switch_seen && data_rows != align_interval && align_pairs > 0) begin
           fail($sformatf("%0d lane rows between ALIGN pairs, expected %0d", data_rows,
-                         ALIGN_INTERVAL));
+                         align_interval));
         end
         lanes = row_active | check_map | row_hot | next_map;
         for (int lane = 0; lane < LANES; lane++) begin
@@ -760,7 +762,7 @@ module ldg_mlane_test
       @(posedge clk);
       while ((deskewed & joining) != joining) begin
         @(posedge clk);
-        if (++wait_cycles > 4 * (ALIGN_INTERVAL + 2) + 100) fail("joining lanes did not deskew");
+        if (++wait_cycles > 4 * (align_interval + 2) + 100) fail("joining lanes did not deskew");
       end
     end
 
@@ -809,9 +811,10 @@ module ldg_mlane_test
     int wait_cycles;
     int seed = SEED;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("align_interval=%d", align_interval));
     void'($urandom(seed));
-    $display("mlane: LANES=%0d VCS=%0d FRAME_WORDS=%0d ALIGN_INTERVAL=%0d seed=%0d", LANES, VCS,
-             FRAME_WORDS, ALIGN_INTERVAL, seed);
+    $display("mlane: LANES=%0d VCS=%0d FRAME_WORDS=%0d align_interval=%0d seed=%0d", LANES, VCS,
+             FRAME_WORDS, align_interval, seed);
 
     for (int lane = 0; lane < LANES; lane++) skew[lane] = $urandom_range(MAX_SKEW);
     if (LANES > 1) begin
@@ -845,7 +848,7 @@ module ldg_mlane_test
     wait_cycles = 0;
     while (deskewed !== '1) begin
       @(posedge clk);
-      if (++wait_cycles > 4 * (ALIGN_INTERVAL + 2) + 100) fail("lanes did not deskew");
+      if (++wait_cycles > 4 * (align_interval + 2) + 100) fail("lanes did not deskew");
     end
     if (rx_map !== '1) fail("receive map is not every lane after the first ALIGN pair");
     if (align_tag !== tag) fail("ALIGN tag differs");
