@@ -142,6 +142,10 @@ module ldg_mlane_rx
   logic [LANES-1:0][1:0] push_kind;
   logic [LANES-1:0] push_damaged;
   logic [LANES-1:0][WORD_BITS-1:0] push_words;
+  logic [COUNT_BITS-1:0] packed_count_r;
+  logic [LANES-1:0][1:0] packed_kind_r;
+  logic [LANES-1:0] packed_damaged_r;
+  logic [LANES-1:0][WORD_BITS-1:0] packed_words_r;
 
   // Decoded control
   ack_t ack_nxt;
@@ -331,13 +335,12 @@ module ldg_mlane_rx
     end
   end
 
+  // Capture the row every cycle, so the release decision drives no data enable
   always_ff @(posedge i_clk) begin
-    if (read_row || release_row) begin
-      row_map_r     <= map_new;
-      row_word_r    <= head_word;
-      row_control_r <= head_control;
-      row_damaged_r <= head_damaged;
-    end
+    row_map_r     <= map_new;
+    row_word_r    <= head_word;
+    row_control_r <= head_control;
+    row_damaged_r <= head_damaged;
   end
 
   // Classify the words of the lane row
@@ -409,15 +412,30 @@ module ldg_mlane_rx
     end
   end
 
+  // Register the packed words, so packing and the gearbox rotator fall in separate cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      packed_count_r <= '0;
+    end else begin
+      packed_count_r <= push_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    packed_kind_r    <= push_kind;
+    packed_damaged_r <= push_damaged;
+    packed_words_r   <= push_words;
+  end
+
   ldg_mlane_row_former #(
       .LANES(LANES)
   ) u_row_former (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_push_count(push_count),
-      .i_push_kind(push_kind),
-      .i_push_damaged(push_damaged),
-      .i_push_words(push_words),
+      .i_push_count(packed_count_r),
+      .i_push_kind(packed_kind_r),
+      .i_push_damaged(packed_damaged_r),
+      .i_push_words(packed_words_r),
       .o_row_valid(o_row_valid),
       .o_row_sof_valid(o_row_sof_valid),
       .o_row_sof(o_row_sof),
