@@ -142,10 +142,10 @@ module ldg_mlane_rx
   logic [LANES-1:0][1:0] push_kind;
   logic [LANES-1:0] push_damaged;
   logic [LANES-1:0][WORD_BITS-1:0] push_words;
-  logic [COUNT_BITS-1:0] packed_count_r;
-  logic [LANES-1:0][1:0] packed_kind_r;
-  logic [LANES-1:0] packed_damaged_r;
-  logic [LANES-1:0][WORD_BITS-1:0] packed_words_r;
+  logic [COUNT_BITS-1:0] packed_count;
+  logic [LANES-1:0][1:0] packed_kind;
+  logic [LANES-1:0] packed_damaged;
+  logic [LANES-1:0][WORD_BITS-1:0] packed_words;
 
   // Decoded control
   ack_t ack_nxt;
@@ -412,19 +412,28 @@ module ldg_mlane_rx
     end
   end
 
-  // Register the packed words, so packing and the gearbox rotator fall in separate cycles
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      packed_count_r <= '0;
-    end else begin
-      packed_count_r <= push_count;
+  // Register the packed words above four lanes, so wide packing and the row former's bank
+  // rotator fall in separate cycles. The register adds a cycle to the frame path, so smaller
+  // builds go without it.
+  if (LANES > 4) begin : g_pack_stage
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        packed_count <= '0;
+      end else begin
+        packed_count <= push_count;
+      end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    packed_kind_r    <= push_kind;
-    packed_damaged_r <= push_damaged;
-    packed_words_r   <= push_words;
+    always_ff @(posedge i_clk) begin
+      packed_kind    <= push_kind;
+      packed_damaged <= push_damaged;
+      packed_words   <= push_words;
+    end
+  end else begin : g_pack_direct
+    assign packed_count   = push_count;
+    assign packed_kind    = push_kind;
+    assign packed_damaged = push_damaged;
+    assign packed_words   = push_words;
   end
 
   ldg_mlane_row_former #(
@@ -432,10 +441,10 @@ module ldg_mlane_rx
   ) u_row_former (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_push_count(packed_count_r),
-      .i_push_kind(packed_kind_r),
-      .i_push_damaged(packed_damaged_r),
-      .i_push_words(packed_words_r),
+      .i_push_count(packed_count),
+      .i_push_kind(packed_kind),
+      .i_push_damaged(packed_damaged),
+      .i_push_words(packed_words),
       .o_row_valid(o_row_valid),
       .o_row_sof_valid(o_row_sof_valid),
       .o_row_sof(o_row_sof),
