@@ -607,9 +607,12 @@ Hamming positions 1 to N hold check bits at the powers of two and data bits in
 ascending order elsewhere. The check bit at position 2^i is the even parity of
 the data positions whose index has bit i set. Bit 0 of the stored code is the
 even parity of positions 1 to N. A single-bit error is corrected. A double-bit
-error is uncorrectable. A row counts once in EDAC_CORRECT when one or more of
-its codewords was corrected and none is uncorrectable, and once in EDAC_FAIL
-when any of its codewords is uncorrectable. Corrected data is delivered intact.
+error is uncorrectable. Rows are checked as they are read. A row counts once in
+EDAC_CORRECT when one or more of its codewords was corrected and none is
+uncorrectable, and once in EDAC_FAIL when any of its codewords is
+uncorrectable. Corrected data is delivered intact. The receive buffer reads the
+rows it discards in a flush and counts them, while the transmit buffer frees
+the rows it discards without reading them.
 
 An uncorrectable row in the receive buffer ends the packet with an error end
 beat in its place and discards the rest of the packet, row by row, until the

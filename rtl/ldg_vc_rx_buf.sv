@@ -268,6 +268,7 @@ module ldg_vc_rx_buf
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Split the toggle copies from the data
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       dec_data[lane] = dec_words[lane].data;
