@@ -31,6 +31,11 @@ localparam int SNAP_WORDS = RX_WORDS > TX_WORDS ? (RX_WORDS > RETRY_WORDS ? RX_W
     (TX_WORDS > RETRY_WORDS ? TX_WORDS : RETRY_WORDS);
 localparam int BEAT_BYTES = 4 * LANES;
 
+// The geometry above follows the wrapper only at the builds that run the loss
+// tests, so the storage paths are elaborated there alone
+localparam bit RAM_ACCESS = (LANES == 1 || LANES == 4) && VCS == 4 && RX_FRAMES == 16 &&
+    TX_FRAMES == 4;
+
 // Storage access, served by the blocks below
 int ram_end;
 int ram_kind;
@@ -40,7 +45,7 @@ int ram_bit;
 event ram_event;
 logic [SNAP_BITS-1:0] snapshot[SNAP_WORDS];
 
-for (genvar e = 0; e < ENDS; e++) begin : gen_ram_access
+for (genvar e = 0; e < ENDS && RAM_ACCESS; e++) begin : gen_ram_access
   if (TX_MACRO) begin : g_tx
     for (genvar r = 0; r < TX_GRID_ROWS; r++) begin : g_row
       for (genvar c = 0; c < VC_COLUMNS; c++) begin : g_column
@@ -155,6 +160,7 @@ endfunction
 
 // Copy one RAM of one end into the snapshot
 task automatic take_snapshot(input int end_id, input int kind);
+  if (!RAM_ACCESS) fail("buffer RAM access is built only at LANES 1 and 4 with default VCS and depths");
   ram_end  = end_id;
   ram_kind = kind;
   ram_op   = 0;
@@ -163,6 +169,7 @@ task automatic take_snapshot(input int end_id, input int kind);
 endtask
 
 task automatic flip_ram_bit(input int end_id, input int kind, input int address, input int bit_index);
+  if (!RAM_ACCESS) fail("buffer RAM access is built only at LANES 1 and 4 with default VCS and depths");
   ram_end = end_id;
   ram_kind = kind;
   ram_op = 1;
