@@ -73,8 +73,14 @@ def build(test, build_dir, log_dir, jobs):
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                "-j", str(jobs), "--output-split", "20000", "--output-split-cfuncs", "2000",
                "--top-module", test.top, "-Mdir", obj_dir, "-o", "sim"]
+    make_flags = []
     if shutil.which("ccache"):
-        command += ["-MAKEFLAGS", "OBJCACHE=ccache"]
+        make_flags.append("OBJCACHE=ccache")
+    extra_rules = os.path.join("dv", "tb", f"{test.top}.mk")
+    if os.path.exists(extra_rules):
+        make_flags += ["-f", os.path.abspath(extra_rules)]
+    for flag in make_flags:
+        command += ["-MAKEFLAGS", flag]
     for source in test.sources:
         command += ["-f", source] if source.endswith(".f") else [source]
     command += test.params

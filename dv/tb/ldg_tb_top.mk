@@ -1,0 +1,6 @@
+# Extra make rules for the top-level testbench build
+
+# Compile the testbench module without optimization. Its test program is one
+# coroutine of several megabytes, which gcc takes many minutes to optimize,
+# while the design's own classes keep the default optimization.
+Vldg_tb_top___024root%.o: OPT_FAST := -O0
