@@ -30,34 +30,46 @@ The specification of everything seen at the ports and registers is
 - Lane layer: standby start, three-step INIT handshake with lane number and
   link-reset flag, comma alignment in any byte position, error counting over a
   programmable window, disconnection on threshold, loss of lock, a stuck lane
-  or a far-end restart, quiet time and reinitialization.
-- Multi-lane layer: striping over the active lanes through a gearbox, ALIGN
-  pairs carrying the lane map, per-lane deskew of up to 16 words released on
-  ALIGN pairs, control words taken from every slot, a row former at line
-  rate. The lane set applies the committed roles (static). Changing the lane
-  table at run time needs the LSET handshake, which is not built yet.
-- Retry layer: frames of up to 256 bytes with CRC-16, control words with
-  CRC-8, 6-bit sequence numbers, a 16-frame retry buffer in one-port SRAM with
-  SECDED, cumulative ACK, NACK with a 4-bit recovery number and repeats, ACK
-  and recovery timeouts, credit in receive-buffer rows with rate-limited FCT.
-- Frame scheduler with priorities, round-robin, token-bucket reservations,
-  64-slot time schedule and babbling isolation.
-- VC buffers in two-port SRAM with SECDED on every word and on the sideband,
-  error-end flush after an uncorrectable row, and pointer re-basing after a
-  reset of either clock domain.
-- Broadcast channel, APB4 registers with shadow commit, saturating statistics
-  and a level interrupt.
+  or a far-end restart, quiet time and reinitialization, and one-way lanes
+  whose unused direction goes quiet once they are up.
+- Multi-lane layer: striping over any number of active lanes through a
+  word-interleaved banked gearbox, ALIGN pairs carrying the lane map, per-lane
+  deskew of up to 16 words released on ALIGN pairs, control words taken from
+  every slot, and a row former at line rate.
+- Lane sets: roles (active, hot spare, cold spare, off) and directions agreed
+  with the far end by the LSET handshake, with repeats, collisions settled by
+  the master bit, automatic requests on a lane failure, and one-commit
+  promotion of a cold spare or change of direction through a warm-up step.
+- Retry layer: frames of up to 256 bytes with CRC-16 computed in a word stage
+  and a combine stage, control words with CRC-8, 6-bit sequence numbers, a
+  16-frame retry buffer in one-port SRAM with SECDED, cumulative ACK, NACK with
+  a 4-bit recovery number and repeats, ACK and recovery timeouts, and credit in
+  receive-buffer rows with rate-limited FCT. Waiting ACK and FCT words ride in
+  free slots of frame rows.
+- Frame scheduler with priorities, round-robin, token-bucket reservations
+  charged when a frame starts, a 64-slot time schedule, babbling isolation and
+  a pick in every cycle.
+- VC buffers in two-port SRAM with one row SECDED codec shared with the retry
+  buffer, the packet toggle kept in every word, an error-end flush after an
+  uncorrectable row, and pointer re-basing after a reset of either clock
+  domain.
+- Broadcast channel whose crossing FIFOs re-base after a reset of either
+  domain, APB4 registers with shadow commit, saturating statistics and a level
+  interrupt.
 
 ## Build and test
 
 You need Verilator 5, slang, Yosys with `read_slang`, Python 3 and the IHP
-SG13G2 PDK under `PDK_ROOT`. The test command is
+SG13G2 PDK under `PDK_ROOT`. ccache, where it is installed, is used for the
+test builds. The test command is
 
 ```
 make lint test elab
 ```
 
-`.ci/run` installs what is missing and runs the same command.
+`.ci/run` installs what is missing and runs the same command and `make
+mutants`, printing the time of each phase. Builds and tests run in parallel on
+the cores that `nproc` reports.
 
 | target | what it does |
 |---|---|
@@ -66,50 +78,67 @@ make lint test elab
 | `make elab` | Yosys elaboration of each shipped build, failing on latches, loops and bad nets |
 | `make mutants` | the mutation table `dv/mutants.tsv`, each fault applied to a copy |
 | `make model` | the Murphi models of the retry protocol and the lane-set handshake |
-| `make synth` | synthesis of the default build with the OpenROAD flow (`syn/`) |
+| `make synth` | synthesis with the OpenROAD flow (`syn/`), `SYNTH_PARAMS=LANES=8,VCS=8` for the largest build |
+| `make timing` | OpenSTA on the synthesized netlist: cells per unit, worst slack and top paths per clock |
+
+The top-level testbench is built once for each of nine parameter sets that
+sweep LANES from 1 to 8, VCS from 1 to 8 and both buffer depths across their
+ranges. Its testbench module is compiled without optimization, because gcc
+takes many minutes over the test program.
 
 ## Measured results
 
 Each figure is printed by the named test, which fails when its limit is
-missed. All of them run in `make test`.
+missed unless the test is listed under Known issues. All of them run in
+`make test`.
 
 | figure | target | measured | test |
 |---|---|---|---|
-| recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
-| same, LANES=4 with lane skew | 234 link cycles | worst 204 over 524 damaged words | `top_recovery_time_l4` |
+| recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 225 to 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
+| same, LANES=4 with lane skew | 234 link cycles | worst 203 to 215 | `top_recovery_time_l4` |
 | single-lane reinitialization after a disconnect, LANES=1 | 2,343 link cycles | 357 to 362 | `top_reinit_l1` |
-| payload rate, 4 lanes, one backlogged VC of 256-byte packets | 90% of 10 Gbit/s | not measured yet | none |
-| hot-spare takeover after a lane failure | 312 link cycles | not measured yet | none |
-| stall of a VC across a live lane-set or reservation change | 156 link cycles | not measured yet | none |
+| payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.7% | `top_qos_throughput_l4` |
+| same with both directions backlogged | 90% (reported) | 87.9% each way | `top_qos_throughput_both_l4` (known issue) |
+| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 290 | `top_mlane_hot_spare_l4` (known issue) |
+| stall of a backlogged VC across a live lane-set change, LANES=4 | 156 link cycles | 1 to 6 | `top_qos_live_l4` (known issue) |
+| stall across a reservation and priority change, LANES=4 | 156 link cycles | 200 | `top_qos_live_l4` (known issue) |
+| one-row frames, 16-byte packets, LANES=4 | none | 11.7% of line rate | `top_qos_throughput_l4` |
+
+The hot-spare and live-change figures were measured by their tests on a
+revision just before the last merge of the multi-lane and lane-set changes.
+Those tests are listed as known issues until they pass on the merged design.
+
+The random-traffic tests deliver about 84% of the line rate at LANES 1 and 4
+with 70% sink readiness (`top_clean_l1`, `top_clean_l4`).
 
 ### Synthesis and timing
 
 `make synth` synthesizes the default build with the OpenROAD flow, and
-`make synth SYNTH_PARAMS=LANES=8,VCS=8` the largest one. `make timing` (with the
-same `SYNTH_PARAMS`) times the netlist with OpenSTA at the slow corner
-(1.08 V, 125 C) before placement, with ideal clocks, and prints the cells of each
-unit, each clock's worst slack and its top paths. The reset ports are left out
-of timing, because their nets are buffered only in layout. The aim is 25% of
-each period as slack, which leaves room for placement, wires and the clock
-tree. Neither target is part of CI.
+`make synth SYNTH_PARAMS=LANES=8,VCS=8` the largest one. `make timing` (with
+the same `SYNTH_PARAMS`) times the netlist with OpenSTA at the slow corner
+(1.08 V, 125 C) before placement, with ideal clocks, and prints the cells of
+each unit, each clock's worst slack and its top paths. The reset ports are left
+out of timing, because their nets are buffered only in layout. The aim is 25%
+of each period as slack. Neither target is part of CI.
+
+The figures below were taken with these targets on a revision before the
+register ahead of the SECDED decoder in the VC buffers and before the last
+pipeline changes of the multi-lane receiver. They have not been re-run on this
+revision.
 
 | build | cells | area, SRAM macros included | link clock, 12.8 ns | user clock, 10.4 ns |
 |---|---|---|---|---|
 | default | 112,827 | 4.72 mm2 | 2.01 ns slack (15.7%) | 0.63 ns slack (6.1%) |
 | LANES=8, VCS=8 | 219,078 | 9.03 mm2 | -4.57 ns slack | 0.38 ns slack (3.7%) |
 
-In both builds the worst link-clock paths run from the deskew FIFOs' read
-state to the lane map and ALIGN tag registers and the deskew read pointers in
-`ldg_mlane_rx`. The worst user-clock paths are the two-port SRAM read (7.45 ns)
-followed by the SECDED decode into `ldg_vc_rx_read`, and then the APB read data,
-which is decoded from `paddr` in the same cycle while the constraints give each
-port 40% of the period. Every path of the retry layer and the statistics keeps
-more than 25% of the link period in both builds (worst 4.26 ns, the DROP_TX_RESET
-count in `ldg_link_tx`). The LANES=8, VCS=8 figures were taken on the RTL before
-the change that carries ACK and FCT words in frame rows, and neither build yet
-has the register ahead of the SECDED decoder in the VC buffers.
+In both builds the worst link-clock paths then ran from the deskew FIFOs' read
+state to the lane map, the ALIGN tag and the read pointers in `ldg_mlane_rx`,
+and the worst user-clock paths were the two-port SRAM read followed by the
+SECDED decode in `ldg_vc_rx_read`, and the APB read data. Every path of the
+retry layer and the statistics kept more than 25% of the link period.
 
-Cells of each unit in the default build, submodules included (`make timing`):
+Cells of each unit in the default build, submodules included (`make timing`,
+same revision):
 
 | unit | cells | unit | cells |
 |---|---|---|---|
@@ -120,39 +149,46 @@ Cells of each unit in the default build, submodules included (`make timing`):
 | `ldg_sched` | 3,620 | `ldg_bcast` | 1,686 |
 | `ldg_retry_buf` | 1,429 | `ldg_lane_set` | 1,406 |
 
-The random-traffic tests deliver about 84% of the line rate at LANES 1 and 4
-with 70% sink readiness (`top_clean_l1`, `top_clean_l4`). That is not the
-throughput target, which needs one backlogged VC and a ready sink.
+The transmit gearbox and the row former's gearbox are now banks with one
+write and one read port each. The previous flop-array gearboxes were 16,605 and
+32,345 cells in `make synth` of the default build. The banked ones have not
+been counted by `make synth` on their own. A unit-level Yosys count at the slow
+corner, outside the make targets, gave 3,712 and 5,053 cells at LANES=4.
 
 The mutation table `dv/mutants.tsv` holds 30 deliberate one-line faults, drawn
-with `shuf` across the units. 28 run in `make mutants` and each is killed by its
-test. Two are waived as equivalent, with the reason in the table. The Murphi
-models (`make model`, outside CI) are described in [doc/model.rst](doc/model.rst).
+with `shuf` across the units. 28 run in `make mutants` and each must be killed
+by its test. Two are waived as equivalent, with the reason in the table. Rows
+whose lines were rewritten have left the table and been replaced by new draws.
+The Murphi models (`make model`, outside CI) are described in
+[doc/model.rst](doc/model.rst).
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| payload rate, takeover and stall targets not measured | the top-level tests of one backlogged VC, hot-spare takeover and live lane-set changes are not written yet |
-| lane-set changes, hot and cold spares and one-way lanes tested only in the unit test | the LSET handshake and failure handling pass `laneset_*`, but no top-level test changes the lane set or fails a lane beside a spare |
-| scheduler reservations, time slots, babbling isolation and broadcast babbling tested only in the unit test | no top-level QoS test yet |
-| `top_loss_link_drops_a_l4` fails (listed as xfail) | after a reset of an end's own link domain, its DROP_TX_RESET and DROP_RX_RESET read 1 and 0 where it dropped about ten transmit packets and ended one receive packet in error; the losses themselves are as specified |
-| `top_loss_link_reset_b_l4`, `top_loss_far_reset_l4`, `top_loss_bcast_link_reset_a_l4` and `top_loss_user_reset_b_l1` fail (listed as xfail) | a far-end DROP_TX_RESET or DROP_RX_RESET one below the testbench's count, a missing packet that had been sent in full, and a 1-byte packet after a user-domain reset; not yet traced to the design or the testbench |
-| `top_loss_bcast_user_reset_a_l1` and `top_loss_bcast_user_reset_b_l4` fail (listed as xfail) | the broadcast port shows ready and valid in the first cycle of a user-domain reset |
-| the loss model matches a delivered packet of fewer than 4 bytes to the head of its queue | it has no complete tag to name it, so after lost packets it can be compared with the wrong one |
+| payload rate with both directions backlogged is 87.9%, below 90% (`top_qos_throughput_both_l4`, `top_mlane_throughput_both_l4`, xfail) | a waiting ACK or FCT now rides in a free slot of a frame row, but the figure has not been re-measured with that change |
+| the multi-lane top-level tests (`top_mlane_*`, xfail) have not all run on the merged design | the LANES sweep from 1 to 8 and the LANES=8 throughput run never finished a build before the merge; the hot-spare, manual-collision and lane-failure-during-change tests passed on an earlier revision |
+| `top_mlane_cold_spare_l4` and `top_mlane_one_way_l4` fail on the revision they were run on (xfail) | they were run before the one-commit promotion and one-way lanes landed in the lane set; not yet re-run |
+| `top_mlane_stripe_l4` and `top_mlane_recovery_l4` fail (xfail) | lane errors with 16 words of skew and a repeated ALIGN word, and one recovery of 685 cycles at maximum skew; not yet traced |
+| `top_mlane_lset_damage_l4` does not damage the refusal word (xfail) | the testbench arms its fault too late for that word |
+| two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
+| no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
+| `top_qos_babble_l4` fails (xfail) | an isolated VC starts frames with less than a full frame in its bucket, although the bound on the words it sends holds |
+| `top_qos_live_l4` fails (xfail) | a reservation and priority change stalls the lowest VC for 200 cycles against 156 |
+| `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
+| the VCS and depth sweep of `top_qos_reconfig` and `top_qos_babble` at LANES 1, 3, 5, 6, 7 and 8 (xfail) | not yet run on the merged design |
+| `top_loss_rx_sideband_l1` and `top_loss_rx_sideband_l4` fail (xfail) | with uncorrectable sidebands in the last row of a packet and the first row of the next, the next packet lost its first row; the packet toggle is now kept in every word and the unit test passes, but the top-level test injects at the old row layout and has not been re-run |
+| `top_loss_link_drops_a_l4` fails (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET |
+| `top_loss_bcast_user_reset_a_l1` and `top_loss_bcast_user_reset_b_l4` fail (xfail) | the broadcast port showed ready and valid in the first cycle of a user-domain reset, before the broadcast FIFO re-base landed; not yet re-run |
+| `top_loss_link_reset_b_l4`, `top_loss_far_reset_l4`, `top_loss_bcast_link_reset_a_l4` and `top_loss_user_reset_b_l1` fail (xfail) | a far-end drop count one below the testbench's, a missing packet that had been sent in full, and a 1-byte packet after a user-domain reset; not yet traced to the design or the testbench |
+| the loss model matches a delivered packet of fewer than 4 bytes to the head of its queue | it has no complete tag, so after lost packets it can be compared with the wrong one |
 | losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
-| `top_bursts_l4_s23` and `top_bursts_l4_s24` fail (listed as xfail) | at LANES=4, RX_ERROR differs from the testbench reference by one after a 2-word burst on one lane; not yet known whether the design or the reference is wrong |
-| `mlane_l4_align16` fails (listed as xfail) | with ALIGN_INTERVAL below 33 a lane joining a running set can lock onto the wrong ALIGN pair. The specification requires 40 or more, but the register does not enforce it |
-| the scheduler makes no pick in the cycle after a take | back-to-back one-row frames go out at most every other cycle |
-| a bucket is charged when its frame ends | an isolated VC can run past its reservation by about one frame |
+| `top_bursts_l4_s23` and `top_bursts_l4_s24` fail (xfail) | the specification now states how a burst over an ALIGN pair is counted and the testbench reference follows it, but the two tests have not been re-run |
+| `mlane_l4_align16` fails (xfail) | the unit test drives ALIGN_INTERVAL 16 straight into the multi-lane layer; the register clamps values below 40 to 40, so the top level can't be set this way |
+| the LANES=1 recovery time has 7 to 9 cycles of margin | the worst case, a burst over the SOF, grew from 219 to 225 to 227 cycles with the multi-lane changes; not yet traced |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
-| a lane-set commit that arrives while a manual request is pending is dropped | management waits for every answer, so this needs a user-domain reset in the middle of a commit |
-| promoting a cold spare or turning a lane to receive takes two commits | the first makes it a hot spare with both directions |
-| recovery time on a degraded link (one active lane of four) not measured | frames are limited to 32 words per active lane, but no test fails lanes at the top level yet |
-| the retry window is about one round trip at LANES=8, not two | the retry buffer is fixed at 16 frames; the effect on throughput is not measured yet |
-| `top_loss_rx_sideband_l1` and `top_loss_rx_sideband_l4` fail (listed as xfail) | with uncorrectable sidebands in the last row of a packet and the first row of the next, the flush takes the next packet's first row and the rest of that packet is delivered as a good packet |
-| the broadcast FIFOs are emptied only when both domains are reset | a reset of one domain alone keeps their contents, and resets that overlap by less than a few cycles are not supported |
+| the retry window is about one round trip at LANES=8, not two | the retry buffer is fixed at 16 frames; the LANES=8 throughput run has not finished yet |
+| timing before placement misses the 25% slack aim on both clocks, and the link clock failed at LANES=8, VCS=8 | see Synthesis and timing; not re-run after the receiver and VC-buffer pipeline changes |
+| `make model` has not been run to completion on the lane-set model with warm-up | the full model explored about 2 million states without finishing its liveness check in 15 minutes on a loaded machine |
 | coverage, formal proofs and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
-| timing before placement misses the 25% slack aim on both clocks, and the link clock fails at LANES=8, VCS=8 | the deskew release to the lane map in `ldg_mlane_rx`, the SRAM read and SECDED decode in `ldg_vc_rx_read` and the APB read data are not yet pipelined (see Synthesis and timing) |
-| the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 219 to 227 cycles with the multi-lane changes merged last |
-| `make lint test elab mutants` takes about 25 minutes on 8 cores, above the ten-minute aim | the two top-level builds take 5 to 9 minutes each because Verilator compiles the test program as one large coroutine, and there are 68 unit-test builds |
+| CI time | the nine top-level builds take about 7 to 9 minutes each on a loaded 8-core machine, because the test program compiles as one large coroutine; it is compiled without optimization to keep this down |
