@@ -261,8 +261,9 @@ row whose test has not been written yet says so.
      - A full frame is charged when the frame is taken and the unused part is
        refunded at its end, so an isolated channel never starts a frame that
        its bucket does not cover.
-     - sched unit tests and the babbling monitor of top_qos_babble_l1,
-       top_qos_babble_l4 and top_qos_babble_l8_v8
+     - sched unit tests (the bound checked every cycle); the top-level
+       babbling tests top_qos_babble_l1, top_qos_babble_l4 and
+       top_qos_babble_l8_v8 are known issues
    * - 27
      - An uncorrectable sideband during a receive-buffer flush hides the
        packet boundary, so the flush can take the next packet's first row.
@@ -270,8 +271,9 @@ row whose test has not been written yet says so.
      - The packet toggle bit is kept in the codeword of every word of a row
        as well as in the sideband, and the flush takes a correctable copy.
      - vc_rx unit tests (sidebands of the last row of a packet and the first
-       row of the next made uncorrectable with the user stalled), and at the
-       top level top_loss_rx_sideband_l1 and top_loss_rx_sideband_l4
+       row of the next made uncorrectable with the user stalled); the
+       top-level tests top_loss_rx_sideband_l1 and top_loss_rx_sideband_l4
+       are known issues
    * - 28
      - Packets sent but not acknowledged when the far end resets are lost
        without a count.
@@ -304,7 +306,8 @@ row whose test has not been written yet says so.
      - medium
      - One commit warms the lane up as a hot spare while traffic stays on the
        old set and then switches the set.
-     - laneset unit tests
+     - laneset unit tests and top_mlane_cold_spare_l4; the one-way case at
+       the top level (top_mlane_one_way_l4) is a known issue
    * - 32
      - The scheduler makes no pick in the cycle after a take, so one-row
        frames go out at most every other cycle.
@@ -338,5 +341,8 @@ row whose test has not been written yet says so.
      - Builds are split and compiled in parallel sized by the core count,
        the 8b/10b code functions of the testbench are kept out of line,
        compiled objects are shared through ccache so that a mutant rebuilds
-       only what it changes, and lint and elaboration run in parallel.
-     - ``.ci/run`` prints the time of each phase
+       only what it changes, lint and elaboration run in parallel, and the
+       testbench module, whose test program is one large coroutine, is
+       compiled without optimization.
+     - ``.ci/run`` prints the time of each phase; still above the aim (see
+       README)

@@ -94,19 +94,14 @@ missed unless the test is listed under Known issues. All of them run in
 
 | figure | target | measured | test |
 |---|---|---|---|
-| recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 225 to 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
-| same, LANES=4 with lane skew | 234 link cycles | worst 203 to 215 | `top_recovery_time_l4` |
-| single-lane reinitialization after a disconnect, LANES=1 | 2,343 link cycles | 357 to 362 | `top_reinit_l1` |
-| payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.7% | `top_qos_throughput_l4` |
-| same with both directions backlogged | 90% (reported) | 87.9% each way | `top_qos_throughput_both_l4` (known issue) |
-| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 290 | `top_mlane_hot_spare_l4` (known issue) |
-| stall of a backlogged VC across a live lane-set change, LANES=4 | 156 link cycles | 1 to 6 | `top_qos_live_l4` (known issue) |
-| stall across a reservation and priority change, LANES=4 | 156 link cycles | 200 | `top_qos_live_l4` (known issue) |
+| recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
+| same, LANES=4 with lane skew | 234 link cycles | worst 204 over 524 damaged words | `top_recovery_time_l4` |
+| single-lane reinitialization after a disconnect | 2,343 link cycles | 357 to 362 at LANES=1, 385 at LANES=4 | `top_reinit_l1`, `top_mlane_hot_spare_l4` |
+| payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `top_mlane_throughput_l4` |
+| same with both directions backlogged | 90% | 90.8% and 90.7% | `top_mlane_throughput_both_l4` |
+| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 296 | `top_mlane_hot_spare_l4` |
+| stall of a backlogged VC across a reservation and priority change, LANES=4 | 156 link cycles | 209 and 194 more than without the change | `top_qos_live_l4` (known issue) |
 | one-row frames, 16-byte packets, LANES=4 | none | 11.7% of line rate | `top_qos_throughput_l4` |
-
-The hot-spare and live-change figures were measured by their tests on a
-revision just before the last merge of the multi-lane and lane-set changes.
-Those tests are listed as known issues until they pass on the merged design.
 
 The random-traffic tests deliver about 84% of the line rate at LANES 1 and 4
 with 70% sink readiness (`top_clean_l1`, `top_clean_l4`).
@@ -166,29 +161,27 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| payload rate with both directions backlogged is 87.9%, below 90% (`top_qos_throughput_both_l4`, `top_mlane_throughput_both_l4`, xfail) | a waiting ACK or FCT now rides in a free slot of a frame row, but the figure has not been re-measured with that change |
-| the multi-lane top-level tests (`top_mlane_*`, xfail) have not all run on the merged design | the LANES sweep from 1 to 8 and the LANES=8 throughput run never finished a build before the merge; the hot-spare, manual-collision and lane-failure-during-change tests passed on an earlier revision |
-| `top_mlane_cold_spare_l4` and `top_mlane_one_way_l4` fail on the revision they were run on (xfail) | they were run before the one-commit promotion and one-way lanes landed in the lane set; not yet re-run |
-| `top_mlane_stripe_l4` and `top_mlane_recovery_l4` fail (xfail) | lane errors with 16 words of skew and a repeated ALIGN word, and one recovery of 685 cycles at maximum skew; not yet traced |
-| `top_mlane_lset_damage_l4` does not damage the refusal word (xfail) | the testbench arms its fault too late for that word |
+| a reservation and priority change stalls a backlogged VC for about 200 cycles more than without it, against 156 (`top_qos_live_l4`, xfail) | not yet traced; lane-set changes in the same test stall a VC by 1 to 6 cycles |
+| `top_qos_babble_l1` and `top_qos_babble_l4` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
+| `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
+| `top_mlane_stripe_l3`, `top_mlane_stripe_l4` and `top_qos_reconfig_l3_v3` fail (xfail) | lane errors and retries with no fault injected at LANES=3 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
+| `top_mlane_recovery_l4` fails (xfail) | with lanes at 0 and 16 words of skew a frame is not delivered within 5,000 cycles after a damaged word |
+| `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
+| `top_mlane_one_way_l4` fails (xfail) | a commit that makes a lane one-way is refused |
+| `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
+| the top-level tests at LANES 5 to 8 and VCS=2 (`top_mlane_stripe_l5` to `_l8`, `top_mlane_throughput_l8`, the `top_qos_reconfig` and `top_qos_babble` sweep, xfail) | not yet run on the merged design, so the retry window at LANES=8 (review row 15) is not measured either |
 | two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
 | no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
-| `top_qos_babble_l4` fails (xfail) | an isolated VC starts frames with less than a full frame in its bucket, although the bound on the words it sends holds |
-| `top_qos_live_l4` fails (xfail) | a reservation and priority change stalls the lowest VC for 200 cycles against 156 |
-| `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
-| the VCS and depth sweep of `top_qos_reconfig` and `top_qos_babble` at LANES 1, 3, 5, 6, 7 and 8 (xfail) | not yet run on the merged design |
-| `top_loss_rx_sideband_l1` and `top_loss_rx_sideband_l4` fail (xfail) | with uncorrectable sidebands in the last row of a packet and the first row of the next, the next packet lost its first row; the packet toggle is now kept in every word and the unit test passes, but the top-level test injects at the old row layout and has not been re-run |
+| `top_loss_edac_correct_*`, `top_loss_edac_fail_*`, `top_loss_rx_stall_*` and `top_loss_rx_sideband_*` fail (xfail) | the testbench looks for 39-bit word codes in the RX buffer, which now stores 40-bit codes with a copy of the packet toggle; they passed before that change, except the sideband case, whose fix is covered only by the `vc_rx` unit tests |
 | `top_loss_link_drops_a_l4` fails (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET |
-| `top_loss_bcast_user_reset_a_l1` and `top_loss_bcast_user_reset_b_l4` fail (xfail) | the broadcast port showed ready and valid in the first cycle of a user-domain reset, before the broadcast FIFO re-base landed; not yet re-run |
-| `top_loss_link_reset_b_l4`, `top_loss_far_reset_l4`, `top_loss_bcast_link_reset_a_l4` and `top_loss_user_reset_b_l1` fail (xfail) | a far-end drop count one below the testbench's, a missing packet that had been sent in full, and a 1-byte packet after a user-domain reset; not yet traced to the design or the testbench |
+| `top_loss_bcast_user_reset_a_l1` and `top_loss_bcast_user_reset_b_l4` fail (xfail) | the broadcast port was seen ready and valid in the first cycle of a user-domain reset; not yet traced on the merged design |
+| `top_loss_link_reset_b_l4` and `top_loss_user_reset_b_l1` fail (xfail) | a far-end DROP_TX_RESET one below the testbench's count, and a 1-byte packet after a user-domain reset; not yet traced to the design or the testbench |
 | the loss model matches a delivered packet of fewer than 4 bytes to the head of its queue | it has no complete tag, so after lost packets it can be compared with the wrong one |
 | losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
-| `top_bursts_l4_s23` and `top_bursts_l4_s24` fail (xfail) | the specification now states how a burst over an ALIGN pair is counted and the testbench reference follows it, but the two tests have not been re-run |
 | `mlane_l4_align16` fails (xfail) | the unit test drives ALIGN_INTERVAL 16 straight into the multi-lane layer; the register clamps values below 40 to 40, so the top level can't be set this way |
-| the LANES=1 recovery time has 7 to 9 cycles of margin | the worst case, a burst over the SOF, grew from 219 to 225 to 227 cycles with the multi-lane changes; not yet traced |
+| the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
-| the retry window is about one round trip at LANES=8, not two | the retry buffer is fixed at 16 frames; the LANES=8 throughput run has not finished yet |
 | timing before placement misses the 25% slack aim on both clocks, and the link clock failed at LANES=8, VCS=8 | see Synthesis and timing; not re-run after the receiver and VC-buffer pipeline changes |
 | `make model` has not been run to completion on the lane-set model with warm-up | the full model explored about 2 million states without finishing its liveness check in 15 minutes on a loaded machine |
 | coverage, formal proofs and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
-| CI time | the nine top-level builds take about 7 to 9 minutes each on a loaded 8-core machine, because the test program compiles as one large coroutine; it is compiled without optimization to keep this down |
+| CI time is above the ten-minute aim | each of the nine top-level builds takes several minutes, mostly in Verilator itself at LANES 5 to 8 and in the test program, which compiles as one large coroutine and is therefore compiled without optimization |
