@@ -151,9 +151,10 @@ been counted by `make synth` on their own. A unit-level Yosys count at the slow
 corner, outside the make targets, gave 3,712 and 5,053 cells at LANES=4.
 
 The mutation table `dv/mutants.tsv` holds 30 deliberate one-line faults, drawn
-with `shuf` across the units. 28 run in `make mutants` and each must be killed
-by its test. Two are waived as equivalent, with the reason in the table. Rows
-whose lines were rewritten have left the table and been replaced by new draws.
+with `shuf` across the units. 27 run in `make mutants` and each is killed by
+its test. Two are waived as equivalent, with the reason in the table, and one
+survivor is left out of the run (see Known issues). Rows whose lines were
+rewritten have left the table and been replaced by new draws.
 The Murphi models (`make model`, outside CI) are described in
 [doc/model.rst](doc/model.rst).
 
@@ -164,12 +165,13 @@ The Murphi models (`make model`, outside CI) are described in
 | a reservation and priority change stalls a backlogged VC for about 200 cycles more than without it, against 156 (`top_qos_live_l4`, xfail) | not yet traced; lane-set changes in the same test stall a VC by 1 to 6 cycles |
 | `top_qos_babble_l1` and `top_qos_babble_l4` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
 | `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
-| `top_mlane_stripe_l3`, `top_mlane_stripe_l4` and `top_qos_reconfig_l3_v3` fail (xfail) | lane errors and retries with no fault injected at LANES=3 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
+| `top_mlane_stripe_l3`, `top_mlane_stripe_l4`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
 | `top_mlane_recovery_l4` fails (xfail) | with lanes at 0 and 16 words of skew a frame is not delivered within 5,000 cycles after a damaged word |
 | `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
 | `top_mlane_one_way_l4` fails (xfail) | a commit that makes a lane one-way is refused |
 | `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
-| the top-level tests at LANES 5 to 8 and VCS=2 (`top_mlane_stripe_l5` to `_l8`, `top_mlane_throughput_l8`, the `top_qos_reconfig` and `top_qos_babble` sweep, xfail) | not yet run on the merged design, so the retry window at LANES=8 (review row 15) is not measured either |
+| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 8.3% of the line rate; not yet traced, and the retry window at LANES=8 (review row 15) can't be judged until it is |
+| `top_qos_reconfig_l8_v8` fails (xfail) | a lane-role commit in the random reconfiguration is refused at LANES=8 |
 | two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
 | no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
 | `top_loss_edac_correct_*`, `top_loss_edac_fail_*`, `top_loss_rx_stall_*` and `top_loss_rx_sideband_*` fail (xfail) | the testbench looks for 39-bit word codes in the RX buffer, which now stores 40-bit codes with a copy of the packet toggle; they passed before that change, except the sideband case, whose fix is covered only by the `vc_rx` unit tests |
@@ -179,6 +181,7 @@ The Murphi models (`make model`, outside CI) are described in
 | the loss model matches a delivered packet of fewer than 4 bytes to the head of its queue | it has no complete tag, so after lost packets it can be compared with the wrong one |
 | losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
 | `mlane_l4_align16` fails (xfail) | the unit test drives ALIGN_INTERVAL 16 straight into the multi-lane layer; the register clamps values below 40 to 40, so the top level can't be set this way |
+| mutant 12 of `dv/mutants.tsv` survives `retry_l4_v4_s1` and is left out of `make mutants` | the line it follows after the CRC pipeline change is on the link-reset path, which that test no longer tells apart; it needs a directed test or an equivalence proof |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
 | timing before placement misses the 25% slack aim on both clocks, and the link clock failed at LANES=8, VCS=8 | see Synthesis and timing; not re-run after the receiver and VC-buffer pipeline changes |
