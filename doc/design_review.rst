@@ -341,8 +341,8 @@ row whose test has not been written yet says so.
      - Builds are split and compiled in parallel sized by the core count,
        the 8b/10b code functions of the testbench are kept out of line,
        compiled objects are shared through ccache so that a mutant rebuilds
-       only what it changes, lint and elaboration run in parallel, and the
-       testbench module, whose test program is one large coroutine, is
-       compiled without optimization.
+       only what it changes, lint and elaboration run in parallel, and each
+       top-level test runs from a process of its own, so that no coroutine
+       holds the whole test program.
      - ``.ci/run`` prints the time of each phase; still above the aim (see
        README)

@@ -602,8 +602,11 @@ module ldg_tb_top
   `include "ldg_tb_test_qos.svh"
 
   // Select and run the test
+  string test_name;
+  string test_names[$];
+  bit test_started = 1'b0;
+
   initial begin
-    string test_name;
     int unsigned seed;
     real clock_correction;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "clean";
@@ -627,45 +630,62 @@ module ldg_tb_top
     u_link.set_clock_correction(clock_correction);
     $display("channel: %0d cycles latency, skew up to %0d words, clock correction %0.2f per pair",
              CHANNEL_LATENCY, MAX_SKEW, clock_correction);
-    case (test_name)
-      "clean": test_clean();
-      "lengths": test_lengths();
-      "single_errors": test_single_errors();
-      "bursts": test_bursts();
-      "nack_hit": test_nack_hit();
-      "seq_wrap": test_seq_wrap();
-      "reinit": test_reinit();
-      "standby": test_standby();
-      "recovery_time": test_recovery_time();
-      "apb_smoke": test_apb_smoke();
-      "credit_stall": test_credit_stall();
-      "mlane_stripe": test_mlane_stripe();
-      "mlane_throughput": test_mlane_throughput();
-      "mlane_hot_spare": test_mlane_hot_spare();
-      "mlane_degrade": test_mlane_degrade();
-      "mlane_cold_spare": test_mlane_cold_spare();
-      "mlane_one_way": test_mlane_one_way();
-      "mlane_lset_damage": test_mlane_lset_damage();
-      "mlane_fail_in_change": test_mlane_fail_in_change();
-      "mlane_manual_both": test_mlane_manual_both();
-      "loss_edac_correct": test_loss_edac_correct();
-      "loss_edac_fail": test_loss_edac_fail();
-      "loss_rx_stall": test_loss_rx_stall();
-      "loss_link_reset": test_loss_link_reset();
-      "loss_user_reset": test_loss_user_reset();
-      "loss_far_reset": test_loss_far_reset();
-      "qos_throughput": test_qos_throughput();
-      "qos_babble": test_qos_babble();
-      "qos_live": test_qos_live();
-      "qos_shares": test_qos_shares();
-      "qos_reconfig": test_qos_reconfig();
-      "qos_bcast": test_qos_bcast();
-      "qos_stats": test_qos_stats();
+    if (!(test_name inside {test_names})) fail($sformatf("unknown test %s", test_name));
+    test_started = 1'b1;
+  end
 
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+  task automatic finish_test();
     if (!failed) $display("TEST PASSED");
     $finish;
+  endtask
+
+  // Run each test from a process of its own. Verilator inlines every task
+  // into the process that calls it, and one process holding every test took
+  // it minutes to convert and gcc minutes to compile.
+`define LDG_TB_TEST(NAME) \
+  initial begin \
+    test_names.push_back(`"NAME`"); \
+    wait (test_started); \
+    if (test_name == `"NAME`") begin \
+      test_``NAME(); \
+      finish_test(); \
+    end \
   end
+
+  `LDG_TB_TEST(clean)
+  `LDG_TB_TEST(lengths)
+  `LDG_TB_TEST(single_errors)
+  `LDG_TB_TEST(bursts)
+  `LDG_TB_TEST(nack_hit)
+  `LDG_TB_TEST(seq_wrap)
+  `LDG_TB_TEST(reinit)
+  `LDG_TB_TEST(standby)
+  `LDG_TB_TEST(recovery_time)
+  `LDG_TB_TEST(apb_smoke)
+  `LDG_TB_TEST(credit_stall)
+  `LDG_TB_TEST(mlane_stripe)
+  `LDG_TB_TEST(mlane_throughput)
+  `LDG_TB_TEST(mlane_hot_spare)
+  `LDG_TB_TEST(mlane_degrade)
+  `LDG_TB_TEST(mlane_cold_spare)
+  `LDG_TB_TEST(mlane_one_way)
+  `LDG_TB_TEST(mlane_lset_damage)
+  `LDG_TB_TEST(mlane_fail_in_change)
+  `LDG_TB_TEST(mlane_manual_both)
+  `LDG_TB_TEST(loss_edac_correct)
+  `LDG_TB_TEST(loss_edac_fail)
+  `LDG_TB_TEST(loss_rx_stall)
+  `LDG_TB_TEST(loss_link_reset)
+  `LDG_TB_TEST(loss_user_reset)
+  `LDG_TB_TEST(loss_far_reset)
+  `LDG_TB_TEST(qos_throughput)
+  `LDG_TB_TEST(qos_babble)
+  `LDG_TB_TEST(qos_live)
+  `LDG_TB_TEST(qos_shares)
+  `LDG_TB_TEST(qos_reconfig)
+  `LDG_TB_TEST(qos_bcast)
+  `LDG_TB_TEST(qos_stats)
+
+`undef LDG_TB_TEST
 
 endmodule

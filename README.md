@@ -83,8 +83,8 @@ the cores that `nproc` reports.
 
 The top-level testbench is built once for each of nine parameter sets that
 sweep LANES from 1 to 8, VCS from 1 to 8 and both buffer depths across their
-ranges. Its testbench module is compiled without optimization, because gcc
-takes many minutes over the test program.
+ranges. Each test runs from a process of its own in the testbench module, so
+that Verilator and gcc handle many small coroutines rather than one large one.
 
 ## Measured results
 
