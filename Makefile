@@ -17,7 +17,7 @@ SYNTH_WORK ?= $(BUILD)/syn$(if $(SYNTH_PARAMS),_$(subst $(comma),_,$(subst =,,$(
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
 	WORK_HOME=$(abspath $(SYNTH_WORK)) SYNTH_PARAMS=$(SYNTH_PARAMS)
 
-.PHONY: lint test elab mutants model synth timing clean
+.PHONY: lint test elab formal mutants model synth timing clean
 
 # Each build is checked on its own job
 lint:
@@ -29,6 +29,9 @@ test:
 
 elab:
 	@printf '%s\n' $(ELAB_BUILDS) | xargs -P $(JOBS) -n 1 scripts/elab.sh $(BUILD)/elab
+
+formal:
+	@ls dv/formal/*.sby | xargs -P $(JOBS) -n 1 scripts/formal.sh $(BUILD)/formal
 
 mutants:
 	python3 scripts/mutants.py run

@@ -638,3 +638,56 @@ Limits of the testbench
   differed from the reference by one in either direction (``bursts`` with
   seeds 23 and 24, not in the list). It has not yet been found whether the
   reference or the design counts a burst near an ALIGN pair differently.
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys proof for each file in ``dv/formal``, in
+parallel, and fails unless every task of every proof passes. Each harness
+instantiates the unit as it is in ``rtl/``, starts it in reset, states what the
+surrounding logic guarantees as assumptions, and checks its properties as
+one-expression immediate assertions, which is the form Yosys reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 22 18
+
+   * - proof
+     - properties
+     - assumptions
+     - method
+   * - ``ldg_vc_rr_arbiter``, 5 requesters
+     - a grant goes only to a requester, every cycle with a request has a
+       grant, and a requester that keeps asking is passed over at most 4
+       times
+     - none
+     - unbounded (``abc pdr``)
+   * - ``ldg_link_tx_window``
+     - at most 16 frames are outstanding, the oldest frame moves forward only
+       and never past the newest, only a NACK with a new recovery number
+       cuts a frame, and a window without progress is replayed at most
+       ACK_TIMEOUT + 1 cycles after its last change
+     - ACK and NACK numbers inside the window, a frame numbered only into a
+       free slot, ACK_TIMEOUT fixed at 0 to 15
+     - unbounded (``abc pdr``)
+   * - ``ldg_link_tx_credit``, 2 VCs
+     - credit never goes negative or past the receive region, and a VC whose
+       credit flag is set has room for a frame of the frame limit
+     - a VC taken only with its flag set and at most two of its frames open,
+       refunds smaller than the open frame, limits that only move forward and
+       stay within the region of the rows sent, a fixed frame limit
+     - unbounded (k-induction, depth 4)
+   * - ``ldg_async_fifo``, 4 entries, unrelated clocks
+     - with no reset after power-up, entries leave in order with none lost
+       or doubled and never more than 4 held; with resets of either side at
+       any time, entries leave in order and none twice; neither port
+       accepts a transfer while its side is in reset
+     - both sides in reset together at power-up
+     - bounded, 24 steps of the solver's global clock
+
+The arbiter's grant properties, the retry window size, the credit bound and
+the FIFO's closed ports in reset are also concurrent assertions in the RTL,
+so they are checked in every simulation. The arbiter's waiting bound, the
+window's progress and stale-NACK properties, and the FIFO's order are
+checked only by these proofs and, for the FIFO, by the scoreboard of its unit
+test with random clock ratios and resets.
