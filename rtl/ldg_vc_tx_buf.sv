@@ -86,11 +86,14 @@ module ldg_vc_tx_buf
   logic [RAM_ADDR_BITS-1:0] ram_rd_addr;
   logic [RAM_WIDTH-1:0] ram_rd_data;
   logic ram_rd_capture;
-  logic [RAM_WIDTH-1:0] ram_rd_code_r;
   logic [LANES-1:0][WORD_BITS-1:0] dec_words;
   sideband_t dec_sideband;
   logic dec_corrected;
   logic dec_fail;
+  logic [LANES-1:0][WORD_BITS-1:0] dec_words_r;
+  sideband_t dec_sideband_r;
+  logic dec_corrected_r;
+  logic dec_fail_r;
 
   // Sessions
   // The up state and the user-back strobe are used by the receive buffer only.
@@ -214,22 +217,17 @@ module ldg_vc_tx_buf
       .o_rd_data(ram_rd_data)
   );
 
-  // Register the RAM output ahead of the decoder
-  // The macro read access alone takes most of the link clock period.
-  always_ff @(posedge i_link_clk) begin
-    if (ram_rd_capture) begin
-      ram_rd_code_r <= ram_rd_data;
-    end
-  end
-
-  // Decode the row
+  // Decode the row as it leaves the RAM
+  // The decoded row is registered, not the code, so that the fail flag leaves
+  // a flop on its way to the framer. The TX macro's access leaves room for the
+  // decoder in the read cycle.
   /* verilator lint_off PINCONNECTEMPTY */
   ldg_row_dec #(
       .WORDS(LANES),
       .WORD_BITS(WORD_BITS),
       .SIDEBAND_BITS(SIDEBAND_BITS)
   ) u_dec (
-      .i_code         (ram_rd_code_r),
+      .i_code         (ram_rd_data),
       .o_words        (dec_words),
       .o_sideband     (dec_sideband),
       .o_word_fail    (),
@@ -238,6 +236,16 @@ module ldg_vc_tx_buf
       .o_fail         (dec_fail)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Register the decoded row
+  always_ff @(posedge i_link_clk) begin
+    if (ram_rd_capture) begin
+      dec_words_r     <= dec_words;
+      dec_sideband_r  <= dec_sideband;
+      dec_corrected_r <= dec_corrected;
+      dec_fail_r      <= dec_fail;
+    end
+  end
 
   // Link side
   ldg_vc_tx_read #(
@@ -279,12 +287,12 @@ module ldg_vc_tx_buf
       .o_ram_rd_en     (ram_rd_en),
       .o_ram_rd_addr   (ram_rd_addr),
       .o_ram_rd_capture(ram_rd_capture),
-      .i_dec_words     (dec_words),
-      .i_dec_last      (dec_sideband.last),
-      .i_dec_bytes_m1  (dec_sideband.bytes_m1),
-      .i_dec_user      (dec_sideband.user),
-      .i_dec_corrected (dec_corrected),
-      .i_dec_fail      (dec_fail)
+      .i_dec_words     (dec_words_r),
+      .i_dec_last      (dec_sideband_r.last),
+      .i_dec_bytes_m1  (dec_sideband_r.bytes_m1),
+      .i_dec_user      (dec_sideband_r.user),
+      .i_dec_corrected (dec_corrected_r),
+      .i_dec_fail      (dec_fail_r)
   );
 
 `ifndef SYNTHESIS

@@ -45,7 +45,7 @@ module ldg_vc_tx_read
     output logic                                     o_rd_fail,
     output logic [           VCS-1:0]                o_drop_event,
 
-    // RAM read, its output registered and then decoded two cycles after the address
+    // RAM read, decoded and registered, back two cycles after the address
     output logic                                      o_ram_rd_en,
     output logic [  RAM_ADDR_BITS-1:0]                o_ram_rd_addr,
     output logic                                      o_ram_rd_capture,
