@@ -74,7 +74,8 @@ module ldg_vc_tx_buf
   count_t [VCS-1:0] link_retired;
   count_t [VCS-1:0] user_retired;
   logic [VCS-1:0][REGION_ROWS-1:0] last_flags;
-  logic [VCS-1:0] drop_mask;
+  count_t [VCS-1:0] ends_held;
+  logic ends_valid;
 
   // RAM ports
   logic ram_wr_en;
@@ -157,7 +158,8 @@ module ldg_vc_tx_buf
       .i_retired        (user_retired),
       .o_written        (user_written),
       .o_last_flags     (last_flags),
-      .o_drop_mask      (drop_mask),
+      .o_ends_held      (ends_held),
+      .o_ends_valid     (ends_valid),
       .o_ram_wr_en      (ram_wr_en),
       .o_ram_wr_addr    (ram_wr_addr),
       .o_ram_wr_words   (ram_wr_words),
@@ -268,7 +270,8 @@ module ldg_vc_tx_buf
       .o_flush_done    (link_flush_done),
       .i_written       (link_written),
       .i_last_flags    (last_flags),
-      .i_drop_mask     (drop_mask),
+      .i_ends_held     (ends_held),
+      .i_ends_valid    (ends_valid),
       .o_retired       (link_retired),
       .i_link_reset    (i_link_reset),
       .i_frame_rows    (i_frame_rows),

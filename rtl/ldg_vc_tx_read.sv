@@ -26,7 +26,8 @@ module ldg_vc_tx_read
     // User side state
     input  logic [VCS-1:0][ COUNT_BITS-1:0] i_written,
     input  logic [VCS-1:0][REGION_ROWS-1:0] i_last_flags,
-    input  logic [VCS-1:0]                  i_drop_mask,
+    input  logic [VCS-1:0][ COUNT_BITS-1:0] i_ends_held,
+    input  logic                            i_ends_valid,
     output logic [VCS-1:0][ COUNT_BITS-1:0] o_retired,
 
     // Framer
@@ -91,6 +92,8 @@ module ldg_vc_tx_read
   logic [VCS-1:0] orphan_r;
   logic orphans_marked_r;
   count_t [VCS-1:0] retired_r;
+  count_t [VCS-1:0] ends_retired_r;
+  count_t [VCS-1:0] drops_left_r;
 
   // Per-VC views
   count_t [VCS-1:0] unread;
@@ -105,7 +108,7 @@ module ldg_vc_tx_read
   logic [VCS-1:0] return_here;
   logic [VCS-1:0] reset_drop;
   logic [VCS-1:0] orphan_drop;
-  logic [VCS-1:0] mask_drop;
+  logic [VCS-1:0] held_drop;
   logic active;
   logic mark_orphans;
 
@@ -289,16 +292,48 @@ module ldg_vc_tx_read
   end
 
   // Count drops
+  // Packets lost to a reset of this domain are counted one per cycle from
+  // drops_left_r, in cycles with no other drop on the VC.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       reset_drop[v] = i_link_reset && !rewind_here[v] &&
           (issue_here[v] ? !head_last[v] : sending_r[v]);
       orphan_drop[v] = mark_orphans && scan_open_r[v] && !discarding_r[v];
-      mask_drop[v] = i_settle_start && i_drop_mask[v];
+      held_drop[v] = (drops_left_r[v] != '0) && !reset_drop[v] && !orphan_drop[v];
     end
   end
 
-  assign o_drop_event = reset_drop | orphan_drop | mask_drop;
+  assign o_drop_event = reset_drop | orphan_drop | held_drop;
+
+  // Count packet ends retired, returned or discarded
+  // Kept through this domain's reset like retired_r, and compared at the
+  // settle start with the ends the user side held when it re-based.
+  always_ff @(posedge i_clk) begin
+    if (i_settle_start) begin
+      ends_retired_r <= '0;
+    end else if (i_rst_n) begin
+      for (int v = 0; v < VCS; v++) begin
+        ends_retired_r[v] <= ends_retired_r[v] +
+            count_t'((return_here[v] && s2_r.last && !s2_r.orphan_end) ||
+                     (discard_step[v] && head_last_flag[v]));
+      end
+    end
+  end
+
+  // Load the packets lost to a reset of this domain
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drops_left_r <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        if (i_settle_start && i_ends_valid) begin
+          drops_left_r[v] <= i_ends_held[v] - ends_retired_r[v];
+        end else if (held_drop[v]) begin
+          drops_left_r[v] <= drops_left_r[v] - 1'b1;
+        end
+      end
+    end
+  end
 
   // Count retired rows, returned or discarded
   // Cleared only at release, never by this domain's reset, so the user side

@@ -30,7 +30,8 @@ module ldg_vc_tx_write
     input  logic [VCS-1:0][ COUNT_BITS-1:0] i_retired,
     output logic [VCS-1:0][ COUNT_BITS-1:0] o_written,
     output logic [VCS-1:0][REGION_ROWS-1:0] o_last_flags,
-    output logic [VCS-1:0]                  o_drop_mask,
+    output logic [VCS-1:0][ COUNT_BITS-1:0] o_ends_held,
+    output logic                            o_ends_valid,
 
     // RAM write
     output logic                                      o_ram_wr_en,
@@ -69,7 +70,13 @@ module ldg_vc_tx_write
   // Packet state at the ports
   logic [VCS-1:0] port_open_r;
   logic [VCS-1:0] drop_until_last_r;
-  logic [VCS-1:0] drop_mask_r;
+
+  // Packet ends held when a link-domain reset cuts an open session
+  logic session_open_r;
+  logic [VCS-1:0][COUNT_BITS-1:0] ends_written_r;
+  logic [VCS-1:0][COUNT_BITS-1:0] ends_held;
+  logic [VCS-1:0][COUNT_BITS-1:0] ends_held_r;
+  logic ends_valid_r;
 
   // Arbitration
   logic [VCS-1:0] request;
@@ -134,20 +141,15 @@ module ldg_vc_tx_write
 
   // Track packets at the ports
   // A packet cut by a re-base is dropped up to its tlast when the port opens
-  // again, and the link side counts it from the drop mask.
+  // again.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_open_r       <= '0;
       drop_until_last_r <= '0;
-      drop_mask_r       <= '0;
     end else if (i_rebase) begin
       port_open_r       <= '0;
       drop_until_last_r <= drop_until_last_r | port_open_r;
-      drop_mask_r       <= drop_mask_r | port_open_r;
     end else begin
-      if (i_open) begin
-        drop_mask_r <= '0;
-      end
       for (int v = 0; v < VCS; v++) begin
         if (accept[v] && drop_until_last_r[v]) begin
           drop_until_last_r[v] <= !i_tx_tlast[v];
@@ -259,7 +261,54 @@ module ldg_vc_tx_write
     end
   end
 
-  assign o_drop_mask = drop_mask_r;
+  // Count packet ends written to the RAM
+  always_ff @(posedge i_clk) begin
+    if (i_rebase) begin
+      ends_written_r <= '0;
+    end else if (i_rst_n) begin
+      for (int v = 0; v < VCS; v++) begin
+        ends_written_r[v] <= ends_written_r[v] +
+            COUNT_BITS'(wr_valid_r && wr_beat_r.last && (wr_vc_r == VC_INDEX_BITS'(v)));
+      end
+    end
+  end
+
+  // Gather every packet the buffer holds, from the RAM to the port
+  // Ends in the write stage and the skid buffers are lost with the re-base,
+  // and a packet still open at the port is cut, so each counts here too.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      ends_held[v] = ends_written_r[v] +
+          COUNT_BITS'(wr_valid_r && wr_beat_r.last && (wr_vc_r == VC_INDEX_BITS'(v))) +
+          COUNT_BITS'((skid_count_r[v] != 2'd0) && skid_r[v][skid_head_r[v]].last) +
+          COUNT_BITS'((skid_count_r[v] == 2'd2) && skid_r[v][!skid_head_r[v]].last) +
+          COUNT_BITS'(port_open_r[v]);
+    end
+  end
+
+  // Keep the ends held at the first re-base after an open session
+  // Only a link-domain reset re-bases an open session with this side out of
+  // reset. The link side subtracts the ends it retired and counts the rest
+  // as dropped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      session_open_r <= 1'b0;
+      ends_valid_r   <= 1'b0;
+      ends_held_r    <= '0;
+    end else if (i_rebase) begin
+      session_open_r <= 1'b0;
+      if (session_open_r) begin
+        ends_valid_r <= 1'b1;
+        ends_held_r  <= ends_held;
+      end
+    end else if (i_open) begin
+      session_open_r <= 1'b1;
+      ends_valid_r   <= 1'b0;
+    end
+  end
+
+  assign o_ends_held  = ends_held_r;
+  assign o_ends_valid = ends_valid_r;
 
 `ifndef SYNTHESIS
   // Ports closed in reset

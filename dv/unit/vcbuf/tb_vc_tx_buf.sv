@@ -730,25 +730,31 @@ module tb_vc_tx_buf #(
 
     if (mode == "link_rst" || mode == "all") begin
       for (int i = 0; i < 3; i++) begin
+        automatic int drops_before = expected_drops;
         run_traffic(500 + $urandom_range(500), 1'b0);
         @(posedge link_clk);
         link_rst_n <= 1'b0;
         repeat (4 + $urandom_range(20)) @(posedge link_clk);
         link_rst_n <= 1'b1;
         @(posedge user_clk);
-        // Ports close, the buffer empties and the cut port packets are dropped
+        // Ports close and the buffer empties. Every accepted packet whose last
+        // row had not come back to the framer is dropped, the one still open at
+        // its port included.
         wait_rebase(2000);
         allow_loss();
         for (int vc = 0; vc < VCS; vc++) begin
+          expected_drops += expected[vc].size();
+          lost_packets += expected[vc].size();
+          if (trace) $display("%0t expect %0d drops on VC %0d", $time, expected[vc].size(), vc);
+          expected[vc].delete();
           if (source_active[vc] && source_beat[vc] != 0 && !source_dropping[vc]) begin
-            expected_drops++;
             source_dropping[vc] = 1'b1;
-            if (trace) $display("%0t expect port drop VC %0d id %0d", $time, vc, source_id[vc]);
           end
         end
         restart_rows();
         wait_open(2000);
-        $display("link reset %0d: ports open again", i);
+        $display("link reset %0d: ports open again, %0d packets dropped", i,
+                 expected_drops - drops_before);
       end
       drain(20000);
       $display("link domain resets: %0d packets, %0d lost", delivered_packets, lost_packets);
