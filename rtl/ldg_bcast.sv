@@ -90,17 +90,18 @@ module ldg_bcast
   else $error("broadcast message taken while none waits");
 
   // Presented message holds until taken
+  // A FIFO that closes for a reset of the other domain withdraws its message.
+  // ldg_async_fifo checks that this happens only then.
   a_tx_hold :
   assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
-      o_tx_msg_valid && !i_tx_msg_take |=> o_tx_msg_valid && $stable(
+      o_tx_msg_valid && !i_tx_msg_take |=> !o_tx_msg_valid || $stable(
       {o_tx_msg_channel, o_tx_msg_data}
   ))
   else $error("broadcast message changed before it was taken");
 
-  // User handshake holds
   a_rx_hold :
   assert property (@(posedge i_user_clk) disable iff (!i_user_rst_n)
-      o_bc_rx_valid && !i_bc_rx_ready |=> o_bc_rx_valid && $stable(
+      o_bc_rx_valid && !i_bc_rx_ready |=> !o_bc_rx_valid || $stable(
       {o_bc_rx_channel, o_bc_rx_data}
   ))
   else $error("received message changed before it was taken");

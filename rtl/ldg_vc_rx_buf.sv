@@ -39,7 +39,10 @@ module ldg_vc_rx_buf
 
     // Statistics, user clock
     output logic [1:0] o_edac_correct,
-    output logic [1:0] o_edac_fail
+    output logic [1:0] o_edac_fail,
+
+    // Statistics, link clock
+    output logic o_drop_rx_reset
 );
 
   localparam int REGION_ROWS = RX_FRAMES * unit_rows(LANES);
@@ -80,7 +83,11 @@ module ldg_vc_rx_buf
   logic link_release;
   logic link_user_back;
 
-  // Crossing counts
+  // Crossing counts and error ends made after a link-domain reset
+  logic [VCS-1:0] ends_cut;
+  logic [VCS-1:0] drops_left_r;
+  logic [VCS-1:0] drop_lowest;
+  logic link_settle_start;
   count_t [VCS-1:0] link_visible;
   logic [VCS-1:0] link_visible_clear;
   count_t [VCS-1:0] user_visible;
@@ -117,8 +124,6 @@ module ldg_vc_rx_buf
       .o_rebase    (user_rebase)
   );
 
-  // The settle start is used by the transmit buffer only
-  /* verilator lint_off PINCONNECTEMPTY */
   ldg_vc_session_link u_session_link (
       .i_clk          (i_link_clk),
       .i_rst_n        (i_link_rst_n),
@@ -131,9 +136,8 @@ module ldg_vc_rx_buf
       .o_flush_settled(link_flush_settled),
       .o_release      (link_release),
       .o_user_back    (link_user_back),
-      .o_settle_start ()
+      .o_settle_start (link_settle_start)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Hold the read count crossing in reset for a cycle after each re-base
   always_ff @(posedge i_user_clk) begin
@@ -293,6 +297,7 @@ module ldg_vc_rx_buf
       .i_rebase           (user_rebase),
       .i_visible          (user_visible),
       .o_retired          (user_retired),
+      .o_ends_cut         (ends_cut),
       .o_ram_rd_en        (ram_rd_en),
       .o_ram_rd_addr      (ram_rd_addr),
       .o_ram_rd_capture   (ram_rd_capture),
@@ -314,6 +319,23 @@ module ldg_vc_rx_buf
       .o_edac_correct     (o_edac_correct),
       .o_edac_fail        (o_edac_fail)
   );
+
+  // Count the error ends made after a reset of the link domain
+  // The user side holds its mask from the re-base until the port opens, which
+  // is after the settle start. One VC counts per cycle, lowest first.
+  assign drop_lowest = drops_left_r & (~drops_left_r + 1'b1);
+
+  always_ff @(posedge i_link_clk) begin
+    if (!i_link_rst_n) begin
+      drops_left_r <= '0;
+    end else if (link_settle_start) begin
+      drops_left_r <= ends_cut;
+    end else begin
+      drops_left_r <= drops_left_r & ~drop_lowest;
+    end
+  end
+
+  assign o_drop_rx_reset = (drops_left_r != '0);
 
 `ifndef SYNTHESIS
   // Rows and frames name existing VCs

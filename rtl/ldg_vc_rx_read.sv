@@ -19,9 +19,10 @@ module ldg_vc_rx_read
     input logic i_up,
     input logic i_rebase,
 
-    // Crossing counts
+    // Crossing counts and state read by the link side
     input  logic [VCS-1:0][COUNT_BITS-1:0] i_visible,
     output logic [VCS-1:0][COUNT_BITS-1:0] o_retired,
+    output logic [VCS-1:0]                 o_ends_cut,
 
     // RAM read, its output registered and then decoded two cycles after the address
     output logic                                     o_ram_rd_en,
@@ -80,6 +81,7 @@ module ldg_vc_rx_read
   logic [VCS-1:0] packet_toggle_r;
   logic [VCS-1:0] axi_mid_r;
   logic [VCS-1:0] pending_end_r;
+  logic [VCS-1:0] ends_cut_r;
 
   // Arbitration
   logic [VCS-1:0] request;
@@ -270,14 +272,18 @@ module ldg_vc_rx_read
   assign o_retired = read_r;
 
   // End packets cut by a reset of the link domain
-  // The error end beat goes into the emptied FIFO before the port opens.
+  // The error end beat goes into the emptied FIFO before the port opens. The
+  // cut mask stays until the port opens, so that the link side can count the
+  // ends at its settle start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       axi_mid_r <= '0;
       pending_end_r <= '0;
+      ends_cut_r <= '0;
     end else if (i_rebase) begin
       axi_mid_r <= '0;
       pending_end_r <= pending_end_r | axi_mid_r;
+      ends_cut_r <= ends_cut_r | axi_mid_r;
     end else begin
       for (int v = 0; v < VCS; v++) begin
         if (fifo_pop[v]) begin
@@ -287,8 +293,13 @@ module ldg_vc_rx_read
       if (i_up) begin
         pending_end_r <= '0;
       end
+      if (i_open) begin
+        ends_cut_r <= '0;
+      end
     end
   end
+
+  assign o_ends_cut = ends_cut_r;
 
   // Fill the output FIFOs
   always_comb begin

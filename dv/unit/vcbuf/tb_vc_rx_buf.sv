@@ -81,6 +81,7 @@ module tb_vc_rx_buf #(
   logic [VCS-1:0] rx_tuser;
   logic [1:0] edac_correct;
   logic [1:0] edac_fail;
+  logic drop_rx_reset;
 
   ldg_vc_rx_buf #(
       .LANES(LANES),
@@ -113,7 +114,8 @@ module tb_vc_rx_buf #(
       .o_rx_tlast    (rx_tlast),
       .o_rx_tuser    (rx_tuser),
       .o_edac_correct(edac_correct),
-      .o_edac_fail   (edac_fail)
+      .o_edac_fail   (edac_fail),
+      .o_drop_rx_reset(drop_rx_reset)
   );
 
   function automatic void fail(string reason);
@@ -161,6 +163,8 @@ module tb_vc_rx_buf #(
   int rows_committed[VCS];
   int delivered_packets;
   int cut_packets;
+  int expected_rx_drops;
+  int seen_rx_drops;
   int lost_packets;
   int injected_correctable;
   int injected_uncorrectable;
@@ -464,6 +468,11 @@ module tb_vc_rx_buf #(
     else delivered_packets++;
     partial[vc].delete();
   endfunction
+
+  // Count error ends reported after link-domain resets
+  always @(posedge link_clk) begin
+    if (link_rst_n && drop_rx_reset) seen_rx_drops++;
+  end
 
   always @(posedge user_clk) begin
     if (!user_rst_n) begin
@@ -974,8 +983,16 @@ module tb_vc_rx_buf #(
         link_rst_n <= 1'b1;
         sender_pause = 1'b0;
         wait (!u_dut.user_open);
-        wait_open(4000);
-        $display("link reset %0d: ports open again", i);
+
+        // Each packet partly taken at its port when it closed ends in error and counts
+        @(posedge user_clk);
+        begin
+          automatic int cut = 0;
+          for (int vc = 0; vc < VCS; vc++) if (partial[vc].size() != 0) cut++;
+          expected_rx_drops += cut;
+          wait_open(4000);
+          $display("link reset %0d: ports open again, %0d packets cut at their ports", i, cut);
+        end
       end
       drain(40000);
       $display("link domain resets: %0d packets, %0d cut, %0d lost", delivered_packets,
@@ -1047,6 +1064,10 @@ module tb_vc_rx_buf #(
       drain(40000);
       $display("overlapping resets: %0d packets, %0d cut, %0d lost", delivered_packets,
                cut_packets, lost_packets);
+    end
+    if (seen_rx_drops != expected_rx_drops) begin
+      fail($sformatf("%0d error ends counted after link-domain resets, expected %0d",
+                     seen_rx_drops, expected_rx_drops));
     end
     $display("%0d packets received, %0d cut, %0d lost to resets", delivered_packets, cut_packets,
              lost_packets);
