@@ -1706,6 +1706,80 @@ module tb_retry #(
     $display("[%0d] open packet ended with an error end beat, new packet delivered", cycle);
   endtask
 
+  // A link reset while a packet is open in the receive buffer
+  // The receiver must end it with an error end row that closes the packet, so
+  // that the next packet on the VC is delivered on its own.
+  task automatic link_reset_pulse();
+    link_reset = 1'b1;
+    link_up = 1'b0;
+    @(negedge clk);
+    link_reset = 1'b0;
+    wait_cycles(200);
+    link_up = 1'b1;
+    wait_cycles(50);
+  endtask
+
+  task automatic reset_on_open_packet();
+    int vc;
+    int cut_id;
+    int next_packet_id;
+    int next_bytes;
+    int drops_before;
+    int errors_before;
+    int waited;
+    expect_t entry;
+
+    vc = 0;
+    cut_id = next_id;
+    next_packet_id = next_id + 1;
+    next_id += 2;
+    next_bytes = ROW_BYTES + 3;
+    $display("[%0d] link reset with a packet open in the receive buffer of VC %0d", cycle, vc);
+
+    // Start from sequence number 0 at both ends
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    link_reset_pulse();
+
+    // Open a packet with a first frame that ends with EOF
+    entry = '{default: 0};
+    entry.id = cut_id;
+    entry.bytes = limit_rows * ROW_BYTES;
+    entry.expect_error = 1'b1;
+    entry.prefix_rows = limit_rows;
+    expected[vc].push_back(entry);
+    inject_frame(vc, seq_t'(0), 1'b1, 2'b01, cut_id, 0, limit_rows * ROW_BYTES);
+    wait_cycles(fwd_latency + 4 * limit_rows + 40);
+    if (!u_link_rx.buffer_open_r[vc]) fail("injected first frame did not open a packet");
+
+    // Reset: the open packet ends with an error end beat and counts once
+    drops_before = rx_reset_drops;
+    errors_before = delivered_error;
+    link_reset_pulse();
+    waited = 0;
+    while (expected[vc].size() != 0) begin
+      @(negedge clk);
+      if (++waited > 5000) fail("packet open at the link reset not ended");
+    end
+    if (delivered_error != errors_before + 1) fail("packet open at the link reset not ended in error");
+    if (rx_reset_drops != drops_before + 1) begin
+      fail($sformatf("DROP_RX_RESET moved by %0d, expected 1", rx_reset_drops - drops_before));
+    end
+
+    // The next packet on the VC arrives whole and alone
+    entry = '{default: 0};
+    entry.id = next_packet_id;
+    entry.bytes = next_bytes;
+    entry.prefix_rows = (next_bytes + ROW_BYTES - 1) / ROW_BYTES;
+    expected[vc].push_back(entry);
+    inject_frame(vc, seq_t'(0), 1'b1, 2'b10, next_packet_id, 0, next_bytes);
+    waited = 0;
+    while (expected[vc].size() != 0) begin
+      @(negedge clk);
+      if (++waited > 5000) fail("packet after the link reset not delivered");
+    end
+    $display("[%0d] open packet ended with an error end beat, next packet delivered whole", cycle);
+  endtask
+
   initial begin
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1920,6 +1994,7 @@ module tb_retry #(
     wait_cycles(200);
 
     first_on_open_packet();
+    reset_on_open_packet();
 
     $display("packets delivered %0d (%0d with an error end), broadcasts %0d", delivered,
              delivered_error, bc_delivered);

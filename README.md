@@ -151,10 +151,9 @@ been counted by `make synth` on their own. A unit-level Yosys count at the slow
 corner, outside the make targets, gave 3,712 and 5,053 cells at LANES=4.
 
 The mutation table `dv/mutants.tsv` holds 30 deliberate one-line faults, drawn
-with `shuf` across the units. 27 run in `make mutants` and each is killed by
-its test. Two are waived as equivalent, with the reason in the table, and one
-survivor is left out of the run (see Known issues). Rows whose lines were
-rewritten have left the table and been replaced by new draws.
+with `shuf` across the units. 28 run in `make mutants` and each is killed by
+its test. Two are waived as equivalent, with the reason in the table. Rows
+whose lines were rewritten have left the table and been replaced by new draws.
 The Murphi models (`make model`, outside CI) are described in
 [doc/model.rst](doc/model.rst).
 
@@ -181,7 +180,6 @@ The Murphi models (`make model`, outside CI) are described in
 | the loss model matches a delivered packet of fewer than 4 bytes to the head of its queue | it has no complete tag, so after lost packets it can be compared with the wrong one |
 | losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
 | `mlane_l4_align16` fails (xfail) | the unit test drives ALIGN_INTERVAL 16 straight into the multi-lane layer; the register clamps values below 40 to 40, so the top level can't be set this way |
-| mutant 12 of `dv/mutants.tsv` survives `retry_l4_v4_s1` and is left out of `make mutants` | the line it follows after the CRC pipeline change is on the link-reset path, which that test no longer tells apart; it needs a directed test or an equivalence proof |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
 | timing before placement misses the 25% slack aim on both clocks, and the link clock failed at LANES=8, VCS=8 | see Synthesis and timing; not re-run after the receiver and VC-buffer pipeline changes |
