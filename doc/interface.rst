@@ -870,8 +870,9 @@ Resets
        written transmit packet is dropped up to its ``tlast``, and every packet
        in the transmit buffer is dropped, each counted in DROP_TX_RESET. A
        partly delivered receive packet ends with an error end beat and counts
-       in DROP_RX_RESET. Both buffers are emptied. Statistics clear, and the
-       link side uses the register reset values until the next commit.
+       in DROP_RX_RESET (see Lost packets). Both buffers are emptied.
+       Statistics clear, and the link side uses the register reset values
+       until the next commit.
    * - user domain alone
      - The link stays up. The receive buffers are emptied and their rows
        freed. A partly sent transmit packet ends with an EEP frame. The
@@ -888,14 +889,38 @@ Resets
        delivered.
 
 While either side of a buffer is in reset or being emptied after one, its AXI
-ports neither accept nor present a transfer (``tready`` and ``tvalid`` low). A
-reset never moves a crossing pointer by itself. The two sides re-base their
-pointers together by a handshake while the ports are closed, and the link side
-adds the discarded rows to the freed count. The first AXI transfer can happen
-in the first cycle after the ports open again.
+ports neither accept nor present a transfer (``tready`` and ``tvalid`` low).
+The ports of the user domain, the broadcast port included, are closed from the
+first clock edge at which ``i_user_rst_n`` is sampled low, so no transfer
+completes at that edge or at any later edge of the reset. A reset of the link
+domain closes them within the cycles given under VC buffers and Broadcast
+channel. A reset never moves a crossing pointer by itself. The two sides
+re-base their pointers together by a handshake while the ports are closed, and
+the link side adds the discarded rows to the freed count. The first AXI
+transfer can happen in the first cycle after the ports open again.
 
 Lost packets
 ~~~~~~~~~~~~
+
+At a reset of this end's own link domain a transmit packet counts once in
+DROP_TX_RESET when its last row had not been taken from the transmit buffer
+for sending when the reset began. This covers every whole packet waiting in
+the buffer, a packet that was partly sent, a packet whose last beat was
+accepted at its port but not yet written, and the packet still open at its
+port, which is dropped up to its ``tlast``. A packet whose last row had been
+taken is not counted. It is delivered if its end word reached the PHY port
+before the reset, and it is lost without a count if the reset caught it in
+the few cycles between the buffer and the PHY port.
+
+A receive packet of which some beats, but not the last, had been taken at its
+AXI port when the port closed ends with an error end beat when the port opens
+again, and counts once in DROP_RX_RESET. Complete packets in the receive
+buffer are emptied with it and are not counted.
+
+The counts of a reset of the own link domain are made after the reset ends,
+while the buffers re-base, so the statistics clear of the same reset does not
+remove them. They reach the counters at up to one packet per VC and link
+cycle.
 
 At a reset of the far end's link domain a transmit packet counts once in
 DROP_TX_RESET in either of two cases:
