@@ -1066,8 +1066,8 @@ module tb_retry #(
         if (cancel_left > 0 && cancel_vc == vc) begin
           txb_p1.cancel = 1'b1;
         end else begin
-          last_read_id = txb_p1.row.id;
-          last_read_row = txb_p1.row.row;
+          last_read_id   = txb_p1.row.id;
+          last_read_row  = txb_p1.row.row;
           last_read_last = txb_p1.row.last;
           if (txb_p1.row.last) ends_read++;
           void'(txb_queue[vc].pop_front());
@@ -1570,8 +1570,12 @@ module tb_retry #(
     link_reset = 1'b0;
     wait_cycles(200);
     if (tx_reset_drops - drops_before != expected_drops) begin
-      fail($sformatf("%s: DROP_TX_RESET from the retry layer %0d, expected %0d", name,
-                     tx_reset_drops - drops_before, expected_drops));
+      fail($sformatf(
+           "%s: DROP_TX_RESET from the retry layer %0d, expected %0d",
+           name,
+           tx_reset_drops - drops_before,
+           expected_drops
+           ));
     end
     $display("[%0d] %s: %0d packets counted in DROP_TX_RESET", cycle, name, expected_drops);
     ack_pass_span = -1;
@@ -1582,10 +1586,10 @@ module tb_retry #(
   // Packets lost to a link reset: each counts once when its end has left the
   // transmit buffer and is not acknowledged
   task automatic lost_count_sequence();
-    int limit_bytes = limit_rows * ROW_BYTES;
-    int ends_before;
-    int long_id;
-    int waited;
+    int   limit_bytes = limit_rows * ROW_BYTES;
+    int   ends_before;
+    int   long_id;
+    int   waited;
     seq_t base;
 
     // Three packets, the first acknowledged, the second only in part
@@ -1614,7 +1618,7 @@ module tb_retry #(
     make_packet(0, 7);
     make_packet(0, 2 * limit_bytes + 5);
     long_id = next_id - 1;
-    waited = 0;
+    waited  = 0;
     while (!(last_read_id == long_id && last_read_row == limit_rows + 1)) begin
       @(negedge clk);
       if (++waited > 20000) fail("second frame of the long packet not read");
@@ -1630,7 +1634,7 @@ module tb_retry #(
       make_packet(0, 7);
       make_packet(0, limit_bytes + 5);
       long_id = next_id - 1;
-      waited = 0;
+      waited  = 0;
       while (!(last_read_id == long_id && last_read_last)) begin
         @(negedge clk);
         if (++waited > 20000) fail("end of the long packet not read");
@@ -1752,7 +1756,7 @@ module tb_retry #(
     if (!u_link_rx.buffer_open_r[vc]) fail("injected first frame did not open a packet");
 
     // Reset: the open packet ends with an error end beat and counts once
-    drops_before = rx_reset_drops;
+    drops_before  = rx_reset_drops;
     errors_before = delivered_error;
     link_reset_pulse();
     waited = 0;
@@ -1760,7 +1764,8 @@ module tb_retry #(
       @(negedge clk);
       if (++waited > 5000) fail("packet open at the link reset not ended");
     end
-    if (delivered_error != errors_before + 1) fail("packet open at the link reset not ended in error");
+    if (delivered_error != errors_before + 1)
+      fail("packet open at the link reset not ended in error");
     if (rx_reset_drops != drops_before + 1) begin
       fail($sformatf("DROP_RX_RESET moved by %0d, expected 1", rx_reset_drops - drops_before));
     end

@@ -88,33 +88,33 @@ module tb_vc_rx_buf #(
       .VCS(VCS),
       .RX_FRAMES(RX_FRAMES)
   ) u_dut (
-      .i_user_clk    (user_clk),
-      .i_user_rst_n  (user_rst_n),
-      .i_link_clk    (link_clk),
-      .i_link_rst_n  (link_rst_n),
-      .i_link_reset  (link_reset),
-      .i_wr_valid    (wr_valid),
-      .i_wr_vc       (wr_vc),
-      .i_wr_data     (wr_data),
-      .i_wr_last     (wr_last),
-      .i_wr_bytes    (wr_bytes),
-      .i_wr_error    (wr_error),
-      .i_commit      (commit),
-      .i_rewind      (rewind),
-      .i_frame_vc    (frame_vc),
-      .i_free_valid  (free_valid),
-      .i_free_vc     (free_vc),
-      .i_free_rows   (free_rows),
-      .o_credit_limit(credit_limit),
-      .o_emptied     (emptied),
-      .o_rx_tvalid   (rx_tvalid),
-      .i_rx_tready   (rx_tready),
-      .o_rx_tdata    (rx_tdata),
-      .o_rx_tkeep    (rx_tkeep),
-      .o_rx_tlast    (rx_tlast),
-      .o_rx_tuser    (rx_tuser),
-      .o_edac_correct(edac_correct),
-      .o_edac_fail   (edac_fail),
+      .i_user_clk     (user_clk),
+      .i_user_rst_n   (user_rst_n),
+      .i_link_clk     (link_clk),
+      .i_link_rst_n   (link_rst_n),
+      .i_link_reset   (link_reset),
+      .i_wr_valid     (wr_valid),
+      .i_wr_vc        (wr_vc),
+      .i_wr_data      (wr_data),
+      .i_wr_last      (wr_last),
+      .i_wr_bytes     (wr_bytes),
+      .i_wr_error     (wr_error),
+      .i_commit       (commit),
+      .i_rewind       (rewind),
+      .i_frame_vc     (frame_vc),
+      .i_free_valid   (free_valid),
+      .i_free_vc      (free_vc),
+      .i_free_rows    (free_rows),
+      .o_credit_limit (credit_limit),
+      .o_emptied      (emptied),
+      .o_rx_tvalid    (rx_tvalid),
+      .i_rx_tready    (rx_tready),
+      .o_rx_tdata     (rx_tdata),
+      .o_rx_tkeep     (rx_tkeep),
+      .o_rx_tlast     (rx_tlast),
+      .o_rx_tuser     (rx_tuser),
+      .o_edac_correct (edac_correct),
+      .o_edac_fail    (edac_fail),
       .o_drop_rx_reset(drop_rx_reset)
   );
 
@@ -1066,8 +1066,11 @@ module tb_vc_rx_buf #(
                cut_packets, lost_packets);
     end
     if (seen_rx_drops != expected_rx_drops) begin
-      fail($sformatf("%0d error ends counted after link-domain resets, expected %0d",
-                     seen_rx_drops, expected_rx_drops));
+      fail($sformatf(
+           "%0d error ends counted after link-domain resets, expected %0d",
+           seen_rx_drops,
+           expected_rx_drops
+           ));
     end
     $display("%0d packets received, %0d cut, %0d lost to resets", delivered_packets, cut_packets,
              lost_packets);
