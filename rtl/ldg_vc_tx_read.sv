@@ -93,6 +93,7 @@ module ldg_vc_tx_read
   logic orphans_marked_r;
   count_t [VCS-1:0] retired_r;
   count_t [VCS-1:0] ends_retired_r;
+  logic [VCS-1:0] end_counted_r;
   count_t [VCS-1:0] drops_left_r;
 
   // Per-VC views
@@ -307,15 +308,33 @@ module ldg_vc_tx_read
 
   // Count packet ends retired, returned or discarded
   // Kept through this domain's reset like retired_r, and compared at the
-  // settle start with the ends the user side held when it re-based.
+  // settle start with the ends the user side held when it re-based. A packet
+  // counted by a link-reset pulse is retired then, not again when the
+  // discard reaches its end, so that a later reset of this domain does not
+  // count it twice.
   always_ff @(posedge i_clk) begin
     if (i_settle_start) begin
       ends_retired_r <= '0;
     end else if (i_rst_n) begin
       for (int v = 0; v < VCS; v++) begin
         ends_retired_r[v] <= ends_retired_r[v] +
-            count_t'((return_here[v] && s2_r.last && !s2_r.orphan_end) ||
-                     (discard_step[v] && head_last_flag[v]));
+            count_t'(return_here[v] && s2_r.last && !s2_r.orphan_end) +
+            count_t'(discard_step[v] && head_last_flag[v] && !end_counted_r[v]) +
+            count_t'(reset_drop[v]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_counted_r <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        if (reset_drop[v]) begin
+          end_counted_r[v] <= 1'b1;
+        end else if (!discarding_r[v] || (discard_step[v] && head_last_flag[v])) begin
+          end_counted_r[v] <= 1'b0;
+        end
       end
     end
   end

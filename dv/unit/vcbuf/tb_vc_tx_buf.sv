@@ -732,6 +732,11 @@ module tb_vc_tx_buf #(
       for (int i = 0; i < 3; i++) begin
         automatic int drops_before = expected_drops;
         run_traffic(500 + $urandom_range(500), 1'b0);
+        if (i != 1) begin
+          // Reset pulse from the far end first, its discard still running
+          link_reset_request = 1'b1;
+          repeat (3 + $urandom_range(3)) @(posedge link_clk);
+        end
         @(posedge link_clk);
         link_rst_n <= 1'b0;
         repeat (4 + $urandom_range(20)) @(posedge link_clk);
