@@ -1066,8 +1066,8 @@ module tb_retry #(
         if (cancel_left > 0 && cancel_vc == vc) begin
           txb_p1.cancel = 1'b1;
         end else begin
-          last_read_id = txb_p1.row.id;
-          last_read_row = txb_p1.row.row;
+          last_read_id   = txb_p1.row.id;
+          last_read_row  = txb_p1.row.row;
           last_read_last = txb_p1.row.last;
           if (txb_p1.row.last) ends_read++;
           void'(txb_queue[vc].pop_front());
@@ -1570,8 +1570,12 @@ module tb_retry #(
     link_reset = 1'b0;
     wait_cycles(200);
     if (tx_reset_drops - drops_before != expected_drops) begin
-      fail($sformatf("%s: DROP_TX_RESET from the retry layer %0d, expected %0d", name,
-                     tx_reset_drops - drops_before, expected_drops));
+      fail($sformatf(
+           "%s: DROP_TX_RESET from the retry layer %0d, expected %0d",
+           name,
+           tx_reset_drops - drops_before,
+           expected_drops
+           ));
     end
     $display("[%0d] %s: %0d packets counted in DROP_TX_RESET", cycle, name, expected_drops);
     ack_pass_span = -1;
@@ -1582,10 +1586,10 @@ module tb_retry #(
   // Packets lost to a link reset: each counts once when its end has left the
   // transmit buffer and is not acknowledged
   task automatic lost_count_sequence();
-    int limit_bytes = limit_rows * ROW_BYTES;
-    int ends_before;
-    int long_id;
-    int waited;
+    int   limit_bytes = limit_rows * ROW_BYTES;
+    int   ends_before;
+    int   long_id;
+    int   waited;
     seq_t base;
 
     // Three packets, the first acknowledged, the second only in part
@@ -1614,7 +1618,7 @@ module tb_retry #(
     make_packet(0, 7);
     make_packet(0, 2 * limit_bytes + 5);
     long_id = next_id - 1;
-    waited = 0;
+    waited  = 0;
     while (!(last_read_id == long_id && last_read_row == limit_rows + 1)) begin
       @(negedge clk);
       if (++waited > 20000) fail("second frame of the long packet not read");
@@ -1630,7 +1634,7 @@ module tb_retry #(
       make_packet(0, 7);
       make_packet(0, limit_bytes + 5);
       long_id = next_id - 1;
-      waited = 0;
+      waited  = 0;
       while (!(last_read_id == long_id && last_read_last)) begin
         @(negedge clk);
         if (++waited > 20000) fail("end of the long packet not read");
@@ -1704,6 +1708,81 @@ module tb_retry #(
     end
     if (continuation_drops != continuations_before) fail("DROP_CONTINUATION moved");
     $display("[%0d] open packet ended with an error end beat, new packet delivered", cycle);
+  endtask
+
+  // A link reset while a packet is open in the receive buffer
+  // The receiver must end it with an error end row that closes the packet, so
+  // that the next packet on the VC is delivered on its own.
+  task automatic link_reset_pulse();
+    link_reset = 1'b1;
+    link_up = 1'b0;
+    @(negedge clk);
+    link_reset = 1'b0;
+    wait_cycles(200);
+    link_up = 1'b1;
+    wait_cycles(50);
+  endtask
+
+  task automatic reset_on_open_packet();
+    int vc;
+    int cut_id;
+    int next_packet_id;
+    int next_bytes;
+    int drops_before;
+    int errors_before;
+    int waited;
+    expect_t entry;
+
+    vc = 0;
+    cut_id = next_id;
+    next_packet_id = next_id + 1;
+    next_id += 2;
+    next_bytes = ROW_BYTES + 3;
+    $display("[%0d] link reset with a packet open in the receive buffer of VC %0d", cycle, vc);
+
+    // Start from sequence number 0 at both ends
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    link_reset_pulse();
+
+    // Open a packet with a first frame that ends with EOF
+    entry = '{default: 0};
+    entry.id = cut_id;
+    entry.bytes = limit_rows * ROW_BYTES;
+    entry.expect_error = 1'b1;
+    entry.prefix_rows = limit_rows;
+    expected[vc].push_back(entry);
+    inject_frame(vc, seq_t'(0), 1'b1, 2'b01, cut_id, 0, limit_rows * ROW_BYTES);
+    wait_cycles(fwd_latency + 4 * limit_rows + 40);
+    if (!u_link_rx.buffer_open_r[vc]) fail("injected first frame did not open a packet");
+
+    // Reset: the open packet ends with an error end beat and counts once
+    drops_before  = rx_reset_drops;
+    errors_before = delivered_error;
+    link_reset_pulse();
+    waited = 0;
+    while (expected[vc].size() != 0) begin
+      @(negedge clk);
+      if (++waited > 5000) fail("packet open at the link reset not ended");
+    end
+    if (delivered_error != errors_before + 1)
+      fail("packet open at the link reset not ended in error");
+    if (rx_reset_drops != drops_before + 1) begin
+      fail($sformatf("DROP_RX_RESET moved by %0d, expected 1", rx_reset_drops - drops_before));
+    end
+
+    // The next packet on the VC arrives whole and alone
+    entry = '{default: 0};
+    entry.id = next_packet_id;
+    entry.bytes = next_bytes;
+    entry.prefix_rows = (next_bytes + ROW_BYTES - 1) / ROW_BYTES;
+    expected[vc].push_back(entry);
+    inject_frame(vc, seq_t'(0), 1'b1, 2'b10, next_packet_id, 0, next_bytes);
+    waited = 0;
+    while (expected[vc].size() != 0) begin
+      @(negedge clk);
+      if (++waited > 5000) fail("packet after the link reset not delivered");
+    end
+    $display("[%0d] open packet ended with an error end beat, next packet delivered whole", cycle);
   endtask
 
   initial begin
@@ -1920,6 +1999,7 @@ module tb_retry #(
     wait_cycles(200);
 
     first_on_open_packet();
+    reset_on_open_packet();
 
     $display("packets delivered %0d (%0d with an error end), broadcasts %0d", delivered,
              delivered_error, bc_delivered);
