@@ -229,6 +229,7 @@ module ldg_top
   logic sof_crc8_error;
   logic crc16_error;
   logic drop_rx_reset;
+  logic rxb_drop_rx_reset;
   logic drop_continuation;
 
   // Lanes
@@ -606,7 +607,8 @@ module ldg_top
       .o_rx_tlast(o_rx_tlast),
       .o_rx_tuser(o_rx_tuser),
       .o_edac_correct(rxb_edac_correct),
-      .o_edac_fail(rxb_edac_fail)
+      .o_edac_fail(rxb_edac_fail),
+      .o_drop_rx_reset(rxb_drop_rx_reset)
   );
 
   // Broadcast
@@ -644,7 +646,7 @@ module ldg_top
     events.edac_correct = 2'(txb_rd_corrected) + 2'(rtb_rd_corrected);
     events.edac_fail = 2'(txb_rd_fail) + 2'(rtb_rd_fail);
     events.drop_tx_reset = DROP_COUNT_BITS'($countones(txb_drop_event)) + retry_drop_tx_reset;
-    events.drop_rx_reset = drop_rx_reset;
+    events.drop_rx_reset = 2'(drop_rx_reset) + 2'(rxb_drop_rx_reset);
     events.drop_continuation = drop_continuation;
     events.babble_isolated[VCS-1:0] = babble_event;
     events.bcast_isolated = bc_babble_event;

@@ -176,7 +176,6 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_loss_edac_correct_*`, `top_loss_edac_fail_*`, `top_loss_rx_stall_*` and `top_loss_rx_sideband_*` fail (xfail) | the testbench looks for 39-bit word codes in the RX buffer, which now stores 40-bit codes with a copy of the packet toggle; they passed before that change, except the sideband case, whose fix is covered only by the `vc_rx` unit tests |
 | `top_loss_link_drops_a_l4` fails (xfail) | the loss model matches a packet under 4 bytes to the wrong entry (below) before the counts are compared. With other seeds, DROP_TX_RESET of the reset end is at times one below the testbench's count |
 | a packet whose last row left the transmit buffer in the few cycles before a reset of the own link domain, with its end word not yet at the PHY port, is lost without a count | the transmit buffer counts by the rows it has handed to the framer and sees nothing later in the pipeline |
-| the receive buffer's `o_drop_rx_reset` is not yet connected in `ldg_top`, so `make lint` reports a missing pin and DROP_RX_RESET misses the error ends made after a reset of the own link domain | the connection and a two-bit `drop_rx_reset` event are pending in the top level |
 | `top_loss_link_reset_b_l4` fails (xfail) | DROP_TX_RESET of the end whose far end was reset is one below the testbench's count, for a packet none of whose words reached the line; not yet traced |
 | `top_loss_user_reset_b_l1` fails (xfail) | the testbench's sink drops its partial packet one user edge before the reset is applied and then takes the last beat of that packet as a 1-byte packet |
 | the loss model matches a delivered packet of fewer than 4 bytes to the head of its queue | it has no complete tag, so after lost packets it can be compared with the wrong one |
