@@ -56,15 +56,28 @@ package ldg_tb_pkg;
     return result;
   endfunction
 
-  // Payload tags name every word of every packet
+  // Byte 0 of a packet, which tells packets of 1 to 3 bytes apart as well
+  function automatic logic [7:0] packet_identity(input int source_end, input int vc,
+                                                 input int number);
+    return 8'(number) ^ {1'(source_end), 3'(vc), 4'h0};
+  endfunction
+
+  // Payload tags name every word of every packet. The word field is mixed with the packet
+  // identity so that byte 0 of a packet names it.
   function automatic logic [31:0] payload_tag(input int source_end, input int vc, input int number,
                                               input int word);
-    return {1'(source_end), 3'(vc), 12'(number), 16'(word)};
+    return {1'(source_end), 3'(vc), 12'(number),
+            16'(word) ^ {8'h00, packet_identity(source_end, vc, number)}};
+  endfunction
+
+  function automatic int tag_word(input logic [31:0] tag);
+    return int'(tag[15:0] ^ {8'h00, packet_identity(int'(tag[31]), int'(tag[30:28]),
+                                                    int'(tag[27:16]))});
   endfunction
 
   function automatic string describe_tag(input logic [31:0] tag);
     return $sformatf("end %s vc %0d packet %0d word %0d", tag[31] ? "B" : "A", tag[30:28],
-                     tag[27:16], tag[15:0]);
+                     tag[27:16], tag_word(tag));
   endfunction
 
   // Choose between two strings, without the padding a conditional of literals gets
