@@ -231,11 +231,46 @@ package ldg_tb_pkg;
       return -1;
     endfunction
 
+    // Byte 0 to 3 of a delivery name its packet, unless the packet's word 0 may be damaged
+    function bit named_by(input packet_c packet, input logic [7:0] bytes[$]);
+      if (bytes.size() == 0) return 1'b0;
+      for (int i = 0; i < 4 && i < bytes.size(); i++)
+      if (i >= packet.length || bytes[i] !== packet.data[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit word0_corrupt(input packet_c packet);
+      return corrupt.exists(payload_tag(packet.source_end, packet.vc, packet.number, 0));
+    endfunction
+
+    // Which queued packet a delivery belongs to. Only packets that may be lost can be passed
+    // over, so the search stops at the first one that can't. Among packets named by the
+    // delivery the one whose length fits is taken, so a 1-byte packet is told apart from
+    // longer ones with the same byte 0. An empty error end takes the head.
+    function int match(ref packet_c queue[$], input logic [7:0] bytes[$], input bit ended_early);
+      int named;
+      int damaged;
+      named   = -1;
+      damaged = -1;
+      if (bytes.size() == 0) return 0;
+      foreach (queue[i]) begin
+        if (named_by(queue[i], bytes)) begin
+          if (ended_early ? bytes.size() <= queue[i].length : bytes.size() == queue[i].length)
+            return i;
+          if (named < 0) named = i;
+        end
+        if (damaged < 0 && word0_corrupt(queue[i])) damaged = i;
+        if (!marked(queue[i]) && !has_corrupt(queue[i])) break;
+      end
+      if (named >= 0) return named;
+      if (damaged >= 0) return damaged;
+      return 0;
+    endfunction
+
     // Take one delivered packet, return 1 when it was intact
     function bit receive(ref packet_c queue[$], input int sink_end, input int vc,
                          input logic [7:0] bytes[$], input bit tuser, input bit error_beat);
       packet_c packet;
-      logic [31:0] tag;
       int source_end;
       int target;
       int difference;
@@ -245,18 +280,7 @@ package ldg_tb_pkg;
                        end_name(sink_end), vc, bytes.size()));
         return 1'b0;
       end
-
-      // Find the packet named by the first word, else take the head
-      target = 0;
-      if (bytes.size() >= 4) begin
-        tag = {bytes[3], bytes[2], bytes[1], bytes[0]};
-        foreach (queue[i]) begin
-          if (tag == payload_tag(source_end, vc, queue[i].number, 0)) begin
-            target = i;
-            break;
-          end
-        end
-      end
+      target = match(queue, bytes, tuser || error_beat);
 
       // Packets passed over went missing, which only a lossable packet may
       for (int i = 0; i < target; i++) begin
