@@ -3,6 +3,8 @@
 // Buffer RAM geometry from the region sizes. The wrapper keeps arrays of up to
 // 4,096 bits in flops and puts larger ones in a grid of macros.
 localparam int CODE_BITS = 39;
+localparam int RX_CODE_BITS = 40;
+localparam int MAX_CODE_BITS = 40;
 localparam int SIDEBAND_GUESS = 12;
 localparam int RAM_TX = 0;
 localparam int RAM_RX = 1;
@@ -12,10 +14,11 @@ localparam int TX_WORDS = VCS * TX_FRAMES * UNIT_ROWS;
 localparam int RX_WORDS = VCS * RX_REGION_ROWS;
 localparam int RETRY_WORDS = 16 * FRAME_ROWS;
 localparam int VC_WIDTH = LANES * CODE_BITS + SIDEBAND_GUESS;
+localparam int RX_WIDTH = LANES * RX_CODE_BITS + SIDEBAND_GUESS;
 localparam int RETRY_WIDTH = LANES * CODE_BITS;
 
 localparam bit TX_MACRO = TX_WORDS * VC_WIDTH > 4096;
-localparam bit RX_MACRO = RX_WORDS * VC_WIDTH > 4096;
+localparam bit RX_MACRO = RX_WORDS * RX_WIDTH > 4096;
 localparam bit RETRY_MACRO = RETRY_WORDS * RETRY_WIDTH > 4096;
 localparam int TX_DEPTH = TX_WORDS <= 256 ? 256 : TX_WORDS <= 512 ? 512 : 1024;
 localparam int RX_DEPTH = RX_WORDS <= 256 ? 256 : RX_WORDS <= 512 ? 512 : 1024;
@@ -24,6 +27,7 @@ localparam int TX_GRID_ROWS = (TX_WORDS + TX_DEPTH - 1) / TX_DEPTH;
 localparam int RX_GRID_ROWS = (RX_WORDS + RX_DEPTH - 1) / RX_DEPTH;
 localparam int RETRY_GRID_ROWS = (RETRY_WORDS + RETRY_DEPTH - 1) / RETRY_DEPTH;
 localparam int VC_COLUMNS = (VC_WIDTH + 31) / 32;
+localparam int RX_COLUMNS = (RX_WIDTH + 31) / 32;
 localparam int RETRY_MACRO_WIDTH = RETRY_WIDTH <= 32 ? 32 : 64;
 localparam int RETRY_COLUMNS = (RETRY_WIDTH + RETRY_MACRO_WIDTH - 1) / RETRY_MACRO_WIDTH;
 localparam int SNAP_BITS = 256;
@@ -77,7 +81,7 @@ for (genvar e = 0; e < ENDS && RAM_ACCESS; e++) begin : gen_ram_access
 
   if (RX_MACRO) begin : g_rx
     for (genvar r = 0; r < RX_GRID_ROWS; r++) begin : g_row
-      for (genvar c = 0; c < VC_COLUMNS; c++) begin : g_column
+      for (genvar c = 0; c < RX_COLUMNS; c++) begin : g_column
         always @(ram_event) begin
           if (ram_end == e && ram_kind == RAM_RX) begin
             if (ram_op == 0) begin
@@ -153,7 +157,7 @@ endfunction
 function automatic int ram_bits(input int kind);
   case (kind)
     RAM_TX: return TX_MACRO ? 32 * VC_COLUMNS : VC_WIDTH;
-    RAM_RX: return RX_MACRO ? 32 * VC_COLUMNS : VC_WIDTH;
+    RAM_RX: return RX_MACRO ? 32 * RX_COLUMNS : RX_WIDTH;
     default: return RETRY_MACRO ? RETRY_MACRO_WIDTH * RETRY_COLUMNS : RETRY_WIDTH;
   endcase
 endfunction
@@ -181,7 +185,7 @@ endtask
 
 // SECDED as the specification defines it: Hamming positions 1 to N, check bits at the powers
 // of two, data bits ascending elsewhere, and bit 0 the even parity of positions 1 to N
-function automatic logic [63:0] secded_code(input logic [31:0] data, input int data_bits);
+function automatic logic [63:0] secded_code(input logic [47:0] data, input int data_bits);
   logic [63:0] code;
   int position;
   int placed;
@@ -227,45 +231,73 @@ int slot_offset[3][TB_MAX_LANES];
 int sideband_offset[3];
 bit layout_known[3];
 
-function automatic logic [CODE_BITS-1:0] word_code(input logic [31:0] word);
+// Word codewords are 39 bits, except in the RX buffer, where the packet toggle is bit 32
+function automatic int code_bits(input int kind);
+  return kind == RAM_RX ? RX_CODE_BITS : CODE_BITS;
+endfunction
+
+function automatic logic [MAX_CODE_BITS-1:0] word_code(input int kind, input logic [31:0] word,
+                                                       input bit toggle);
   logic [63:0] code;
-  code = secded_code(word, 32);
-  return code[CODE_BITS-1:0];
+  code = kind == RAM_RX ? secded_code({toggle, word}, 33) : secded_code(word, 32);
+  return MAX_CODE_BITS'(code[MAX_CODE_BITS-1:0] & ((64'(1) << code_bits(kind)) - 1));
+endfunction
+
+// Codes of one word, with toggle 0 and 1 in the RX buffer
+typedef logic [MAX_CODE_BITS-1:0] word_codes_t[2];
+
+function automatic word_codes_t codes_of(input int kind, input logic [31:0] word);
+  word_codes_t codes;
+  codes[0] = word_code(kind, word, 1'b0);
+  codes[1] = word_code(kind, word, 1'b1);
+  return codes;
+endfunction
+
+// Offset of one word's code in a row of the snapshot; -1 when absent
+function automatic int code_offset(input int kind, input int address, input word_codes_t codes,
+                                   input int offset_low, input int offset_high);
+  logic [MAX_CODE_BITS-1:0] mask;
+  logic [MAX_CODE_BITS-1:0] stored;
+  mask = MAX_CODE_BITS'((64'(1) << code_bits(kind)) - 1);
+  for (int o = offset_low; o <= offset_high && o + code_bits(kind) <= ram_bits(kind); o++) begin
+    stored = snapshot[address][o+:MAX_CODE_BITS] & mask;
+    if (stored == codes[0] || (kind == RAM_RX && stored == codes[1])) return o;
+  end
+  return -1;
 endfunction
 
 // Search the snapshot for the code of one word; -1 when it is not stored
 function automatic int find_word(input int kind, input logic [31:0] word, output int slot);
-  logic [CODE_BITS-1:0] code;
-  code = word_code(word);
-  slot = -1;
+  word_codes_t codes;
+  int offset;
+  codes = codes_of(kind, word);
+  slot  = -1;
   for (int a = 0; a < ram_words(kind); a++) begin
     if (layout_known[kind]) begin
       for (int j = 0; j < LANES; j++) begin
-        if (snapshot[a][slot_offset[kind][j]+:CODE_BITS] == code) begin
+        if (code_offset(kind, a, codes, slot_offset[kind][j], slot_offset[kind][j]) >= 0) begin
           slot = j;
           return a;
         end
       end
     end else begin
-      for (int o = 0; o + CODE_BITS <= ram_bits(kind); o++) begin
-        if (snapshot[a][o+:CODE_BITS] == code) begin
-          slot = o;
-          return a;
-        end
+      offset = code_offset(kind, a, codes, 0, ram_bits(kind));
+      if (offset >= 0) begin
+        slot = offset;
+        return a;
       end
     end
   end
   return -1;
 endfunction
 
-// Learn the layout from a stored row whose first word is word 0 of a row of a packet
+// Learn the layout from a stored row whose first word is word 0 of a row of a packet, and
+// check it against the specified row format: words upwards from bit 0, the sideband above
 task automatic learn_layout(input int end_id, input int kind, input int source_end, input int vc,
                             input int number, output bit ok);
   int address;
   int offset;
-  int lowest;
   logic [63:0] sideband;
-  logic [CODE_BITS-1:0] code;
   ok = 1'b0;
   if (layout_known[kind]) begin
     ok = 1'b1;
@@ -275,19 +307,22 @@ task automatic learn_layout(input int end_id, input int kind, input int source_e
   address = find_word(kind, payload_tag(source_end, vc, number, 0), offset);
   if (address < 0) return;
   slot_offset[kind][0] = offset;
-  lowest = offset;
   for (int j = 1; j < LANES; j++) begin
-    code = word_code(payload_tag(source_end, vc, number, j));
-    slot_offset[kind][j] = -1;
-    for (int o = 0; o + CODE_BITS <= ram_bits(kind); o++)
-    if (snapshot[address][o+:CODE_BITS] == code) slot_offset[kind][j] = o;
+    slot_offset[kind][j] = code_offset(kind, address,
+                                       codes_of(kind, payload_tag(source_end, vc, number, j)), 0,
+                                       ram_bits(kind));
     if (slot_offset[kind][j] < 0) return;
-    if (slot_offset[kind][j] < lowest) lowest = slot_offset[kind][j];
+  end
+  for (int j = 0; j < LANES; j++) begin
+    if (slot_offset[kind][j] != j * code_bits(kind)) begin
+      $display("  %s row %0d: word %0d code at bit %0d, the row format puts it at bit %0d",
+               ram_name(kind), address, j, slot_offset[kind][j], j * code_bits(kind));
+      return;
+    end
   end
   sideband_offset[kind] = -1;
   if (kind != RAM_RETRY) begin
-    // The sideband code sits below or above the word codes; check that it is a codeword
-    sideband_offset[kind] = lowest > 0 ? 0 : LANES * CODE_BITS;
+    sideband_offset[kind] = LANES * code_bits(kind);
     sideband = 64'(snapshot[address] >> sideband_offset[kind]);
     ok = 1'b0;
     for (int n = 5; n <= 16; n++) if (secded_valid(sideband, n) && sideband[n-1+:8] == '0) ok = 1'b1;
@@ -299,9 +334,8 @@ task automatic learn_layout(input int end_id, input int kind, input int source_e
   end
   layout_known[kind] = 1'b1;
   ok = 1'b1;
-  $display("  %s layout from row %0d: word codes at bits %0d%s, sideband code at bit %0d",
-           ram_name(kind), address, slot_offset[kind][0], pick(LANES > 1, $sformatf(
-           ", %0d and on", slot_offset[kind][1]), ""), sideband_offset[kind]);
+  $display("  %s layout from row %0d: %0d-bit word codes from bit 0, sideband code at bit %0d",
+           ram_name(kind), address, code_bits(kind), sideband_offset[kind]);
 endtask
 
 // Damage one stored code: one bit is correctable, two bits are not
@@ -311,10 +345,10 @@ task automatic damage_code(input int end_id, input int kind, input int address, 
   int first;
   int second;
   base  = slot < 0 ? sideband_offset[kind] : slot_offset[kind][slot];
-  first = slot < 0 ? 1 : test_rng.below(CODE_BITS);
+  first = slot < 0 ? 1 : test_rng.below(code_bits(kind));
   flip_ram_bit(end_id, kind, address, base + first);
   if (uncorrectable) begin
-    second = slot < 0 ? 2 : (first + 1 + test_rng.below(CODE_BITS - 1)) % CODE_BITS;
+    second = slot < 0 ? 2 : (first + 1 + test_rng.below(code_bits(kind) - 1)) % code_bits(kind);
     flip_ram_bit(end_id, kind, address, base + second);
   end
 endtask
@@ -587,7 +621,7 @@ task automatic test_loss_edac_correct();
     if (!env.link.locate(END_A, lane, hit_time, frame_index, position)) continue;
     if (!env.link.find_frame(END_A, frame_index, frame) || frame.bcast || frame.replay) continue;
     tag = frame.first_word;
-    damage_word(END_A, RAM_RETRY, END_A, int'(tag[30:28]), int'(tag[27:16]), int'(tag[15:0]),
+    damage_word(END_A, RAM_RETRY, END_A, int'(tag[30:28]), int'(tag[27:16]), tag_word(tag),
                 1'b0, 1'b0, ok);
     if (ok) retry_done++;
     run_link(400);
@@ -727,7 +761,7 @@ task automatic test_loss_edac_fail();
     if (!env.link.find_frame(END_A, frame_index, frame) || frame.bcast || frame.replay) continue;
     tag = frame.first_word;
     number = int'(tag[27:16]);
-    first_word_index = int'(tag[15:0]);
+    first_word_index = tag_word(tag);
     length = packet_length(END_A, int'(tag[30:28]), number);
     if (length < 0) continue;
     damage_word(END_A, RAM_RETRY, END_A, int'(tag[30:28]), number, first_word_index, 1'b0, 1'b1,
