@@ -94,9 +94,17 @@ Loss model
 
 The loss tests (``loss_*``) switch the scoreboard to a loss model. A test marks
 the packets that the specification allows to be lost, and words of damaged
-rows that may arrive changed. A delivered packet is matched to its queue entry
-by its first tag. Marked packets passed over on the way count as missing, and
-an unmarked packet passed over fails the test. A marked packet may also arrive
+rows that may arrive changed. Byte 0 of every test packet holds the low eight
+bits of its number mixed with its end and VC, and the rest of word 0 holds the
+full number, so a packet of 1 to 3 bytes can be named as well. A delivered
+packet is matched to the first queue entry whose first bytes it carries and
+whose length fits (equal for a good end, no shorter for an error end). The
+search stops at the first unmarked entry, because no packet may be passed over
+it. An error end with no data is matched to the head. Marked packets passed
+over on the way count as missing, and an unmarked packet passed over fails the
+test. A lost, duplicated or reordered packet therefore fails the test unless
+its loss is allowed, and a duplicate of a 1- to 3-byte packet goes unseen only
+if 256 or more packets of its VC are queued behind it. A marked packet may also arrive
 intact, or end early with ``tuser`` or an error end beat, provided that every
 byte before the end is right outside the damaged words. The order within a VC
 is still checked, and every packet outside the marked set must arrive intact.
@@ -127,9 +135,12 @@ Errors in the buffers
 Errors are put into the storage arrays of the RAM models (the flop array or the
 ``memory`` array of each macro in the wrapper's grid) by hierarchical
 reference. The product has no injection hook. The testbench computes the
-SECDED code of each payload tag as the specification defines it, finds where
-in a stored row each word's code lies by searching the array for the codes of
-words it has sent, and takes the sideband code to be the rest of the row. One
+SECDED code of each payload tag as the specification defines it (39 bits per
+word in the transmit and retry buffers, and 40 bits in the receive buffer,
+where the packet toggle is bit 32 and is tried with both values). It finds a
+row by searching the array for the codes of words it has sent and checks that
+the word codes lie upwards from bit 0 with the sideband code right above them,
+as the VC buffers section specifies. One
 flipped bit in a code is a correctable error and two flipped bits in the same
 code are uncorrectable, whatever the design's decoder does. A row is damaged
 only while the test knows that it is stored and not yet read: with both
@@ -545,7 +556,9 @@ list.
    * - a far-end reset mid-frame
      - ``top_loss_far_reset_l1``, ``top_loss_far_reset_l4``
    * - an uncorrectable EDAC error in a receive buffer while the user stalls
-     - ``top_loss_rx_stall_l1``, ``top_loss_rx_stall_l4``
+     - ``top_loss_rx_stall_l1``, ``top_loss_rx_stall_l4``, and for the
+       sidebands of a packet's last row and the next packet's first row
+       ``top_loss_rx_sideband_l1``, ``top_loss_rx_sideband_l4``
 
 Other cases are covered as follows.
 
@@ -602,9 +615,9 @@ Limits of the testbench
   fourth user clock edge, and the sinks accept withdrawn beats from the reset
   until 140 link cycles after the ports open. The specification gives no
   latency for either.
-* The sideband code is taken to be the bits of a row outside the word codes,
-  starting right below or right above them, and it is checked only to be a
-  valid codeword.
+* The width of the sideband code is not specified, so the testbench checks
+  only that a codeword starts right above the word codes, and damages the
+  sideband through its check bits 1 and 2.
 * A row damaged as soon as it is written is found by copying the RAM model
   once per link cycle, so a design that reads a row less than one link cycle
   after writing it would read it undamaged.

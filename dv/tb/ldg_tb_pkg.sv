@@ -197,6 +197,7 @@ package ldg_tb_pkg;
     int outcome_bytes[ENDS][TB_MAX_VCS][int];
     bit missing_set[ENDS][TB_MAX_VCS][int];
     string lost_names[$];
+    string error_names[$];
 
     function new(input int lanes);
       this.lanes = lanes;
@@ -308,14 +309,34 @@ package ldg_tb_pkg;
       if ((tuser || error_beat) && (marked(packet) || has_corrupt(packet)) && difference < 0 &&
           bytes.size() <= packet.length) begin
         error_ended[source_end][vc]++;
+        error_names.push_back(packet.name());
         return 1'b0;
       end
       fail($sformatf(
-           "end %s vc %0d: expected %s, got %0d bytes%s%s, first difference at byte %0d%s",
+           "end %s vc %0d: expected %s, got %0d bytes%s%s (%s), first difference at byte %0d%s; queue after it: %s",
            end_name(sink_end), vc, packet.name(), bytes.size(), pick(tuser, ", tuser", ""),
-           pick(error_beat, ", error end beat", ""), difference,
-           pick(marked(packet) || has_corrupt(packet), "", " (no loss allowed for it)")));
+           pick(error_beat, ", error end beat", ""), describe_start(bytes), difference,
+           pick(marked(packet) || has_corrupt(packet), "", " (no loss allowed for it)"),
+           describe_queue(queue)));
       return 1'b0;
+    endfunction
+
+    // Name a delivery by its first word, for failure messages
+    function string describe_start(input logic [7:0] bytes[$]);
+      if (bytes.size() >= 4) return describe_tag({bytes[3], bytes[2], bytes[1], bytes[0]});
+      if (bytes.size() > 0) return $sformatf("byte 0 %02x", bytes[0]);
+      return "no data";
+    endfunction
+
+    function string describe_queue(ref packet_c queue[$]);
+      string text;
+      text = "";
+      foreach (queue[i]) begin
+        if (i == 6) break;
+        text = {text, $sformatf("%0d (%0d bytes%s) ", queue[i].number, queue[i].length,
+                                pick(marked(queue[i]), ", may be lost", ""))};
+      end
+      return text;
     endfunction
 
     function int total_missing(input int source_end);

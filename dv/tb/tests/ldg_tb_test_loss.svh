@@ -1098,10 +1098,11 @@ function automatic void sending_state(input int source_end, output int not_sent,
 endfunction
 
 // Packets of the far end at its link restart: unacknowledged and partly sent
+bit in_unacked[TB_MAX_VCS][int];
+bit in_partial[TB_MAX_VCS][int];
+
 function automatic void far_end_state(input int source_end, output int unacked,
                                       output int partial, output int either);
-  bit in_unacked[TB_MAX_VCS][int];
-  bit in_partial[TB_MAX_VCS][int];
   int last_number[TB_MAX_VCS];
   int last_kind[TB_MAX_VCS];
   int acked;
@@ -1162,6 +1163,34 @@ function automatic void mark_beyond_line(input int source_end);
       beyond[v][env.sb.expected[source_end][v][i].number] = 1'b1;
       env.sb.loss.mark(source_end, v, env.sb.expected[source_end][v][i].number);
       marked++;
+    end
+  end
+endfunction
+
+// Print each lost packet of one end with the reason the test allowed its loss
+function automatic void print_losses(input int source_end);
+  int v;
+  int n;
+  string reason;
+  foreach (env.sb.loss.missing_set[source_end][vc]) begin
+    foreach (env.sb.loss.missing_set[source_end][vc][number]) begin
+      v = vc;
+      n = number;
+      reason = in_unacked[v].exists(n) ? "unacknowledged" : in_partial[v].exists(n) ?
+          "partly sent" : beyond[v].exists(n) ? "never on the line" : "other";
+      $display("    lost: packet %0d of end %s vc %0d, missing, %s", n, end_name(source_end), v,
+               reason);
+    end
+  end
+  foreach (env.sb.loss.outcome_kind[source_end][vc]) begin
+    foreach (env.sb.loss.outcome_kind[source_end][vc][number]) begin
+      v = vc;
+      n = number;
+      if (env.sb.loss.outcome_kind[source_end][v][n] == 0) continue;
+      reason = in_unacked[v].exists(n) ? "unacknowledged" : in_partial[v].exists(n) ?
+          "partly sent" : beyond[v].exists(n) ? "never on the line" : "other";
+      $display("    lost: packet %0d of end %s vc %0d, ended in error after %0d bytes, %s", n,
+               end_name(source_end), v, env.sb.loss.outcome_bytes[source_end][v][n], reason);
     end
   end
 endfunction
@@ -1354,12 +1383,16 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     wait_link_up(20000, cycles_taken);
     $display("  link up again %0d link cycles after the reset ended", link_cycles(released, now()));
   end else begin
+    // A beat can still move at the edge that samples the reset, so the source and sink drop
+    // their packets only after it
+    assert_user_reset(reset_end);
+    user_edge(reset_end);
+    user_negedge(reset_end);
     mark_queued(reset_end);
     mark_sent_before(other, now(), count);
     mark_on_open[reset_end] = 1'b1;
     sink_restart[reset_end] = 1'b1;
-    assert_user_reset(reset_end);
-    repeat (20) user_edge(reset_end);
+    repeat (19) user_edge(reset_end);
 
     // Release with a read of ID and of a shadow register in the first user cycle after it
     user_negedge(reset_end);
@@ -1451,6 +1484,8 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
                    c[reset_end].drop_rx_reset, env.sb.loss.total_error_ended(other));
     $display("  end %s: %0d packets never on the line were lost", end_name(other),
              lost_beyond(other));
+    print_losses(END_A);
+    print_losses(END_B);
     expect_equal($sformatf("end %s DROP_TX_RESET", end_name(other)), c[other].drop_tx_reset,
                  either + lost_beyond(other));
   end else begin
