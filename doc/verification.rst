@@ -127,7 +127,10 @@ no acknowledged end frame, counted once each. A packet whose rows were taken
 for sending but never reached the line can't be seen at the port. The test
 therefore allows up to 16 further packets per VC after the last one on the
 line to be lost, and every one of them that is lost must be counted, so the
-expected DROP_TX_RESET is the first number plus those losses.
+expected DROP_TX_RESET is the first number plus those losses. A frame's VC is
+taken from its SOF and its packet from the first payload word. Byte 3 of that
+word is not packet data when the packet has 1 to 3 bytes, so the number of such
+a frame is found from byte 0 among the packets still queued on its VC.
 
 Errors in the buffers
 ~~~~~~~~~~~~~~~~~~~~~

@@ -466,20 +466,49 @@ function automatic int rows_of_bytes(input int bytes);
   return (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
 endfunction
 
+// Packet number of a frame from its first word. Byte 3 of the first word of a packet of 1 to 3
+// bytes is not packet data, so the number of such a frame comes from byte 0 and the packets
+// still queued on its VC.
+function automatic int frame_number(input int source_end, input frame_record_t frame);
+  logic [31:0] tag;
+  logic [7:0] low;
+  tag = frame.first_word;
+  if (!frame.first) return int'(tag[27:16]);
+  low = tag[7:0] ^ {1'(source_end), 3'(frame.vc), 4'h0};
+  foreach (env.sb.expected[source_end][frame.vc][i]) begin
+    if (env.sb.expected[source_end][frame.vc][i].number == int'(tag[27:16])) return int'(tag[27:16]);
+  end
+  foreach (env.sb.expected[source_end][frame.vc][i]) begin
+    if (env.sb.expected[source_end][frame.vc][i].length < 4 &&
+        8'(env.sb.expected[source_end][frame.vc][i].number) == low)
+      return env.sb.expected[source_end][frame.vc][i].number;
+  end
+  if (tag[31] == 1'(source_end) && int'(tag[30:28]) == frame.vc) return int'(tag[27:16]);
+
+  // A short packet that was already delivered gets a number of its own that no packet has
+  return -2 - frame.id;
+endfunction
+
 // Highest packet number of a VC with a frame seen on the sending PHY port
 function automatic int last_packet_sent(input int source_end, input int vc);
   int highest;
   logic [31:0] tag;
+  int frame_vc;
+  int frame_no;
   highest = -1;
   foreach (env.link.frames[source_end][i]) begin
     if (env.link.frames[source_end][i].bcast || env.link.frames[source_end][i].vc != vc) continue;
     tag = env.link.frames[source_end][i].first_word;
-    if (int'(tag[27:16]) > highest) highest = int'(tag[27:16]);
+    frame_vc = env.link.frames[source_end][i].vc;
+    frame_no = frame_number(source_end, env.link.frames[source_end][i]);
+    if (frame_no > highest) highest = frame_no;
   end
   if (env.link.in_frame[source_end] && !env.link.current[source_end].bcast &&
       env.link.current[source_end].vc == vc && env.link.current[source_end].words > 0) begin
     tag = env.link.current[source_end].first_word;
-    if (int'(tag[27:16]) > highest) highest = int'(tag[27:16]);
+    frame_vc = env.link.current[source_end].vc;
+    frame_no = frame_number(source_end, env.link.current[source_end]);
+    if (frame_no > highest) highest = frame_no;
   end
   return highest;
 endfunction
@@ -1047,19 +1076,24 @@ end
 function automatic void mark_sent_before(input int source_end, input realtime limit,
                                          output int count);
   logic [31:0] tag;
+  int frame_vc;
+  int frame_no;
   count = 0;
   foreach (env.link.frames[source_end][i]) begin
     if (env.link.frames[source_end][i].bcast || env.link.frames[source_end][i].sof_time >= limit)
       continue;
     tag = env.link.frames[source_end][i].first_word;
-    if (tag[31] != 1'(source_end)) continue;
-    if (!env.sb.loss.lossable[source_end][int'(tag[30:28])].exists(int'(tag[27:16]))) count++;
-    env.sb.loss.mark(source_end, int'(tag[30:28]), int'(tag[27:16]));
+    frame_vc = env.link.frames[source_end][i].vc;
+    frame_no = frame_number(source_end, env.link.frames[source_end][i]);
+    if (!env.sb.loss.lossable[source_end][frame_vc].exists(frame_no)) count++;
+    env.sb.loss.mark(source_end, frame_vc, frame_no);
   end
   if (env.link.in_frame[source_end] && !env.link.current[source_end].bcast &&
       env.link.current[source_end].words > 0) begin
     tag = env.link.current[source_end].first_word;
-    env.sb.loss.mark(source_end, int'(tag[30:28]), int'(tag[27:16]));
+    frame_vc = env.link.current[source_end].vc;
+    frame_no = frame_number(source_end, env.link.current[source_end]);
+    env.sb.loss.mark(source_end, frame_vc, frame_no);
   end
 endfunction
 
@@ -1075,14 +1109,18 @@ function automatic void sending_state(input int source_end, output int not_sent,
   bit complete[TB_MAX_VCS][int];
   int last_kind[TB_MAX_VCS];
   logic [31:0] tag;
+  int frame_vc;
+  int frame_no;
   foreach (last_kind[v]) last_kind[v] = 2;
   foreach (env.link.frames[source_end][i]) begin
     if (env.link.frames[source_end][i].bcast || env.link.frames[source_end][i].broken ||
         env.link.frames[source_end][i].end_kind < 1)
       continue;
     tag = env.link.frames[source_end][i].first_word;
-    last_kind[int'(tag[30:28])] = env.link.frames[source_end][i].end_kind;
-    if (env.link.frames[source_end][i].end_kind >= 2) complete[int'(tag[30:28])][int'(tag[27:16])] = 1'b1;
+    frame_vc = env.link.frames[source_end][i].vc;
+    frame_no = frame_number(source_end, env.link.frames[source_end][i]);
+    last_kind[frame_vc] = env.link.frames[source_end][i].end_kind;
+    if (env.link.frames[source_end][i].end_kind >= 2) complete[frame_vc][frame_no] = 1'b1;
   end
   not_sent = 0;
   open_vcs = 0;
@@ -1109,6 +1147,8 @@ function automatic void far_end_state(input int source_end, output int unacked,
   int distance;
   int outstanding;
   logic [31:0] tag;
+  int frame_vc;
+  int frame_no;
   foreach (last_kind[v]) begin
     last_kind[v]   = 2;
     last_number[v] = -1;
@@ -1119,19 +1159,23 @@ function automatic void far_end_state(input int source_end, output int unacked,
   foreach (env.link.frames[source_end][i]) begin
     if (env.link.frames[source_end][i].bcast) continue;
     tag = env.link.frames[source_end][i].first_word;
+    frame_vc = env.link.frames[source_end][i].vc;
+    frame_no = frame_number(source_end, env.link.frames[source_end][i]);
     if (env.link.frames[source_end][i].words == 0) continue;
     distance = (env.link.frames[source_end][i].seq - acked + SEQ_COUNT) % SEQ_COUNT;
     if (distance < outstanding && i >= env.link.frames[source_end].size() - 40)
-      in_unacked[int'(tag[30:28])][int'(tag[27:16])] = 1'b1;
-    last_kind[int'(tag[30:28])] = env.link.frames[source_end][i].broken ? -1 :
+      in_unacked[frame_vc][frame_no] = 1'b1;
+    last_kind[frame_vc] = env.link.frames[source_end][i].broken ? -1 :
         env.link.frames[source_end][i].end_kind;
-    last_number[int'(tag[30:28])] = int'(tag[27:16]);
+    last_number[frame_vc] = frame_no;
   end
   if (env.link.in_frame[source_end] && !env.link.current[source_end].bcast &&
       env.link.current[source_end].words > 0) begin
     tag = env.link.current[source_end].first_word;
-    last_kind[int'(tag[30:28])] = -1;
-    last_number[int'(tag[30:28])] = int'(tag[27:16]);
+    frame_vc = env.link.current[source_end].vc;
+    frame_no = frame_number(source_end, env.link.current[source_end]);
+    last_kind[frame_vc] = -1;
+    last_number[frame_vc] = frame_no;
   end
   for (int v = 0; v < VCS; v++) if (last_kind[v] < 2 && last_number[v] >= 0)
     in_partial[v][last_number[v]] = 1'b1;

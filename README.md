@@ -174,8 +174,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_qos_reconfig_l8_v8` fails (xfail) | a lane-role commit in the random reconfiguration is refused at LANES=8 |
 | two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
 | no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
-| `top_loss_link_drops_a_l4` and `top_loss_link_drops_b_l1` fail (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET (`_b_l1`: 4 and 0 where 11 and 4 are due). `_a_l4` stops earlier, on the testbench weakness below |
-| the line decode of the loss tests reads a frame's packet from the first payload word | byte 3 of the first word of a 1- to 3-byte packet is not packet data, so such a packet can be given the wrong VC or number and is then not marked as lost at a reset |
+| `top_loss_link_drops_a_l4` and `top_loss_link_drops_b_l1` fail (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET (`_a_l4`: 4 and 0 where 12 and 3 are due, `_b_l1`: 4 and 0 where 11 and 4 are due). In `_a_l4` the far end's DROP_TX_RESET is also 6 where 8 lost packets had unacknowledged frames |
 | `top_loss_bcast_user_reset_a_l1` and `top_loss_bcast_user_reset_b_l4` fail (xfail) | the broadcast port was seen ready and valid in the first cycle of a user-domain reset; not yet traced on the merged design |
 | `top_loss_link_reset_b_l4` fails (xfail) | after a link-domain reset of B, A's DROP_TX_RESET is 5, while 6 of A's packets are lost and due a count: 5 with frames on the line not acknowledged, and packet 24 of VC 2, which never reached the line and was not sent after the link came back |
 | losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
