@@ -56,15 +56,28 @@ package ldg_tb_pkg;
     return result;
   endfunction
 
-  // Payload tags name every word of every packet
+  // Byte 0 of a packet, which tells packets of 1 to 3 bytes apart as well
+  function automatic logic [7:0] packet_identity(input int source_end, input int vc,
+                                                 input int number);
+    return 8'(number) ^ {1'(source_end), 3'(vc), 4'h0};
+  endfunction
+
+  // Payload tags name every word of every packet. The word field is mixed with the packet
+  // identity so that byte 0 of a packet names it.
   function automatic logic [31:0] payload_tag(input int source_end, input int vc, input int number,
                                               input int word);
-    return {1'(source_end), 3'(vc), 12'(number), 16'(word)};
+    return {1'(source_end), 3'(vc), 12'(number),
+            16'(word) ^ {8'h00, packet_identity(source_end, vc, number)}};
+  endfunction
+
+  function automatic int tag_word(input logic [31:0] tag);
+    return int'(tag[15:0] ^ {8'h00, packet_identity(int'(tag[31]), int'(tag[30:28]),
+                                                    int'(tag[27:16]))});
   endfunction
 
   function automatic string describe_tag(input logic [31:0] tag);
     return $sformatf("end %s vc %0d packet %0d word %0d", tag[31] ? "B" : "A", tag[30:28],
-                     tag[27:16], tag[15:0]);
+                     tag[27:16], tag_word(tag));
   endfunction
 
   // Choose between two strings, without the padding a conditional of literals gets
@@ -184,6 +197,7 @@ package ldg_tb_pkg;
     int outcome_bytes[ENDS][TB_MAX_VCS][int];
     bit missing_set[ENDS][TB_MAX_VCS][int];
     string lost_names[$];
+    string error_names[$];
 
     function new(input int lanes);
       this.lanes = lanes;
@@ -218,11 +232,46 @@ package ldg_tb_pkg;
       return -1;
     endfunction
 
+    // Byte 0 to 3 of a delivery name its packet, unless the packet's word 0 may be damaged
+    function bit named_by(input packet_c packet, input logic [7:0] bytes[$]);
+      if (bytes.size() == 0) return 1'b0;
+      for (int i = 0; i < 4 && i < bytes.size(); i++)
+      if (i >= packet.length || bytes[i] !== packet.data[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit word0_corrupt(input packet_c packet);
+      return corrupt.exists(payload_tag(packet.source_end, packet.vc, packet.number, 0));
+    endfunction
+
+    // Which queued packet a delivery belongs to. Only packets that may be lost can be passed
+    // over, so the search stops at the first one that can't. Among packets named by the
+    // delivery the one whose length fits is taken, so a 1-byte packet is told apart from
+    // longer ones with the same byte 0. An empty error end takes the head.
+    function int match(ref packet_c queue[$], input logic [7:0] bytes[$], input bit ended_early);
+      int named;
+      int damaged;
+      named   = -1;
+      damaged = -1;
+      if (bytes.size() == 0) return 0;
+      foreach (queue[i]) begin
+        if (named_by(queue[i], bytes)) begin
+          if (ended_early ? bytes.size() <= queue[i].length : bytes.size() == queue[i].length)
+            return i;
+          if (named < 0) named = i;
+        end
+        if (damaged < 0 && word0_corrupt(queue[i])) damaged = i;
+        if (!marked(queue[i]) && !has_corrupt(queue[i])) break;
+      end
+      if (named >= 0) return named;
+      if (damaged >= 0) return damaged;
+      return 0;
+    endfunction
+
     // Take one delivered packet, return 1 when it was intact
     function bit receive(ref packet_c queue[$], input int sink_end, input int vc,
                          input logic [7:0] bytes[$], input bit tuser, input bit error_beat);
       packet_c packet;
-      logic [31:0] tag;
       int source_end;
       int target;
       int difference;
@@ -232,18 +281,7 @@ package ldg_tb_pkg;
                        end_name(sink_end), vc, bytes.size()));
         return 1'b0;
       end
-
-      // Find the packet named by the first word, else take the head
-      target = 0;
-      if (bytes.size() >= 4) begin
-        tag = {bytes[3], bytes[2], bytes[1], bytes[0]};
-        foreach (queue[i]) begin
-          if (tag == payload_tag(source_end, vc, queue[i].number, 0)) begin
-            target = i;
-            break;
-          end
-        end
-      end
+      target = match(queue, bytes, tuser || error_beat);
 
       // Packets passed over went missing, which only a lossable packet may
       for (int i = 0; i < target; i++) begin
@@ -271,14 +309,34 @@ package ldg_tb_pkg;
       if ((tuser || error_beat) && (marked(packet) || has_corrupt(packet)) && difference < 0 &&
           bytes.size() <= packet.length) begin
         error_ended[source_end][vc]++;
+        error_names.push_back(packet.name());
         return 1'b0;
       end
       fail($sformatf(
-           "end %s vc %0d: expected %s, got %0d bytes%s%s, first difference at byte %0d%s",
+           "end %s vc %0d: expected %s, got %0d bytes%s%s (%s), first difference at byte %0d%s; queue after it: %s",
            end_name(sink_end), vc, packet.name(), bytes.size(), pick(tuser, ", tuser", ""),
-           pick(error_beat, ", error end beat", ""), difference,
-           pick(marked(packet) || has_corrupt(packet), "", " (no loss allowed for it)")));
+           pick(error_beat, ", error end beat", ""), describe_start(bytes), difference,
+           pick(marked(packet) || has_corrupt(packet), "", " (no loss allowed for it)"),
+           describe_queue(queue)));
       return 1'b0;
+    endfunction
+
+    // Name a delivery by its first word, for failure messages
+    function string describe_start(input logic [7:0] bytes[$]);
+      if (bytes.size() >= 4) return describe_tag({bytes[3], bytes[2], bytes[1], bytes[0]});
+      if (bytes.size() > 0) return $sformatf("byte 0 %02x", bytes[0]);
+      return "no data";
+    endfunction
+
+    function string describe_queue(ref packet_c queue[$]);
+      string text;
+      text = "";
+      foreach (queue[i]) begin
+        if (i == 6) break;
+        text = {text, $sformatf("%0d (%0d bytes%s) ", queue[i].number, queue[i].length,
+                                pick(marked(queue[i]), ", may be lost", ""))};
+      end
+      return text;
     endfunction
 
     function int total_missing(input int source_end);

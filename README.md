@@ -173,12 +173,9 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_qos_reconfig_l8_v8` fails (xfail) | a lane-role commit in the random reconfiguration is refused at LANES=8 |
 | two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
 | no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
-| `top_loss_edac_correct_*`, `top_loss_edac_fail_*`, `top_loss_rx_stall_*` and `top_loss_rx_sideband_*` fail (xfail) | the testbench looks for 39-bit word codes in the RX buffer, which now stores 40-bit codes with a copy of the packet toggle; they passed before that change, except the sideband case, whose fix is covered only by the `vc_rx` unit tests |
-| `top_loss_link_drops_a_l4` fails (xfail) | the loss model matches a packet under 4 bytes to the wrong entry (below) before the counts are compared. With other seeds, DROP_TX_RESET of the reset end is at times one below the testbench's count |
+| `top_loss_link_drops_a_l4` and `top_loss_link_drops_b_l1` fail (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET (`_a_l4`: 4 and 0 where 12 and 3 are due, `_b_l1`: 4 and 0 where 11 and 4 are due). In `_a_l4` the far end's DROP_TX_RESET is also 6 where 8 lost packets had unacknowledged frames |
+| `top_loss_link_reset_b_l4` fails (xfail) | after a link-domain reset of B, A's DROP_TX_RESET is 5, while 6 of A's packets are lost and due a count: 5 with frames on the line not acknowledged, and packet 24 of VC 2, which never reached the line and was not sent after the link came back |
 | a packet whose last row left the transmit buffer in the few cycles before a reset of the own link domain, with its end word not yet at the PHY port, is lost without a count | the transmit buffer counts by the rows it has handed to the framer and sees nothing later in the pipeline |
-| `top_loss_link_reset_b_l4` fails (xfail) | DROP_TX_RESET of the end whose far end was reset is one below the testbench's count, for a packet none of whose words reached the line; not yet traced |
-| `top_loss_user_reset_b_l1` fails (xfail) | the testbench's sink drops its partial packet one user edge before the reset is applied and then takes the last beat of that packet as a 1-byte packet |
-| the loss model matches a delivered packet of fewer than 4 bytes to the head of its queue | it has no complete tag, so after lost packets it can be compared with the wrong one |
 | losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
 | `mlane_l4_align16` fails (xfail) | the unit test drives ALIGN_INTERVAL 16 straight into the multi-lane layer; the register clamps values below 40 to 40, so the top level can't be set this way |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
