@@ -4,18 +4,29 @@
 Each distinct combination of top module, sources and parameters is built
 once. A test passes when its output contains "TEST PASSED" and it exits with
 code 0. The line format is described at the top of dv/tests.list.
+
+Builds and runs share one pool of job slots (-j) and a memory budget. Each
+test starts as soon as its own build is done. The longest work starts first,
+estimated from the times of an earlier run in the same build folder, or else
+from how many tests share the top module.
 """
 
 import argparse
 import concurrent.futures
 import fnmatch
 import hashlib
+import json
 import os
 import re
 import shutil
 import subprocess
 import sys
 import time
+
+# Memory that one job may take, in GB
+BUILD_GB_PER_JOB = 1.0
+VERILATE_GB = 0.6
+RUN_GB = 0.3
 
 
 class Test:
@@ -65,38 +76,37 @@ def parse_list(path):
     return tests
 
 
-def build(test, build_dir, log_dir, jobs):
-    """Compile one build; return (ok, binary, log path)."""
-    key = test.build_key()
-    obj_dir = os.path.join(build_dir, key)
-    log_path = os.path.join(log_dir, f"build_{key}.log")
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-               "-j", str(jobs), "--output-split", "20000", "--output-split-cfuncs", "2000",
+def verilate(test, obj_dir, log_path):
+    """Convert one build to C++; return True on success."""
+    command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+               "--output-split", "20000", "--output-split-cfuncs", "2000",
                "--top-module", test.top, "-Mdir", obj_dir, "-o", "sim"]
-    make_flags = []
-    if shutil.which("ccache"):
-        make_flags.append("OBJCACHE=ccache")
-    extra_rules = os.path.join("dv", "tb", f"{test.top}.mk")
-    if os.path.exists(extra_rules):
-        make_flags += ["-f", os.path.abspath(extra_rules)]
-    for flag in make_flags:
-        command += ["-MAKEFLAGS", flag]
     for source in test.sources:
         command += ["-f", source] if source.endswith(".f") else [source]
     command += test.params
-    start = time.time()
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
-    ok = result.returncode == 0
-    print(f"{'built' if ok else 'BUILD FAILED'}  {key}  ({time.time() - start:.0f} s)"
-          + ("" if ok else f"  see {log_path}"), flush=True)
-    return ok, os.path.join(obj_dir, "sim"), log_path
+        return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+
+
+def compile_model(test, obj_dir, log_path, jobs):
+    """Compile the C++ of one build; return True on success."""
+    command = ["make", "-C", obj_dir, "-f", f"V{test.top}.mk", "-j", str(jobs)]
+    extra_rules = os.path.join("dv", "tb", f"{test.top}.mk")
+    if os.path.exists(extra_rules):
+        command += ["-f", os.path.abspath(extra_rules)]
+    if shutil.which("ccache"):
+        command.append("OBJCACHE=ccache")
+    command.append("sim")
+    with open(log_path, "a") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
 
 
 def run(test, binary, log_dir, timeout):
-    """Run one test; return (passed, reason)."""
+    """Run one test; return (passed, reason, seconds, log path)."""
     log_path = os.path.join(log_dir, f"{test.name}.log")
     start = time.time()
     with open(log_path, "w") as log:
@@ -124,18 +134,44 @@ def run(test, binary, log_dir, timeout):
     return True, "", elapsed, log_path
 
 
+def memory_budget():
+    """Memory in GB that the jobs may use, leaving 1 GB to the rest of the machine."""
+    try:
+        with open("/proc/meminfo") as handle:
+            for text in handle:
+                if text.startswith("MemAvailable:"):
+                    return max(1.0, int(text.split()[1]) / 2**20 - 1.0)
+    except OSError:
+        pass
+    return float("inf")
+
+
+class Job:
+    def __init__(self, kind, name, slots, memory, estimate, work):
+        self.kind = kind
+        self.name = name
+        self.slots = slots
+        self.memory = memory
+        self.estimate = estimate
+        self.work = work
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("test_list")
     parser.add_argument("-k", dest="patterns", action="append", default=[],
                         help="run only tests whose name matches this glob (repeatable)")
-    parser.add_argument("-j", dest="jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", dest="jobs", type=int, default=os.cpu_count() or 1,
+                        help="job slots shared by compiles and test runs")
+    parser.add_argument("--build-jobs", type=int, default=4,
+                        help="most compile jobs of one build")
     parser.add_argument("--build-dir", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--timeout", type=int, default=900,
                         help="wall-clock limit of one test run in seconds")
     args = parser.parse_args()
 
-    tests = parse_list(args.test_list)
+    all_tests = parse_list(args.test_list)
+    tests = all_tests
     if args.patterns:
         tests = [t for t in tests if any(fnmatch.fnmatch(t.name, p) for p in args.patterns)]
     if not tests:
@@ -143,7 +179,7 @@ def main():
         print("no test selected", file=sys.stderr)
         return 1
 
-    # Share compiled objects between builds; a mutant rebuilds only the file it changes
+    # Share compiled objects between builds; a mutant rebuilds only the files it changes
     os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(args.build_dir, "ccache")))
     os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
 
@@ -151,25 +187,36 @@ def main():
     log_dir = os.path.join(build_dir, "logs")
     os.makedirs(log_dir, exist_ok=True)
 
-    # Build each distinct combination once
+    # Estimate each build and run from an earlier run, or else from the tests per top module
+    times_path = os.path.join(build_dir, "times.json")
+    try:
+        with open(times_path) as handle:
+            times = json.load(handle)
+    except (OSError, ValueError):
+        times = {}
+    tests_per_top = {}
+    for test in all_tests:
+        tests_per_top[test.top] = tests_per_top.get(test.top, 0) + 1
+
+    def guess(test):
+        size = 1
+        for param in test.params:
+            value = param.split("=", 1)[-1]
+            size *= int(value) if value.isdigit() else 1
+        return tests_per_top[test.top] * 10 + min(size, 9)
+
     builds = {}
     for test in tests:
-        builds.setdefault(test.build_key(), test)
-    # Start the largest builds first; each compiles its C++ in parallel too
-    print(f"building {len(builds)} configurations for {len(tests)} tests on {args.jobs} jobs",
-          flush=True)
-    start = time.time()
-    order = sorted(builds.items(), key=lambda item: item[1].top != "ldg_tb_top")
-    per_build = max(1, min(args.jobs, 4))
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // per_build * 2)) as pool:
-        futures = {key: pool.submit(build, test, build_dir, log_dir, per_build)
-                   for key, test in order}
-        built = {key: future.result() for key, future in futures.items()}
-    print(f"builds done in {time.time() - start:.0f} s", flush=True)
-    start = time.time()
+        builds.setdefault(test.build_key(), []).append(test)
+    slots = max(1, args.jobs)
+    per_build = max(1, min(slots, args.build_jobs))
+    budget = memory_budget()
+    print(f"building {len(builds)} configurations for {len(tests)} tests on {slots} job slots, "
+          f"{budget:.1f} GB", flush=True)
 
-    # Run the tests and report each as it ends
     passed = failed = xfailed = 0
+    built = {}
+    measured = {}
 
     def report(test, result, reason, elapsed, log_path):
         nonlocal passed, failed, xfailed
@@ -186,18 +233,87 @@ def main():
             failed += 1
             print(f"FAIL   {test.name}  {reason}  [{log_path}]", flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {}
-        for test in tests:
-            ok, binary, build_log = built[test.build_key()]
-            if ok:
-                futures[pool.submit(run, test, binary, log_dir, args.timeout)] = test
-            else:
-                report(test, False, "build failed", 0.0, build_log)
-        for future in concurrent.futures.as_completed(futures):
-            report(futures[future], *future.result())
+    def run_estimate(test):
+        return times.get("run " + test.name, guess(test) / 10)
 
-    print(f"runs done in {time.time() - start:.0f} s", flush=True)
+    def build_estimate(key):
+        longest = max(run_estimate(t) for t in builds[key])
+        return times.get("build " + key, guess(builds[key][0])) + longest
+
+    def make_verilate(key):
+        test = builds[key][0]
+        obj_dir = os.path.join(build_dir, key)
+        log_path = os.path.join(log_dir, f"build_{key}.log")
+
+        def work():
+            start = time.time()
+            ok = verilate(test, obj_dir, log_path)
+            return ok, time.time() - start, obj_dir, log_path
+        return Job("verilate", key, 1, VERILATE_GB, build_estimate(key), work)
+
+    def make_compile(key, spent, obj_dir, log_path):
+        test = builds[key][0]
+
+        def work():
+            start = time.time()
+            ok = compile_model(test, obj_dir, log_path, per_build)
+            return ok, spent + time.time() - start, obj_dir, log_path
+        return Job("compile", key, per_build, per_build * BUILD_GB_PER_JOB,
+                   build_estimate(key), work)
+
+    def make_run(test):
+        binary = built[test.build_key()]
+
+        def work():
+            return run(test, binary, log_dir, args.timeout)
+        return Job("run", test, 1, RUN_GB, run_estimate(test), work)
+
+    # Start the longest ready jobs while a slot is free. A build may take a few
+    # slots more than are left, which keeps every core busy.
+    start_all = time.time()
+    ready = [make_verilate(key) for key in builds]
+    running = {}
+    used_slots = 0
+    used_memory = 0.0
+    with concurrent.futures.ThreadPoolExecutor(slots + len(builds)) as pool:
+        while ready or running:
+            ready.sort(key=lambda job: -job.estimate)
+            for job in list(ready):
+                fits = used_slots < slots and used_memory + job.memory <= budget
+                if fits or not running:
+                    ready.remove(job)
+                    running[pool.submit(job.work)] = job
+                    used_slots += job.slots
+                    used_memory += job.memory
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                job = running.pop(future)
+                used_slots -= job.slots
+                used_memory -= job.memory
+                if job.kind == "run":
+                    result = future.result()
+                    measured["run " + job.name.name] = round(result[2], 1)
+                    report(job.name, *result)
+                    continue
+                ok, elapsed, obj_dir, log_path = future.result()
+                if ok and job.kind == "verilate":
+                    ready.append(make_compile(job.name, elapsed, obj_dir, log_path))
+                    continue
+                print(f"{'built' if ok else 'BUILD FAILED'}  {job.name}  ({elapsed:.0f} s)"
+                      + ("" if ok else f"  see {log_path}"), flush=True)
+                if ok:
+                    measured["build " + job.name] = round(elapsed)
+                    built[job.name] = os.path.join(obj_dir, "sim")
+                    ready += [make_run(test) for test in builds[job.name]]
+                else:
+                    for test in builds[job.name]:
+                        report(test, False, "build failed", 0.0, log_path)
+
+    times.update(measured)
+    with open(times_path, "w") as handle:
+        json.dump(times, handle, indent=1, sort_keys=True)
+
+    print(f"builds and runs done in {time.time() - start_all:.0f} s", flush=True)
     summary = f"{passed} passed, {failed} failed"
     if any(t.xfail for t in tests):
         summary += f", {xfailed} xfail"
