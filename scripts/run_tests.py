@@ -16,6 +16,7 @@ import concurrent.futures
 import fnmatch
 import hashlib
 import json
+import math
 import os
 import re
 import shutil
@@ -202,8 +203,8 @@ def main():
         size = 1
         for param in test.params:
             value = param.split("=", 1)[-1]
-            size *= int(value) if value.isdigit() else 1
-        return tests_per_top[test.top] * 10 + min(size, 9)
+            size *= max(1, int(value)) if value.isdigit() else 1
+        return tests_per_top[test.top] * 10 + math.log2(size)
 
     builds = {}
     for test in tests:
@@ -237,8 +238,8 @@ def main():
         return times.get("run " + test.name, guess(test) / 10)
 
     def build_estimate(key):
-        longest = max(run_estimate(t) for t in builds[key])
-        return times.get("build " + key, guess(builds[key][0])) + longest
+        runs = [run_estimate(t) for t in builds[key]]
+        return times.get("build " + key, guess(builds[key][0])) + max(max(runs), sum(runs) / slots)
 
     def make_verilate(key):
         test = builds[key][0]
@@ -309,7 +310,9 @@ def main():
                     for test in builds[job.name]:
                         report(test, False, "build failed", 0.0, log_path)
 
-    times.update(measured)
+    # Keep the longest build time, as a build that was up to date takes no time
+    for name, seconds in measured.items():
+        times[name] = max(seconds, times.get(name, 0)) if name.startswith("build ") else seconds
     with open(times_path, "w") as handle:
         json.dump(times, handle, indent=1, sort_keys=True)
 
