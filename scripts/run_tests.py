@@ -307,7 +307,9 @@ def main():
                     built[job.name] = os.path.join(obj_dir, "sim")
                     ready += [make_run(test) for test in builds[job.name]]
                 else:
+                    # A known issue covers a test's result, never a broken build
                     for test in builds[job.name]:
+                        test.xfail = False
                         report(test, False, "build failed", 0.0, log_path)
 
     # Keep the longest build time, as a build that was up to date takes no time

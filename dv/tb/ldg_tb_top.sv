@@ -326,147 +326,321 @@ module ldg_tb_top
     if (link_cycle > cycle_limit) fail($sformatf("cycle limit of %0d reached", cycle_limit));
   end
 
-  // Helpers
-  task automatic run_link(input int cycles);
-    repeat (cycles) @(posedge link_clk);
-  endtask
+  // Lane-error baseline taken at the last counter clear
+  int lane_error_base[2][LANES];
 
   function automatic realtime now();
     return $realtime;
   endfunction
 
-  // Queue one APB transfer for an end's host and wait for it
+  // Steps shared by the tests. They are class methods because Verilator
+  // copies a module task into every process at every call site, and one copy
+  // of each step keeps the C++ of the testbench small.
+  class bench_c;
+
+    task automatic run_link(input int cycles);
+      repeat (cycles) @(posedge link_clk);
+    endtask
+
+    // Queue one APB transfer for an end's host and wait for it
+    task automatic apb_transfer(input int end_id, input bit write, input logic [11:0] address,
+                                input logic [31:0] wdata, output logic [31:0] rdata,
+                                output bit slverr);
+      apb_request_c request;
+      request = new(write, address, wdata);
+      env.apb_requests[end_id].push_back(request);
+      while (!request.done) @(posedge link_clk);
+      rdata  = request.rdata;
+      slverr = request.slverr;
+    endtask
+
+    task automatic apb_write(input int end_id, input logic [11:0] address,
+                             input logic [31:0] data);
+      logic [31:0] unused;
+      bit slverr;
+      apb_transfer(end_id, 1'b1, address, data, unused, slverr);
+      if (slverr)
+        fail($sformatf("end %s APB write of 0x%03x returned pslverr", end_name(end_id), address));
+    endtask
+
+    task automatic apb_read(input int end_id, input logic [11:0] address,
+                            output logic [31:0] data);
+      bit slverr;
+      apb_transfer(end_id, 1'b0, address, '0, data, slverr);
+      if (slverr)
+        fail($sformatf("end %s APB read of 0x%03x returned pslverr", end_name(end_id), address));
+    endtask
+
+    // Synchronous resets, each held for the given cycles of its own clock
+    task automatic assert_link_reset(input int end_id);
+      @(posedge link_clk);
+      link_rst_n[end_id] <= 1'b0;
+    endtask
+
+    task automatic release_link_reset(input int end_id, input int cycles);
+      repeat (cycles) @(posedge link_clk);
+      link_rst_n[end_id] <= 1'b1;
+    endtask
+
+    task automatic wait_user_clock(input int end_id);
+      if (end_id == END_A) @(posedge user_clk[END_A]);
+      else @(posedge user_clk[END_B]);
+    endtask
+
+    task automatic assert_user_reset(input int end_id);
+      wait_user_clock(end_id);
+      user_rst_n[end_id] <= 1'b0;
+    endtask
+
+    task automatic release_user_reset(input int end_id, input int cycles);
+      repeat (cycles) wait_user_clock(end_id);
+      user_rst_n[end_id] <= 1'b1;
+    endtask
+
+    // Read lane states of one end
+    task automatic lane_states(input int end_id, output int states[TB_MAX_LANES]);
+      logic [31:0] value;
+      apb_read(end_id, REG_LANE_STATE, value);
+      for (int l = 0; l < TB_MAX_LANES; l++) states[l] = int'(value[3*l+:3]);
+    endtask
+
+    task automatic all_lanes_active(input int end_id, output bit active);
+      int states[TB_MAX_LANES];
+      logic [31:0] status;
+      lane_states(end_id, states);
+      apb_read(end_id, REG_LINK_STATUS, status);
+      active = status[24];
+      for (int l = 0; l < LANES; l++) if (states[l] != LANE_STATE_ACTIVE) active = 1'b0;
+    endtask
+
+    // Wait until both ends report every lane ACTIVE and the link up
+    task automatic wait_link_up(input int max_cycles, output longint cycles_taken);
+      realtime start;
+      bit up_a;
+      bit up_b;
+      start = now();
+      forever begin
+        all_lanes_active(END_A, up_a);
+        all_lanes_active(END_B, up_b);
+        if (up_a && up_b) break;
+        if (link_cycles(start, now()) > max_cycles) begin
+          report_link_state();
+          fail($sformatf("link not up within %0d link cycles", max_cycles));
+          break;
+        end
+        run_link(20);
+      end
+      cycles_taken = link_cycles(start, now());
+    endtask
+
+    task automatic report_link_state();
+      int states[TB_MAX_LANES];
+      logic [31:0] status;
+      for (int e = 0; e < ENDS; e++) begin
+        lane_states(e, states);
+        apb_read(e, REG_LINK_STATUS, status);
+        $display("  end %s: LINK_STATUS %08x, lane states %0d %0d %0d %0d %0d %0d %0d %0d",
+                 end_name(e), status, states[0], states[1], states[2], states[3], states[4],
+                 states[5], states[6], states[7]);
+      end
+    endtask
+
+    function automatic void enable_checks(input bit on);
+      for (int d = 0; d < 2; d++) for (int l = 0; l < LANES; l++) check_enable[d][l] = on;
+    endfunction
+
+    // Reset both ends, bring the link up and start counting lane errors
+    task automatic bring_up();
+      longint cycles_taken;
+      fork
+        release_link_reset(END_A, 8);
+        release_link_reset(END_B, 8);
+        release_user_reset(END_A, 8);
+        release_user_reset(END_B, 8);
+      join
+      monitor_enable = 1'b1;
+      env.running = 1'b1;
+      wait_link_up(20000, cycles_taken);
+      $display("link up at both ends %0d link cycles after reset", cycles_taken);
+      enable_checks(1'b1);
+    endtask
+
+    // Statistics, read as one batch of APB requests
+    task automatic read_counters(input int end_id, output counters_t counters);
+      apb_request_c requests[$];
+      env.post_counter_reads(end_id, requests);
+      while (!requests[requests.size()-1].done) @(posedge link_clk);
+      counters = env.counters_from(end_id, requests);
+    endtask
+
+    task automatic clear_counters(input int end_id);
+      apb_request_c requests[$];
+      env.post_counter_clears(end_id, requests);
+      while (!requests[requests.size()-1].done) @(posedge link_clk);
+    endtask
+
+    task automatic clear_all_counters();
+      clear_counters(END_A);
+      clear_counters(END_B);
+      for (int d = 0; d < 2; d++)
+        for (int l = 0; l < LANES; l++) lane_error_base[d][l] = lane_errors[d][l];
+    endtask
+
+    // Compare one end's counters: RX_ERROR with the reference, the rest as expected
+    task automatic check_counters(input int end_id, input expected_t expected,
+                                  output counters_t c);
+      int direction;
+      int reference [TB_MAX_LANES];
+      direction = (end_id == END_B) ? AB : BA;
+      read_counters(end_id, c);
+      for (int l = 0; l < TB_MAX_LANES; l++)
+        reference[l] = l < LANES ? lane_errors[direction][l] - lane_error_base[direction][l] : 0;
+      env.compare_counters(end_id, LANES, c, expected, reference);
+    endtask
+
+    // Traffic control
+    function automatic void set_traffic(input int source_end, input int packets);
+      for (int v = 0; v < TB_MAX_VCS; v++)
+        env.cfg.packets[source_end][v] = v < VCS ? packets : 0;
+    endfunction
+
+    // Stop every unlimited stream after the packet it is sending
+    task automatic stop_traffic();
+      for (int e = 0; e < ENDS; e++)
+        for (int v = 0; v < VCS; v++)
+          if (env.cfg.packets[e][v] < 0) env.cfg.packets[e][v] = env.sb.accepted[e][v];
+      run_link(4);
+      for (int e = 0; e < ENDS; e++)
+        for (int v = 0; v < VCS; v++)
+          if (env.cfg.packets[e][v] < env.sb.accepted[e][v])
+            env.cfg.packets[e][v] = env.sb.accepted[e][v];
+    endtask
+
+    function automatic bit sources_done();
+      for (int e = 0; e < ENDS; e++) begin
+        for (int v = 0; v < VCS; v++)
+        if (env.cfg.packets[e][v] < 0 || env.sb.accepted[e][v] < env.cfg.packets[e][v])
+          return 1'b0;
+        if (env.sb.bc_sent[e] < env.cfg.bc_messages[e]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Wait until every packet is accepted and delivered, under the watchdog
+    task automatic wait_delivered(input string what);
+      realtime start;
+      start = now();
+      note_progress();
+      watchdog_armed = 1'b1;
+      while (!sources_done() || env.sb.outstanding() > 0) run_link(16);
+      watchdog_armed = 1'b0;
+      $display("%s: all %0d + %0d packets delivered after %0d link cycles", what,
+               env.sb.delivered_total(END_A), env.sb.delivered_total(END_B),
+               link_cycles(start, now()));
+    endtask
+
+    // Give the far end time to return every credit, then check it is all back
+    task automatic check_credit_returned();
+      int credit;
+      run_link(1200);
+      for (int e = 0; e < ENDS; e++) begin
+        for (int v = 0; v < VCS; v++) begin
+          credit = (env.link.latest_limit[1-e][v] - env.link.charged[e][v] + CREDIT_MODULO) %
+              CREDIT_MODULO;
+          if (env.sb.accepted[e][v] > 0)
+            env.expect_equal($sformatf("credit of end %s vc %0d after the run", end_name(e), v),
+                             credit, RX_REGION_ROWS - 1);
+        end
+      end
+      env.report_mismatches("credit");
+    endtask
+
+    function automatic void print_traffic(input realtime start);
+      longint cycles;
+      cycles = link_cycles(start, now());
+      for (int e = 0; e < ENDS; e++) begin
+        $display(
+            "  %s to %s: %0d packets, %0d bytes, %0d new frames, %0d replayed, %0d abandoned, %0d broadcast frames, %0d ACK, %0d NACK, %0d FCT words sent back",
+            end_name(e), end_name(1 - e), env.sb.delivered_total(e), env.sb.bytes_delivered[e],
+            env.link.new_frames[e], env.link.replayed_frames[e], env.link.abandoned[e],
+            env.link.bc_frames[e], env.link.acks[1-e], env.link.nacks[1-e], env.link.fcts[1-e]);
+        if (cycles > 0)
+          $display("  %s to %s payload: %0.1f%% of the line rate over %0d link cycles",
+                   end_name(e), end_name(1 - e),
+                   100.0 * real'(env.sb.bytes_delivered[e]) / (real'(cycles) * 4.0 * LANES),
+                   cycles);
+      end
+    endfunction
+
+  endclass
+
+  bench_c bench = new;
+
+  // Wrappers with the names the tests call
+  task automatic run_link(input int cycles);
+    bench.run_link(cycles);
+  endtask
+
   task automatic apb_transfer(input int end_id, input bit write, input logic [11:0] address,
                               input logic [31:0] wdata, output logic [31:0] rdata,
                               output bit slverr);
-    apb_request_c request;
-    request = new(write, address, wdata);
-    env.apb_requests[end_id].push_back(request);
-    while (!request.done) @(posedge link_clk);
-    rdata  = request.rdata;
-    slverr = request.slverr;
+    bench.apb_transfer(end_id, write, address, wdata, rdata, slverr);
   endtask
 
   task automatic apb_write(input int end_id, input logic [11:0] address, input logic [31:0] data);
-    logic [31:0] unused;
-    bit slverr;
-    apb_transfer(end_id, 1'b1, address, data, unused, slverr);
-    if (slverr)
-      fail($sformatf("end %s APB write of 0x%03x returned pslverr", end_name(end_id), address));
+    bench.apb_write(end_id, address, data);
   endtask
 
   task automatic apb_read(input int end_id, input logic [11:0] address, output logic [31:0] data);
-    bit slverr;
-    apb_transfer(end_id, 1'b0, address, '0, data, slverr);
-    if (slverr)
-      fail($sformatf("end %s APB read of 0x%03x returned pslverr", end_name(end_id), address));
+    bench.apb_read(end_id, address, data);
   endtask
 
-  // Synchronous resets, each held for the given cycles of its own clock
   task automatic assert_link_reset(input int end_id);
-    @(posedge link_clk);
-    link_rst_n[end_id] <= 1'b0;
+    bench.assert_link_reset(end_id);
   endtask
 
   task automatic release_link_reset(input int end_id, input int cycles);
-    repeat (cycles) @(posedge link_clk);
-    link_rst_n[end_id] <= 1'b1;
+    bench.release_link_reset(end_id, cycles);
   endtask
 
   task automatic assert_user_reset(input int end_id);
-    if (end_id == END_A) @(posedge user_clk[END_A]);
-    else @(posedge user_clk[END_B]);
-    user_rst_n[end_id] <= 1'b0;
+    bench.assert_user_reset(end_id);
   endtask
 
   task automatic release_user_reset(input int end_id, input int cycles);
-    repeat (cycles) begin
-      if (end_id == END_A) @(posedge user_clk[END_A]);
-      else @(posedge user_clk[END_B]);
-    end
-    user_rst_n[end_id] <= 1'b1;
+    bench.release_user_reset(end_id, cycles);
   endtask
 
-  // Read lane states of one end
   task automatic lane_states(input int end_id, output int states[TB_MAX_LANES]);
-    logic [31:0] value;
-    apb_read(end_id, REG_LANE_STATE, value);
-    for (int l = 0; l < TB_MAX_LANES; l++) states[l] = int'(value[3*l+:3]);
+    bench.lane_states(end_id, states);
   endtask
 
   task automatic all_lanes_active(input int end_id, output bit active);
-    int states[TB_MAX_LANES];
-    logic [31:0] status;
-    lane_states(end_id, states);
-    apb_read(end_id, REG_LINK_STATUS, status);
-    active = status[24];
-    for (int l = 0; l < LANES; l++) if (states[l] != LANE_STATE_ACTIVE) active = 1'b0;
+    bench.all_lanes_active(end_id, active);
   endtask
 
-  // Wait until both ends report every lane ACTIVE and the link up
   task automatic wait_link_up(input int max_cycles, output longint cycles_taken);
-    realtime start;
-    bit up_a;
-    bit up_b;
-    start = now();
-    forever begin
-      all_lanes_active(END_A, up_a);
-      all_lanes_active(END_B, up_b);
-      if (up_a && up_b) break;
-      if (link_cycles(start, now()) > max_cycles) begin
-        report_link_state();
-        fail($sformatf("link not up within %0d link cycles", max_cycles));
-        break;
-      end
-      run_link(20);
-    end
-    cycles_taken = link_cycles(start, now());
+    bench.wait_link_up(max_cycles, cycles_taken);
   endtask
 
   task automatic report_link_state();
-    int states[TB_MAX_LANES];
-    logic [31:0] status;
-    for (int e = 0; e < ENDS; e++) begin
-      lane_states(e, states);
-      apb_read(e, REG_LINK_STATUS, status);
-      $display("  end %s: LINK_STATUS %08x, lane states %0d %0d %0d %0d %0d %0d %0d %0d", end_name(
-               e), status, states[0], states[1], states[2], states[3], states[4], states[5],
-               states[6], states[7]);
-    end
+    bench.report_link_state();
   endtask
 
   task automatic enable_checks(input bit on);
-    for (int d = 0; d < 2; d++) for (int l = 0; l < LANES; l++) check_enable[d][l] = on;
+    bench.enable_checks(on);
   endtask
 
-  // Reset both ends, bring the link up and start counting lane errors
   task automatic bring_up();
-    longint cycles_taken;
-    fork
-      release_link_reset(END_A, 8);
-      release_link_reset(END_B, 8);
-      release_user_reset(END_A, 8);
-      release_user_reset(END_B, 8);
-    join
-    monitor_enable = 1'b1;
-    env.running = 1'b1;
-    wait_link_up(20000, cycles_taken);
-    $display("link up at both ends %0d link cycles after reset", cycles_taken);
-    enable_checks(1'b1);
+    bench.bring_up();
   endtask
 
-  // Statistics, read as one batch of APB requests
   task automatic read_counters(input int end_id, output counters_t counters);
-    apb_request_c requests[$];
-    env.post_counter_reads(end_id, requests);
-    while (!requests[requests.size()-1].done) @(posedge link_clk);
-    counters = env.counters_from(end_id, requests);
+    bench.read_counters(end_id, counters);
   endtask
 
   task automatic clear_counters(input int end_id);
-    apb_request_c requests[$];
-    env.post_counter_clears(end_id, requests);
-    while (!requests[requests.size()-1].done) @(posedge link_clk);
+    bench.clear_counters(end_id);
   endtask
 
   function automatic void print_counters(input int end_id, input counters_t counters);
@@ -487,80 +661,32 @@ module ldg_tb_top
     env.report_mismatches(what);
   endfunction
 
-  // Lane-error baseline taken at the last counter clear
-  int lane_error_base[2][LANES];
-
   task automatic clear_all_counters();
-    clear_counters(END_A);
-    clear_counters(END_B);
-    for (int d = 0; d < 2; d++)
-      for (int l = 0; l < LANES; l++) lane_error_base[d][l] = lane_errors[d][l];
+    bench.clear_all_counters();
   endtask
 
-  // Compare one end's counters: RX_ERROR with the reference, the rest as expected
   task automatic check_counters(input int end_id, input expected_t expected, output counters_t c);
-    int direction;
-    int reference [TB_MAX_LANES];
-    direction = (end_id == END_B) ? AB : BA;
-    read_counters(end_id, c);
-    for (int l = 0; l < TB_MAX_LANES; l++)
-      reference[l] = l < LANES ? lane_errors[direction][l] - lane_error_base[direction][l] : 0;
-    env.compare_counters(end_id, LANES, c, expected, reference);
+    bench.check_counters(end_id, expected, c);
   endtask
 
-  // Traffic control
   task automatic set_traffic(input int source_end, input int packets);
-    for (int v = 0; v < TB_MAX_VCS; v++) env.cfg.packets[source_end][v] = v < VCS ? packets : 0;
+    bench.set_traffic(source_end, packets);
   endtask
 
-  // Stop every unlimited stream after the packet it is sending
   task automatic stop_traffic();
-    for (int e = 0; e < ENDS; e++)
-      for (int v = 0; v < VCS; v++)
-        if (env.cfg.packets[e][v] < 0) env.cfg.packets[e][v] = env.sb.accepted[e][v];
-    run_link(4);
-    for (int e = 0; e < ENDS; e++)
-      for (int v = 0; v < VCS; v++)
-        if (env.cfg.packets[e][v] < env.sb.accepted[e][v])
-          env.cfg.packets[e][v] = env.sb.accepted[e][v];
+    bench.stop_traffic();
   endtask
 
   function automatic bit sources_done();
-    for (int e = 0; e < ENDS; e++) begin
-      for (int v = 0; v < VCS; v++)
-      if (env.cfg.packets[e][v] < 0 || env.sb.accepted[e][v] < env.cfg.packets[e][v]) return 1'b0;
-      if (env.sb.bc_sent[e] < env.cfg.bc_messages[e]) return 1'b0;
-    end
-    return 1'b1;
+    return bench.sources_done();
   endfunction
 
-  // Wait until every packet is accepted and delivered, under the watchdog
   task automatic wait_delivered(input string what);
-    realtime start;
-    start = now();
-    note_progress();
-    watchdog_armed = 1'b1;
-    while (!sources_done() || env.sb.outstanding() > 0) run_link(16);
-    watchdog_armed = 1'b0;
-    $display("%s: all %0d + %0d packets delivered after %0d link cycles", what,
-             env.sb.delivered_total(END_A), env.sb.delivered_total(END_B), link_cycles(start, now()
-             ));
+    bench.wait_delivered(what);
   endtask
 
-  // Give the far end time to return every credit, then check it is all back
   task automatic check_credit_returned();
-    int credit;
-    run_link(1200);
-    for (int e = 0; e < ENDS; e++) begin
-      for (int v = 0; v < VCS; v++) begin
-        credit = (env.link.latest_limit[1-e][v] - env.link.charged[e][v] + CREDIT_MODULO) %
-            CREDIT_MODULO;
-        if (env.sb.accepted[e][v] > 0)
-          expect_equal($sformatf("credit of end %s vc %0d after the run", end_name(e), v), credit,
-                       RX_REGION_ROWS - 1);
-      end
-    end
-    report_mismatches("credit");
+    bench.check_credit_returned();
   endtask
 
   // Broadcast messages lost at the receiving end, after the run
@@ -569,27 +695,7 @@ module ldg_tb_top
   endfunction
 
   function automatic void print_traffic(input realtime start);
-    longint cycles;
-    cycles = link_cycles(start, now());
-    for (int e = 0; e < ENDS; e++) begin
-      $display(
-          "  %s to %s: %0d packets, %0d bytes, %0d new frames, %0d replayed, %0d abandoned, %0d broadcast frames, %0d ACK, %0d NACK, %0d FCT words sent back",
-          end_name(e), end_name(1 - e), env.sb.delivered_total(e), env.sb.bytes_delivered[e],
-          env.link.new_frames[e], env.link.replayed_frames[e], env.link.abandoned[e],
-          env.link.bc_frames[e], env.link.acks[1-e], env.link.nacks[1-e], env.link.fcts[1-e]);
-      if (cycles > 0)
-        $display(
-            "  %s to %s payload: %0.1f%% of the line rate over %0d link cycles",
-            end_name(
-                e
-            ),
-            end_name(
-                1 - e
-            ),
-            100.0 * real'(env.sb.bytes_delivered[e]) / (real'(cycles) * 4.0 * LANES),
-            cycles
-        );
-    end
+    bench.print_traffic(start);
   endfunction
 
   `include "ldg_tb_steps.svh"
