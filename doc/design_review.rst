@@ -343,6 +343,9 @@ row whose test has not been written yet says so.
        compiled objects are shared through ccache so that a mutant rebuilds
        only what it changes, lint and elaboration run in parallel, and each
        top-level test runs from a process of its own, so that no coroutine
-       holds the whole test program.
+       holds the whole test program. The steps the tests share are class
+       methods that compile once, the files of test processes compile at
+       -O0, each test starts as soon as its own build is done, and lint and
+       elaboration run beside the tests.
      - ``.ci/run`` prints the time of each phase; still above the aim (see
        README)

@@ -85,6 +85,16 @@ The top-level testbench is built once for each of nine parameter sets that
 sweep LANES from 1 to 8, VCS from 1 to 8 and both buffer depths across their
 ranges. Each test runs from a process of its own in the testbench module, so
 that Verilator and gcc handle many small coroutines rather than one large one.
+The steps that the tests share (APB access, resets, link bring-up, counter
+checks, traffic control and fault injection) are methods of two classes
+declared in the testbench module, because Verilator copies a module task into
+every process at every call site. The files that hold only test processes are
+compiled at `-O0` (`dv/tb/ldg_tb_top.mk`).
+
+`scripts/run_tests.py` converts and compiles each build as separate jobs in
+one pool of `-j` slots, starts each test as soon as its own build is done, and
+starts the longest work first. It takes its estimates from `times.json` in the
+build folder, which each run updates.
 
 ## Measured results
 
@@ -187,4 +197,4 @@ The Murphi models (`make model`, outside CI) are described in
 | timing before placement misses the 25% slack aim on both clocks, and the link clock failed at LANES=8, VCS=8 | see Synthesis and timing; not re-run after the receiver and VC-buffer pipeline changes |
 | `make model` has not been run to completion on the lane-set model with warm-up | the full model explored about 2 million states without finishing its liveness check in 15 minutes on a loaded machine |
 | coverage, formal proofs and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
-| CI time is above the ten-minute aim | each of the nine top-level builds takes several minutes, mostly in Verilator itself at LANES 5 to 8 and in the test program, which compiles as one large coroutine and is therefore compiled without optimization |
+| CI time is above the ten-minute aim | the nine top-level builds dominate. Moving the shared test steps into classes cut the generated C++ of the LANES=4 build from 41 to 30 MB, of which 16 MB is the two device instances, and Verilator converts the LANES=8 build in 52 s. The full CI has not been timed since |
