@@ -17,7 +17,7 @@ SYNTH_WORK ?= $(BUILD)/syn$(if $(SYNTH_PARAMS),_$(subst $(comma),_,$(subst =,,$(
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
 	WORK_HOME=$(abspath $(SYNTH_WORK)) SYNTH_PARAMS=$(SYNTH_PARAMS)
 
-.PHONY: lint test elab formal mutants model synth timing clean
+.PHONY: lint test elab coverage formal mutants model synth timing clean
 
 # Each build is checked on its own job
 lint:
@@ -25,7 +25,12 @@ lint:
 
 test:
 	python3 scripts/check_regs.py
-	python3 scripts/run_tests.py $(TESTS) --build-dir $(BUILD) -j $(JOBS)
+	rm -rf $(BUILD)/coverage
+	python3 scripts/run_tests.py $(TESTS) --build-dir $(BUILD) -j $(JOBS) --coverage-dir $(BUILD)/coverage
+
+# Lines and branches of the RTL reached by the last make test
+coverage:
+	python3 scripts/coverage.py $(BUILD)/coverage
 
 elab:
 	@printf '%s\n' $(ELAB_BUILDS) | xargs -P $(JOBS) -n 1 scripts/elab.sh $(BUILD)/elab

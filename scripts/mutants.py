@@ -171,10 +171,11 @@ def run_one(row):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(where, folder))
     if not apply(row, where):
         return "line gone"
+    # Build as make test does, so that the mutant reuses its compiled objects
     environment = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
     result = subprocess.run(
         [sys.executable, "scripts/run_tests.py", "dv/tests.list", "-k", row["test"],
-         "--build-dir", "build/mut", "-j", "2"],
+         "--build-dir", "build/mut", "-j", "2", "--coverage-dir", "build/mut/coverage"],
         cwd=where, capture_output=True, text=True, env=environment)
     log = result.stdout + result.stderr
     with open(os.path.join(where, "run.log"), "w") as handle:

@@ -30,6 +30,10 @@ VERILATE_GB = 0.6
 RUN_GB = 0.3
 
 
+# Folder of coverage data, or None for builds without coverage
+COVERAGE = None
+
+
 class Test:
     def __init__(self, name, top, sources, params, plusargs, xfail, line):
         self.name = name
@@ -41,7 +45,7 @@ class Test:
         self.line = line
 
     def build_key(self):
-        text = " ".join([self.top] + self.sources + self.params)
+        text = " ".join([self.top] + self.sources + self.params + (["coverage"] if COVERAGE else []))
         return self.top + "_" + hashlib.sha1(text.encode()).hexdigest()[:10]
 
 
@@ -82,6 +86,8 @@ def verilate(test, obj_dir, log_path):
     command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                "--output-split", "20000", "--output-split-cfuncs", "2000",
                "--top-module", test.top, "-Mdir", obj_dir, "-o", "sim"]
+    if COVERAGE:
+        command.append("--coverage-line")
     for source in test.sources:
         command += ["-f", source] if source.endswith(".f") else [source]
     command += test.params
@@ -109,12 +115,15 @@ def compile_model(test, obj_dir, log_path, jobs):
 def run(test, binary, log_dir, timeout):
     """Run one test; return (passed, reason, seconds, log path)."""
     log_path = os.path.join(log_dir, f"{test.name}.log")
+    command = [binary] + test.plusargs
+    if COVERAGE:
+        command.append(f"+verilator+coverage+file+{os.path.join(COVERAGE, test.name + '.dat')}")
     start = time.time()
     with open(log_path, "w") as log:
-        log.write(" ".join([binary] + test.plusargs) + "\n")
+        log.write(" ".join(command) + "\n")
         log.flush()
         try:
-            result = subprocess.run([binary] + test.plusargs, stdout=subprocess.PIPE,
+            result = subprocess.run(command, stdout=subprocess.PIPE,
                                     stderr=subprocess.STDOUT, timeout=timeout)
             output = result.stdout.decode(errors="replace")
             code = result.returncode
@@ -169,7 +178,15 @@ def main():
     parser.add_argument("--build-dir", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--timeout", type=int, default=900,
                         help="wall-clock limit of one test run in seconds")
+    parser.add_argument("--coverage-dir",
+                        help="build with line and branch coverage and write each test's data here")
     args = parser.parse_args()
+
+    # Keep coverage builds apart from the others
+    global COVERAGE
+    if args.coverage_dir:
+        COVERAGE = os.path.abspath(args.coverage_dir)
+        os.makedirs(COVERAGE, exist_ok=True)
 
     all_tests = parse_list(args.test_list)
     tests = all_tests
