@@ -443,7 +443,7 @@ end sees them on active, hot and retiring lanes alike. Hot spares send IDLE in
 all other rows. Cold spares and off lanes are powered down.
 
 ``ALIGN_INTERVAL`` must be 40 or more. Pairs are then more than twice
-the deskew range of 17 words apart, so a lane that joins a running set can't lock
+the deskew range of 18 words apart, so a lane that joins a running set can't lock
 onto the wrong pair.
 
 NACK words are sent as a whole lane row, the same word on every active lane.
@@ -456,10 +456,19 @@ Deskew
 Each receiving lane that is active or hot writes its words into a deskew FIFO
 of 32 words. ALIGN words are not written, and the first word after an ALIGN run
 is marked. All lanes of the receive set are read together, and they are
-released together at the marked words, so up to 16 words of skew and one ALIGN
-word slipped by clock correction are absorbed. A lane that reaches its mark
-more than 16 words away from the others has a lane error, and it is realigned
-at its next ALIGN pair.
+released together at the marked words. Marks up to 18 words apart are absorbed,
+which covers 16 words of skew widened by an ALIGN word dropped on one lane and
+one repeated on another. A lane that reaches its mark more than 18 words away
+from the others has a lane error, and it is realigned at its next ALIGN pair.
+
+A lane that joins a running set is taken in at an ALIGN pair whose mark it
+reaches within 18 words of the marks of the set. The set waits up to 18 words
+for the mark of a joining lane, but only for a lane that has already shown a
+mark since it came up, so a lane that trails the set can take until its second
+ALIGN pair to join. Rows of the set are delayed by the words waited, and the delay drains by
+two words at each later ALIGN pair. A lane that leads the set must hold its
+words until the set reaches its mark, so it joins once the delay of the set
+plus its own lead is 28 words or less.
 
 The lane map in the ALIGN words applies to the rows that follow them. Words
 from the lanes in the map are read in ascending lane order. IDLE words are

@@ -614,7 +614,7 @@ Limits of the testbench
   caught.
 * The lane-error reference assumes the sender's ALIGN rows every
   ``ALIGN_INTERVAL`` rows per lane and the default ``ALIGN_INTERVAL``. It does
-  not model the deskew error of a lane more than 16 words away from the
+  not model the deskew error of a lane more than 18 words away from the
   others, which no test provokes.
 * CRC8_ERR is not compared after code violations, because the specification
   does not say whether a word that is already a lane error is also checked

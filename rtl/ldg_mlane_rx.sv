@@ -46,8 +46,9 @@ module ldg_mlane_rx
   localparam int AGE_BITS = TIME_BITS + 1;
   localparam int COUNT_BITS = $clog2(LANES + 1);
 
-  // Marks up to 16 words of skew and one slipped ALIGN word apart are one release
-  localparam int MARK_SPREAD = 17;
+  // Marks up to 16 words of skew apart, widened by a word slipped early on one lane and a
+  // word slipped late on another, are one release
+  localparam int MARK_SPREAD = 18;
 
   // A seeking lane drops a held mark this old so its FIFO cannot fill
   localparam int HOLD_LIMIT = 28;
@@ -96,6 +97,9 @@ module ldg_mlane_rx
   logic [LANES-1:0] joiners;
   logic [LANES-1:0] rejects;
   logic [LANES-1:0] stale;
+  logic [LANES-1:0] early_r;
+  logic [LANES-1:0] marked_r;
+  logic [LANES-1:0] awaited;
   logic [LANES-1:0] present;
   logic [LANES-1:0] releasing;
   logic expired;
@@ -251,7 +255,8 @@ module ldg_mlane_rx
       end
     end
     seek_marked   = live & ~kept & head_valid & head_mark & ~stale;
-    seekers_ready = ((live & ~kept) & ~seek_marked) == '0;
+    awaited = live & ~kept & ~seek_marked & ~early_r & (any_held ? marked_r : '1);
+    seekers_ready = awaited == '0;
 
     // With no running set the seekers time their own window
     if (!any_held && ((seek_marked & over_spread) != '0)) begin
@@ -289,6 +294,24 @@ module ldg_mlane_rx
     present   = (read_row ? held_unmarked : '0) | releasing;
     pop       = present | rejects | stale;
     skip      = seek_unmarked;
+  end
+
+  // Flag seekers that dropped a mark while the set's own marks were pending, until the set
+  // releases. Such a lane is ahead of the set, so waiting for it can't help, and every cycle
+  // waited stays in the set's latency and would keep the early lane out for good. A running
+  // set waits only for lanes that have shown a mark since they came up, for the same reason.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_r  <= '0;
+      marked_r <= '0;
+    end else begin
+      if (release_row) begin
+        early_r <= '0;
+      end else begin
+        early_r <= (early_r | (|(kept & mark_pending) ? stale : '0)) & live;
+      end
+      marked_r <= (marked_r | (head_valid & head_mark)) & live;
+    end
   end
 
   // ALIGN contents of the release, from the lowest lane with a good pair

@@ -16,7 +16,8 @@ module ldg_mlane_test
   localparam int FRAME_WORDS = frame_words(LANES);
   localparam int BASE_DELAY = 2;
   localparam int MAX_SKEW = 16;
-  localparam int MAX_SPREAD = 17;
+  // Skew plus a word slipped early on one lane and late on another
+  localparam int MAX_SPREAD = 18;
   localparam int CYCLE_LIMIT = 40 * GROUPS + 20000;
   localparam realtime PERIOD = 12.8ns;
 
