@@ -254,7 +254,7 @@ module ldg_mlane_rx
         stale[lane] = 1'b1;
       end
     end
-    seek_marked   = live & ~kept & head_valid & head_mark & ~stale;
+    seek_marked = live & ~kept & head_valid & head_mark & ~stale;
     awaited = live & ~kept & ~seek_marked & ~early_r & (any_held ? marked_r : '1);
     seekers_ready = awaited == '0;
 
