@@ -165,8 +165,7 @@ The Murphi models (`make model`, outside CI) are described in
 | a reservation and priority change stalls a backlogged VC for about 200 cycles more than without it, against 156 (`top_qos_live_l4`, xfail) | not yet traced; lane-set changes in the same test stall a VC by 1 to 6 cycles |
 | `top_qos_babble_l1` and `top_qos_babble_l4` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
 | `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
-| `top_mlane_stripe_l3`, `top_mlane_stripe_l4`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
-| `top_mlane_recovery_l4` fails (xfail) | with lanes at 0 and 16 words of skew a frame is not delivered within 5,000 cycles after a damaged word |
+| `top_mlane_stripe_l3`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8; not yet traced to the deskew or the testbench's lane-error reference |
 | `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
 | `top_mlane_one_way_l4` fails (xfail) | a commit that makes a lane one-way is refused |
 | `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
