@@ -96,6 +96,7 @@ missed unless the test is listed under Known issues. All of them run in
 |---|---|---|---|
 | recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
 | same, LANES=4 with lane skew | 234 link cycles | worst 204 over 524 damaged words | `top_recovery_time_l4` |
+| same, LANES=4 with lanes at 0 and 16 words of skew | 234 link cycles | worst 222 over 680 damaged words | `top_mlane_recovery_l4` |
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 to 362 at LANES=1, 385 at LANES=4 | `top_reinit_l1`, `top_mlane_hot_spare_l4` |
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `top_mlane_throughput_l4` |
 | same with both directions backlogged | 90% | 90.8% and 90.7% | `top_mlane_throughput_both_l4` |
