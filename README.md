@@ -169,7 +169,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_mlane_stripe_l6` fails (xfail) | lane errors and retries with no fault injected at LANES=6; not yet run with the 18-word deskew range that cleared the same failure at LANES 3, 4 and 8 |
 | `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
 | `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
-| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.7% of the line rate, and the far end sends no NACK. The receive credit of one VC binds first: 127 rows, or 15 frames of 8 rows, against a credit loop of about 160 cycles with 16 words of skew each way. In a link trace of the same seed (`+TRACE_FROM=2800 +TRACE_TO=3300`) every pause of the transmitter ends about 75 cycles after the far end sends the FCT that covers the next frame, while its ACKs would already allow more frames. The 16-frame retry window (review row 15) would bind next |
+| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.7% of the line rate, and the far end sends no NACK. The receive credit of one VC binds first: 127 rows, or 15 frames of 8 rows, against a credit loop of about 160 cycles with 16 words of skew each way. In a link trace of the same seed (`+TRACE_FROM=2800 +TRACE_TO=3300`) each of the three pauses of the transmitter that were checked ends about 75 cycles after the far end sends the FCT that covers the next frame, while its ACKs would already allow more frames. The 16-frame retry window (review row 15) would bind next |
 | two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
 | no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
 | `top_loss_edac_correct_*`, `top_loss_edac_fail_*`, `top_loss_rx_stall_*` and `top_loss_rx_sideband_*` fail (xfail) | the testbench looks for 39-bit word codes in the RX buffer, which now stores 40-bit codes with a copy of the packet toggle; they passed before that change, except the sideband case, whose fix is covered only by the `vc_rx` unit tests |
