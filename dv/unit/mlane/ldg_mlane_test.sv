@@ -529,6 +529,8 @@ module ldg_mlane_test
   int slips_done;
   int damage_done;
   bit damage_on;
+  int extra_words[LANES];
+  int dropped_words[LANES];
 
   function automatic int spread_with(int lane, int offset);
     int lowest = 1000;
@@ -571,8 +573,21 @@ module ldg_mlane_test
           end
         end
         if (!is_align) slipped[lane] = 1'b0;
+
+        // Move a lane later or earlier by IDLE words, never inside an ALIGN pair
+        if (dropped_words[lane] > 0 && !is_align && item.word == WORD_IDLE) begin
+          dropped_words[lane]--;
+          drop = 1'b1;
+        end
         if (!drop) channel[lane].push_back(item);
         if (repeat_word) channel[lane].push_back(item);
+        if (extra_words[lane] > 0 && !is_align) begin
+          lane_word_t idle_word;
+          idle_word.word = WORD_IDLE;
+          idle_word.k = K_CONTROL;
+          channel[lane].push_back(idle_word);
+          extra_words[lane]--;
+        end
         if (channel[lane].size() > BASE_DELAY + skew[lane]) started[lane] = 1'b1;
       end
 
@@ -922,6 +937,42 @@ module ldg_mlane_test
     $display("mlane: %0d stripe words checked on the lanes, %0d ALIGN pairs, rows by width %p",
              stripe_words_checked, align_pairs, rows_by_width);
     $display("mlane: gearbox peaks %0d words transmit, %0d receive", tx_peak, rx_peak);
+
+    // Put the latest lane 19 or more words behind the earliest on an idle link, then bring it back
+    if (LANES > 1) begin
+      int late_lane = 0;
+      logic [LANES-1:0] errors_seen = '0;
+      checking  = 1'b0;
+      damage_on = 1'b0;
+      for (int lane = 1; lane < LANES; lane++) if (skew[lane] > skew[late_lane]) late_lane = lane;
+      extra_words[late_lane] = 5;
+      wait_cycles = 0;
+      while (deskewed[late_lane] || errors_seen[late_lane] == 1'b0) begin
+        @(posedge clk);
+        errors_seen |= deskew_error;
+        if (++wait_cycles > 3 * (align_interval + 2) + 100) begin
+          fail($sformatf("lane %0d, 5 words later, kept deskewed %b, deskew errors %b", late_lane,
+                         deskewed, errors_seen));
+        end
+      end
+      repeat (2 * (align_interval + 2)) begin
+        @(posedge clk);
+        errors_seen |= deskew_error;
+      end
+      if (errors_seen != (LANES)'(1) << late_lane) begin
+        fail($sformatf("deskew errors %b, only lane %0d is out of range", errors_seen, late_lane));
+      end
+      $display("mlane: lane %0d left the set with a deskew error %0d words out of range", late_lane,
+               5);
+      dropped_words[late_lane] = 5;
+      wait_cycles = 0;
+      while (deskewed !== '1) begin
+        @(posedge clk);
+        if (++wait_cycles > 4 * (align_interval + 2) + 100) fail("lane did not rejoin in range");
+      end
+      $display("mlane: lane %0d rejoined %0d cycles after it came back in range", late_lane,
+               wait_cycles);
+    end
     $display(
         "mlane: %0d frames, %0d rows, %0d control words, %0d damaged words (%0d rows), %0d ALIGN slips, %0d CRC-8 errors, %0d start-up damage rows",
         frames_checked, rows_checked, controls_checked, damage_done, damaged_rows, slips_done,
