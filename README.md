@@ -178,7 +178,6 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_loss_link_reset_b_l4` and `top_loss_user_reset_b_l1` fail (xfail) | a far-end DROP_TX_RESET one below the testbench's count, and a 1-byte packet after a user-domain reset; not yet traced to the design or the testbench |
 | the loss model matches a delivered packet of fewer than 4 bytes to the head of its queue | it has no complete tag, so after lost packets it can be compared with the wrong one |
 | losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
-| no test puts two lanes more than 18 words apart | the deskew error of such a lane and its realignment at the next ALIGN pair are not checked by any unit or top-level test |
 | `mlane_l4_align16` fails (xfail) | the unit test drives ALIGN_INTERVAL 16 straight into the multi-lane layer; the register clamps values below 40 to 40, so the top level can't be set this way |
 | mutant 12 of `dv/mutants.tsv` survives `retry_l4_v4_s1` and is left out of `make mutants` | the line it follows after the CRC pipeline change is on the link-reset path, which that test no longer tells apart; it needs a directed test or an equivalence proof |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
