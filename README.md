@@ -166,7 +166,6 @@ The Murphi models (`make model`, outside CI) are described in
 | a reservation and priority change stalls a backlogged VC for about 200 cycles more than without it, against 156 (`top_qos_live_l4`, xfail) | not yet traced; lane-set changes in the same test stall a VC by 1 to 6 cycles |
 | `top_qos_babble_l1`, `top_qos_babble_l4` and `top_qos_babble_l8_v8` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
 | `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
-| `top_mlane_stripe_l6` fails (xfail) | lane errors and retries with no fault injected at LANES=6; not yet run with the 18-word deskew range that cleared the same failure at LANES 3, 4 and 8 |
 | `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
 | `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.7% of the line rate, and the far end sends no NACK. The receive credit of one VC binds first: 127 rows, or 15 frames of 8 rows, against a credit loop of about 160 cycles with 16 words of skew each way. In a link trace of the same seed (`+TRACE_FROM=2800 +TRACE_TO=3300`) each of the three pauses of the transmitter that were checked ends about 75 cycles after the far end sends the FCT that covers the next frame, while its ACKs would already allow more frames. The 16-frame retry window (review row 15) would bind next |
