@@ -48,6 +48,8 @@ module ldg_tb_link_channel
     int bits;
     word_kind_e kind;
     int data_index;
+    logic [WORD_BITS-1:0] mask;
+    logic [WORD_BITS-1:0] value;
   } request_t;
 
   int unsigned seed = SEED;
@@ -97,21 +99,23 @@ module ldg_tb_link_channel
   task automatic flip_bits(input int direction, input int lane, input int n_words,
                            input int bits_per_word, input word_kind_e kind = KIND_ANY,
                            input int data_index = 0);
-    post(direction, lane, '{ACTION_FLIP, n_words, bits_per_word, kind, data_index});
+    post(direction, lane, '{ACTION_FLIP, n_words, bits_per_word, kind, data_index, '0, '0});
   endtask
 
   task automatic burst(input int direction, input int lane, input int len,
-                       input word_kind_e kind = KIND_ANY, input int data_index = 0);
-    post(direction, lane, '{ACTION_BURST, len, 0, kind, data_index});
+                       input word_kind_e kind = KIND_ANY, input int data_index = 0,
+                       input logic [WORD_BITS-1:0] mask = '0,
+                       input logic [WORD_BITS-1:0] value = '0);
+    post(direction, lane, '{ACTION_BURST, len, 0, kind, data_index, mask, value});
   endtask
 
   task automatic silent_byte(input int direction, input int lane, input int byte_index,
                              input word_kind_e kind = KIND_DATA, input int data_index = 0);
-    post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index});
+    post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index, '0, '0});
   endtask
 
   task automatic lose_lock(input int direction, input int lane, input int cycles);
-    post(direction, lane, '{ACTION_LOSE_LOCK, cycles, 0, KIND_ANY, 0});
+    post(direction, lane, '{ACTION_LOSE_LOCK, cycles, 0, KIND_ANY, 0, '0, '0});
   endtask
 
   // Set clock correction on every lane direction
@@ -124,11 +128,11 @@ module ldg_tb_link_channel
   endtask
 
   task automatic cancel(input int direction, input int lane);
-    post(direction, lane, '{ACTION_CANCEL, 0, 0, KIND_ANY, 0});
+    post(direction, lane, '{ACTION_CANCEL, 0, 0, KIND_ANY, 0, '0, '0});
   endtask
 
   task automatic stuck(input int direction, input int lane, input bit on);
-    post(direction, lane, '{ACTION_STUCK, int'(on), 0, KIND_ANY, 0});
+    post(direction, lane, '{ACTION_STUCK, int'(on), 0, KIND_ANY, 0, '0, '0});
   endtask
 
   // Each lane direction is gen_lane[i].u_a_to_b or gen_lane[i].u_b_to_a. A test
@@ -191,7 +195,8 @@ module ldg_tb_link_channel
                              requests[A_TO_B][lane].kind, requests[A_TO_B][lane].data_index);
           ACTION_BURST:
           u_a_to_b.burst(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
-                         requests[A_TO_B][lane].data_index);
+                         requests[A_TO_B][lane].data_index, requests[A_TO_B][lane].mask,
+                         requests[A_TO_B][lane].value);
           ACTION_SILENT:
           u_a_to_b.silent_byte(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
                                requests[A_TO_B][lane].data_index);
@@ -208,7 +213,8 @@ module ldg_tb_link_channel
                              requests[B_TO_A][lane].kind, requests[B_TO_A][lane].data_index);
           ACTION_BURST:
           u_b_to_a.burst(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
-                         requests[B_TO_A][lane].data_index);
+                         requests[B_TO_A][lane].data_index, requests[B_TO_A][lane].mask,
+                         requests[B_TO_A][lane].value);
           ACTION_SILENT:
           u_b_to_a.silent_byte(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
                                requests[B_TO_A][lane].data_index);

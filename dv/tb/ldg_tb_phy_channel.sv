@@ -79,6 +79,8 @@ module ldg_tb_phy_channel
   int fault_words;
   int fault_bits;
   int fault_byte;
+  logic [WORD_BITS-1:0] fault_mask;
+  logic [WORD_BITS-1:0] fault_value;
   int flip_words_left = 0;
   bit damage_pending = 1'b0;
   bit damage_report = 1'b0;
@@ -150,6 +152,8 @@ module ldg_tb_phy_channel
     fault_type = kind_of_fault;
     fault_kind = kind;
     fault_data_index = data_index;
+    fault_mask = '0;
+    fault_value = '0;
     damage_seen = 1'b0;
     damage_pending = 1'b0;
     return 1'b1;
@@ -166,14 +170,18 @@ module ldg_tb_phy_channel
     fault_bits  = bits_per_word;
   endfunction
 
+  // Mask and value narrow the target to words whose masked bits match, such as one LSET answer
   function automatic void burst(input int len, input word_kind_e kind = KIND_ANY,
-                                input int data_index = 0);
+                                input int data_index = 0, input logic [WORD_BITS-1:0] mask = '0,
+                                input logic [WORD_BITS-1:0] value = '0);
     if (len < 1 || len > MAX_BURST) begin
       $error("%m: burst(%0d) out of range", len);
       return;
     end
     if (!arm(FAULT_BURST, kind, data_index)) return;
     fault_words = len;
+    fault_mask  = mask;
+    fault_value = value & mask;
   endfunction
 
   function automatic void silent_byte(input int byte_index, input word_kind_e kind = KIND_DATA,
@@ -212,8 +220,10 @@ module ldg_tb_phy_channel
   endtask
 
   // Check a sent word against the armed target
-  function automatic bit target_hit(input word_kind_e kind, input logic [WORD_BYTES-1:0] k);
+  function automatic bit target_hit(input word_kind_e kind, input logic [WORD_BITS-1:0] data,
+                                    input logic [WORD_BYTES-1:0] k);
     if (fault_kind != KIND_ANY && fault_kind != kind) return 1'b0;
+    if ((data & fault_mask) != fault_value) return 1'b0;
     if (fault_kind == KIND_DATA && fault_data_index > 0 &&
         !(tx_in_frame && tx_frame_data == fault_data_index))
       return 1'b0;
@@ -268,7 +278,7 @@ module ldg_tb_phy_channel
       end
 
       // Fire the armed fault
-      hit = fault_armed && target_hit(kind, i_tx_k);
+      hit = fault_armed && target_hit(kind, data, i_tx_k);
       if (hit) begin
         fault_armed = 1'b0;
         damage_pending = 1'b1;
@@ -394,13 +404,15 @@ module ldg_tb_phy_channel
     head = line[read_pointer];
     next = line[read_pointer+1'b1];
 
-    // Correct the clock on the first word of a clean ALIGN pair
+    // Correct the clock on the first word of a clean ALIGN pair. The fill only
+    // moves between nominal and one word above it, because deskew absorbs one
+    // slipped word beyond the skew and no more.
     if (align_threshold != 0 && burst_symbols_left == 0 && !last_read_align && clean_align(
             head
         ) && clean_align(
             next
         ) && draw() <= align_threshold) begin
-      drop = (fill > nominal_fill) || (fill == nominal_fill && draw() >= 32'h8000_0000);
+      drop = fill > nominal_fill;
       if (drop) begin
         void'(decode_word(head, 1'b0, 0));
         read_pointer++;
