@@ -56,7 +56,10 @@ its own 96 MHz user clock, with a different phase, and its own link and user
 resets. The channel has a one-way latency of 40 cycles. At ``LANES`` above 1
 every lane direction gets a skew of 0 to 16 words drawn from the seed. Clock
 correction drops or repeats one word of an ALIGN pair with a probability of
-0.05 per pair unless you set ``+CLOCK_CORRECTION=<p>``.
+0.05 per pair unless you set ``+CLOCK_CORRECTION=<p>``. A lane's delay moves
+only between its nominal value and one word more, so two lanes of a direction
+are never more than one slipped word further apart than their skew, which is
+the most that the specification lets deskew absorb.
 
 Stimulus
 ~~~~~~~~
@@ -326,11 +329,13 @@ Tests
        one-way lane against 2,343 link cycles, maps as committed (row 12)
    * - ``mlane_lset_damage``
      - LANES 4
-     - lanes 2 and 3 swapped six times under traffic, with the first LSET,
-       roles or directions word damaged on every lane in one direction each
-       time, then both ends asking at once and A's refusal damaged
-     - every commit done, the master's request done and the other refused,
-       maps as committed (row 6)
+     - lanes 2 and 3 swapped four times from A under traffic, with A's
+       request header, roles word and directions word and then B's accept
+       damaged on every lane, then both ends asking at once with A's refusal
+       damaged on every lane
+     - every targeted word damaged, every swap done, the master's request
+       done and the other refused, maps as committed, ends never apart on the
+       lane set for more than 2,000 cycles (row 6)
    * - ``mlane_fail_in_change``
      - LANES 4
      - a manual swap from A as lane 0 sticks from A to B, then a manual swap

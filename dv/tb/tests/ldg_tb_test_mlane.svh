@@ -810,13 +810,20 @@ task automatic test_mlane_one_way();
   mlane_finish("one-way", start, 20);
 endtask
 
-// Arm one damaged word of a kind on every lane that is up in one direction
+// LSET header fields: byte 1 bits [1:0] give request, accept or refuse
+localparam logic [31:0] MLANE_LSET_TYPE_MASK = 32'h0000_0300;
+localparam logic [31:0] MLANE_LSET_REQUEST = 32'h0000_0100;
+localparam logic [31:0] MLANE_LSET_ACCEPT = 32'h0000_0200;
+localparam logic [31:0] MLANE_LSET_REFUSE = 32'h0000_0300;
+
+// Arm one damaged word of a kind, narrowed by a mask, on every lane that is up in one direction
 task automatic mlane_arm_kind(input int direction, input word_kind_e kind,
-                              input logic [7:0] lanes_up);
+                              input logic [7:0] lanes_up, input logic [31:0] mask = '0,
+                              input logic [31:0] value = '0);
   for (int l = 0; l < LANES; l++) begin
     if (!lanes_up[l]) continue;
     wait_fault_idle(direction, l);
-    u_link.burst(direction, l, 1, kind);
+    u_link.burst(direction, l, 1, kind, 0, mask, value);
   end
   run_link(3);
 endtask
@@ -836,19 +843,20 @@ endtask
 task automatic test_mlane_lset_damage();
   int roles[TB_MAX_LANES];
   int directions[TB_MAX_LANES];
-  realtime start;
-  logic [7:0] all;
-  logic [7:0] active;
-  word_kind_e kinds[3] = '{KIND_LSET, KIND_LSET_ROLE, KIND_LSET_DIR};
   int roles_b[TB_MAX_LANES];
   int outcome[ENDS];
   longint cycles_taken[ENDS];
+  realtime start;
+  logic [7:0] all;
+  logic [7:0] active;
+  word_kind_e kinds[4] = '{KIND_LSET, KIND_LSET_ROLE, KIND_LSET_DIR, KIND_LSET};
+  int kind_direction[4] = '{AB, AB, AB, BA};
+  logic [31:0] kind_mask[4] = '{MLANE_LSET_TYPE_MASK, 32'h0, 32'h0, MLANE_LSET_TYPE_MASK};
+  logic [31:0] kind_value[4] = '{MLANE_LSET_REQUEST, 32'h0, 32'h0, MLANE_LSET_ACCEPT};
+  string kind_text[4] = '{"request header", "roles word", "directions word", "accept"};
   int hit;
   int spare;
   int other;
-  int lsets_before;
-  bit refusal_hit;
-  realtime asked;
   all = 8'((1 << LANES) - 1);
   spare = LANES - 1;
   other = LANES - 2;
@@ -866,30 +874,27 @@ task automatic test_mlane_lset_damage();
   mlane_expect_maps("hot spare", active, active, MLANE_SETTLE_WAIT);
   clear_all_counters();
 
-  // Swap the two highest lanes, with one word kind damaged each time
-  for (int direction = AB; direction <= BA; direction++) begin
-    foreach (kinds[k]) begin
-      int swap;
-      swap = roles[spare];
-      roles[spare] = roles[other];
-      roles[other] = swap;
-      mlane_write_table(END_A, roles, directions);
-      $display("phase: swap lanes %0d and %0d from A, first %s damaged on every lane %s", other,
-               spare, kinds[k].name(), direction == AB ? "A to B" : "B to A");
-      mlane_arm_kind(direction, kinds[k], all);
-      mlane_commit_expect($sformatf("swap with %s damaged", kinds[k].name()), END_A,
-                          MLANE_COMMIT_DONE);
-      mlane_disarm(direction, all, hit);
-      $display("  %0d lanes carried a damaged %s", hit, kinds[k].name());
-      if (direction == AB && hit == 0)
-        fail($sformatf("the request from A carried no %s word", kinds[k].name()));
-      active = mlane_mask(roles, MLANE_ROLE_ACTIVE);
-      mlane_expect_maps("swap", active, active, MLANE_SETTLE_WAIT);
-      mlane_run(1500);
-    end
+  // Swap the two highest lanes from A, with one word of the exchange damaged on every lane
+  foreach (kinds[k]) begin
+    int swap;
+    swap = roles[spare];
+    roles[spare] = roles[other];
+    roles[other] = swap;
+    mlane_write_table(END_A, roles, directions);
+    $display("phase: swap lanes %0d and %0d from A, %s damaged on every lane %s", other, spare,
+             kind_text[k], kind_direction[k] == AB ? "A to B" : "B to A");
+    mlane_arm_kind(kind_direction[k], kinds[k], all, kind_mask[k], kind_value[k]);
+    mlane_commit_expect($sformatf("swap with the %s damaged", kind_text[k]), END_A,
+                        MLANE_COMMIT_DONE);
+    mlane_disarm(kind_direction[k], all, hit);
+    $display("  %0d lanes carried a damaged %s", hit, kind_text[k]);
+    if (hit == 0) fail($sformatf("no %s was damaged", kind_text[k]));
+    active = mlane_mask(roles, MLANE_ROLE_ACTIVE);
+    mlane_expect_maps("swap", active, active, MLANE_SETTLE_WAIT);
+    mlane_run(1500);
   end
 
-  // A refusal: both ends ask at once, A is master and its refusal of B's request is damaged
+  // Both ends ask at once with A as master, and A's refusal of B's request is damaged
   $display("phase: both ends ask at once with A as master, A's refusal damaged on every lane");
   roles[spare] = MLANE_ROLE_HOT;
   roles[other] = MLANE_ROLE_ACTIVE;
@@ -898,38 +903,26 @@ task automatic test_mlane_lset_damage();
     apb_write(e, REG_LINK_CFG, {16'h0000, 8'(ALIGN_INTERVAL), 7'd0, 1'(e == END_A)});
     mlane_commit_expect("master bit at A", e, MLANE_COMMIT_DONE);
   end
+  active = mlane_mask(roles, MLANE_ROLE_ACTIVE);
+  mlane_expect_maps("before the collision", active, active, MLANE_SETTLE_WAIT);
   roles_b = roles;
-  roles_b[1] = MLANE_ROLE_HOT;
+  roles_b[0] = MLANE_ROLE_HOT;
   roles_b[spare] = MLANE_ROLE_ACTIVE;
   roles[other] = MLANE_ROLE_HOT;
   roles[spare] = MLANE_ROLE_ACTIVE;
   mlane_write_table(END_A, roles, directions);
   mlane_write_table(END_B, roles_b, directions);
-  lsets_before = env.link.lsets[END_A];
-  refusal_hit = 1'b0;
+  mlane_arm_kind(AB, KIND_LSET, all, MLANE_LSET_TYPE_MASK, MLANE_LSET_REFUSE);
   fork
     mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
     mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
-    begin
-      // Skip A's own request, then damage LSET rows until the refusal is hit
-      asked = now();
-      while (env.link.lsets[END_A] == lsets_before && link_cycles(asked, now()) < 2000)
-        run_link(1);
-      for (int attempt = 0; attempt < 4 && !refusal_hit; attempt++) begin
-        mlane_arm_kind(AB, KIND_LSET, all);
-        asked = now();
-        while (!u_link.damage_seen[AB][0] && link_cycles(asked, now()) < 400) run_link(1);
-        mlane_disarm(AB, all, hit);
-        refusal_hit = u_link.damage_seen[AB][0] && u_link.gen_lane[0].u_a_to_b.hit_data[9:8] == 2'd3;
-        $display("  damaged LSET word %08x from A on %0d lanes", u_link.gen_lane[0].u_a_to_b.hit_data,
-                 hit);
-      end
-    end
   join
+  mlane_disarm(AB, all, hit);
   for (int e = 0; e < ENDS; e++)
     $display("  commit at %s %s after %0d link cycles", end_name(e), mlane_outcome_text(outcome[e]),
              cycles_taken[e]);
-  if (!refusal_hit) fail("A's refusal was never damaged");
+  $display("  %0d lanes carried a damaged refusal", hit);
+  if (hit == 0) fail("A's refusal was never damaged");
   if (outcome[END_A] != MLANE_COMMIT_DONE || outcome[END_B] != MLANE_COMMIT_REFUSED)
     fail($sformatf(
          "commit at A %s and at B %s, expected A's done and B's refused",

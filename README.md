@@ -96,10 +96,11 @@ missed unless the test is listed under Known issues. All of them run in
 |---|---|---|---|
 | recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
 | same, LANES=4 with lane skew | 234 link cycles | worst 204 over 524 damaged words | `top_recovery_time_l4` |
+| same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 222 over 790 damaged words | `top_mlane_recovery_l4` |
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 to 362 at LANES=1, 385 at LANES=4 | `top_reinit_l1`, `top_mlane_hot_spare_l4` |
-| payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `top_mlane_throughput_l4` |
-| same with both directions backlogged | 90% | 90.8% and 90.7% | `top_mlane_throughput_both_l4` |
-| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 296 | `top_mlane_hot_spare_l4` |
+| payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.6% | `top_mlane_throughput_l4` |
+| same with both directions backlogged | 90% | 91.0% each way | `top_mlane_throughput_both_l4` |
+| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 301 | `top_mlane_hot_spare_l4` |
 | stall of a backlogged VC across a reservation and priority change, LANES=4 | 156 link cycles | 209 and 194 more than without the change | `top_qos_live_l4` (known issue) |
 | one-row frames, 16-byte packets, LANES=4 | none | 11.7% of line rate | `top_qos_throughput_l4` |
 
@@ -166,10 +167,8 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_qos_babble_l1` and `top_qos_babble_l4` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
 | `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
 | `top_mlane_stripe_l3`, `top_mlane_stripe_l4`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
-| `top_mlane_recovery_l4` fails (xfail) | with lanes at 0 and 16 words of skew a frame is not delivered within 5,000 cycles after a damaged word |
-| `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
-| `top_mlane_one_way_l4` fails (xfail) | a commit that makes a lane one-way is refused |
-| `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
+| `top_mlane_degrade_l4` fails (xfail) | after the switch to one active lane a new 64-word EOF frame is sent where the frame limit is 32; the specification does not say which limit a frame started while a switch is pending takes |
+| `top_mlane_one_way_l4` fails (xfail) | the commit that turns two one-way lanes back to both ways is refused: the inbound-only lane is left out of the warm-up set, and the far end rejoins the warming lane by an automatic request |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 8.3% of the line rate; not yet traced, and the retry window at LANES=8 (review row 15) can't be judged until it is |
 | `top_qos_reconfig_l8_v8` fails (xfail) | a lane-role commit in the random reconfiguration is refused at LANES=8 |
 | two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
