@@ -500,6 +500,73 @@ task automatic test_mlane_stripe();
   check_both(expected_a, expected_b);
 endtask
 
+// What holds a transmitting end back while the rate is measured
+bit mlane_sample_on = 1'b0;
+longint mlane_sample_cycles;
+longint mlane_window_cycles;
+longint mlane_credit_cycles;
+longint mlane_rtt_sum;
+int mlane_rtt_count;
+int mlane_rtt_max;
+longint mlane_user_cycles;
+longint mlane_user_idle;
+longint mlane_user_held;
+
+// Count user cycles in which A's VC 0 source has nothing to offer or is held by the port
+always @(posedge user_clk[END_A]) begin
+  if (mlane_sample_on) begin
+    mlane_user_cycles++;
+    if (!tx_tvalid[END_A][0]) mlane_user_idle++;
+    else if (!tx_tready[END_A][0]) mlane_user_held++;
+  end
+end
+
+// Sample window, credit and ACK round trip of VC 0 from A, as the link monitor sees them
+task automatic mlane_sample_limits();
+  realtime sof_time[SEQ_COUNT];
+  int last_new;
+  int last_ack;
+  int outstanding;
+  int headroom;
+  int rtt;
+  mlane_sample_cycles = 0;
+  mlane_window_cycles = 0;
+  mlane_credit_cycles = 0;
+  mlane_rtt_sum = 0;
+  mlane_rtt_count = 0;
+  mlane_rtt_max = 0;
+  mlane_user_cycles = 0;
+  mlane_user_idle = 0;
+  mlane_user_held = 0;
+  last_new = env.link.next_new_seq[END_A];
+  last_ack = env.link.last_ack[END_B];
+  while (mlane_sample_on) begin
+    run_link(1);
+
+    // Time each new SOF and each ACK that moves
+    if (env.link.next_new_seq[END_A] != last_new) begin
+      sof_time[(env.link.next_new_seq[END_A]+SEQ_COUNT-1)%SEQ_COUNT] = now();
+      last_new = env.link.next_new_seq[END_A];
+    end
+    if (env.link.last_ack[END_B] != last_ack) begin
+      last_ack = env.link.last_ack[END_B];
+      rtt = int'(link_cycles(sof_time[(last_ack+SEQ_COUNT-1)%SEQ_COUNT], now()));
+      mlane_rtt_sum += rtt;
+      mlane_rtt_count++;
+      if (rtt > mlane_rtt_max) mlane_rtt_max = rtt;
+    end
+
+    // Count cycles with a full retry window or too little credit for a whole frame
+    env.link.deliver_acks(END_A, now());
+    outstanding = (env.link.next_new_seq[END_A] - env.link.known_ack[END_A] + SEQ_COUNT) % SEQ_COUNT;
+    headroom = (env.link.known_limit[END_A][0] - env.link.charged[END_A][0] + CREDIT_MODULO) %
+        CREDIT_MODULO;
+    mlane_sample_cycles++;
+    if (outstanding >= 16) mlane_window_cycles++;
+    if (headroom < env.link.limit_rows(END_A)) mlane_credit_cycles++;
+  end
+endtask
+
 // Payload rate of a backlogged VC 0 over a window, in percent of the line rate
 task automatic mlane_measure_rate(input int cycles, input bit both, output real rate[ENDS]);
   longint unsigned bytes_before[ENDS];
@@ -515,12 +582,28 @@ task automatic mlane_measure_rate(input int cycles, input bit both, output real 
     nacks_before[e] = env.link.nacks[e];
   end
   start = now();
+  mlane_sample_on = 1'b1;
+  fork
+    mlane_sample_limits();
+  join_none
   for (int step = 0; step < 10; step++) begin
     mlane_run(cycles / 10);
     $display("  %0d%% of the window, A to B %0d bytes so far", 10 * (step + 1),
              env.sb.bytes_delivered[END_A] - bytes_before[END_A]);
   end
+  mlane_sample_on = 1'b0;
   window = link_cycles(start, now());
+  run_link(2);
+  $display(
+      "  A to B: ACK round trip from new SOF to the ACK that covers it %0d link cycles on average, %0d at most",
+      mlane_rtt_count > 0 ? mlane_rtt_sum / mlane_rtt_count : 0, mlane_rtt_max);
+  $display(
+      "  A held by 16 unacknowledged frames in %0.1f%% of the window, by VC 0 credit below a frame in %0.1f%%",
+      100.0 * real'(mlane_window_cycles) / real'(mlane_sample_cycles),
+      100.0 * real'(mlane_credit_cycles) / real'(mlane_sample_cycles));
+  $display("  A's VC 0 transmit port: no beat offered in %0.1f%% of user cycles, beat held in %0.1f%%",
+           100.0 * real'(mlane_user_idle) / real'(mlane_user_cycles),
+           100.0 * real'(mlane_user_held) / real'(mlane_user_cycles));
   for (int e = 0; e < ENDS; e++) begin
     rate[e] = 100.0 * real'(env.sb.bytes_delivered[e] - bytes_before[e]) /
         (real'(window) * 4.0 * LANES);
