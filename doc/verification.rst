@@ -298,9 +298,11 @@ Tests
      - VC 0 backlogged with 256-byte packets from A, ready sink, reservation
        255 and babbling threshold 0, clock correction on, a 40,000-cycle window.
        ``+DIRECTIONS=3`` backlogs VC 0 at both ends
-     - payload at B's RX AXI port at least 90% of the line rate, ACK, FCT and
-       NACK words sent back reported, ALIGN drops and repeats seen, no lane
-       error and no RETRY (rows 8, 9 and 15)
+     - payload at B's RX AXI port at least 90% of the line rate, ALIGN drops
+       and repeats seen, no lane error and no RETRY. The ACK, FCT and NACK
+       words sent back, the ACK round trip, the cycles held by a full retry
+       window or by missing credit, and the idle cycles of A's transmit port
+       are reported (rows 8, 9 and 15)
    * - ``mlane_hot_spare``
      - LANES 4
      - highest lane made a hot spare by one commit at A, VC 0 backlogged both
@@ -628,17 +630,17 @@ Limits of the testbench
   lane-set tests freeze it on a data word. A port frozen on an ALIGN word is
   not tested, because the specification does not say whether an ALIGN run
   longer than a pair is a lane error.
-* After a change of the transmit map the link monitor accepts an EOF frame of
-  the frame limit before or after the change, and checks credit against the
-  smaller of the two, because the specification does not say which limit a
-  frame started before the change keeps.
-* The ``mlane_*`` tests are in the list as known issues. At LANES 4, on the
-  design before the latest merge, ``mlane_throughput`` gave 93.7% one way,
-  and 87.9% both ways (below 90%), ``mlane_hot_spare`` gave a takeover of 308
-  link cycles after loss of lock and 290 after a stuck lane with a
-  reinitialization of 385, and ``mlane_fail_in_change`` and
-  ``mlane_manual_both`` passed. The other tests failed or have not been run,
-  and the list says why for each.
+* After a change of the transmit map the link monitor accepts an EOF frame
+  that carries the limit in force when its SOF was sent or when it ends, or,
+  for a replayed frame, the limit from before the change. It checks credit
+  against the smaller of the two limits. The specification does not say
+  which limit a frame started before the change keeps, so a new frame whose
+  SOF leaves just after the switch with the old limit is reported
+  (``mlane_degrade``).
+* ``mlane_degrade`` and ``mlane_one_way`` are known issues at LANES 4, and
+  ``mlane_throughput`` at LANES 8 gives 69.6% of the line rate with neither
+  the retry window nor credit closed. The test list gives the reason for
+  each.
 * With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
   differed from the reference by one in either direction (``bursts`` with
   seeds 23 and 24, not in the list). It has not yet been found whether the
