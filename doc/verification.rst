@@ -638,8 +638,8 @@ Limits of the testbench
   SOF leaves just after the switch with the old limit is reported
   (``mlane_degrade``).
 * ``mlane_degrade`` and ``mlane_one_way`` are known issues at LANES 4, and
-  ``mlane_throughput`` at LANES 8 gives 69.6% of the line rate with neither
-  the retry window nor credit closed. The test list gives the reason for
+  ``mlane_throughput`` at LANES 8 gives 69.6% of the line rate, held by
+  credit rather than by the retry window. The test list gives the reason for
   each.
 * With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
   differed from the reference by one in either direction (``bursts`` with

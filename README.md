@@ -169,7 +169,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_mlane_stripe_l3`, `top_mlane_stripe_l4`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
 | `top_mlane_degrade_l4` fails (xfail) | after the switch to one active lane a new 64-word EOF frame is sent where the frame limit is 32; the specification does not say which limit a frame started while a switch is pending takes |
 | `top_mlane_one_way_l4` fails (xfail) | the commit that turns two one-way lanes back to both ways is refused: the inbound-only lane is left out of the warm-up set, and the far end rejoins the warming lane by an automatic request |
-| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry; the transmitter idles between frames while neither the 16-frame window (review row 15) nor credit is closed, which is not yet traced |
+| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of RX region last about 182 cycles against 132 at full rate. The Targets table sets 90% at 4 lanes only |
 | two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
 | no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
 | `top_loss_edac_correct_*`, `top_loss_edac_fail_*`, `top_loss_rx_stall_*` and `top_loss_rx_sideband_*` fail (xfail) | the testbench looks for 39-bit word codes in the RX buffer, which now stores 40-bit codes with a copy of the packet toggle; they passed before that change, except the sideband case, whose fix is covered only by the `vc_rx` unit tests |
