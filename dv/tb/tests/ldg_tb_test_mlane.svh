@@ -521,7 +521,9 @@ always @(posedge user_clk[END_A]) begin
   end
 end
 
-// Sample window, credit and ACK round trip of VC 0 from A, as the link monitor sees them
+// Sample window, credit and ACK round trip of VC 0 from A, as the link monitor sees them. The
+// monitor takes an ACK or FCT as known at A after the channel latency alone, without skew or
+// A's own receive pipeline, so both limits look more open than they are.
 task automatic mlane_sample_limits();
   realtime sof_time[SEQ_COUNT];
   int last_new;
@@ -598,7 +600,7 @@ task automatic mlane_measure_rate(input int cycles, input bit both, output real 
       "  A to B: ACK round trip from new SOF to the ACK that covers it %0d link cycles on average, %0d at most",
       mlane_rtt_count > 0 ? mlane_rtt_sum / mlane_rtt_count : 0, mlane_rtt_max);
   $display(
-      "  A held by 16 unacknowledged frames in %0.1f%% of the window, by VC 0 credit below a frame in %0.1f%%",
+      "  with ACK and FCT counted at the channel latency alone, 16 frames unacknowledged in %0.1f%% of the window, VC 0 credit below a frame in %0.1f%%",
       100.0 * real'(mlane_window_cycles) / real'(mlane_sample_cycles),
       100.0 * real'(mlane_credit_cycles) / real'(mlane_sample_cycles));
   $display("  A's VC 0 transmit port: no beat offered in %0.1f%% of user cycles, beat held in %0.1f%%",
