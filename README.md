@@ -164,9 +164,8 @@ The Murphi models (`make model`, outside CI) are described in
 | item | reason |
 |---|---|
 | a reservation and priority change stalls a backlogged VC for about 200 cycles more than without it, against 156 (`top_qos_live_l4`, xfail) | not yet traced; lane-set changes in the same test stall a VC by 1 to 6 cycles |
-| `top_qos_babble_l1` and `top_qos_babble_l4` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
+| `top_qos_babble_l1`, `top_qos_babble_l4` and `top_qos_babble_l8_v8` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
 | `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
-| `top_mlane_stripe_l3`, `top_mlane_stripe_l4`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
 | `top_mlane_degrade_l4` fails (xfail) | after the switch to one active lane a new 64-word EOF frame is sent where the frame limit is 32; the specification does not say which limit a frame started while a switch is pending takes |
 | `top_mlane_one_way_l4` fails (xfail) | the commit that turns two one-way lanes back to both ways is refused: the inbound-only lane is left out of the warm-up set, and the far end rejoins the warming lane by an automatic request |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of RX region last about 182 cycles against 132 at full rate. The Targets table sets 90% at 4 lanes only |
