@@ -56,7 +56,10 @@ its own 96 MHz user clock, with a different phase, and its own link and user
 resets. The channel has a one-way latency of 40 cycles. At ``LANES`` above 1
 every lane direction gets a skew of 0 to 16 words drawn from the seed. Clock
 correction drops or repeats one word of an ALIGN pair with a probability of
-0.05 per pair unless you set ``+CLOCK_CORRECTION=<p>``.
+0.05 per pair unless you set ``+CLOCK_CORRECTION=<p>``. A lane's delay moves
+only between its nominal value and one word more, so two lanes of a direction
+are never more than one slipped word further apart than their skew, which is
+the most that the specification lets deskew absorb.
 
 Stimulus
 ~~~~~~~~
@@ -309,9 +312,11 @@ Tests
      - VC 0 backlogged with 256-byte packets from A, ready sink, reservation
        255 and babbling threshold 0, clock correction on, a 40,000-cycle window.
        ``+DIRECTIONS=3`` backlogs VC 0 at both ends
-     - payload at B's RX AXI port at least 90% of the line rate, ACK, FCT and
-       NACK words sent back reported, ALIGN drops and repeats seen, no lane
-       error and no RETRY (rows 8, 9 and 15)
+     - payload at B's RX AXI port at least 90% of the line rate, ALIGN drops
+       and repeats seen, no lane error and no RETRY. The ACK, FCT and NACK
+       words sent back, the ACK round trip, the cycles held by a full retry
+       window or by missing credit, and the idle cycles of A's transmit port
+       are reported (rows 8, 9 and 15)
    * - ``mlane_hot_spare``
      - LANES 4
      - highest lane made a hot spare by one commit at A, VC 0 backlogged both
@@ -340,11 +345,13 @@ Tests
        one-way lane against 2,343 link cycles, maps as committed (row 12)
    * - ``mlane_lset_damage``
      - LANES 4
-     - lanes 2 and 3 swapped six times under traffic, with the first LSET,
-       roles or directions word damaged on every lane in one direction each
-       time, then both ends asking at once and A's refusal damaged
-     - every commit done, the master's request done and the other refused,
-       maps as committed (row 6)
+     - lanes 2 and 3 swapped four times from A under traffic, with A's
+       request header, roles word and directions word and then B's accept
+       damaged on every lane, then both ends asking at once with A's refusal
+       damaged on every lane
+     - every targeted word damaged, every swap done, the master's request
+       done and the other refused, maps as committed, ends never apart on the
+       lane set for more than 2,000 cycles (row 6)
    * - ``mlane_fail_in_change``
      - LANES 4
      - a manual swap from A as lane 0 sticks from A to B, then a manual swap
@@ -639,17 +646,17 @@ Limits of the testbench
   lane-set tests freeze it on a data word. A port frozen on an ALIGN word is
   not tested, because the specification does not say whether an ALIGN run
   longer than a pair is a lane error.
-* After a change of the transmit map the link monitor accepts an EOF frame of
-  the frame limit before or after the change, and checks credit against the
-  smaller of the two, because the specification does not say which limit a
-  frame started before the change keeps.
-* The ``mlane_*`` tests are in the list as known issues. At LANES 4, on the
-  design before the latest merge, ``mlane_throughput`` gave 93.7% one way,
-  and 87.9% both ways (below 90%), ``mlane_hot_spare`` gave a takeover of 308
-  link cycles after loss of lock and 290 after a stuck lane with a
-  reinitialization of 385, and ``mlane_fail_in_change`` and
-  ``mlane_manual_both`` passed. The other tests failed or have not been run,
-  and the list says why for each.
+* After a change of the transmit map the link monitor accepts an EOF frame
+  that carries the limit in force when its SOF was sent or when it ends, or,
+  for a replayed frame, the limit from before the change. It checks credit
+  against the smaller of the two limits. The specification does not say
+  which limit a frame started before the change keeps, so a new frame whose
+  SOF leaves just after the switch with the old limit is reported
+  (``mlane_degrade``).
+* ``mlane_degrade`` and ``mlane_one_way`` are known issues at LANES 4, and
+  ``mlane_throughput`` at LANES 8 gives 69.6% of the line rate, held by
+  credit rather than by the retry window. The test list gives the reason for
+  each.
 * With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
   differed from the reference by one in either direction (``bursts`` with
   seeds 23 and 24, not in the list). It has not yet been found whether the

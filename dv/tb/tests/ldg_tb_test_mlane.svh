@@ -500,6 +500,75 @@ task automatic test_mlane_stripe();
   check_both(expected_a, expected_b);
 endtask
 
+// What holds a transmitting end back while the rate is measured
+bit mlane_sample_on = 1'b0;
+longint mlane_sample_cycles;
+longint mlane_window_cycles;
+longint mlane_credit_cycles;
+longint mlane_rtt_sum;
+int mlane_rtt_count;
+int mlane_rtt_max;
+longint mlane_user_cycles;
+longint mlane_user_idle;
+longint mlane_user_held;
+
+// Count user cycles in which A's VC 0 source has nothing to offer or is held by the port
+always @(posedge user_clk[END_A]) begin
+  if (mlane_sample_on) begin
+    mlane_user_cycles++;
+    if (!tx_tvalid[END_A][0]) mlane_user_idle++;
+    else if (!tx_tready[END_A][0]) mlane_user_held++;
+  end
+end
+
+// Sample window, credit and ACK round trip of VC 0 from A, as the link monitor sees them. The
+// monitor takes an ACK or FCT as known at A after the channel latency alone, without skew or
+// A's own receive pipeline, so both limits look more open than they are.
+task automatic mlane_sample_limits();
+  realtime sof_time[SEQ_COUNT];
+  int last_new;
+  int last_ack;
+  int outstanding;
+  int headroom;
+  int rtt;
+  mlane_sample_cycles = 0;
+  mlane_window_cycles = 0;
+  mlane_credit_cycles = 0;
+  mlane_rtt_sum = 0;
+  mlane_rtt_count = 0;
+  mlane_rtt_max = 0;
+  mlane_user_cycles = 0;
+  mlane_user_idle = 0;
+  mlane_user_held = 0;
+  last_new = env.link.next_new_seq[END_A];
+  last_ack = env.link.last_ack[END_B];
+  while (mlane_sample_on) begin
+    run_link(1);
+
+    // Time each new SOF and each ACK that moves
+    if (env.link.next_new_seq[END_A] != last_new) begin
+      sof_time[(env.link.next_new_seq[END_A]+SEQ_COUNT-1)%SEQ_COUNT] = now();
+      last_new = env.link.next_new_seq[END_A];
+    end
+    if (env.link.last_ack[END_B] != last_ack) begin
+      last_ack = env.link.last_ack[END_B];
+      rtt = int'(link_cycles(sof_time[(last_ack+SEQ_COUNT-1)%SEQ_COUNT], now()));
+      mlane_rtt_sum += rtt;
+      mlane_rtt_count++;
+      if (rtt > mlane_rtt_max) mlane_rtt_max = rtt;
+    end
+
+    // Count cycles with a full retry window or too little credit for a whole frame
+    env.link.deliver_acks(END_A, now());
+    outstanding = (env.link.next_new_seq[END_A] - env.link.known_ack[END_A] + SEQ_COUNT) % SEQ_COUNT;
+    headroom = (env.link.known_limit[END_A][0] - env.link.charged[END_A][0] + CREDIT_MODULO) %
+        CREDIT_MODULO;
+    mlane_sample_cycles++;
+    if (outstanding >= 16) mlane_window_cycles++;
+    if (headroom < env.link.limit_rows(END_A)) mlane_credit_cycles++;
+  end
+endtask
+
 // Payload rate of a backlogged VC 0 over a window, in percent of the line rate
 task automatic mlane_measure_rate(input int cycles, input bit both, output real rate[ENDS]);
   longint unsigned bytes_before[ENDS];
@@ -515,12 +584,28 @@ task automatic mlane_measure_rate(input int cycles, input bit both, output real 
     nacks_before[e] = env.link.nacks[e];
   end
   start = now();
+  mlane_sample_on = 1'b1;
+  fork
+    mlane_sample_limits();
+  join_none
   for (int step = 0; step < 10; step++) begin
     mlane_run(cycles / 10);
     $display("  %0d%% of the window, A to B %0d bytes so far", 10 * (step + 1),
              env.sb.bytes_delivered[END_A] - bytes_before[END_A]);
   end
+  mlane_sample_on = 1'b0;
   window = link_cycles(start, now());
+  run_link(2);
+  $display(
+      "  A to B: ACK round trip from new SOF to the ACK that covers it %0d link cycles on average, %0d at most",
+      mlane_rtt_count > 0 ? mlane_rtt_sum / mlane_rtt_count : 0, mlane_rtt_max);
+  $display(
+      "  with ACK and FCT counted at the channel latency alone, 16 frames unacknowledged in %0.1f%% of the window, VC 0 credit below a frame in %0.1f%%",
+      100.0 * real'(mlane_window_cycles) / real'(mlane_sample_cycles),
+      100.0 * real'(mlane_credit_cycles) / real'(mlane_sample_cycles));
+  $display("  A's VC 0 transmit port: no beat offered in %0.1f%% of user cycles, beat held in %0.1f%%",
+           100.0 * real'(mlane_user_idle) / real'(mlane_user_cycles),
+           100.0 * real'(mlane_user_held) / real'(mlane_user_cycles));
   for (int e = 0; e < ENDS; e++) begin
     rate[e] = 100.0 * real'(env.sb.bytes_delivered[e] - bytes_before[e]) /
         (real'(window) * 4.0 * LANES);
@@ -810,13 +895,20 @@ task automatic test_mlane_one_way();
   mlane_finish("one-way", start, 20);
 endtask
 
-// Arm one damaged word of a kind on every lane that is up in one direction
+// LSET header fields: byte 1 bits [1:0] give request, accept or refuse
+localparam logic [31:0] MLANE_LSET_TYPE_MASK = 32'h0000_0300;
+localparam logic [31:0] MLANE_LSET_REQUEST = 32'h0000_0100;
+localparam logic [31:0] MLANE_LSET_ACCEPT = 32'h0000_0200;
+localparam logic [31:0] MLANE_LSET_REFUSE = 32'h0000_0300;
+
+// Arm one damaged word of a kind, narrowed by a mask, on every lane that is up in one direction
 task automatic mlane_arm_kind(input int direction, input word_kind_e kind,
-                              input logic [7:0] lanes_up);
+                              input logic [7:0] lanes_up, input logic [31:0] mask = '0,
+                              input logic [31:0] value = '0);
   for (int l = 0; l < LANES; l++) begin
     if (!lanes_up[l]) continue;
     wait_fault_idle(direction, l);
-    u_link.burst(direction, l, 1, kind);
+    u_link.burst(direction, l, 1, kind, 0, mask, value);
   end
   run_link(3);
 endtask
@@ -836,19 +928,20 @@ endtask
 task automatic test_mlane_lset_damage();
   int roles[TB_MAX_LANES];
   int directions[TB_MAX_LANES];
-  realtime start;
-  logic [7:0] all;
-  logic [7:0] active;
-  word_kind_e kinds[3] = '{KIND_LSET, KIND_LSET_ROLE, KIND_LSET_DIR};
   int roles_b[TB_MAX_LANES];
   int outcome[ENDS];
   longint cycles_taken[ENDS];
+  realtime start;
+  logic [7:0] all;
+  logic [7:0] active;
+  word_kind_e kinds[4] = '{KIND_LSET, KIND_LSET_ROLE, KIND_LSET_DIR, KIND_LSET};
+  int kind_direction[4] = '{AB, AB, AB, BA};
+  logic [31:0] kind_mask[4] = '{MLANE_LSET_TYPE_MASK, 32'h0, 32'h0, MLANE_LSET_TYPE_MASK};
+  logic [31:0] kind_value[4] = '{MLANE_LSET_REQUEST, 32'h0, 32'h0, MLANE_LSET_ACCEPT};
+  string kind_text[4] = '{"request header", "roles word", "directions word", "accept"};
   int hit;
   int spare;
   int other;
-  int lsets_before;
-  bit refusal_hit;
-  realtime asked;
   all = 8'((1 << LANES) - 1);
   spare = LANES - 1;
   other = LANES - 2;
@@ -866,30 +959,27 @@ task automatic test_mlane_lset_damage();
   mlane_expect_maps("hot spare", active, active, MLANE_SETTLE_WAIT);
   clear_all_counters();
 
-  // Swap the two highest lanes, with one word kind damaged each time
-  for (int direction = AB; direction <= BA; direction++) begin
-    foreach (kinds[k]) begin
-      int swap;
-      swap = roles[spare];
-      roles[spare] = roles[other];
-      roles[other] = swap;
-      mlane_write_table(END_A, roles, directions);
-      $display("phase: swap lanes %0d and %0d from A, first %s damaged on every lane %s", other,
-               spare, kinds[k].name(), direction == AB ? "A to B" : "B to A");
-      mlane_arm_kind(direction, kinds[k], all);
-      mlane_commit_expect($sformatf("swap with %s damaged", kinds[k].name()), END_A,
-                          MLANE_COMMIT_DONE);
-      mlane_disarm(direction, all, hit);
-      $display("  %0d lanes carried a damaged %s", hit, kinds[k].name());
-      if (direction == AB && hit == 0)
-        fail($sformatf("the request from A carried no %s word", kinds[k].name()));
-      active = mlane_mask(roles, MLANE_ROLE_ACTIVE);
-      mlane_expect_maps("swap", active, active, MLANE_SETTLE_WAIT);
-      mlane_run(1500);
-    end
+  // Swap the two highest lanes from A, with one word of the exchange damaged on every lane
+  foreach (kinds[k]) begin
+    int swap;
+    swap = roles[spare];
+    roles[spare] = roles[other];
+    roles[other] = swap;
+    mlane_write_table(END_A, roles, directions);
+    $display("phase: swap lanes %0d and %0d from A, %s damaged on every lane %s", other, spare,
+             kind_text[k], kind_direction[k] == AB ? "A to B" : "B to A");
+    mlane_arm_kind(kind_direction[k], kinds[k], all, kind_mask[k], kind_value[k]);
+    mlane_commit_expect($sformatf("swap with the %s damaged", kind_text[k]), END_A,
+                        MLANE_COMMIT_DONE);
+    mlane_disarm(kind_direction[k], all, hit);
+    $display("  %0d lanes carried a damaged %s", hit, kind_text[k]);
+    if (hit == 0) fail($sformatf("no %s was damaged", kind_text[k]));
+    active = mlane_mask(roles, MLANE_ROLE_ACTIVE);
+    mlane_expect_maps("swap", active, active, MLANE_SETTLE_WAIT);
+    mlane_run(1500);
   end
 
-  // A refusal: both ends ask at once, A is master and its refusal of B's request is damaged
+  // Both ends ask at once with A as master, and A's refusal of B's request is damaged
   $display("phase: both ends ask at once with A as master, A's refusal damaged on every lane");
   roles[spare] = MLANE_ROLE_HOT;
   roles[other] = MLANE_ROLE_ACTIVE;
@@ -898,38 +988,26 @@ task automatic test_mlane_lset_damage();
     apb_write(e, REG_LINK_CFG, {16'h0000, 8'(ALIGN_INTERVAL), 7'd0, 1'(e == END_A)});
     mlane_commit_expect("master bit at A", e, MLANE_COMMIT_DONE);
   end
+  active = mlane_mask(roles, MLANE_ROLE_ACTIVE);
+  mlane_expect_maps("before the collision", active, active, MLANE_SETTLE_WAIT);
   roles_b = roles;
-  roles_b[1] = MLANE_ROLE_HOT;
+  roles_b[0] = MLANE_ROLE_HOT;
   roles_b[spare] = MLANE_ROLE_ACTIVE;
   roles[other] = MLANE_ROLE_HOT;
   roles[spare] = MLANE_ROLE_ACTIVE;
   mlane_write_table(END_A, roles, directions);
   mlane_write_table(END_B, roles_b, directions);
-  lsets_before = env.link.lsets[END_A];
-  refusal_hit = 1'b0;
+  mlane_arm_kind(AB, KIND_LSET, all, MLANE_LSET_TYPE_MASK, MLANE_LSET_REFUSE);
   fork
     mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
     mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
-    begin
-      // Skip A's own request, then damage LSET rows until the refusal is hit
-      asked = now();
-      while (env.link.lsets[END_A] == lsets_before && link_cycles(asked, now()) < 2000)
-        run_link(1);
-      for (int attempt = 0; attempt < 4 && !refusal_hit; attempt++) begin
-        mlane_arm_kind(AB, KIND_LSET, all);
-        asked = now();
-        while (!u_link.damage_seen[AB][0] && link_cycles(asked, now()) < 400) run_link(1);
-        mlane_disarm(AB, all, hit);
-        refusal_hit = u_link.damage_seen[AB][0] && u_link.gen_lane[0].u_a_to_b.hit_data[9:8] == 2'd3;
-        $display("  damaged LSET word %08x from A on %0d lanes", u_link.gen_lane[0].u_a_to_b.hit_data,
-                 hit);
-      end
-    end
   join
+  mlane_disarm(AB, all, hit);
   for (int e = 0; e < ENDS; e++)
     $display("  commit at %s %s after %0d link cycles", end_name(e), mlane_outcome_text(outcome[e]),
              cycles_taken[e]);
-  if (!refusal_hit) fail("A's refusal was never damaged");
+  $display("  %0d lanes carried a damaged refusal", hit);
+  if (hit == 0) fail("A's refusal was never damaged");
   if (outcome[END_A] != MLANE_COMMIT_DONE || outcome[END_B] != MLANE_COMMIT_REFUSED)
     fail($sformatf(
          "commit at A %s and at B %s, expected A's done and B's refused",

@@ -106,11 +106,11 @@ missed unless the test is listed under Known issues. All of them run in
 |---|---|---|---|
 | recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
 | same, LANES=4 with lane skew | 234 link cycles | worst 204 over 524 damaged words | `top_recovery_time_l4` |
-| same, LANES=4 with lanes at 0 and 16 words of skew | 234 link cycles | worst 222 over 680 damaged words | `top_mlane_recovery_l4` |
+| same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 222 over 790 damaged words | `top_mlane_recovery_l4` |
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 to 362 at LANES=1, 385 at LANES=4 | `top_reinit_l1`, `top_mlane_hot_spare_l4` |
-| payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `top_mlane_throughput_l4` |
-| same with both directions backlogged | 90% | 90.8% and 90.7% | `top_mlane_throughput_both_l4` |
-| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 296 | `top_mlane_hot_spare_l4` |
+| payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.6% | `top_mlane_throughput_l4` |
+| same with both directions backlogged | 90% | 91.0% each way | `top_mlane_throughput_both_l4` |
+| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 301 | `top_mlane_hot_spare_l4` |
 | stall of a backlogged VC across a reservation and priority change, LANES=4 | 156 link cycles | 209 and 194 more than without the change | `top_qos_live_l4` (known issue) |
 | one-row frames, 16-byte packets, LANES=4 | none | 11.7% of line rate | `top_qos_throughput_l4` |
 
@@ -175,9 +175,8 @@ The Murphi models (`make model`, outside CI) are described in
 | a reservation and priority change stalls a backlogged VC for about 200 cycles more than without it, against 156 (`top_qos_live_l4`, xfail) | not yet traced; lane-set changes in the same test stall a VC by 1 to 6 cycles |
 | `top_qos_babble_l1`, `top_qos_babble_l4` and `top_qos_babble_l8_v8` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
 | `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
-| `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
-| `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
-| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.7% of the line rate, and the far end sends no NACK. The receive credit of one VC binds first: 127 rows, or 15 frames of 8 rows, against a credit loop of about 160 cycles with 16 words of skew each way. In a link trace of the same seed (`+TRACE_FROM=2800 +TRACE_TO=3300`) each of the three pauses of the transmitter that were checked ends about 75 cycles after the far end sends the FCT that covers the next frame, while its ACKs would already allow more frames. The 16-frame retry window (review row 15) would bind next |
+| `top_mlane_degrade_l4` fails (xfail) | after the switch to one active lane a new 64-word EOF frame is sent where the frame limit is 32; the specification does not say which limit a frame started while a switch is pending takes |
+| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of RX region last about 182 cycles against 132 at full rate. The Targets table sets 90% at 4 lanes only |
 | two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
 | no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
 | `top_loss_link_drops_a_l4` and `top_loss_link_drops_b_l1` fail (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET (`_a_l4`: 4 and 0 where 12 and 3 are due, `_b_l1`: 4 and 0 where 11 and 4 are due). In `_a_l4` the far end's DROP_TX_RESET is also 6 where 8 lost packets had unacknowledged frames |
