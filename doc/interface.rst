@@ -230,8 +230,8 @@ bytes 0 to 2 with a CRC-8 in byte 3.
    * - ALIGN
      - K28.1 (0x3C)
      - sender TX lane map, bit per lane
-     - [7] second word of the pair, [6] the set in force was requested by
-       the sender, [3:0] low bits of its tag, others zero
+     - [7] second word of the pair, [3:0] low bits of the tag of the set in
+       force, others zero
      - CRC-8
    * - SOF
      - K27.7 (0xFB)
@@ -775,14 +775,37 @@ quiet direction of a lane that was active wakes, only after this end has sent
 its own switching ALIGN rows and the far end's ALIGN rows name the new set,
 which shows that the far end has switched too. The map alone does not show it.
 
-ALIGN words name the lane set in force by its tag and by which end requested
-it. An end sends no request of its own until the far end's ALIGN rows name the
-set it has committed, so an answer still in flight can't be overtaken by a new
-request.
+ALIGN words name the lane set in force by the low four bits of the tag of
+the request that set it up. A new request takes the next tag whose low four
+bits differ from those of the set in force. An end sends no request of its own
+until the far end's ALIGN rows name the set it has committed, so an answer
+still in flight can't be overtaken by a new request, and older ALIGN rows can't
+be taken for the new set.
 
-A request that meets a request from the far end is settled by the master bit,
-which must differ at the two ends. The master's request wins and the other is
-refused. An automatic request beats a manual one whatever the master bit says.
+A request that meets a request from the far end is settled by these rules, in
+order, and both ends reach the same outcome:
+
+1. An automatic request beats a manual one.
+2. Between two requests of the same kind, the master's request wins when the
+   master bits differ.
+3. When the master bits are equal (both are 0 after reset), the request with
+   the lower table wins. Tables are compared as one unsigned number, the roles
+   field of the request above its directions field, each as sent, with lane 0
+   in the low bits and the directions of lanes that are not active read as
+   both.
+4. With equal tables as sent, the request with the lower tag wins.
+5. Two automatic requests with equal tables and tags that name the same table
+   (after the mirror image) are both accepted. Both ends then commit that
+   table under that tag. Any other full tie is refused at both ends.
+
+The losing request is refused, and the end whose request lost drops it as
+refused. An automatic request is built from the table in force, which both
+ends hold. Two automatic requests made for one failure therefore name the same
+table, and whichever wins, both ends commit it. Two made for different
+failures differ in their roles and have one winner. A link needs no master
+bit to recover from lane failures. Set the master bit at one end if one end's
+manual commits must win over the other's, because two manual requests that
+tie in full are both refused.
 
 Commits
 ~~~~~~~
@@ -1142,7 +1165,8 @@ Where requests meet
      - the order between channels is free. Within one VC, and within the
        broadcast channel, the order is kept.
    * - LSET requests from both ends
-     - settled by the automatic bit, then the master bit
+     - settled by the automatic bit, the master bit, the tables and the tags
+       (see Lane sets)
    * - commit reaching the link side while an earlier commit is carried out
      - carried out after it (see Commits). COMMIT_STATUS shows the answer of
        the later commit only.

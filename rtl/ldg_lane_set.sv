@@ -303,6 +303,11 @@ module ldg_lane_set
   logic request_in;
   logic answer_in;
   logic far_wins;
+  logic [2*FIELD_BITS-1:0] rx_key;
+  logic [2*FIELD_BITS-1:0] own_key;
+  logic same_kind;
+  logic far_lower;
+  logic joint;
   logic far_ready;
 
   // Failure handling and restore
@@ -371,8 +376,20 @@ module ldg_lane_set
       ((rx_op == LSET_ACCEPT) || (rx_op == LSET_REFUSE));
 
   // Settle a collision, automatic first, then the master
+  // With equal master bits the lower table wins, then the lower tag, both
+  // compared as sent, so both ends pick the same winner. Two automatic
+  // requests that also tie on the tag and name the same table are both
+  // accepted, which commits one table and one tag at both ends.
+  assign rx_key = {rx_roles, live_dirs(rx_roles, i_lset_words[2][8+:FIELD_BITS])};
+  assign own_key = {request_role_r, live_dirs(request_role_r, request_dir_r)};
+  assign same_kind = rx_automatic == request_automatic_r;
+  assign far_lower = (rx_key < own_key) || ((rx_key == own_key) && (rx_tag < tag_r));
+  assign joint = rx_automatic && request_automatic_r && (rx_key == own_key) &&
+      (rx_tag == tag_r) && (rx_roles == request_role_r) &&
+      (rx_dirs == live_dirs(request_role_r, request_dir_r));
   assign far_wins = (rx_automatic && !request_automatic_r) ||
-      ((rx_automatic == request_automatic_r) && rx_master && !i_cfg_master);
+      (same_kind && (rx_master != i_cfg_master) && rx_master) ||
+      (same_kind && (rx_master == i_cfg_master) && (far_lower || joint));
 
   // Lanes this end must receive on are up and deskewed
   function automatic logic lanes_ready(field_t roles, field_t dirs, map_t ready);

@@ -35,6 +35,8 @@ module ldg_lane_set_tb
   field_t cfg_role[ENDS];
   field_t cfg_dir[ENDS];
   logic commit[ENDS];
+  logic master[ENDS];
+  bit equal_masters;
   logic commit_done[ENDS];
   logic commit_refused[ENDS];
   map_t lane_active[ENDS];
@@ -69,7 +71,7 @@ module ldg_lane_set_tb
         .i_rst_n(rst_n),
         .i_cfg_role(cfg_role[e]),
         .i_cfg_dir(cfg_dir[e]),
-        .i_cfg_master(e == 0),
+        .i_cfg_master(master[e]),
         .i_commit(commit[e]),
         .o_commit_done(commit_done[e]),
         .o_commit_refused(commit_refused[e]),
@@ -384,6 +386,7 @@ module ldg_lane_set_tb
       cfg_role[e] <= fill_roles(ROLE_ACTIVE);
       cfg_dir[e]  <= '0;
       commit[e]   <= 1'b0;
+      master[e]   <= (e == 0) && !equal_masters;
       broken[e] = '0;
       deskew_fault[e] = '0;
       lose_request_word[e] = -1;
@@ -528,7 +531,12 @@ module ldg_lane_set_tb
            ((deskewed[0] & deskewed[1] & lanes & rx_set[0] & rx_set[1]) !=
             (lanes & rx_set[0] & rx_set[1]))) begin
       @(posedge clk);
-      if (cycle - start > 5000) fail($sformatf("%s: lanes %b did not come up", step, lanes));
+      if (cycle - start > 5000) begin
+        fail($sformatf(
+             "%s: lanes %b did not come up, active %b %b, deskewed %b %b, receive sets %b %b, roles %p %p",
+             step, lanes, lane_active[0], lane_active[1], deskewed[0], deskewed[1], rx_set[0],
+             rx_set[1], lane_role[0], lane_role[1]));
+      end
     end
   endtask
 
@@ -843,6 +851,59 @@ module ldg_lane_set_tb
     broken[manual_end][0] = 1'b0;
   endtask
 
+  // Both master bits at their reset value, and lane 0 fails in both
+  // directions, so both ends send the same automatic request with one tag
+  task automatic case_equal_masters_same();
+    field_t expected = spare_table();
+    equal_masters = 1;
+    reset_all();
+    setup_spare("equal masters setup");
+    expected[0] = ROLE_HOT;
+    expected[LANES-1] = ROLE_ACTIVE;
+    broken[0][0] = 1'b1;
+    broken[1][0] = 1'b1;
+    settle("equal masters, one table", 5000);
+    expect_table("equal masters, one table", expected, '0);
+    if (refuse_sent[0] != 0 || refuse_sent[1] != 0) fail("equal masters, one table: refused");
+    if (auto_switch_count[0] != 1 || auto_switch_count[1] != 1) begin
+      fail("equal masters, one table: auto switch count");
+    end
+    broken[0][0] = 1'b0;
+    broken[1][0] = 1'b0;
+    equal_masters = 0;
+  endtask
+
+  // Both master bits at their reset value, and each end loses a different
+  // lane, so the two automatic requests differ and the lower table wins
+  task automatic case_equal_masters_differ();
+    equal_masters = 1;
+    reset_all();
+    setup_spare("equal masters setup");
+    broken[0][0] = 1'b1;
+    broken[1][1] = 1'b1;
+    settle("equal masters, two tables", 8000);
+    if ((role_map(lane_role[0], ROLE_ACTIVE) & ~lane_active[0]) != '0 ||
+        (role_map(lane_role[1], ROLE_ACTIVE) & ~lane_active[1]) != '0) begin
+      fail("equal masters, two tables: a failed lane is still active");
+    end
+    if (refuse_sent[0] + refuse_sent[1] == 0) fail("equal masters, two tables: no collision");
+    if (refuse_sent[0] != 0 && refuse_sent[1] != 0) begin
+      fail("equal masters, two tables: both ends refused");
+    end
+
+    // The end that saw lane 0 sends the lower roles word, so it wins
+    if (refuse_sent[1] == 0) fail("equal masters, two tables: the lower table lost");
+    broken[0] = '0;
+    broken[1] = '0;
+    wait_lanes_up("equal masters repair", map_t'(3));
+    settle("equal masters, lanes back");
+    if ($countones(role_map(lane_role[0], ROLE_ACTIVE)) != LANES - 1) begin
+      fail($sformatf("equal masters, lanes back: roles %p, not at the committed size",
+                     lane_role[0]));
+    end
+    equal_masters = 0;
+  endtask
+
   task automatic case_spare_takeover();
     field_t expected = spare_table();
     reset_all();
@@ -980,6 +1041,8 @@ module ldg_lane_set_tb
     broken[1] = '0;
     lose_request_word = '{-1, -1};
     lose_answer_word = '{-1, -1};
+    // Powered lanes may still change while the last request settles
+    settle("random requests", 60000);
     wait_lanes_up("random calm", powered(lane_role[0]) & powered(lane_role[1]));
     settle("random calm", 60000);
     if ((role_map(lane_role[0], ROLE_ACTIVE) & ~lane_active[0]) != '0) begin
@@ -993,6 +1056,7 @@ module ldg_lane_set_tb
     void'($urandom(seed));
     $display("lane_set_tb: LANES=%0d seed=%0d", LANES, seed);
     lost_count = 0;
+    equal_masters = 0;
 
     case_unchanged();
     if (LANES == 1) begin
@@ -1017,7 +1081,12 @@ module ldg_lane_set_tb
       case_auto_forced();
       case_drop_rejoin();
       case_fail_during_change();
+      case_equal_masters_same();
+      case_equal_masters_differ();
       case_random(40);
+      equal_masters = 1;
+      case_random(20);
+      equal_masters = 0;
     end
     $display("TEST PASSED");
     $finish;
