@@ -1064,6 +1064,14 @@ the access completes with ``pslverr`` set on the next cycle and reads zero.
      - W1C, link
      - 0
      - [7:0] VC isolated, [8] broadcast isolated
+   * - 0x10C
+     - LANE_TABLE
+     - RO, link
+     - table of the reset LANE_CFG
+     - four bits per lane, lane l in [4l+3:4l]: [1:0] role, [3:2] direction
+       of the table in force at this end, coded as in LANE_CFG. The direction
+       of a lane that is not active reads as both. Lanes at or above
+       ``LANES`` read 0x3.
    * - 0x180 + 4l
      - RX_ERROR[l]
      - RC, link
@@ -1135,6 +1143,13 @@ counted after it.
 
 The default LANE_CFG makes every lane of the build active, bidirectional and
 started, so a link comes up without software.
+
+LANE_CFG holds the table you last wrote, not the table in force. A request
+from the far end and failure handling change the table in force, which
+LANE_TABLE shows, and leave LANE_CFG as it was. Because every commit carries
+the LANE_CFG table, copy the role and direction fields of LANE_TABLE into
+LANE_CFG before you commit other settings at that end, or the commit requests
+your older table again.
 
 Where requests meet
 -------------------

@@ -25,6 +25,8 @@ module ldg_lane_set
     input logic i_align_sent,
     output logic [LANES-1:0][1:0] o_lane_role,
     output logic [LANES-1:0][1:0] o_lane_dir,
+    output logic [LANES-1:0][1:0] o_table_role,
+    output logic [LANES-1:0][1:0] o_table_dir,
     input logic [LANES-1:0] i_tx_map,
     output logic [LANES-1:0] o_tx_map_next,
     output logic o_switch_now,
@@ -946,6 +948,8 @@ module ldg_lane_set
 
   assign o_lane_role        = role_out_r;
   assign o_lane_dir         = live_dirs(role_out_r, dir_out_r);
+  assign o_table_role       = role_r;
+  assign o_table_dir        = dir_r;
   assign o_tx_map_next      = role_is(role_r, ROLE_ACTIVE) & sending(dir_r);
   assign o_hot_map          = role_is(role_out_r, ROLE_HOT) & i_lane_active;
   assign o_rx_set           = (powered(role_r) & receiving(dir_r)) | rx_keep_r;

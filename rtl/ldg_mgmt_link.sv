@@ -44,6 +44,8 @@ module ldg_mgmt_link
     input link_events_t i_events,
     input logic i_bc_drop,
     input logic [LANES-1:0][2:0] i_lane_state,
+    input logic [LANES-1:0][1:0] i_table_role,
+    input logic [LANES-1:0][1:0] i_table_dir,
     input logic [LANES-1:0] i_lane_active,
     input logic [LANES-1:0] i_tx_map,
     input logic [LANES-1:0] i_rx_map,
@@ -77,6 +79,8 @@ module ldg_mgmt_link
       ACCESS_INDEX_BITS'((int'(ADDR_LANE_STATE) - int'(ADDR_LINK_BASE)) / 4);
   localparam logic [ACCESS_INDEX_BITS-1:0] ISOLATION_INDEX =
       ACCESS_INDEX_BITS'((int'(ADDR_ISOLATION) - int'(ADDR_LINK_BASE)) / 4);
+  localparam logic [ACCESS_INDEX_BITS-1:0] LANE_TABLE_INDEX =
+      ACCESS_INDEX_BITS'((int'(ADDR_LANE_TABLE) - int'(ADDR_LINK_BASE)) / 4);
   localparam link_cfg_t CFG_RESET = cfg_reset(LANES);
 
   typedef logic [INCREMENT_BITS-1:0] increment_t;
@@ -193,6 +197,11 @@ module ldg_mgmt_link
     end else if (index == ISOLATION_INDEX) begin
       read_data[VCS-1:0] = i_isolated;
       read_data[8] = i_bc_isolated;
+    end else if (index == LANE_TABLE_INDEX) begin
+      read_data = {MAX_LANES{4'h3}};
+      for (int lane = 0; lane < LANES; lane++) begin
+        read_data[4*lane+:4] = {i_table_dir[lane], i_table_role[lane]};
+      end
     end else if (counter_hit) begin
       for (int c = 0; c < COUNTERS; c++) begin
         if (counter_index == ACCESS_INDEX_BITS'(c)) begin

@@ -89,6 +89,8 @@ module ldg_top
   logic [LANES-1:0] lane_disconnect;
   logic [LANES-1:0][1:0] lane_role;
   logic [LANES-1:0][1:0] lane_dir;
+  logic [LANES-1:0][1:0] table_role;
+  logic [LANES-1:0][1:0] table_dir;
 
   // Lane set
   logic [LANES-1:0] tx_map;
@@ -293,6 +295,8 @@ module ldg_top
       .i_align_sent(align_sent),
       .o_lane_role(lane_role),
       .o_lane_dir(lane_dir),
+      .o_table_role(table_role),
+      .o_table_dir(table_dir),
       .i_tx_map(tx_map),
       .o_tx_map_next(tx_map_next),
       .o_switch_now(switch_now),
@@ -681,6 +685,8 @@ module ldg_top
       .i_events(events),
       .i_bc_drop(bc_rx_drop),
       .i_lane_state(lane_state),
+      .i_table_role(table_role),
+      .i_table_dir(table_dir),
       .i_lane_active(lane_active),
       .i_tx_map(tx_map),
       .i_rx_map(rx_map),

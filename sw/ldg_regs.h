@@ -40,6 +40,7 @@
 #define LDG_LINK_STATUS               0x100u
 #define LDG_LANE_STATE                0x104u
 #define LDG_ISOLATION                 0x108u
+#define LDG_LANE_TABLE                0x10Cu
 #define LDG_RX_ERROR_BASE             0x180u
 #define LDG_RX_ERROR_STRIDE           0x4u
 #define LDG_RX_ERROR(l)               (LDG_RX_ERROR_BASE + LDG_RX_ERROR_STRIDE * (l))
@@ -212,6 +213,12 @@
 #define LDG_LANE_INIT3                        4u
 #define LDG_LANE_ACTIVE                       5u
 #define LDG_LANE_QUIET                        6u
+
+/* LANE_TABLE, four bits per lane, coded as in LANE_CFG */
+#define LDG_LANE_TABLE_ROLE_SHIFT(l)          (4u * (l))
+#define LDG_LANE_TABLE_ROLE_MASK(l)           (0x3u << LDG_LANE_TABLE_ROLE_SHIFT(l))
+#define LDG_LANE_TABLE_DIRECTION_SHIFT(l)     (4u * (l) + 2u)
+#define LDG_LANE_TABLE_DIRECTION_MASK(l)      (0x3u << LDG_LANE_TABLE_DIRECTION_SHIFT(l))
 
 /* ISOLATION fields */
 #define LDG_ISOLATION_VC_SHIFT                0u

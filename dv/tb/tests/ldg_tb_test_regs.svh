@@ -13,7 +13,7 @@ task automatic test_apb_smoke();
   logic [31:0] value;
   logic [31:0] build;
   logic [31:0] lane_mask;
-  logic [11:0] unused_addresses[5] = '{12'h038, 12'h0F0, 12'h10C, 12'h1F0, 12'hFFC};
+  logic [11:0] unused_addresses[5] = '{12'h038, 12'h0F0, 12'h110, 12'h1F0, 12'hFFC};
   realtime start;
   test_rng = new(env.cfg.seed, 32'h40A);
   bring_up();

@@ -47,6 +47,8 @@ module ldg_lane_set_tb
   logic align_sent[ENDS];
   field_t lane_role[ENDS];
   field_t lane_dir[ENDS];
+  field_t table_role[ENDS];
+  field_t table_dir[ENDS];
   map_t tx_map[ENDS];
   map_t tx_map_next[ENDS];
   logic switch_now[ENDS];
@@ -83,6 +85,8 @@ module ldg_lane_set_tb
         .i_align_sent(align_sent[e]),
         .o_lane_role(lane_role[e]),
         .o_lane_dir(lane_dir[e]),
+        .o_table_role(table_role[e]),
+        .o_table_dir(table_dir[e]),
         .i_tx_map(tx_map[e]),
         .o_tx_map_next(tx_map_next[e]),
         .o_switch_now(switch_now[e]),
@@ -458,6 +462,12 @@ module ldg_lane_set_tb
     end
     if (lane_role[0] !== lane_role[1]) begin
       fail($sformatf("%s: roles differ, %p and %p", step, lane_role[0], lane_role[1]));
+    end
+    for (int e = 0; e < ENDS; e++) begin
+      if (table_role[e] !== lane_role[e] || table_dir[e] !== lane_dir[e]) begin
+        fail($sformatf("%s: end %0d table in force %p %p, lanes driven as %p %p", step, e,
+                       table_role[e], table_dir[e], lane_role[e], lane_dir[e]));
+      end
     end
     for (int e = 0; e < ENDS; e++) begin
       if (tx_map_next[e] !== (rx_set[1-e] & role_map(lane_role[1-e], ROLE_ACTIVE))) begin

@@ -59,6 +59,8 @@ module tb_mgmt
   link_events_t events;
   logic bc_drop;
   logic [LANES-1:0][2:0] lane_state;
+  logic [LANES-1:0][1:0] table_role;
+  logic [LANES-1:0][1:0] table_dir;
   logic [LANES-1:0] lane_active;
   logic [LANES-1:0] tx_map;
   logic [LANES-1:0] rx_map;
@@ -96,6 +98,8 @@ module tb_mgmt
       .i_events(events),
       .i_bc_drop(bc_drop),
       .i_lane_state(lane_state),
+      .i_table_role(table_role),
+      .i_table_dir(table_dir),
       .i_lane_active(lane_active),
       .i_tx_map(tx_map),
       .i_rx_map(rx_map),
@@ -195,10 +199,20 @@ module tb_mgmt
     add(12'h100, "LINK_STATUS", RO, 0, 0);
     add(12'h104, "LANE_STATE", RO, 0, 0);
     add(12'h108, "ISOLATION", W1C, 0, 0);
+    add(12'h10C, "LANE_TABLE", RO, lane_table('0, '0), 0);
     for (int c = 0; c < COUNTERS; c++) begin
       if (c < 16 && (c % 8) >= LANES) continue;
       add(counter_address(c), counter_name(c), WO, 0, 0);
     end
+  endfunction
+
+  // Lanes of the build in the low nibbles, 0x3 above them
+  function automatic logic [31:0] lane_table(logic [LANES-1:0][1:0] roles,
+                                             logic [LANES-1:0][1:0] dirs);
+    logic [31:0] value = '1;
+    for (int l = 0; l < MAX_LANES; l++) value[4*l+:4] = 4'h3;
+    for (int l = 0; l < LANES; l++) value[4*l+:4] = {dirs[l], roles[l]};
+    return value;
   endfunction
 
   function automatic logic [11:0] counter_address(int c);
@@ -670,6 +684,8 @@ module tb_mgmt
       rx_map = LANES'($urandom);
       link_up = $urandom_range(1);
       for (int l = 0; l < LANES; l++) lane_state[l] = 3'($urandom_range(6));
+      table_role = (2 * LANES)'($urandom);
+      table_dir = (2 * LANES)'($urandom);
       isolated = VCS'($urandom);
       bc_isolated = $urandom_range(1);
       expected = 0;
@@ -689,6 +705,7 @@ module tb_mgmt
       expected[VCS-1:0] = isolated;
       expected[8] = bc_isolated;
       check_read(12'h108, expected, "ISOLATION");
+      check_read(12'h10C, lane_table(table_role, table_dir), "LANE_TABLE");
     end
     $display("mgmt: link reads took %0d to %0d wait states", fewest, most);
     if (fewest < 1 || most >= LINK_TIMEOUT) fail("link-register wait states out of range");
@@ -1037,6 +1054,8 @@ module tb_mgmt
     events = '0;
     bc_drop = 1'b0;
     lane_state = '0;
+    table_role = '0;
+    table_dir = '0;
     lane_active = '0;
     tx_map = '0;
     rx_map = '0;

@@ -56,6 +56,8 @@ module ldg_lane_set_test
       .i_align_sent(1'b0),
       .o_lane_role(lane_role),
       .o_lane_dir(lane_dir),
+      .o_table_role(),
+      .o_table_dir(),
       .i_tx_map(tx_map),
       .o_tx_map_next(tx_map_next),
       .o_switch_now(switch_now),
