@@ -873,7 +873,8 @@ request. A lane that comes back becomes a hot spare, or rejoins the active set i
 directions when the set is below the committed size, which is the number of active lanes
 in the last table agreed by a manual request without the warm-up bit. While a commit
 warms up lanes, a lane is not rejoined, so that the warm-up set is not taken
-over. A replay waits until a pending switch is done, and after an automatic
+over. The committing end rejoins no lane until its commit is done or refused,
+and the far end rejoins none while the table in force is a warm-up table. A replay waits until a pending switch is done, and after an automatic
 switch the transmitter replays from A.
 
 An automatic request that would leave an end no active lane to send on is not

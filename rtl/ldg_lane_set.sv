@@ -186,6 +186,7 @@ module ldg_lane_set
   count_t size_r;
   tag_t set_tag_r;
   logic synced_r;
+  logic set_warm_r;
   field_t role_out_r;
   field_t dir_out_r;
   map_t rx_keep_r;
@@ -248,6 +249,7 @@ module ldg_lane_set
   count_t size_nxt;
   tag_t set_tag_nxt;
   logic synced_nxt;
+  logic set_warm_nxt;
   field_t role_out_nxt;
   field_t dir_out_nxt;
   map_t rx_keep_nxt;
@@ -350,6 +352,7 @@ module ldg_lane_set
   tag_t switch_tag;
   logic switch_automatic;
   logic switch_resize;
+  logic switch_warm;
   field_t switch_live;
   field_t held_live;
   logic cfg_same;
@@ -467,12 +470,14 @@ module ldg_lane_set
 
   // Choose the automatic request, failures first
   // A lane is not rejoined while a commit warms up lanes, so that a warming
-  // lane is not taken into the set before the final table.
+  // lane is not taken into the set before the final table. The far end knows
+  // this only from the warm-up table in force, which leaves its active set
+  // below the committed size.
   assign idle = !pending_r && synced_r;
   assign fail_wanted = (down != '0) && usable(fail_role, fail_dir);
   assign restore_wanted = restore_due_r && usable(restore_role, restore_dir) &&
       ((restore_role != role_r) || (restore_dir != dir_r));
-  assign rejoin_wanted = !job_r && (down == '0) && (active_count < size_r) && (spares != '0) &&
+  assign rejoin_wanted = !job_r && !set_warm_r && (down == '0) && (active_count < size_r) && (spares != '0) &&
       usable(fail_role, fail_dir);
   assign auto_wanted = idle && (fail_wanted || restore_wanted || rejoin_wanted);
   assign auto_role = (fail_wanted || !restore_wanted) ? fail_role : restore_role;
@@ -530,6 +535,7 @@ module ldg_lane_set
     size_nxt = size_r;
     set_tag_nxt = set_tag_r;
     synced_nxt = synced_r;
+    set_warm_nxt = set_warm_r;
     role_out_nxt = role_out_r;
     dir_out_nxt = dir_out_r;
     rx_keep_nxt = rx_keep_r;
@@ -572,6 +578,7 @@ module ldg_lane_set
     switch_tag = set_tag_r;
     switch_automatic = 1'b0;
     switch_resize = 1'b0;
+    switch_warm = 1'b0;
 
     // Send answers first, then the request
     load_answer = !send_busy_r && answer_due_r;
@@ -620,6 +627,7 @@ module ldg_lane_set
         switch_tag = tag_r;
         switch_automatic = request_automatic_r;
         switch_resize = !request_automatic_r && !request_warm_r;
+        switch_warm = request_warm_r;
       end
     end
 
@@ -646,6 +654,7 @@ module ldg_lane_set
             switch_tag = rx_tag;
             switch_automatic = rx_automatic;
             switch_resize = !rx_automatic && !rx_warm;
+            switch_warm = rx_warm;
           end
         end
       end
@@ -786,6 +795,7 @@ module ldg_lane_set
       role_nxt = switch_role;
       dir_nxt = switch_live;
       set_tag_nxt = switch_tag;
+      set_warm_nxt = switch_warm;
       if (switch_resize) begin
         size_nxt = count_of(role_is(switch_role, ROLE_ACTIVE));
       end
@@ -857,6 +867,7 @@ module ldg_lane_set
       restore_due_r       <= 1'b0;
       size_r              <= count_t'(LANES);
       set_tag_r           <= '0;
+      set_warm_r          <= 1'b0;
       synced_r            <= 1'b1;
       rx_keep_r           <= '0;
       pending_r           <= 1'b0;
@@ -903,6 +914,7 @@ module ldg_lane_set
       restore_due_r       <= restore_due_nxt;
       size_r              <= size_nxt;
       set_tag_r           <= set_tag_nxt;
+      set_warm_r          <= set_warm_nxt;
       synced_r            <= synced_nxt;
       rx_keep_r           <= rx_keep_nxt;
       pending_r           <= pending_nxt;

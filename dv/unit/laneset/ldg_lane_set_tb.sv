@@ -691,6 +691,26 @@ module ldg_lane_set_tb
     expect_answers("one-way, flip", 0, 4, 0);
   endtask
 
+  // Widening a one-way lane of a full set: the warm-up table leaves the far
+  // end below its committed size, and it must not rejoin the warming lane
+  task automatic case_widen_full();
+    field_t dirs0 = '0;
+    int auto_before;
+    reset_all();
+    dirs0[LANES-1] = DIR_OUT;
+    commit_at(0, fill_roles(ROLE_ACTIVE), dirs0);
+    settle("full set, narrow");
+    expect_dirs("full set, narrow", fill_roles(ROLE_ACTIVE), dirs0);
+    auto_before = auto_switch_count[0] + auto_switch_count[1];
+    commit_at(0, fill_roles(ROLE_ACTIVE), '0);
+    settle("full set, widen");
+    expect_table("full set, widen", fill_roles(ROLE_ACTIVE), '0);
+    expect_answers("full set, widen", 0, 2, 0);
+    if (auto_switch_count[0] + auto_switch_count[1] != auto_before) begin
+      fail("full set, widen: an automatic request rejoined the warm-up lane");
+    end
+  endtask
+
   // A cold spare that never comes up: refused within the bound, back to cold
   task automatic case_warm_timeout();
     field_t roles = spare_table();
@@ -1079,6 +1099,7 @@ module ldg_lane_set_tb
       case_swap();
       case_cold_promote();
       case_one_way();
+      case_widen_full();
       case_warm_timeout();
       case_final_refused();
       case_overtake();
