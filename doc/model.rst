@@ -100,43 +100,51 @@ What the model leaves out
 * More than one link reset per run.
 * The full window of 16 frames and the 4-bit recovery number, for the run time reasons above.
 
-Lane-set model
---------------
+Lane-set models
+---------------
 
-The model in ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end. A manual commit is carried out in steps, as in the specification: a warm-up request when the table powers a cold lane, the committed table once the lane is up, and an automatic request that puts the lane back when the warm-up fails.
+The file ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end. A manual commit is carried out in steps, as in the specification: a warm-up request when the table powers a cold lane, the committed table once the lane is up, and an automatic request that puts the lane back when the warm-up fails.
 
-Rows travel in one bounded channel per direction, two rows deep. A row is a request (tag, table, automatic bit, master bit), an accept, a refuse or ALIGN (TX map and lane-set name). A row is sent on several lanes at once and arrives if one copy can cross. The copy is decided when the row is sent: the lane must be up at both ends and sound in that direction, and for LSET rows it must be active or hot at both ends. Any row in flight can be lost. Rows keep their order across lanes, because deskew releases every lane of the receive set together. A model with an independent channel per lane would not be valid for the RTL.
+The file holds two models, chosen by the constant ``COMMITS``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the other one removed.
+
+* The commit model (``COMMITS`` true) starts with lane 1 a hot spare or a cold spare, and has one manual commit at either end and no lane failure.
+* The failure model (``COMMITS`` false) starts with lane 1 a hot spare, and has one lane failure and one repair and no manual commit.
+
+A single model with a lane failure during a commit did not finish its liveness check within five minutes (see What the lane-set models leave out).
+
+Rows travel in one bounded channel per direction, two rows deep. A row is a request (tag, table, automatic bit, warm-up bit), an accept, a refuse or ALIGN (TX map and tag of the set in force). A row is sent on several lanes at once and arrives if one copy can cross. The copy is decided when the row is sent: the lane must be up at both ends and sound in that direction, and for LSET rows it must be active or hot at both ends. Any row in flight can be lost. Rows keep their order across lanes, because deskew releases every lane of the receive set together. A model with an independent channel per lane would not be valid for the RTL.
 
 Lanes fail in one direction or in both, and a failed lane can be repaired. The lane layer is three rules: an end drops a lane when its receive direction fails or the far end goes quiet, and a lane comes up at both ends once both have it powered and it is sound. Every rule may fire at any time, so every timing is covered, including an ALIGN row sent long after a commit.
 
 The model sizes are given below.
 
-============================  ==============  ==========================
+============================  ==============  ======================================
 quantity                      link            model
-============================  ==============  ==========================
+============================  ==============  ======================================
 lanes                         1 to 8          2
 roles                         4               3 (off behaves as cold)
 directions                    3               both only
 rows in flight                line rate       2 per direction
-request tag                   8 bits          modulo 4, rotated
-lane failures                 any number      1, none from a cold spare
-repairs                       any number      1
-manual commits                any number      1, before any failure
-start tables                  any             lane 1 hot spare, or cold
-============================  ==============  ==========================
+request tag                   8 bits          modulo 4, absolute
+master bits                   either          equal (the reset value) at both ends
+lane failures                 any number      1 in the failure model, none from a cold spare
+repairs                       any number      1 in the failure model
+manual commits                any number      1 in the commit model
+start tables                  any             lane 1 hot spare, or cold in the commit model
+============================  ==============  ======================================
 
-Tags are rotated after every rule so that each end's current tag is zero, which is exact because tags are only compared for equality. A run has either a manual commit or a repair, never both, and the manual commit comes before the failure. A failure is allowed only while another lane is sound and stays active or hot at both ends, and in every pending request. Without these cuts the liveness check does not finish within five minutes.
+Tags are kept as absolute values modulo 4, because the collision rule compares the tags of the two ends. A new tag skips the value of the set in force, as in the RTL. The ALIGN row carries the tag of the set in force and nothing else, as in the RTL, and the set is named by that tag alone.
 
 Lane-set rules
 ~~~~~~~~~~~~~~
 
 A manual commit whose table makes a cold lane hot or active first sends a warm-up request, which is its table in force with those lanes made hot spares. After the accept, the commit waits until the lanes are up at its end and the far end's ALIGN rows name the set, and then sends the committed table. The warm-up bound is a rule that may fire at any moment while the commit waits. It refuses the commit, and an automatic request then returns the warm-up lanes to their roles before the commit. A warm-up request does not change the committed size at either end. A commit whose table needs no warm-up sends the table at once, and it is refused without a request when a lane that it makes active is not up at its end.
 
-A request starts with a new tag, and the request is repeated until an accept or refuse with its tag arrives. An answer with another tag is ignored. The receiver answers a repeated tag with its stored answer. For a new tag it first settles a collision with its own pending request: an automatic request beats a manual one, and between two of the same kind the master's request wins. A losing request is refused, and an end whose own request loses drops it as refused. A manual request is then accepted if every lane that it makes active is up at the receiver. An automatic request is accepted without this check.
+A request starts with a new tag, and the request is repeated until an accept or refuse with its tag arrives. An answer with another tag is ignored. The receiver answers a repeated tag with its stored answer. For a new tag it first settles a collision with its own pending request. An automatic request beats a manual one. Between two of the same kind the lower table wins (the roles as a number, lane 1 high), then the lower tag. Two automatic requests with the same table and the same tag are both accepted. A losing request is refused, and an end whose own request loses drops it as refused. A manual request is then accepted if every lane that it makes active is up at the receiver. An automatic request is accepted without this check.
 
 On accept the receiver commits the table, and the requester commits it when the accept arrives. A commit powers every active and hot lane at once. The transmitter takes the new map at its next ALIGN rows. The receiver takes a map from every ALIGN row it receives.
 
-While an active lane is down and nothing is pending, the end that sees it sends an automatic request. The failed lane becomes a hot spare, and the lowest hot spare that is up at that end becomes active. When a hot lane is up and the active set is below the committed size, an automatic request makes it active again. Only a manual commit sets the committed size.
+While an active lane is down and nothing is pending, the end that sees it sends an automatic request. The failed lane becomes a hot spare, and the lowest hot spare that is up at that end becomes active. When a hot lane is up and the active set is below the committed size, an automatic request makes it active again, unless a commit of this end is in progress or the table in force is a warm-up table. Only a manual commit sets the committed size.
 
 Properties
 ~~~~~~~~~~
@@ -147,38 +155,35 @@ property                                              form
 data sent only on lanes powered at both ends          invariant on the TX map and power
 receive map only on lanes the receiver has powered    invariant, and assertion at ALIGN receipt
 committed tables and sizes agree when nothing pends   invariant
-master bits differ in a collision                     assertion
 no state without a move                               deadlock check (stuttering)
 requests answered and lanes settled                   liveness
 ====================================================  ==========================================
 
 The data-safety invariant follows from the ALIGN map rule. Data rows after an ALIGN row are striped over the map in that row, and the receiver reads them with that map because rows keep their order. The rows can only be lost if a lane in the map is powered down at either end while the map is in force, so the invariant requires every lane of every TX map to be powered at both ends, and every lane of every RX map to be powered at the receiver.
 
-The liveness property says that from every reachable state a state can be reached in which faults have stopped, no request is pending, both ends have the same table, every TX map is the active set of its table and equals the far end's RX map, every active lane is up at both ends and each end's last ALIGN names the other's committed set. As for the retry model, it holds under a fair scheduler and says nothing about time.
+The liveness property says that from every reachable state a state can be reached in which faults have stopped, no request is pending, no commit is in progress and no undo is due, both ends have the same table, every TX map is the active set of its table and equals the far end's RX map, every active lane is up at both ends and each end's last ALIGN names the other's committed set. As for the retry model, it holds under a fair scheduler and says nothing about time.
 
-The cover points check that an automatic request meets a manual one, that the hot spare takes over after lane 0 fails in both directions, that a lane is powered down at one end while the other still has it powered, that one commit promotes a cold spare to active, and that a refused warm-up leaves the lane cold and powered down again.
-
-An invariant checks that a manual commit has no answer while it is in progress. Liveness now also requires that no commit is in progress and no undo is due.
+The cover points of the commit model check that one commit promotes a cold spare to active, that a refused warm-up leaves the lane cold and powered down again, and that a lane is powered down at one end while the other still has it powered. The cover points of the failure model check that two automatic requests meet, that two automatic requests are both accepted and the lanes settle, that a repaired lane comes back as a hot spare, and that the hot spare takes over after lane 0 fails in both directions.
 
 Active lanes only
 ~~~~~~~~~~~~~~~~~
 
-The constant ``LSET_ON_HOT`` chooses the lanes for LSET rows. With it false, requests and answers are sent and decoded on active lanes only. ``model/run.sh`` generates this variant into ``build/model/`` and passes only if it fails its liveness property. It fails in the review case. Lane 0 is active and lane 1 is a hot spare. Lane 0 fails in both directions and both ends drop it. Each end sends an automatic request that makes lane 1 active, but the request goes on lane 0 only and is lost, and so are all its repeats. The link stays down with a healthy spare. The run also finds a second way to hang. After a repair, one end accepts the far end's request and sends its accept on lane 1, which it now has active, while the requester still has lane 1 as a hot spare and does not decode it. No lane is active at both ends, so no LSET row can cross.
+The constant ``LSET_ON_HOT`` chooses the lanes for LSET rows. With it false, requests and answers are sent and decoded on active lanes only. ``model/run.sh`` generates this variant of the failure model and passes only if it fails its liveness property. It fails in the review case. Lane 0 is active and lane 1 is a hot spare. Lane 0 fails in both directions and both ends drop it. Each end sends an automatic request that makes lane 1 active, but the request goes on lane 0 only and is lost, and so are all its repeats. The link stays down with a healthy spare.
 
 With ``LSET_ON_HOT`` true (the specification's rule) the model passes.
 
 Lane-set decisions
 ~~~~~~~~~~~~~~~~~~
 
-The model fixes these rules. The specification must state them and the RTL must follow them.
+The models fix these rules. The specification must state them and the RTL must follow them.
 
-* ALIGN rows name the lane set in force by the end that requested it and the tag of that request. The specification has a 4-bit tag field in ALIGN and an 8-bit tag in LSET, so one bit must say which end requested the set. The tag in ALIGN must then identify a request well enough that an old ALIGN row is never taken for a new one.
+* ALIGN rows name the lane set in force by the low four bits of the tag of its request. A new request takes a tag whose low four bits differ from those of the set in force. Because an end sends no request until the far end's ALIGN rows name its committed set, every older ALIGN row from the far end has arrived by then, and only the set in force can be confused with a new one.
 * An end sends no request of its own, manual or automatic, until the far end's ALIGN rows name the set that the end has committed. An automatic request waits for this too.
 * A lane that leaves the set is powered down when it is cold in the committed table, is in neither map, and the far end's ALIGN rows name the committed set. The map alone does not show that the far end has switched (see Findings).
-* The end whose request loses a collision drops it as refused. The winning request still needs the lane check, so both may end refused.
+* Two requests that meet are settled without the master bit when the master bits are equal: the lower table wins, then the lower tag, and two automatic requests that tie in both are both accepted, so both ends commit one table under one tag. The end whose request loses drops it as refused. The winning request still needs the lane check, so two manual requests may both end refused.
 * The receiver checks only the lanes that a manual request makes active. A commit that powers a cold lane therefore warms it up as a hot spare with a request of its own, and sends its table only once the lane is up at the committing end. The far end may still refuse the table, and the warm-up lanes then go back by an automatic request, which the far end must accept.
 * A failed warm-up is undone by an automatic request, not a manual one, so that the undo can't be refused and leave a lane powered that no commit asked for.
-* A lane is not rejoined while a commit is in progress or its undo is due, so that failure handling does not take a warm-up lane into the set before the committed table.
+* A lane is not rejoined while a commit is in progress or its undo is due, and at the far end not while the table in force is a warm-up table, so that failure handling does not take a warm-up lane into the set before the committed table.
 * An automatic request makes the failed lane a hot spare and picks the lowest hot spare that is up at the requesting end.
 * The committed size is set by manual commits only.
 * The three LSET words of a request are one unit. If one is damaged the request is lost and its repeat covers it.
@@ -187,26 +192,33 @@ The model fixes these rules. The specification must state them and the RTL must 
 Lane-set findings
 ~~~~~~~~~~~~~~~~~
 
-Each case was found by an earlier version of the model that lacked the rule named. Each is a directed test for the RTL. The final model was not run again with each rule removed.
+Each case was found by an earlier version of the model that lacked the rule named, except the last two, which were found in simulation. Each is a directed test for the RTL. The final models were not run again with each rule removed.
 
 Request accepted, then overtaken
-  Lane 0 is active and lane 1 is a hot spare. The slave commits a manual change that makes lane 1 active, and the master accepts it. Lane 0 then fails from slave to master, so the master drops lane 0 and sends an automatic request before its accept reaches the slave (or the accept is lost). The slave sees an automatic request while its manual one is pending, treats this as a collision it has lost, drops its request and accepts. The master has committed size 2 and the slave size 1, and with other orders the tables differ as well. An end must not send a request of its own until the far end's ALIGN rows name the set that it has committed.
+  Lane 0 is active and lane 1 is a hot spare. One end commits a manual change that makes lane 1 active, and the other accepts it. Lane 0 then fails towards the accepting end, which drops lane 0 and sends an automatic request before its accept reaches the committing end (or the accept is lost). The committing end sees an automatic request while its manual one is pending, treats this as a collision it has lost, drops its request and accepts. The two ends now have different committed sizes, and with other orders the tables differ as well. An end must not send a request of its own until the far end's ALIGN rows name the set that it has committed.
 
 Power-down on an old map
-  Lane 0 fails from master to slave, and the slave's automatic request moves the active lane to lane 1, which both ends accept. The master has not sent ALIGN rows since, so its TX map is still lane 0. The slave then commits a manual change that retires lane 1, which the master accepts because lane 0 is still up at its end. The master's last ALIGN from the slave still shows lane 0 only, so lane 1 looks unused, and the master powers lane 1 down. The slave's ALIGN rows, already sent, move its data to lane 1. Data now goes out on a lane the far end has powered down. The power-down must wait for ALIGN rows that name the committed set.
+  Lane 0 fails from one end to the other, and the automatic request moves the active lane to lane 1, which both ends accept. One end has not sent ALIGN rows since, so its TX map is still lane 0. The other end then commits a manual change that retires lane 1, which is accepted because lane 0 is still up at the receiving end. That end's last ALIGN from the committing end still shows lane 0 only, so lane 1 looks unused, and it powers lane 1 down. The committing end's ALIGN rows, already sent, move its data to lane 1. Data now goes out on a lane the far end has powered down. The power-down must wait for ALIGN rows that name the committed set.
 
 Last active lane lost with a cold spare
-  The master retires the hot spare (lane 1 becomes cold) and the slave accepts and powers it down. Lane 0 then fails. The automatic request drops lane 0, no lane carries LSET rows, and the link stays down although lane 1 is healthy. The specification does not say how the link comes back in this case, because failure handling never uses a cold spare. The model now allows a failure only while another lane stays active or hot, so this case is outside it. It is an open question for the specification.
+  One end retires the hot spare (lane 1 becomes cold) and the other accepts and powers it down. Lane 0 then fails. The automatic request drops lane 0, no lane carries LSET rows, and the link stays down although lane 1 is healthy. The specification does not say how the link comes back in this case, because failure handling never uses a cold spare. The failure model allows a failure only while another lane stays active or hot, and the commit model has no failure, so this case is outside both. It is an open question for the specification.
 
-What the lane-set model leaves out
+Two automatic requests with equal master bits
+  Both ends leave reset with master bit 0. Lane 0 fails in both directions, and both ends send an automatic request at about the same time. With the earlier rule (the master's request wins, so with equal bits neither does) each end refuses the other's request and drops its own, the lane stays down, and both send new requests that meet again, without end. This was seen in simulation. The models can't show it, because their liveness property asks only that some order of events settles, and an order in which one request arrives before the other is sent always exists. A copy of the failure model with the earlier rule passes. The unit test cases ``case_equal_masters_same`` and ``case_equal_masters_differ`` of the lane-set testbench check the rule in force with both master bits at 0, where both ends send their requests within one cycle of each other.
+
+Far end rejoins a warming lane
+  Every lane is active and one lane is outbound only. A commit makes it bidirectional again, so the warm-up table makes it a hot spare. At the far end the active set is now below the committed size, and once the lane is up it sends an automatic request that makes it active. That request beats the final table of the commit, which is refused, and the warm-up is undone. The far end must not rejoin a lane while the table in force is a warm-up table. The models can't reach this case, because with two lanes no warm-up table leaves the set below its size. The unit test case ``case_widen_full`` of the lane-set testbench covers it.
+
+What the lane-set models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* More than two lanes, the off role and one-way lanes. The directions word is not modelled, and neither is the warm-up of a one-way lane whose quiet direction is needed again.
+* A lane failure during a commit, and an automatic request that meets a manual one. The commit model has no failure. A copy of the commit model with one failure allowed after the commit, from a hot spare only, did not finish within five minutes. The unit test cases ``case_collide_auto`` and ``case_fail_during_change`` and the random cases of the lane-set testbench cover them in simulation.
+* More than two lanes, the off role and one-way lanes. The directions word is not modelled, and neither is the warm-up of a one-way lane whose quiet direction is needed again, or the comparison of the directions words in a collision.
+* Different master bits at the two ends. Both are at their reset value, so collisions are settled by tables and tags only.
 * A commit that overtakes another one, which the specification allows only after a user-domain reset. There is one manual commit per run.
-* A lane failure during a warm-up. A run that starts with a cold spare has no lane failure, because the run would not finish within five minutes. The random case of the lane-set unit test fails lanes during commits that warm up cold spares instead.
 * The two ALIGN pairs that the RTL waits for after the warm-up lanes are up, and the 2,343-cycle warm-up bound. The bound is a rule that may fire at any time.
-* A manual commit together with a repair, a manual commit after a failure, and more than one failure. The rejoin rule is in the model but is never reached, because reaching it needs a dropped lane (a failure with no hot spare up) followed by a repair.
-* A check that a repeated tag names the same request. It doubled the run time and was taken out. Tag aliasing needs many requests that are dropped without reaching the far end, and it is not covered.
+* More than one failure, and the rejoin of a lane to a set below its committed size. The rejoin rule is in the model but is not reached, because the start tables are at their committed size and one failure with a hot spare leaves the set at that size.
+* A check that a repeated tag names the same request. Tag aliasing needs many requests that are dropped without reaching the far end, and it is not covered.
 * Losing every lane, link resets and the cold-spare case above.
 * Data, replays and the switch row itself. The replay from A after an automatic switch is not modelled.
 * Timing, as in the retry model. The takeover and reconfiguration time targets are measured in simulation.
@@ -214,14 +226,13 @@ What the lane-set model leaves out
 Results
 -------
 
-==================================  =========  ==============  ==============================
-model                               states     run time        result
-==================================  =========  ==============  ==============================
-``retry.m``                         1,896,368  about 2 min     no error, covers hit
-``lane_set.m``                      2.0 M      not finished    see below
-``lane_set.m``, active lanes only   1,271,004  about 1.5 min   liveness violated, as expected
-==================================  =========  ==============  ==============================
+==================================  =========  ==========  ==============================
+model                               states     run time    result
+==================================  =========  ==========  ==============================
+``retry.m``                         1,896,368  199 s       no error, covers hit
+``lane_set.m``, commit model        39,504     2 s         no error, covers hit
+``lane_set.m``, failure model       69,132     4 s         no error, covers hit
+``lane_set.m``, active lanes only   5,044      under 1 s   liveness violated, as expected
+==================================  =========  ==========  ==============================
 
-The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host. The lane-set run time depends on the load of the host.
-
-The lane-set model with commits and warm-up has not been run to completion. On a host with a load average of about 40, its search reached about 2.0 million states, about 1.5 % more than the model without warm-up (1,973,096), but the liveness phase did not finish within 15 minutes. The model without warm-up did not finish within 15 minutes on the same host either, so whether either fits the five-minute limit on an idle host is not known. The part of the model that starts with a cold spare was run alone (29,956 states, a few seconds): it found no error, and its two new covers were hit. The variant with LSET rows on active lanes only was not run again after the warm-up was added.
+The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit.

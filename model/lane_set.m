@@ -2,16 +2,19 @@
 
 const
   LANES: 2;
-  TAG_MOD: 4;           -- request tags, rotated to the requester's current tag
+  TAG_MOD: 4;           -- request tags, absolute
   DEPTH: 2;             -- rows in flight per direction
   MAX_FAULTS: 1;        -- lane failures, one direction or both
-  MAX_REPAIRS: 1;       -- failed lanes that come back
+  MAX_REPAIRS: 1;       -- failed lanes that come back, without commits
   MAX_MANUAL: 1;        -- manual commits, both ends together
 
-  -- A run has a manual commit or a lane repair, not both, and a manual
-  -- commit comes before any failure. A run from a cold spare has no lane
-  -- failure. Without these cuts the liveness check runs far past five
-  -- minutes.
+  -- Two models in one file. With COMMITS true a run has one manual commit,
+  -- from a hot or a cold spare, and no lane failure. With COMMITS false a
+  -- run starts with a hot spare and has one failure and one repair, and no
+  -- commit. model/run.sh checks both. A model with both did not finish
+  -- its liveness check within five minutes.
+  COMMITS: true;
+  KEYS: 9;              -- 3 to the power LANES
 
   -- LSET rows go on every active and hot lane. Set it false for the variant
   -- in which they go on active lanes only, which fails its liveness check.
@@ -41,9 +44,7 @@ type
     table: Table;
     auto: boolean;
     warm: boolean;
-    master: boolean;
     map: LaneMap;
-    origin: Peer;
   end;
 
   Side: record
@@ -55,10 +56,10 @@ type
     powered: LaneMap;
     up: LaneMap;
 
-    -- lane set in force, named by the end that requested it and its tag,
-    -- and whether the far end's ALIGN rows name the same set
-    set_origin: Peer;
+    -- lane set in force, named by the tag of its request, whether it is a
+    -- warm-up table, and whether the far end's ALIGN rows name the same set
     set_tag: Tag;
+    set_warm: boolean;
     synced: boolean;
 
     -- own request, tag is the current or last one sent
@@ -96,17 +97,13 @@ var
   manual: 0..MAX_MANUAL;
   calm: boolean;
   cold_start: boolean;
+  joints: boolean;      -- two automatic requests were both accepted
 
 -- Helpers
 
 function far(e: Peer): Peer;
 begin
   return 1 - e;
-end;
-
-function is_master(e: Peer): boolean;
-begin
-  return e = 0;
 end;
 
 function active_count(t: Table): Size;
@@ -120,6 +117,24 @@ begin
     endif;
   endfor;
   return n;
+end;
+
+-- The roles word as a number, highest lane first, as the RTL compares it
+function table_key(t: Table): 0..KEYS-1;
+var
+  key: 0..KEYS-1;
+begin
+  key := 0;
+  for l: Lane do
+    key := key * 3;
+    switch t[LANES - 1 - l]
+      case Hot:
+        key := key + 1;
+      case Cold:
+        key := key + 2;
+    endswitch;
+  endfor;
+  return key;
 end;
 
 function same_table(a: Table; b: Table): boolean;
@@ -165,43 +180,6 @@ begin
   return false;
 end;
 
--- Tag rotation
-
--- Tags are only compared for equality within one requester's sequence, so
--- rotating that sequence to put the requester's tag at zero is exact.
-procedure normalize();
-var
-  base: Tag;
-  f: Peer;
-begin
-  for e: Peer do
-    f := far(e);
-    base := side[e].tag;
-    side[e].tag := 0;
-    if side[f].seen then
-      side[f].far_tag := (side[f].far_tag - base + TAG_MOD) % TAG_MOD;
-    endif;
-    for x: Peer do
-      if side[x].set_origin = e then
-        side[x].set_tag := (side[x].set_tag - base + TAG_MOD) % TAG_MOD;
-      endif;
-    endfor;
-    for i: Index do
-      if i < count[e] & chan[e][i].kind = Request then
-        chan[e][i].tag := (chan[e][i].tag - base + TAG_MOD) % TAG_MOD;
-      endif;
-      if i < count[f] & (chan[f][i].kind = Accept | chan[f][i].kind = Refuse) then
-        chan[f][i].tag := (chan[f][i].tag - base + TAG_MOD) % TAG_MOD;
-      endif;
-      for x: Peer do
-        if i < count[x] & chan[x][i].kind = Align & chan[x][i].origin = e then
-          chan[x][i].tag := (chan[x][i].tag - base + TAG_MOD) % TAG_MOD;
-        endif;
-      endfor;
-    endfor;
-  endfor;
-end;
-
 -- Channel
 
 procedure push(e: Peer; row: Row);
@@ -233,7 +211,6 @@ begin
   row.table := side[e].request;
   row.auto := side[e].auto;
   row.warm := side[e].warm;
-  row.master := is_master(e);
   push(e, row);
 end;
 
@@ -260,7 +237,7 @@ begin
     return false;
   endif;
   last := chan[e][count[e] - 1];
-  if last.kind != Align | last.origin != side[e].set_origin | last.tag != side[e].set_tag then
+  if last.kind != Align | last.tag != side[e].set_tag then
     return false;
   endif;
   for l: Lane do
@@ -278,18 +255,17 @@ begin
   undefine row;
   row.kind := Align;
   row.map := side[e].tx_map;
-  row.origin := side[e].set_origin;
   row.tag := side[e].set_tag;
   push(e, row);
 end;
 
 -- Table changes
 
-procedure commit(e: Peer; t: Table; auto: boolean; warm: boolean; origin: Peer; tag: Tag);
+procedure commit(e: Peer; t: Table; auto: boolean; warm: boolean; tag: Tag);
 begin
   side[e].table := t;
-  side[e].set_origin := origin;
   side[e].set_tag := tag;
+  side[e].set_warm := warm;
   side[e].synced := false;
   if !auto & !warm then
     side[e].size := active_count(t);
@@ -334,8 +310,12 @@ end;
 
 procedure start_request(e: Peer; t: Table; auto: boolean; warm: boolean);
 begin
+  -- A new tag differs from the tag of the set in force
   side[e].pending := true;
   side[e].tag := (side[e].tag + 1) % TAG_MOD;
+  if side[e].tag = side[e].set_tag then
+    side[e].tag := (side[e].tag + 1) % TAG_MOD;
+  endif;
   side[e].request := t;
   side[e].auto := auto;
   side[e].warm := warm;
@@ -366,8 +346,8 @@ begin
       side[e].up[l] := true;
       broken[e][l] := false;
     endfor;
-    side[e].set_origin := 0;
     side[e].set_tag := 0;
+    side[e].set_warm := false;
     side[e].synced := true;
     side[e].pending := false;
     side[e].job := JobNone;
@@ -381,6 +361,7 @@ begin
   repairs := 0;
   manual := 0;
   calm := false;
+  joints := false;
 end;
 
 startstate "lane 0 active, lane 1 hot spare"
@@ -389,14 +370,20 @@ begin
   cold_start := false;
 end;
 
+-- Without commits this is the hot start again
 startstate "lane 0 active, lane 1 cold spare"
 begin
-  power_on(Cold);
-  cold_start := true;
-  for e: Peer do
-    side[e].powered[1] := false;
-    side[e].up[1] := false;
-  endfor;
+  if COMMITS then
+    power_on(Cold);
+    cold_start := true;
+    for e: Peer do
+      side[e].powered[1] := false;
+      side[e].up[1] := false;
+    endfor;
+  else
+    power_on(Hot);
+    cold_start := false;
+  endif;
 end;
 
 -- Requests
@@ -405,7 +392,7 @@ ruleset e: Peer; first: Role; second: Role do
   -- Lanes that are cold in force and powered in the table warm up first as
   -- hot spares. A lane outside them that the table makes active must be up.
   rule "manual commit"
-    manual < MAX_MANUAL & faults = 0 & repairs = 0
+    COMMITS & manual < MAX_MANUAL & faults = 0 & repairs = 0
     & !side[e].pending & side[e].synced & side[e].job = JobNone & !side[e].restore_due
     & (first = Active | second = Active) & first != Cold
     & (first != side[e].table[0] | second != side[e].table[1])
@@ -443,7 +430,6 @@ ruleset e: Peer; first: Role; second: Role do
         start_request(e, t, false, false);
       endif;
     endif;
-    normalize();
   end;
 endruleset;
 
@@ -454,7 +440,6 @@ ruleset e: Peer do
   ==>
   begin
     side[e].job := JobFinalDue;
-    normalize();
   end;
 
   -- The bound of the warm-up may pass at any moment
@@ -463,7 +448,6 @@ ruleset e: Peer do
   ==>
   begin
     end_job(e, true);
-    normalize();
   end;
 
   rule "send the committed table"
@@ -473,7 +457,6 @@ ruleset e: Peer do
   begin
     side[e].job := JobFinal;
     start_request(e, side[e].job_table, false, false);
-    normalize();
   end;
 
   -- Put the lanes of a failed warm-up back, by an automatic request
@@ -495,7 +478,6 @@ ruleset e: Peer do
     if active_count(t) > 0 & !same_table(t, side[e].table) then
       start_request(e, t, true, false);
     endif;
-    normalize();
   end;
 endruleset;
 
@@ -526,12 +508,11 @@ ruleset e: Peer do
       endif;
     endfor;
     start_request(e, t, true, false);
-    normalize();
   end;
 
   rule "automatic request to rejoin"
     !side[e].pending & side[e].synced & side[e].job = JobNone & !side[e].restore_due
-    & active_count(side[e].table) < side[e].size
+    & !side[e].set_warm & active_count(side[e].table) < side[e].size
     & exists l: Lane do side[e].table[l] = Hot & side[e].up[l] endexists
   ==>
   var
@@ -547,7 +528,6 @@ ruleset e: Peer do
       endif;
     endfor;
     start_request(e, t, true, false);
-    normalize();
   end;
 
   -- The first send and every repeat
@@ -556,7 +536,6 @@ ruleset e: Peer do
   ==>
   begin
     send_request(e);
-    normalize();
   end;
 
   rule "send answer"
@@ -565,7 +544,6 @@ ruleset e: Peer do
   begin
     send_answer(e);
     side[e].answer_due := false;
-    normalize();
   end;
 
   -- Periodic ALIGN rows, and the switch of the transmitter to the table
@@ -577,7 +555,6 @@ ruleset e: Peer do
       side[e].tx_map[l] := side[e].table[l] = Active;
     endfor;
     send_align(e);
-    normalize();
   end;
 endruleset;
 
@@ -587,6 +564,9 @@ procedure receive_request(f: Peer; row: Row);
 var
   e: Peer;
   far_wins: boolean;
+  joint: boolean;
+  mine: 0..KEYS-1;
+  theirs: 0..KEYS-1;
   accept: boolean;
 begin
   e := far(f);
@@ -597,10 +577,19 @@ begin
     return;
   endif;
 
-  -- Collision, automatic first, then master
+  -- Collision, automatic first, then the lower table and the lower tag.
+  -- Both master bits are at their reset value. Two automatic requests
+  -- with one table and one tag are both accepted.
   if side[f].pending then
-    assert row.master != is_master(f) "both ends are master";
-    far_wins := (row.auto & !side[f].auto) | (row.auto = side[f].auto & row.master);
+    mine := table_key(side[f].request);
+    theirs := table_key(row.table);
+    joint := row.auto & side[f].auto & theirs = mine & row.tag = side[f].tag;
+    far_wins := (row.auto & !side[f].auto)
+      | (row.auto = side[f].auto
+         & (theirs < mine | (theirs = mine & row.tag < side[f].tag) | joint));
+    if joint then
+      joints := true;
+    endif;
     if !far_wins then
       record_answer(f, row.tag, false);
       return;
@@ -619,7 +608,7 @@ begin
   endif;
   record_answer(f, row.tag, accept);
   if accept then
-    commit(f, row.table, row.auto, row.warm, e, row.tag);
+    commit(f, row.table, row.auto, row.warm, row.tag);
   endif;
 end;
 
@@ -627,7 +616,7 @@ procedure receive_answer(e: Peer; row: Row);
 begin
   if side[e].pending & row.tag = side[e].tag then
     if row.kind = Accept then
-      commit(e, side[e].request, side[e].auto, side[e].warm, e, side[e].tag);
+      commit(e, side[e].request, side[e].auto, side[e].warm, side[e].tag);
     endif;
     clear_request(e, row.kind = Accept);
   endif;
@@ -650,13 +639,12 @@ ruleset e: Peer do
           assert !row.map[l] | side[f].powered[l] "ALIGN map names a lane the receiver has powered down";
         endfor;
         side[f].rx_map := row.map;
-        side[f].synced := row.origin = side[f].set_origin & row.tag = side[f].set_tag;
+        side[f].synced := row.tag = side[f].set_tag;
       case Request:
         receive_request(f, row);
       case Accept, Refuse:
         receive_answer(f, row);
     endswitch;
-    normalize();
   end;
 endruleset;
 
@@ -671,7 +659,6 @@ ruleset e: Peer; l: Lane do
   begin
     side[e].powered[l] := false;
     side[e].up[l] := false;
-    normalize();
   end;
 
   -- Loss of lock, or the far end gone quiet
@@ -680,7 +667,6 @@ ruleset e: Peer; l: Lane do
   ==>
   begin
     side[e].up[l] := false;
-    normalize();
   end;
 endruleset;
 
@@ -692,7 +678,6 @@ ruleset l: Lane do
   begin
     side[0].up[l] := true;
     side[1].up[l] := true;
-    normalize();
   end;
 endruleset;
 
@@ -713,34 +698,31 @@ end;
 
 ruleset e: Peer; l: Lane do
   rule "lane fails in one direction"
-    !calm & !cold_start & faults < MAX_FAULTS & healthy(l) & spare_path(l)
+    !COMMITS & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
   ==>
   begin
     broken[e][l] := true;
     faults := faults + 1;
-    normalize();
   end;
 endruleset;
 
 ruleset l: Lane do
   rule "lane fails in both directions"
-    !calm & !cold_start & faults < MAX_FAULTS & healthy(l) & spare_path(l)
+    !COMMITS & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
   ==>
   begin
     broken[0][l] := true;
     broken[1][l] := true;
     faults := faults + 1;
-    normalize();
   end;
 
   rule "lane repaired"
-    !calm & repairs < MAX_REPAIRS & manual = 0 & !healthy(l)
+    !COMMITS & !calm & repairs < MAX_REPAIRS & !healthy(l)
   ==>
   begin
     broken[0][l] := false;
     broken[1][l] := false;
     repairs := repairs + 1;
-    normalize();
   end;
 endruleset;
 
@@ -750,7 +732,6 @@ ruleset e: Peer; i: Index do
   ==>
   begin
     drop_row(e, i);
-    normalize();
   end;
 endruleset;
 
@@ -809,6 +790,7 @@ end;
 liveness "requests answered and lanes settled once faults stop"
   calm & settled();
 
+-- Covers of commits
 -- Only a commit makes a cold lane warm, so these follow a cold start
 cover "cold spare promoted by one commit"
   settled() & cold_start & side[0].table[1] = Active & side[1].table[1] = Active;
@@ -817,14 +799,23 @@ cover "warm-up refused and the lane back to cold"
   settled() & cold_start & manual = 1 & side[0].table[1] = Cold & !side[0].powered[1]
   & !side[1].powered[1];
 
-cover "automatic beats manual"
-  side[0].pending & side[1].pending & side[0].auto != side[1].auto;
-
-cover "spare takes over after lane 0 fails"
-  broken[0][0] & broken[1][0] & settled()
-  & side[0].table[0] = Hot & side[0].table[1] = Active;
-
 cover "lane powered down after a switch"
   exists e: Peer do exists l: Lane do
     !side[e].powered[l] & side[far(e)].powered[l]
   endexists endexists;
+-- End of the covers of commits
+
+-- Covers of failures
+cover "two automatic requests meet"
+  side[0].pending & side[1].pending & side[0].auto & side[1].auto;
+
+cover "two automatic requests both accepted"
+  joints & settled();
+
+cover "failed lane back as a hot spare after a repair"
+  repairs = 1 & settled() & side[0].table[0] = Hot & side[0].up[0] & side[1].up[0];
+
+cover "spare takes over after lane 0 fails"
+  broken[0][0] & broken[1][0] & settled()
+  & side[0].table[0] = Hot & side[0].table[1] = Active;
+-- End of the covers of failures

@@ -11,17 +11,20 @@ status=0
 mkdir -p "$build"
 command -v rumur >/dev/null || { echo "model: rumur not found"; exit 1; }
 
-for model in "$root"/model/*.m; do
-  name=$(basename "$model" .m)
+# Check one model, expected to pass or to violate one property
+check() {
+  name=$1
+  source=$2
+  expect=$3
   log="$build/$name.log"
 
   # Generate and compile the verifier
   echo "model: $name: generating"
-  if ! rumur --quiet --value-type int32_t --output "$build/$name.c" "$model" ||
+  if ! rumur --quiet --max-errors 10 --value-type int32_t --output "$build/$name.c" "$source" ||
      ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
     echo "model: $name: FAIL (build)"
     status=1
-    continue
+    return
   fi
 
   # Run it under the time limit
@@ -35,39 +38,53 @@ for model in "$root"/model/*.m; do
   if [ "$rc" -eq 124 ]; then
     echo "model: $name: FAIL (not finished in ${limit}s)"
     status=1
-  elif [ "$rc" -ne 0 ] || ! grep -q 'No error found' "$log"; then
-    echo "model: $name: FAIL (see $log)"
-    grep -m 3 -E 'failed|violated|deadlock|not hit' "$log"
-    status=1
+  elif [ -z "$expect" ]; then
+    if [ "$rc" -ne 0 ] || ! grep -q 'No error found' "$log"; then
+      echo "model: $name: FAIL (see $log)"
+      grep -m 3 -E 'failed|violated|deadlock|not hit' "$log"
+      status=1
+    else
+      echo "model: $name: pass, $states in ${took}s"
+    fi
+  elif grep -q "$expect" "$log"; then
+    echo "model: $name: pass, fails as expected ($expect) in ${took}s"
   else
-    echo "model: $name: pass, $states in ${took}s"
+    echo "model: $name: FAIL (expected \"$expect\", see $log)"
+    status=1
   fi
-done
+}
 
-# Check that LSET rows on active lanes only fail to settle
-name=lane_set_active_only
-variant="$build/$name.m"
-log="$build/$name.log"
-echo "model: $name: generating (expected to fail its liveness property)"
-sed 's/LSET_ON_HOT: true;/LSET_ON_HOT: false;/' "$root/model/lane_set.m" >"$variant"
-if ! grep -q 'LSET_ON_HOT: false;' "$variant" ||
-   ! rumur --quiet --max-errors 10 --value-type int32_t --output "$build/$name.c" "$variant" ||
-   ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
-  echo "model: $name: FAIL (build)"
-  status=1
-else
-  echo "model: $name: checking (limit ${limit}s)"
-  timeout "$limit" "$build/$name" >"$log" 2>&1
-  rc=$?
-  if [ "$rc" -eq 124 ]; then
-    echo "model: $name: FAIL (not finished in ${limit}s)"
-    status=1
-  elif grep -q 'liveness property "requests answered and lanes settled once faults stop" violated' "$log"; then
-    echo "model: $name: pass, liveness violated as expected"
-  else
-    echo "model: $name: FAIL (liveness not violated, see $log)"
-    status=1
-  fi
-fi
+# Make a variant of the lane-set model without the groups of covers named and
+# with constants set, each given as NAME=VALUE
+variant() {
+  name=$1
+  covers=$2
+  shift 2
+  file="$build/$name.m"
+  cp "$root/model/lane_set.m" "$file"
+  for group in $covers; do
+    sed -i "/^-- Covers of $group\$/,/^-- End of the covers of $group\$/d" "$file"
+  done
+  for setting in "$@"; do
+    constant=${setting%%=*}
+    value=${setting#*=}
+    sed -i "s/^  $constant: [a-z0-9]*;/  $constant: $value;/" "$file"
+    grep -q "^  $constant: $value;" "$file" || { echo "model: $name: cannot set $constant"; exit 1; }
+  done
+}
+
+check retry "$root/model/retry.m" ""
+
+variant lane_set_commits failures COMMITS=true
+check lane_set_commits "$build/lane_set_commits.m" ""
+
+variant lane_set_failures commits COMMITS=false
+check lane_set_failures "$build/lane_set_failures.m" ""
+
+# LSET rows on active lanes only must fail to settle. Its covers are left
+# out, because one that is not hit would end the run before the liveness check.
+variant lane_set_active_only "commits failures" COMMITS=false LSET_ON_HOT=false
+check lane_set_active_only "$build/lane_set_active_only.m" \
+  'liveness property "requests answered and lanes settled once faults stop" violated'
 
 exit $status

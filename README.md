@@ -38,8 +38,10 @@ The specification of everything seen at the ports and registers is
   every slot, and a row former at line rate.
 - Lane sets: roles (active, hot spare, cold spare, off) and directions agreed
   with the far end by the LSET handshake, with repeats, collisions settled by
-  the master bit, automatic requests on a lane failure, and one-commit
-  promotion of a cold spare or change of direction through a warm-up step.
+  the master bit or, with equal master bits, by table and tag, automatic
+  requests on a lane failure, a LANE_TABLE register with the table in force,
+  and one-commit promotion of a cold spare or change of direction through a
+  warm-up step.
 - Retry layer: frames of up to 256 bytes with CRC-16 computed in a word stage
   and a combine stage, control words with CRC-8, 6-bit sequence numbers, a
   16-frame retry buffer in one-port SRAM with SECDED, cumulative ACK, NACK with
@@ -172,8 +174,6 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 8.3% of the line rate; not yet traced, and the retry window at LANES=8 (review row 15) can't be judged until it is |
 | `top_qos_reconfig_l8_v8` fails (xfail) | a lane-role commit in the random reconfiguration is refused at LANES=8 |
-| two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
-| no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
 | `top_loss_edac_correct_*`, `top_loss_edac_fail_*`, `top_loss_rx_stall_*` and `top_loss_rx_sideband_*` fail (xfail) | the testbench looks for 39-bit word codes in the RX buffer, which now stores 40-bit codes with a copy of the packet toggle; they passed before that change, except the sideband case, whose fix is covered only by the `vc_rx` unit tests |
 | `top_loss_link_drops_a_l4` fails (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET |
 | `top_loss_bcast_user_reset_a_l1` and `top_loss_bcast_user_reset_b_l4` fail (xfail) | the broadcast port was seen ready and valid in the first cycle of a user-domain reset; not yet traced on the merged design |
@@ -185,6 +185,7 @@ The Murphi models (`make model`, outside CI) are described in
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
 | timing before placement misses the 25% slack aim on both clocks, and the link clock failed at LANES=8, VCS=8 | see Synthesis and timing; not re-run after the receiver and VC-buffer pipeline changes |
-| `make model` has not been run to completion on the lane-set model with warm-up | the full model explored about 2 million states without finishing its liveness check in 15 minutes on a loaded machine |
+| the lane-set models leave out a lane failure during a commit | a model with both did not finish its liveness check within five minutes, so `make model` checks a commit model and a failure model (see doc/model.rst); the unit tests cover the combination |
+| the retry model takes 199 s of its five minutes on a host with a load average of about 30 | it takes about two minutes on a lightly loaded host |
 | coverage, formal proofs and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
 | CI time is above the ten-minute aim | each of the nine top-level builds takes several minutes, mostly in Verilator itself at LANES 5 to 8 and in the test program, which compiles as one large coroutine and is therefore compiled without optimization |
