@@ -774,6 +774,8 @@ set is powered down, a direction that is no longer used goes quiet, and a
 quiet direction of a lane that was active wakes, only after this end has sent
 its own switching ALIGN rows and the far end's ALIGN rows name the new set,
 which shows that the far end has switched too. The map alone does not show it.
+From the accept until the switching ALIGN rows are sent, a new frame takes the
+smaller of the frame limits of the map in use and the new map.
 
 ALIGN words name the lane set in force by the low four bits of the tag of
 the request that set it up. A new request takes the next tag whose low four

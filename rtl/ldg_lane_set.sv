@@ -364,6 +364,8 @@ module ldg_lane_set
   logic far_switched;
   logic own_switch_done;
   count_t tx_count;
+  count_t tx_count_now;
+  count_t tx_count_next;
 
   // Decode received LSET words
   assign rx_header = i_lset_words[0];
@@ -941,7 +943,12 @@ module ldg_lane_set
   end
 
   // Count transmitting lanes
-  assign tx_count = count_of(i_tx_map);
+  // A new frame takes the smaller limit of the map in use and the committed
+  // map, because frames taken before the switching ALIGN rows can still be
+  // queued behind them.
+  assign tx_count_now = count_of(i_tx_map);
+  assign tx_count_next = count_of(role_is(role_r, ROLE_ACTIVE) & sending(dir_r));
+  assign tx_count = (tx_count_next < tx_count_now) ? tx_count_next : tx_count_now;
 
   // Link up and frame limit
   always_ff @(posedge i_clk) begin

@@ -349,8 +349,31 @@ module ldg_lane_set_tb
     end
   end
 
+  // Frame limit in rows for the smaller of the map in use and the committed map
+  function automatic int expected_limit(map_t in_use, map_t committed);
+    int count = $countones(in_use) < $countones(committed) ? $countones(in_use) :
+        $countones(committed);
+    int words = 32 * count < frame_words(LANES) ? 32 * count : frame_words(LANES);
+    return words / LANES;
+  endfunction
+
+  int limit_due[ENDS];
+  bit limit_known[ENDS];
+
   // Invariants every cycle
   always @(negedge clk) begin
+    if (!rst_n) begin
+      limit_known = '{0, 0};
+    end else begin
+      for (int e = 0; e < ENDS; e++) begin
+        if (limit_known[e] && int'(frame_limit_rows[e]) != limit_due[e]) begin
+          fail($sformatf("end %0d frame limit %0d rows, expected %0d", e, frame_limit_rows[e],
+                         limit_due[e]));
+        end
+        limit_due[e] = expected_limit(tx_map[e], tx_map_next[e]);
+        limit_known[e] = 1;
+      end
+    end
     if (rst_n) begin
       for (int e = 0; e < ENDS; e++) begin
         automatic int far = 1 - e;
