@@ -169,8 +169,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
 | `top_mlane_stripe_l3`, `top_mlane_stripe_l4`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
 | `top_mlane_recovery_l4` fails (xfail) | with lanes at 0 and 16 words of skew a frame is not delivered within 5,000 cycles after a damaged word |
-| `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
-| `top_mlane_one_way_l4` fails (xfail) | a commit that makes a lane one-way is refused |
+| `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32. The frame is taken with the two-lane limit before the accept, and it leaves after the switching ALIGN rows. New frames now take the smaller limit from the accept on, which does not cover it. The switch would have to wait for frames queued with a larger limit, or the specification allow them |
 | `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 8.3% of the line rate; not yet traced, and the retry window at LANES=8 (review row 15) can't be judged until it is |
 | `top_qos_reconfig_l8_v8` fails (xfail) | a lane-role commit in the random reconfiguration is refused at LANES=8 |
