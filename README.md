@@ -172,7 +172,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32. The frame is taken with the two-lane limit before the accept, and it leaves after the switching ALIGN rows. New frames now take the smaller limit from the accept on, which does not cover it. The switch would have to wait for frames queued with a larger limit, or the specification allow them |
 | `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 8.3% of the line rate; not yet traced, and the retry window at LANES=8 (review row 15) can't be judged until it is |
-| `top_qos_reconfig_l8_v8` fails (xfail) | a lane-role commit in the random reconfiguration is refused at LANES=8 |
+| `top_qos_reconfig_l8_v8` fails (xfail) | a lane-role commit in the random reconfiguration is refused at LANES=8. The far end refuses the request with no request of its own pending (seed 45, step 22), so a lane that the table makes active is not up and deskewed there, most likely lane 2, a hot spare until then; not yet traced to the deskew of hot lanes or the lane errors seen at LANES 3, 6 and 8 |
 | `top_loss_edac_correct_*`, `top_loss_edac_fail_*`, `top_loss_rx_stall_*` and `top_loss_rx_sideband_*` fail (xfail) | the testbench looks for 39-bit word codes in the RX buffer, which now stores 40-bit codes with a copy of the packet toggle; they passed before that change, except the sideband case, whose fix is covered only by the `vc_rx` unit tests |
 | `top_loss_link_drops_a_l4` fails (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET |
 | `top_loss_bcast_user_reset_a_l1` and `top_loss_bcast_user_reset_b_l4` fail (xfail) | the broadcast port was seen ready and valid in the first cycle of a user-domain reset; not yet traced on the merged design |
