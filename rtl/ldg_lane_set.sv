@@ -479,8 +479,8 @@ module ldg_lane_set
   assign fail_wanted = (down != '0) && usable(fail_role, fail_dir);
   assign restore_wanted = restore_due_r && usable(restore_role, restore_dir) &&
       ((restore_role != role_r) || (restore_dir != dir_r));
-  assign rejoin_wanted = !job_r && !set_warm_r && (down == '0) && (active_count < size_r) && (spares != '0) &&
-      usable(fail_role, fail_dir);
+  assign rejoin_wanted = !job_r && !set_warm_r && (down == '0) && (active_count < size_r) &&
+      (spares != '0) && usable(fail_role, fail_dir);
   assign auto_wanted = idle && (fail_wanted || restore_wanted || rejoin_wanted);
   assign auto_role = (fail_wanted || !restore_wanted) ? fail_role : restore_role;
   assign auto_dir = (fail_wanted || !restore_wanted) ? fail_dir : restore_dir;
