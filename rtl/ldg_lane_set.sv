@@ -25,6 +25,8 @@ module ldg_lane_set
     input logic i_align_sent,
     output logic [LANES-1:0][1:0] o_lane_role,
     output logic [LANES-1:0][1:0] o_lane_dir,
+    output logic [LANES-1:0][1:0] o_table_role,
+    output logic [LANES-1:0][1:0] o_table_dir,
     input logic [LANES-1:0] i_tx_map,
     output logic [LANES-1:0] o_tx_map_next,
     output logic o_switch_now,
@@ -184,6 +186,7 @@ module ldg_lane_set
   count_t size_r;
   tag_t set_tag_r;
   logic synced_r;
+  logic set_warm_r;
   field_t role_out_r;
   field_t dir_out_r;
   map_t rx_keep_r;
@@ -246,6 +249,7 @@ module ldg_lane_set
   count_t size_nxt;
   tag_t set_tag_nxt;
   logic synced_nxt;
+  logic set_warm_nxt;
   field_t role_out_nxt;
   field_t dir_out_nxt;
   map_t rx_keep_nxt;
@@ -303,6 +307,11 @@ module ldg_lane_set
   logic request_in;
   logic answer_in;
   logic far_wins;
+  logic [2*FIELD_BITS-1:0] rx_key;
+  logic [2*FIELD_BITS-1:0] own_key;
+  logic same_kind;
+  logic far_lower;
+  logic joint;
   logic far_ready;
 
   // Failure handling and restore
@@ -343,6 +352,7 @@ module ldg_lane_set
   tag_t switch_tag;
   logic switch_automatic;
   logic switch_resize;
+  logic switch_warm;
   field_t switch_live;
   field_t held_live;
   logic cfg_same;
@@ -354,6 +364,8 @@ module ldg_lane_set
   logic far_switched;
   logic own_switch_done;
   count_t tx_count;
+  count_t tx_count_now;
+  count_t tx_count_next;
 
   // Decode received LSET words
   assign rx_header = i_lset_words[0];
@@ -371,8 +383,20 @@ module ldg_lane_set
       ((rx_op == LSET_ACCEPT) || (rx_op == LSET_REFUSE));
 
   // Settle a collision, automatic first, then the master
+  // With equal master bits the lower table wins, then the lower tag, both
+  // compared as sent, so both ends pick the same winner. Two automatic
+  // requests that also tie on the tag and name the same table are both
+  // accepted, which commits one table and one tag at both ends.
+  assign rx_key = {rx_roles, live_dirs(rx_roles, i_lset_words[2][8+:FIELD_BITS])};
+  assign own_key = {request_role_r, live_dirs(request_role_r, request_dir_r)};
+  assign same_kind = rx_automatic == request_automatic_r;
+  assign far_lower = (rx_key < own_key) || ((rx_key == own_key) && (rx_tag < tag_r));
+  assign joint = rx_automatic && request_automatic_r && (rx_key == own_key) &&
+      (rx_tag == tag_r) && (rx_roles == request_role_r) &&
+      (rx_dirs == live_dirs(request_role_r, request_dir_r));
   assign far_wins = (rx_automatic && !request_automatic_r) ||
-      ((rx_automatic == request_automatic_r) && rx_master && !i_cfg_master);
+      (same_kind && (rx_master != i_cfg_master) && rx_master) ||
+      (same_kind && (rx_master == i_cfg_master) && (far_lower || joint));
 
   // Lanes this end must receive on are up and deskewed
   function automatic logic lanes_ready(field_t roles, field_t dirs, map_t ready);
@@ -448,13 +472,15 @@ module ldg_lane_set
 
   // Choose the automatic request, failures first
   // A lane is not rejoined while a commit warms up lanes, so that a warming
-  // lane is not taken into the set before the final table.
+  // lane is not taken into the set before the final table. The far end knows
+  // this only from the warm-up table in force, which leaves its active set
+  // below the committed size.
   assign idle = !pending_r && synced_r;
   assign fail_wanted = (down != '0) && usable(fail_role, fail_dir);
   assign restore_wanted = restore_due_r && usable(restore_role, restore_dir) &&
       ((restore_role != role_r) || (restore_dir != dir_r));
-  assign rejoin_wanted = !job_r && (down == '0) && (active_count < size_r) && (spares != '0) &&
-      usable(fail_role, fail_dir);
+  assign rejoin_wanted = !job_r && !set_warm_r && (down == '0) && (active_count < size_r) &&
+      (spares != '0) && usable(fail_role, fail_dir);
   assign auto_wanted = idle && (fail_wanted || restore_wanted || rejoin_wanted);
   assign auto_role = (fail_wanted || !restore_wanted) ? fail_role : restore_role;
   assign auto_dir = (fail_wanted || !restore_wanted) ? fail_dir : restore_dir;
@@ -511,6 +537,7 @@ module ldg_lane_set
     size_nxt = size_r;
     set_tag_nxt = set_tag_r;
     synced_nxt = synced_r;
+    set_warm_nxt = set_warm_r;
     role_out_nxt = role_out_r;
     dir_out_nxt = dir_out_r;
     rx_keep_nxt = rx_keep_r;
@@ -553,6 +580,7 @@ module ldg_lane_set
     switch_tag = set_tag_r;
     switch_automatic = 1'b0;
     switch_resize = 1'b0;
+    switch_warm = 1'b0;
 
     // Send answers first, then the request
     load_answer = !send_busy_r && answer_due_r;
@@ -601,6 +629,7 @@ module ldg_lane_set
         switch_tag = tag_r;
         switch_automatic = request_automatic_r;
         switch_resize = !request_automatic_r && !request_warm_r;
+        switch_warm = request_warm_r;
       end
     end
 
@@ -627,6 +656,7 @@ module ldg_lane_set
             switch_tag = rx_tag;
             switch_automatic = rx_automatic;
             switch_resize = !rx_automatic && !rx_warm;
+            switch_warm = rx_warm;
           end
         end
       end
@@ -767,6 +797,7 @@ module ldg_lane_set
       role_nxt = switch_role;
       dir_nxt = switch_live;
       set_tag_nxt = switch_tag;
+      set_warm_nxt = switch_warm;
       if (switch_resize) begin
         size_nxt = count_of(role_is(switch_role, ROLE_ACTIVE));
       end
@@ -838,6 +869,7 @@ module ldg_lane_set
       restore_due_r       <= 1'b0;
       size_r              <= count_t'(LANES);
       set_tag_r           <= '0;
+      set_warm_r          <= 1'b0;
       synced_r            <= 1'b1;
       rx_keep_r           <= '0;
       pending_r           <= 1'b0;
@@ -884,6 +916,7 @@ module ldg_lane_set
       restore_due_r       <= restore_due_nxt;
       size_r              <= size_nxt;
       set_tag_r           <= set_tag_nxt;
+      set_warm_r          <= set_warm_nxt;
       synced_r            <= synced_nxt;
       rx_keep_r           <= rx_keep_nxt;
       pending_r           <= pending_nxt;
@@ -910,7 +943,12 @@ module ldg_lane_set
   end
 
   // Count transmitting lanes
-  assign tx_count = count_of(i_tx_map);
+  // A new frame takes the smaller limit of the map in use and the committed
+  // map, because frames taken before the switching ALIGN rows can still be
+  // queued behind them.
+  assign tx_count_now = count_of(i_tx_map);
+  assign tx_count_next = count_of(role_is(role_r, ROLE_ACTIVE) & sending(dir_r));
+  assign tx_count = (tx_count_next < tx_count_now) ? tx_count_next : tx_count_now;
 
   // Link up and frame limit
   always_ff @(posedge i_clk) begin
@@ -929,6 +967,8 @@ module ldg_lane_set
 
   assign o_lane_role        = role_out_r;
   assign o_lane_dir         = live_dirs(role_out_r, dir_out_r);
+  assign o_table_role       = role_r;
+  assign o_table_dir        = dir_r;
   assign o_tx_map_next      = role_is(role_r, ROLE_ACTIVE) & sending(dir_r);
   assign o_hot_map          = role_is(role_out_r, ROLE_HOT) & i_lane_active;
   assign o_rx_set           = (powered(role_r) & receiving(dir_r)) | rx_keep_r;

@@ -35,6 +35,8 @@ module ldg_lane_set_tb
   field_t cfg_role[ENDS];
   field_t cfg_dir[ENDS];
   logic commit[ENDS];
+  logic master[ENDS];
+  bit equal_masters;
   logic commit_done[ENDS];
   logic commit_refused[ENDS];
   map_t lane_active[ENDS];
@@ -45,6 +47,8 @@ module ldg_lane_set_tb
   logic align_sent[ENDS];
   field_t lane_role[ENDS];
   field_t lane_dir[ENDS];
+  field_t table_role[ENDS];
+  field_t table_dir[ENDS];
   map_t tx_map[ENDS];
   map_t tx_map_next[ENDS];
   logic switch_now[ENDS];
@@ -69,7 +73,7 @@ module ldg_lane_set_tb
         .i_rst_n(rst_n),
         .i_cfg_role(cfg_role[e]),
         .i_cfg_dir(cfg_dir[e]),
-        .i_cfg_master(e == 0),
+        .i_cfg_master(master[e]),
         .i_commit(commit[e]),
         .o_commit_done(commit_done[e]),
         .o_commit_refused(commit_refused[e]),
@@ -81,6 +85,8 @@ module ldg_lane_set_tb
         .i_align_sent(align_sent[e]),
         .o_lane_role(lane_role[e]),
         .o_lane_dir(lane_dir[e]),
+        .o_table_role(table_role[e]),
+        .o_table_dir(table_dir[e]),
         .i_tx_map(tx_map[e]),
         .o_tx_map_next(tx_map_next[e]),
         .o_switch_now(switch_now[e]),
@@ -343,8 +349,31 @@ module ldg_lane_set_tb
     end
   end
 
+  // Frame limit in rows for the smaller of the map in use and the committed map
+  function automatic int expected_limit(map_t in_use, map_t committed);
+    int count = $countones(in_use) < $countones(committed) ? $countones(in_use) :
+        $countones(committed);
+    int words = 32 * count < frame_words(LANES) ? 32 * count : frame_words(LANES);
+    return words / LANES;
+  endfunction
+
+  int limit_due[ENDS];
+  bit limit_known[ENDS];
+
   // Invariants every cycle
   always @(negedge clk) begin
+    if (!rst_n) begin
+      limit_known = '{0, 0};
+    end else begin
+      for (int e = 0; e < ENDS; e++) begin
+        if (limit_known[e] && int'(frame_limit_rows[e]) != limit_due[e]) begin
+          fail($sformatf("end %0d frame limit %0d rows, expected %0d", e, frame_limit_rows[e],
+                         limit_due[e]));
+        end
+        limit_due[e] = expected_limit(tx_map[e], tx_map_next[e]);
+        limit_known[e] = 1;
+      end
+    end
     if (rst_n) begin
       for (int e = 0; e < ENDS; e++) begin
         automatic int far = 1 - e;
@@ -384,6 +413,7 @@ module ldg_lane_set_tb
       cfg_role[e] <= fill_roles(ROLE_ACTIVE);
       cfg_dir[e]  <= '0;
       commit[e]   <= 1'b0;
+      master[e]   <= (e == 0) && !equal_masters;
       broken[e] = '0;
       deskew_fault[e] = '0;
       lose_request_word[e] = -1;
@@ -457,6 +487,12 @@ module ldg_lane_set_tb
       fail($sformatf("%s: roles differ, %p and %p", step, lane_role[0], lane_role[1]));
     end
     for (int e = 0; e < ENDS; e++) begin
+      if (table_role[e] !== lane_role[e] || table_dir[e] !== lane_dir[e]) begin
+        fail($sformatf("%s: end %0d table in force %p %p, lanes driven as %p %p", step, e,
+                       table_role[e], table_dir[e], lane_role[e], lane_dir[e]));
+      end
+    end
+    for (int e = 0; e < ENDS; e++) begin
       if (tx_map_next[e] !== (rx_set[1-e] & role_map(lane_role[1-e], ROLE_ACTIVE))) begin
         fail($sformatf(
              "%s: end %0d sends on %b, far end receives active lanes %b",
@@ -528,7 +564,12 @@ module ldg_lane_set_tb
            ((deskewed[0] & deskewed[1] & lanes & rx_set[0] & rx_set[1]) !=
             (lanes & rx_set[0] & rx_set[1]))) begin
       @(posedge clk);
-      if (cycle - start > 5000) fail($sformatf("%s: lanes %b did not come up", step, lanes));
+      if (cycle - start > 5000) begin
+        fail($sformatf(
+             "%s: lanes %b did not come up, active %b %b, deskewed %b %b, receive sets %b %b, roles %p %p",
+             step, lanes, lane_active[0], lane_active[1], deskewed[0], deskewed[1], rx_set[0],
+             rx_set[1], lane_role[0], lane_role[1]));
+      end
     end
   endtask
 
@@ -671,6 +712,26 @@ module ldg_lane_set_tb
     expect_table("one-way, flip", roles, dirs0);
     expect_dirs("one-way, flip", roles, dirs0);
     expect_answers("one-way, flip", 0, 4, 0);
+  endtask
+
+  // Widening a one-way lane of a full set: the warm-up table leaves the far
+  // end below its committed size, and it must not rejoin the warming lane
+  task automatic case_widen_full();
+    field_t dirs0 = '0;
+    int auto_before;
+    reset_all();
+    dirs0[LANES-1] = DIR_OUT;
+    commit_at(0, fill_roles(ROLE_ACTIVE), dirs0);
+    settle("full set, narrow");
+    expect_dirs("full set, narrow", fill_roles(ROLE_ACTIVE), dirs0);
+    auto_before = auto_switch_count[0] + auto_switch_count[1];
+    commit_at(0, fill_roles(ROLE_ACTIVE), '0);
+    settle("full set, widen");
+    expect_table("full set, widen", fill_roles(ROLE_ACTIVE), '0);
+    expect_answers("full set, widen", 0, 2, 0);
+    if (auto_switch_count[0] + auto_switch_count[1] != auto_before) begin
+      fail("full set, widen: an automatic request rejoined the warm-up lane");
+    end
   endtask
 
   // A cold spare that never comes up: refused within the bound, back to cold
@@ -843,6 +904,59 @@ module ldg_lane_set_tb
     broken[manual_end][0] = 1'b0;
   endtask
 
+  // Both master bits at their reset value, and lane 0 fails in both
+  // directions, so both ends send the same automatic request with one tag
+  task automatic case_equal_masters_same();
+    field_t expected = spare_table();
+    equal_masters = 1;
+    reset_all();
+    setup_spare("equal masters setup");
+    expected[0] = ROLE_HOT;
+    expected[LANES-1] = ROLE_ACTIVE;
+    broken[0][0] = 1'b1;
+    broken[1][0] = 1'b1;
+    settle("equal masters, one table", 5000);
+    expect_table("equal masters, one table", expected, '0);
+    if (refuse_sent[0] != 0 || refuse_sent[1] != 0) fail("equal masters, one table: refused");
+    if (auto_switch_count[0] != 1 || auto_switch_count[1] != 1) begin
+      fail("equal masters, one table: auto switch count");
+    end
+    broken[0][0] = 1'b0;
+    broken[1][0] = 1'b0;
+    equal_masters = 0;
+  endtask
+
+  // Both master bits at their reset value, and each end loses a different
+  // lane, so the two automatic requests differ and the lower table wins
+  task automatic case_equal_masters_differ();
+    equal_masters = 1;
+    reset_all();
+    setup_spare("equal masters setup");
+    broken[0][0] = 1'b1;
+    broken[1][1] = 1'b1;
+    settle("equal masters, two tables", 8000);
+    if ((role_map(lane_role[0], ROLE_ACTIVE) & ~lane_active[0]) != '0 ||
+        (role_map(lane_role[1], ROLE_ACTIVE) & ~lane_active[1]) != '0) begin
+      fail("equal masters, two tables: a failed lane is still active");
+    end
+    if (refuse_sent[0] + refuse_sent[1] == 0) fail("equal masters, two tables: no collision");
+    if (refuse_sent[0] != 0 && refuse_sent[1] != 0) begin
+      fail("equal masters, two tables: both ends refused");
+    end
+
+    // The end that saw lane 0 sends the lower roles word, so it wins
+    if (refuse_sent[1] == 0) fail("equal masters, two tables: the lower table lost");
+    broken[0] = '0;
+    broken[1] = '0;
+    wait_lanes_up("equal masters repair", map_t'(3));
+    settle("equal masters, lanes back");
+    if ($countones(role_map(lane_role[0], ROLE_ACTIVE)) != LANES - 1) begin
+      fail($sformatf("equal masters, lanes back: roles %p, not at the committed size",
+                     lane_role[0]));
+    end
+    equal_masters = 0;
+  endtask
+
   task automatic case_spare_takeover();
     field_t expected = spare_table();
     reset_all();
@@ -980,6 +1094,8 @@ module ldg_lane_set_tb
     broken[1] = '0;
     lose_request_word = '{-1, -1};
     lose_answer_word = '{-1, -1};
+    // Powered lanes may still change while the last request settles
+    settle("random requests", 60000);
     wait_lanes_up("random calm", powered(lane_role[0]) & powered(lane_role[1]));
     settle("random calm", 60000);
     if ((role_map(lane_role[0], ROLE_ACTIVE) & ~lane_active[0]) != '0) begin
@@ -993,6 +1109,7 @@ module ldg_lane_set_tb
     void'($urandom(seed));
     $display("lane_set_tb: LANES=%0d seed=%0d", LANES, seed);
     lost_count = 0;
+    equal_masters = 0;
 
     case_unchanged();
     if (LANES == 1) begin
@@ -1005,6 +1122,7 @@ module ldg_lane_set_tb
       case_swap();
       case_cold_promote();
       case_one_way();
+      case_widen_full();
       case_warm_timeout();
       case_final_refused();
       case_overtake();
@@ -1017,7 +1135,12 @@ module ldg_lane_set_tb
       case_auto_forced();
       case_drop_rejoin();
       case_fail_during_change();
+      case_equal_masters_same();
+      case_equal_masters_differ();
       case_random(40);
+      equal_masters = 1;
+      case_random(20);
+      equal_masters = 0;
     end
     $display("TEST PASSED");
     $finish;

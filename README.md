@@ -38,8 +38,10 @@ The specification of everything seen at the ports and registers is
   every slot, and a row former at line rate.
 - Lane sets: roles (active, hot spare, cold spare, off) and directions agreed
   with the far end by the LSET handshake, with repeats, collisions settled by
-  the master bit, automatic requests on a lane failure, and one-commit
-  promotion of a cold spare or change of direction through a warm-up step.
+  the master bit or, with equal master bits, by table and tag, automatic
+  requests on a lane failure, a LANE_TABLE register with the table in force,
+  and one-commit promotion of a cold spare or change of direction through a
+  warm-up step.
 - Retry layer: frames of up to 256 bytes with CRC-16 computed in a word stage
   and a combine stage, control words with CRC-8, 6-bit sequence numbers, a
   16-frame retry buffer in one-port SRAM with SECDED, cumulative ACK, NACK with
@@ -175,10 +177,8 @@ The Murphi models (`make model`, outside CI) are described in
 | a reservation and priority change stalls a backlogged VC for about 200 cycles more than without it, against 156 (`top_qos_live_l4`, xfail) | not yet traced; lane-set changes in the same test stall a VC by 1 to 6 cycles |
 | `top_qos_babble_l1`, `top_qos_babble_l4` and `top_qos_babble_l8_v8` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
 | `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
-| `top_mlane_degrade_l4` fails (xfail) | after the switch to one active lane a new 64-word EOF frame is sent where the frame limit is 32; the specification does not say which limit a frame started while a switch is pending takes |
+| `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32. The frame is taken with the two-lane limit before the accept, and it leaves after the switching ALIGN rows. New frames now take the smaller limit from the accept on, which does not cover it. The switch would have to wait for frames queued with a larger limit, or the specification allow them |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of RX region last about 182 cycles against 132 at full rate. The Targets table sets 90% at 4 lanes only |
-| two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
-| no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
 | `top_loss_link_drops_a_l4` and `top_loss_link_drops_b_l1` fail (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET (`_a_l4`: 4 and 0 where 12 and 3 are due, `_b_l1`: 4 and 0 where 11 and 4 are due). In `_a_l4` the far end's DROP_TX_RESET is also 6 where 8 lost packets had unacknowledged frames |
 | `top_loss_link_reset_b_l4` fails (xfail) | after a link-domain reset of B, A's DROP_TX_RESET is 5, while 6 of A's packets are lost and due a count: 5 with frames on the line not acknowledged, and packet 24 of VC 2, which never reached the line and was not sent after the link came back |
 | a packet whose last row left the transmit buffer in the few cycles before a reset of the own link domain, with its end word not yet at the PHY port, is lost without a count | the transmit buffer counts by the rows it has handed to the framer and sees nothing later in the pipeline |
@@ -187,6 +187,7 @@ The Murphi models (`make model`, outside CI) are described in
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
 | timing before placement misses the 25% slack aim on both clocks, and the link clock failed at LANES=8, VCS=8 | see Synthesis and timing; not re-run after the receiver and VC-buffer pipeline changes |
-| `make model` has not been run to completion on the lane-set model with warm-up | the full model explored about 2 million states without finishing its liveness check in 15 minutes on a loaded machine |
+| the lane-set models leave out a lane failure during a commit | a model with both did not finish its liveness check within five minutes, so `make model` checks a commit model and a failure model (see doc/model.rst); the unit tests cover the combination |
+| the retry model takes 199 s of its five minutes on a host with a load average of about 30 | it takes about two minutes on a lightly loaded host |
 | coverage, formal proofs and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
 | CI time is above the ten-minute aim | the nine top-level builds dominate. Moving the shared test steps into classes cut the generated C++ of the LANES=4 build from 41 to 30 MB, of which 16 MB is the two device instances, and Verilator converts the LANES=8 build in 52 s. The full CI has not been timed since |
