@@ -918,6 +918,13 @@ are read and written through a crossing to the link domain and take a few wait
 states. If the link domain does not answer within 64 wait states (it is in reset)
 the access completes with ``pslverr`` set on the next cycle and reads zero.
 
+``o_apb_pready``, ``o_apb_prdata`` and ``o_apb_pslverr`` are driven from flops,
+so no path runs from an APB input to an APB output. A user-domain register is
+decoded and read in the setup phase, and the access completes in the first
+access cycle with the value that the register held in the setup cycle. A write
+takes effect at the end of that access cycle. A link register completes in the
+cycle after the link domain's answer reaches the user domain.
+
 .. list-table::
    :header-rows: 1
 

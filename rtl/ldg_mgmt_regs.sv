@@ -94,7 +94,6 @@ module ldg_mgmt_regs
   logic [2:0] vc_index;
   logic [3:0] vc_register;
   register_t read_data;
-  register_t read_data_r;
 
   // Commit
   commit_status_e commit_status_r;
@@ -120,9 +119,13 @@ module ldg_mgmt_regs
   logic [ACCESS_TAG_BITS-1:0] tag_r;
   logic [TIMER_BITS-1:0] timer_r;
   logic timed_out;
-  logic answer_valid_r;
-  register_t answer_data_r;
+  logic answer_match;
   logic link_done;
+
+  // APB outputs
+  logic pready_r;
+  register_t prdata_r;
+  logic pslverr_r;
 
   // EDAC counts
   edac_count_t edac_correct_r;
@@ -349,18 +352,11 @@ module ldg_mgmt_regs
     endcase
   end
 
-  // Sample read data in the setup phase
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_data_r <= '0;
-    end else if (setup) begin
-      read_data_r <= read_data;
-    end
-  end
-
   // Link register access
-  assign timed_out = (timer_r == TIMER_BITS'(LINK_TIMEOUT));
-  assign link_done = access && link_busy_r && (answer_valid_r || timed_out);
+  // The timeout is taken one cycle early, because the flopped pready adds one.
+  assign timed_out = (timer_r == TIMER_BITS'(LINK_TIMEOUT - 1));
+  assign answer_match = i_answer_valid && (i_answer.tag == tag_r);
+  assign link_done = access && link_busy_r && (answer_match || timed_out);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -368,8 +364,6 @@ module ldg_mgmt_regs
       access_valid_r <= 1'b0;
       tag_r          <= '0;
       timer_r        <= '0;
-      answer_valid_r <= 1'b0;
-      answer_data_r  <= '0;
     end else begin
       if (setup && link_address) begin
         link_busy_r    <= 1'b1;
@@ -379,20 +373,11 @@ module ldg_mgmt_regs
       end else if (link_done) begin
         link_busy_r    <= 1'b0;
         access_valid_r <= 1'b0;
-        answer_valid_r <= 1'b0;
       end else if (link_busy_r) begin
         if (i_access_ready) begin
           access_valid_r <= 1'b0;
         end
-        if (!timed_out) begin
-          timer_r <= timer_r + 1'b1;
-        end
-
-        // Take only the answer to the access in progress
-        if (i_answer_valid && i_answer.tag == tag_r) begin
-          answer_valid_r <= 1'b1;
-          answer_data_r  <= i_answer.data;
-        end
+        timer_r <= timer_r + 1'b1;
       end
     end
   end
@@ -410,10 +395,28 @@ module ldg_mgmt_regs
   assign o_access_valid = access_valid_r;
   assign o_access = access_r;
 
-  // Complete the APB access
-  assign o_apb_pready = access && (!link_address || link_done);
-  assign o_apb_prdata = link_address ? (answer_valid_r ? answer_data_r : '0) : read_data_r;
-  assign o_apb_pslverr = link_done && !answer_valid_r;
+  // Complete the APB access from flops
+  // A user register completes in the first access cycle from data sampled in
+  // the setup phase, and a link register in the cycle after its answer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r  <= 1'b0;
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+    end else begin
+      pready_r  <= (setup && !link_address) || link_done;
+      pslverr_r <= link_done && !answer_match;
+      if (setup && !link_address) begin
+        prdata_r <= read_data;
+      end else if (link_done) begin
+        prdata_r <= answer_match ? i_answer.data : '0;
+      end
+    end
+  end
+
+  assign o_apb_pready  = pready_r;
+  assign o_apb_prdata  = prdata_r;
+  assign o_apb_pslverr = pslverr_r;
 
   // Gather EDAC counts for the link-side statistics
   assign edac_accept = o_edac_valid && i_edac_ready;
