@@ -85,6 +85,12 @@ module ldg_sched
   logic    [       CHANNELS-1:0] covered;
   logic    [                7:0] reservation     [CHANNELS];
   logic    [               15:0] threshold       [CHANNELS];
+  logic    [       CHANNELS-1:0] drain;
+
+  // Shares in force, to see a commit change them
+  logic    [                7:0] reservation_r   [     VCS];
+  logic    [                2:0] priority_r      [     VCS];
+  logic                          shares_changed;
 
   logic    [               11:0] period_count_r;
   logic    [SLOT_INDEX_BITS-1:0] slot_index_r;
@@ -115,12 +121,39 @@ module ldg_sched
       clear_isolation[v] = i_cfg.clear_isolation[v];
       started[v] = i_pick_take && !pick_bcast_r && (pick_vc_r == vc_t'(v));
       ended[v] = i_sent_valid && !i_sent_bcast && (i_sent_vc == vc_t'(v));
+      drain[v] = shares_changed;
     end
     reservation[BCAST] = i_cfg.bcast_reservation;
+    drain[BCAST] = 1'b0;
     threshold[BCAST] = i_cfg.bcast_threshold;
     clear_isolation[BCAST] = i_cfg.clear_bcast_isolation;
     started[BCAST] = i_pick_take && pick_bcast_r;
     ended[BCAST] = i_sent_valid && i_sent_bcast;
+  end
+
+  // Compare the shares with those of the cycle before
+  always_comb begin
+    shares_changed = 1'b0;
+    for (int v = 0; v < VCS; v++) begin
+      if (i_cfg.vc[v].reservation != reservation_r[v] ||
+          i_cfg.vc[v].priority_level != priority_r[v]) begin
+        shares_changed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int v = 0; v < VCS; v++) begin
+        reservation_r[v] <= '0;
+        priority_r[v]    <= '0;
+      end
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        reservation_r[v] <= i_cfg.vc[v].reservation;
+        priority_r[v]    <= i_cfg.vc[v].priority_level;
+      end
+    end
   end
 
   // Buckets, open frames and isolation
@@ -129,22 +162,37 @@ module ldg_sched
 
     sum_t gain;
     sum_t spent;
+    sum_t dropped;
     sum_t sum;
     sum_t level;
+    sum_t ceiling;
+    sum_t floor;
     sum_t held_stay;
     sum_t balance_stay;
 
     assign gain  = sum_t'(reservation[c]) * sum_t'(LANES);
     assign spent = ended[c] ? sum_t'({i_sent_words, 8'h00}) : '0;
-    assign sum   = sum_t'(bucket_r[c]) + gain - spent;
+
+    // Charge frames lost to a link reset in full, so that the reset leaves
+    // the balance as it was and gives an isolated channel nothing
+    assign dropped = i_link_reset ? (sum_t'(open_stay[c]) + sum_t'(started[c])) * CHARGE : '0;
+    assign sum = sum_t'(bucket_r[c]) + gain - spent - dropped;
     assign level = -sum_t'({threshold[c], 8'h00});
+
+    // Tokens saved under the old shares are dropped, because they would let
+    // a VC that gained priority hold off the others for several frames.
+    assign ceiling = drain[c] ? sum_t'(0) : sum_t'(BUCKET_CAP);
+
+    // With detection off the debt is kept as short as the cap, so that a VC
+    // that used spare bandwidth is not held back for long once others need it.
+    assign floor = (threshold[c] == '0) ? -sum_t'(BUCKET_CAP) : sum_t'(BUCKET_FLOOR);
 
     // Clamp to the cap and the floor
     always_comb begin
-      if (sum > sum_t'(BUCKET_CAP)) begin
-        bucket_nxt[c] = bucket_t'(BUCKET_CAP);
-      end else if (sum < sum_t'(BUCKET_FLOOR)) begin
-        bucket_nxt[c] = bucket_t'(BUCKET_FLOOR);
+      if (sum > ceiling) begin
+        bucket_nxt[c] = bucket_t'(ceiling);
+      end else if (sum < floor) begin
+        bucket_nxt[c] = bucket_t'(floor);
       end else begin
         bucket_nxt[c] = bucket_t'(sum);
       end
@@ -155,7 +203,7 @@ module ldg_sched
     assign open_nxt[c] = i_link_reset ? '0 : open_stay[c] + open_t'(started[c]);
 
     // Balance for the next pick, both ways, so that the late take only selects
-    assign held_stay = sum_t'(open_stay[c]) * CHARGE;
+    assign held_stay = i_link_reset ? sum_t'(0) : sum_t'(open_stay[c]) * CHARGE;
     assign balance_stay = sum_t'(bucket_nxt[c]) - held_stay;
     assign covered_stay[c] = balance_stay >= CHARGE;
     assign covered_start[c] = balance_stay >= 2 * CHARGE;
@@ -183,9 +231,10 @@ module ldg_sched
   end
 
   // Select the balance view by this cycle's take
+  // A link reset drops the frames in flight and a take in the same cycle.
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      covered[c] = started[c] ? covered_start[c] : covered_stay[c];
+      covered[c] = (started[c] && !i_link_reset) ? covered_start[c] : covered_stay[c];
     end
   end
 

@@ -74,6 +74,8 @@ module tb_sched
   int model_slot;
   int model_period_count;
   int model_last;
+  int model_reservation[VCS];
+  int model_priority[VCS];
   bit expect_valid;
   bit expect_bcast;
   int expect_vc;
@@ -209,14 +211,30 @@ module tb_sched
     bit next_bcast;
     int next_vc;
     int slot = model_slot;
+    bit shares_changed = 1'b0;
+
+    // A change of any reservation or priority empties the VC buckets above zero
+    for (int v = 0; v < VCS; v++) begin
+      if (int'(cfg.vc[v].reservation) != model_reservation[v] ||
+          int'(cfg.vc[v].priority_level) != model_priority[v]) begin
+        shares_changed = 1'b1;
+      end
+      model_reservation[v] = int'(cfg.vc[v].reservation);
+      model_priority[v] = int'(cfg.vc[v].priority_level);
+    end
     for (int c = 0; c < CHANNELS; c++) begin
       longint value = model_bucket[c] + reservation_of(c) * LANES;
       bit charged = sent_valid && (c == BCAST ? sent_bcast : (!sent_bcast && int'(sent_vc) == c));
       bit started = pick_take && (c == BCAST ? pick_bcast : (!pick_bcast && int'(pick_vc) == c));
       bit was_isolated = model_isolated[c];
       if (charged) value -= 256 * longint'(sent_words);
+      if (link_reset) begin
+        value -= longint'(model_open[c] + int'(started) - int'(charged)) * charge_of(c);
+      end
+      if (shares_changed && c != BCAST && value > 0) value = 0;
       if (value > CAP) value = CAP;
       if (value < FLOOR) value = FLOOR;
+      if (threshold_of(c) == 0 && value < -CAP) value = -CAP;
       model_bucket[c] = value;
       model_open[c] += int'(started) - int'(charged);
       if (link_reset) model_open[c] = 0;
@@ -264,6 +282,7 @@ module tb_sched
     if (charged) value -= 256 * longint'(sent_words);
     if (value > CAP) value = CAP;
     if (value < FLOOR) value = FLOOR;
+    if (threshold_of(c) == 0 && value < -CAP) value = -CAP;
     return threshold_of(c) != 0 && !model_isolated[c] && value < -256 * threshold_of(c);
   endfunction
 
@@ -280,6 +299,10 @@ module tb_sched
     model_slot = 0;
     model_period_count = 0;
     model_last = VCS - 1;
+    for (int v = 0; v < VCS; v++) begin
+      model_reservation[v] = 0;
+      model_priority[v] = 0;
+    end
     expect_valid = 1'b0;
     expect_bcast = 1'b0;
     expect_vc = 0;
