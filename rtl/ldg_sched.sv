@@ -159,6 +159,7 @@ module ldg_sched
   // Buckets, open frames and isolation
   for (genvar c = 0; c < CHANNELS; c++) begin : g_bucket
     localparam sum_t CHARGE = sum_t'(256 * charge_words(c));
+    localparam sum_t CAP = sum_t'(512 * charge_words(c));
 
     sum_t gain;
     sum_t spent;
@@ -181,11 +182,11 @@ module ldg_sched
 
     // Tokens saved under the old shares are dropped, because they would let
     // a VC that gained priority hold off the others for several frames.
-    assign ceiling = drain[c] ? sum_t'(0) : sum_t'(BUCKET_CAP);
+    assign ceiling = drain[c] ? sum_t'(0) : CAP;
 
     // With detection off the debt is kept as short as the cap, so that a VC
     // that used spare bandwidth is not held back for long once others need it.
-    assign floor = (threshold[c] == '0) ? -sum_t'(BUCKET_CAP) : sum_t'(BUCKET_FLOOR);
+    assign floor = (threshold[c] == '0) ? -CAP : sum_t'(BUCKET_FLOOR);
 
     // Clamp to the cap and the floor
     always_comb begin

@@ -14,7 +14,6 @@ module tb_sched
   localparam int BCAST = VCS;
   localparam int FRAME_WORDS = frame_words(LANES);
   localparam int BCAST_ROWS = (BCAST_FRAME_WORDS + LANES - 1) / LANES;
-  localparam longint CAP = 512 * FRAME_WORDS;
   localparam longint FLOOR = -(longint'(1) << 24);
   localparam int CYCLE_LIMIT = RANDOM_CYCLES + 200000;
 
@@ -153,6 +152,10 @@ module tb_sched
     return 256 * longint'((c == BCAST) ? BCAST_FRAME_WORDS : FRAME_WORDS);
   endfunction
 
+  function automatic longint cap_of(int c);
+    return 2 * charge_of(c);
+  endfunction
+
   function automatic longint balance_of(int c);
     return model_bucket[c] - longint'(model_open[c]) * charge_of(c);
   endfunction
@@ -232,9 +235,9 @@ module tb_sched
         value -= longint'(model_open[c] + int'(started) - int'(charged)) * charge_of(c);
       end
       if (shares_changed && c != BCAST && value > 0) value = 0;
-      if (value > CAP) value = CAP;
+      if (value > cap_of(c)) value = cap_of(c);
       if (value < FLOOR) value = FLOOR;
-      if (threshold_of(c) == 0 && value < -CAP) value = -CAP;
+      if (threshold_of(c) == 0 && value < -cap_of(c)) value = -cap_of(c);
       model_bucket[c] = value;
       model_open[c] += int'(started) - int'(charged);
       if (link_reset) model_open[c] = 0;
@@ -280,9 +283,9 @@ module tb_sched
     longint value = model_bucket[c] + reservation_of(c) * LANES;
     bit charged = sent_valid && (c == BCAST ? sent_bcast : (!sent_bcast && int'(sent_vc) == c));
     if (charged) value -= 256 * longint'(sent_words);
-    if (value > CAP) value = CAP;
+    if (value > cap_of(c)) value = cap_of(c);
     if (value < FLOOR) value = FLOOR;
-    if (threshold_of(c) == 0 && value < -CAP) value = -CAP;
+    if (threshold_of(c) == 0 && value < -cap_of(c)) value = -cap_of(c);
     return threshold_of(c) != 0 && !model_isolated[c] && value < -256 * threshold_of(c);
   endfunction
 
