@@ -611,10 +611,25 @@ Reservations
 
 Each VC has a token bucket counted in 1/256 words. Every link cycle it gains
 ``RESERVATION * LANES``, whatever the number of active lanes, so a reservation
-is a share of full-width bandwidth and holds when lanes are lost. When a frame
+is a share of full-width bandwidth and holds when lanes are lost. When the
+reservations add up to more than the remaining lanes carry, the VCs of higher
+``PRIORITY`` keep their reservations and the lowest lose first. When a frame
 ends, the bucket loses 256 per payload word of that frame. The bucket starts at
-zero when the link domain is reset, is capped at ``512 * FRAME_WORDS`` and is
-floored at -2^24. A link reset seen from the far end leaves it as it is.
+zero when the link domain is reset and is capped at ``512 * FRAME_WORDS``. It
+is floored at -2^24, or at ``-512 * FRAME_WORDS`` while the VC's threshold is
+zero. The shorter floor keeps a VC with detection off that has used spare
+bandwidth from being held back for more than two frames of its reservation
+once other VCs need theirs.
+
+A link reset seen from the far end drops the frames in flight, and each frame
+of the VC that has started and not yet ended, a frame started in the same cycle
+included, is charged ``256 * FRAME_WORDS``. The balance (below) is therefore
+the same after the reset as before it.
+
+When the ``RESERVATION`` or ``PRIORITY`` of any VC changes, every VC bucket
+above zero is set to zero in the cycle in which the new settings reach the link
+side. Tokens saved under the old settings would otherwise let a VC that gained
+priority hold off the others for several frames.
 
 The balance of a VC is its bucket less ``256 * FRAME_WORDS`` for every frame of
 the VC that has started and not yet ended. A frame is therefore charged a full
@@ -623,7 +638,8 @@ back when it ends. The balance decides only whether an isolated VC may start a
 frame (below).
 
 The broadcast channel has its own bucket, reservation and threshold in the same
-form, with three words (one broadcast frame) in place of ``FRAME_WORDS``.
+form, with three words (one broadcast frame) in place of ``FRAME_WORDS``, so its
+cap is ``512 * 3``. A change of VC settings leaves it as it is.
 
 Babbling isolation
 ~~~~~~~~~~~~~~~~~~
