@@ -183,7 +183,7 @@ The Murphi models (`make model`, outside CI) are described in
 | mutant 12 of `dv/mutants.tsv` survives `retry_l4_v4_s1` and is left out of `make mutants` | the line it follows after the CRC pipeline change is on the link-reset path, which that test no longer tells apart; it needs a directed test or an equivalence proof |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
-| timing before placement misses the 25% slack aim on both clocks, and the link clock failed at LANES=8, VCS=8 | see Synthesis and timing; not re-run after the receiver and VC-buffer pipeline changes |
+| timing before placement misses the 25% slack aim on both clocks, and the link clock failed at LANES=8, VCS=8 | see Synthesis and timing; not re-run after the receiver and VC-buffer pipeline changes, nor after the APB outputs were moved to flops, which removes the port-to-port APB paths that were the worst user-clock paths of the default build |
 | `make model` has not been run to completion on the lane-set model with warm-up | the full model explored about 2 million states without finishing its liveness check in 15 minutes on a loaded machine |
 | coverage, formal proofs and `make pnr` | not run yet. The default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
 | CI time is above the ten-minute aim | each of the nine top-level builds takes several minutes, mostly in Verilator itself at LANES 5 to 8 and in the test program, which compiles as one large coroutine and is therefore compiled without optimization |
