@@ -163,7 +163,7 @@ The Murphi models (`make model`, outside CI) are described in
 | item | reason |
 |---|---|
 | `top_qos_babble_l1` and `top_qos_babble_l4` fail (xfail) | after its flag is cleared the babbling VC is isolated again, and the test's own watcher sees the flag set (link cycles 18,312 to 18,345 at LANES=1), but the test waits for its reference bucket to cross the threshold. That bound sits about 18 words (LANES=4) and 28 words (LANES=1) above the design's bucket, and an isolated VC never falls the last words, so the prediction never comes. A change to the test is proposed |
-| `top_qos_shares_l4` fails (xfail) | the shares with four and three lanes now match the reference, but with two lanes left (1.61 words per cycle) the priority-3 VC gets 1.216 of its 1.391 reserved words per cycle and the priority-2 VC 0.395 where 0.220 is expected; not yet traced |
+| `top_qos_shares_l4` fails (xfail) | the shares with four and three lanes now match the reference, but with two lanes left (1.61 words per cycle) the priority-3 VC gets 1.216 of its 1.391 reserved words per cycle and the priority-2 VC 0.395 where 0.220 is expected. In 4,000-cycle parts of the window the scheduler started 117 frames (vc 3 at its full 1.39 words per cycle) and later only 82, while vc 3 sat at its bucket cap for 994 cycles, so the link itself slowed after the second failure and vc 3 could not use its reservation then. The cause of the slowdown is not yet traced |
 | `top_mlane_stripe_l3`, `top_mlane_stripe_l4`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
 | `top_mlane_recovery_l4` fails (xfail) | with lanes at 0 and 16 words of skew a frame is not delivered within 5,000 cycles after a damaged word |
 | `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
