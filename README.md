@@ -113,7 +113,7 @@ missed unless the test is listed under Known issues. All of them run in
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.6% | `top_mlane_throughput_l4` |
 | same with both directions backlogged | 90% | 91.0% each way | `top_mlane_throughput_both_l4` |
 | hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 301 | `top_mlane_hot_spare_l4` |
-| stall of a backlogged VC across a reservation and priority change, LANES=4 | 156 link cycles | 209 and 194 more than without the change | `top_qos_live_l4` (known issue) |
+| stall of a backlogged VC across a reservation and priority change, and across lane-set changes, LANES=4 | 156 link cycles | 32 and 7 more than without the change | `top_qos_live_l4` |
 | one-row frames, 16-byte packets, LANES=4 | none | 11.7% of line rate | `top_qos_throughput_l4` |
 
 The random-traffic tests deliver about 84% of the line rate at LANES 1 and 4
@@ -174,9 +174,8 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| a reservation and priority change stalls a backlogged VC for about 200 cycles more than without it, against 156 (`top_qos_live_l4`, xfail) | not yet traced; lane-set changes in the same test stall a VC by 1 to 6 cycles |
-| `top_qos_babble_l1`, `top_qos_babble_l4` and `top_qos_babble_l8_v8` fail (xfail) | a VC whose isolation flag is cleared while it still babbles is not isolated again within 30,000 cycles |
-| `top_qos_shares_l4` fails (xfail) | with three lanes left, a priority-2 VC gets 0.59 of its 1.05 reserved words per cycle while a lower priority gets more |
+| `top_qos_babble_l1` and `top_qos_babble_l4` fail (xfail) | after its flag is cleared the babbling VC is isolated again, and the test's own watcher sees the flag set (link cycles 18,312 to 18,345 at LANES=1), but the test waits for its reference bucket to cross the threshold. That bound sits about 18 words (LANES=4) and 28 words (LANES=1) above the design's bucket, and an isolated VC never falls the last words, so the prediction never comes. A change to the test is proposed |
+| `top_qos_shares_l4` fails (xfail) | the shares with four and three lanes now match the reference, but with two lanes left (1.61 words per cycle) the priority-3 VC gets 1.216 of its 1.391 reserved words per cycle and the priority-2 VC 0.395 where 0.220 is expected. In 4,000-cycle parts of the window the scheduler started 117 frames (vc 3 at its full 1.39 words per cycle) and later only 82, while vc 3 sat at its bucket cap for 994 cycles, so the link itself slowed after the second failure and vc 3 could not use its reservation then. The cause of the slowdown is not yet traced |
 | `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32. The frame is taken with the two-lane limit before the accept, and it leaves after the switching ALIGN rows. New frames now take the smaller limit from the accept on, which does not cover it. The switch would have to wait for frames queued with a larger limit, or the specification allow them |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of RX region last about 182 cycles against 132 at full rate. The Targets table sets 90% at 4 lanes only |
 | `top_loss_link_drops_a_l4` and `top_loss_link_drops_b_l1` fail (xfail) | after a reset of an end's own link domain, whole packets emptied from its transmit buffer and the error end of a partly delivered receive packet are not counted in DROP_TX_RESET and DROP_RX_RESET (`_a_l4`: 4 and 0 where 12 and 3 are due, `_b_l1`: 4 and 0 where 11 and 4 are due). In `_a_l4` the far end's DROP_TX_RESET is also 6 where 8 lost packets had unacknowledged frames |
