@@ -35,10 +35,24 @@ module ldg_tb_apb_host
     o_pprot = '0;
   end
 
-  // Setup phase, then access phase until pready
+  // Setup phase, then access phase held through wait states until pready
   always @(posedge i_clk) begin
     if (o_psel && o_penable) begin
-      if (i_pready) begin
+      if ($isunknown(i_pready))
+        fail($sformatf("end %s APB pready unknown in the access phase of 0x%03x", end_name(END_ID),
+                       request.address));
+      if (i_pready === 1'b1) begin
+        if ($isunknown(i_pslverr) || (!request.write && $isunknown(i_prdata)))
+          fail($sformatf(
+               "end %s APB %s of 0x%03x completed with unknown prdata or pslverr",
+               end_name(
+                   END_ID
+               ),
+               pick(
+                   request.write, "write", "read"
+               ),
+               request.address
+               ));
         request.rdata  = i_prdata;
         request.slverr = i_pslverr;
         request.done   = 1'b1;

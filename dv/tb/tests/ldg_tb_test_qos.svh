@@ -21,6 +21,8 @@ typedef struct {
 ldg_tb_qos_pkg::qos_model_c qos;
 bit qos_drip_on = 1'b0;
 bit qos_polling = 1'b0;
+logic [8:0] qos_clear_request[ENDS] = '{9'd0, 9'd0};
+logic [31:0] qos_clear_seen[ENDS];
 int qos_bc_lost_base[ENDS];
 int qos_bc_stalls[ENDS];
 
@@ -59,8 +61,30 @@ task automatic qos_watch_isolation(input int end_id);
     for (int c = 0; c < ldg_tb_qos_pkg::CHANNELS; c++)
     qos.bucket[end_id][c].observe(value[c], since, qos_cycle());
     since = issued;
+
+    // Clear flags between polls, so that no read issued before the clear is taken as after it
+    if (qos_clear_request[end_id] != '0) begin
+      issued = qos_cycle();
+      apb_write(end_id, REG_ISOLATION, 32'(qos_clear_request[end_id]));
+      for (int c = 0; c < ldg_tb_qos_pkg::CHANNELS; c++)
+      if (qos_clear_request[end_id][c]) qos.bucket[end_id][c].clear(issued);
+      apb_read(end_id, REG_ISOLATION, qos_clear_seen[end_id]);
+      for (int c = 0; c < ldg_tb_qos_pkg::CHANNELS; c++)
+      qos.bucket[end_id][c].observe(qos_clear_seen[end_id][c], issued, qos_cycle());
+      $display("  end %s ISOLATION cleared with %03x at link cycle %0d, reads %03x, reference %03x",
+               end_name(end_id), qos_clear_request[end_id], issued, qos_clear_seen[end_id][8:0],
+               qos.isolation_bits(end_id) & 32'h1FF);
+      qos_clear_request[end_id] = '0;
+      since = issued;
+    end
     run_link(12);
   end
+endtask
+
+// Have the poller clear flags and wait until it has
+task automatic qos_clear_isolation(input int end_id, input logic [8:0] mask);
+  qos_clear_request[end_id] = mask;
+  while (qos_clear_request[end_id] != '0) run_link(4);
 endtask
 
 // Bring the link up and start the reference
@@ -445,6 +469,8 @@ task automatic test_qos_babble();
   int messages;
   int bc_reservation;
   int bc_threshold;
+  int takes_before;
+  real margin;
   bit all_isolated;
   qos_write_t writes[$];
   realtime start;
@@ -536,13 +562,25 @@ task automatic test_qos_babble();
   qos_babble_report("after isolation");
 
   // Clear vc 0 at A, which babbles again and is isolated a second time
-  $display("phase: clear the isolation of vc 0 at A");
-  qos.bucket[END_A][0].clear(qos_cycle());
-  apb_write(END_A, REG_ISOLATION, 32'h1);
+  $display("phase: clear the isolation of vc 0 at A, reference bucket %0.1f words, threshold -%0d",
+           qos.bucket[END_A][0].level_words(), threshold[0]);
+  takes_before = qos.bucket[END_A][0].takes;
+  qos_clear_isolation(END_A, 9'h1);
+
+  // The reference bucket is an upper bound, short by the frames still on their way to the port
+  margin = qos.bucket[END_A][0].level_words() + real'(threshold[0]);
+  if (margin < 0.0 || margin > real'(FRAME_WORDS + qos.bucket[END_A][0].allowance))
+    expect_equal("end A ISOLATION of vc 0 right after its clear", qos_clear_seen[END_A][0],
+                 qos.bucket[END_A][0].predicted);
+  else $display("  reference bucket too close to the threshold to predict the flag after the clear");
+  report_mismatches("isolation clear");
   wait_start = now();
   while (!qos.bucket[END_A][0].predicted && link_cycles(wait_start, now()) < 30000) run_link(50);
   if (!qos.bucket[END_A][0].predicted)
-    fail("vc 0 of A was not isolated again within 30000 link cycles after its flag was cleared");
+    fail($sformatf(
+         "vc 0 of A was not isolated again within 30000 link cycles after its flag was cleared, %0d frames sent since",
+         qos.bucket[END_A][0].takes - takes_before
+         ));
   run_link(hold / 2);
   qos_babble_report("after the second isolation");
 
@@ -603,7 +641,9 @@ endtask
 
 // Stall of every backlogged VC across live changes: its longest delivery gap
 // across the change, less the longer of its gaps without a change under the
-// settings before and after, against 156 link cycles
+// settings before and after, against 156 link cycles. A priority change is
+// held to the wait that the scheduling rules allow instead, because after it
+// a low priority waits by rule until the higher ones have spent their buckets.
 task automatic test_qos_live();
   int window;
   longint baseline[ENDS][TB_MAX_VCS];
@@ -612,6 +652,8 @@ task automatic test_qos_live();
   qos_write_t writes[$];
   realtime start;
   logic [7:0] all_lanes;
+  int reservation[TB_MAX_VCS];
+  int vc_priority[TB_MAX_VCS];
   if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
   env.cfg.gap_percent = 0;
   env.cfg.ready_percent = 100;
@@ -630,11 +672,25 @@ task automatic test_qos_live();
   qos_gap_window_stop("no change", baseline, worst_gap);
   worst_stall = 0;
 
-  // Reservations and priorities, then back to equal shares
-  for (int v = 0; v < VCS; v++) qos_vc_writes(writes, v, v % 8, 224 / VCS - 8 + 16 * (v % 2), 0);
-  qos_live_step("reservations and priorities changed", writes, '0, window, baseline, worst_stall);
-  writes.delete();
-  for (int v = 0; v < VCS; v++) qos_vc_writes(writes, v, 0, 64, 0);
+  // Priorities with reservations that fill the link, so that no bucket sinks, then back
+  for (int v = 0; v < VCS; v++) begin
+    reservation[v] = (256 + VCS - 1) / VCS > 255 ? 255 : (256 + VCS - 1) / VCS;
+    vc_priority[v] = v % 8;
+  end
+  qos_live_settings(writes, reservation, vc_priority);
+  qos_live_priority_step("priorities changed", writes, window, reservation, vc_priority,
+                         baseline);
+  for (int v = 0; v < VCS; v++) vc_priority[v] = 0;
+  qos_live_settings(writes, reservation, vc_priority);
+  qos_live_priority_step("priorities back to equal", writes, window, reservation, vc_priority,
+                         baseline);
+
+  // Reservations, then back to equal shares
+  for (int v = 0; v < VCS; v++) reservation[v] = 224 / VCS - 8 + 16 * (v % 2);
+  qos_live_settings(writes, reservation, vc_priority);
+  qos_live_step("reservations changed", writes, '0, window, baseline, worst_stall);
+  for (int v = 0; v < VCS; v++) reservation[v] = 64;
+  qos_live_settings(writes, reservation, vc_priority);
   qos_live_step("reservations back to equal", writes, '0, window, baseline, worst_stall);
 
   // Lane-set changes: retire the top lane to hot spare, bring it back, then lane 0.
@@ -653,6 +709,83 @@ task automatic test_qos_live();
            QOS_STALL_LIMIT);
   report_mismatches("live changes");
   qos_finish("live", start, qos_clean(), qos_clean());
+endtask
+
+function automatic void qos_live_settings(ref qos_write_t writes[$],
+                                          input int reservation[TB_MAX_VCS],
+                                          input int vc_priority[TB_MAX_VCS]);
+  writes.delete();
+  for (int v = 0; v < VCS; v++) qos_vc_writes(writes, v, vc_priority[v], reservation[v], 0);
+endfunction
+
+// Longest wait of a backlogged VC after a priority change that the scheduling
+// rules allow, in link cycles. With reservations that fill the link, no VC is
+// served while others hold a positive bucket and its own stays above minus two
+// frames, so it turns positive within two frames of its own gain. While it
+// waits with a positive bucket, only VCs of at least its priority are served,
+// each until its bucket (at most twice FRAME_WORDS, plus one frame in flight)
+// is spent, while the link carries at least capacity words a cycle. The
+// capacity is the payload line rate with SOF, END and ALIGN rows, less 5%.
+// Returns -1 when the others' reservations fill that capacity.
+function automatic longint qos_priority_wait(input int vc, input int reservation[TB_MAX_VCS],
+                                             input int vc_priority[TB_MAX_VCS]);
+  real capacity;
+  real others_gain;
+  real others_bucket;
+  real own_gain;
+  capacity = 0.95 * real'(LANES) * real'(FRAME_WORDS) / real'(FRAME_WORDS + 2) *
+      real'(ALIGN_INTERVAL) / real'(ALIGN_INTERVAL + 2);
+  own_gain = real'(reservation[vc] * LANES) / 256.0;
+  others_gain = 0.0;
+  others_bucket = 0.0;
+  for (int v = 0; v < VCS; v++) begin
+    if (v == vc || vc_priority[v] < vc_priority[vc]) continue;
+    others_gain += real'(reservation[v] * LANES) / 256.0;
+    others_bucket += 3.0 * real'(FRAME_WORDS);
+  end
+  if (own_gain <= 0.0 || others_gain >= capacity) return -1;
+  return longint'(2.0 * real'(FRAME_WORDS) / own_gain + others_bucket / (capacity - others_gain)) +
+      2 * QOS_TAKE_LATENCY;
+endfunction
+
+// A priority change: the longest gap across it against the rules' wait
+task automatic qos_live_priority_step(input string what, input qos_write_t writes[$],
+                                      input int window, input int reservation[TB_MAX_VCS],
+                                      input int vc_priority[TB_MAX_VCS],
+                                      inout longint baseline[ENDS][TB_MAX_VCS]);
+  longint across[ENDS][TB_MAX_VCS];
+  longint after[ENDS][TB_MAX_VCS];
+  longint worst_gap;
+  longint allowed;
+  $display("phase: %s", what);
+  qos_gap_window_start();
+  run_link(500);
+  qos_commit_both(writes, what);
+  run_link(window);
+  qos_gap_window_stop({what, ", across the change"}, across, worst_gap);
+  qos_gap_window_start();
+  run_link(window);
+  qos_gap_window_stop({what, ", after the change"}, after, worst_gap);
+  for (int v = 0; v < VCS; v++) begin
+    allowed = qos_priority_wait(v, reservation, vc_priority);
+    for (int e = 0; e < ENDS; e++) begin
+      $display("  %s: vc %0d from %s waited %0d link cycles across the change, the rules allow %0s",
+               what, v, end_name(e), across[e][v],
+               allowed < 0 ? "any wait" : $sformatf("%0d", allowed));
+      if (allowed >= 0 && across[e][v] > allowed)
+        env.mismatches.push_back($sformatf(
+                                 "%s: vc %0d from %s waited %0d link cycles, the scheduling rules allow %0d",
+                                 what,
+                                 v,
+                                 end_name(
+                                     e
+                                 ),
+                                 across[e][v],
+                                 allowed
+                                 ));
+    end
+  end
+  baseline = after;
 endtask
 
 // One change: a window across it and a window after it, both against the baseline
