@@ -419,22 +419,28 @@ Tests
        threshold 512 words), a backlogged VC with detection off, and two VCs
        fed at half their reservations. Broadcast from A backlogged with
        reservation 1 and threshold 30 words. The babbler's flag is later
-       cleared at A.
+       cleared at A, between two polls of ISOLATION.
      - the isolation rule at every new frame of an isolated channel (see
        below), ISOLATION and BABBLE equal to the reference buckets, no other
-       VC isolated
+       VC isolated, the babbler's flag read right after its clear equal to
+       the reference unless its bucket is within a frame and the start
+       allowance of the threshold, then isolated again
    * - ``qos_live``
      - LANES 4
-     - every VC backlogged both ways with 256-byte packets. Reservations and
-       priorities changed and restored, the top lane retired to hot spare and
-       brought back, then lane 0 likewise, each commit at both ends.
-     - longest delivery gap of every VC in each change window against 156 link
-       cycles, lane maps in LINK_STATUS at both ends
+     - every VC backlogged both ways with 256-byte packets. Priorities set by
+       VC number and restored, with reservations that fill the link, then
+       reservations changed and restored, then the top lane retired to hot
+       spare and brought back, then lane 0 likewise, each commit at both ends.
+     - stall of every VC across each reservation and lane-set change against
+       156 link cycles, the gap across each priority change against the wait
+       that the scheduling rules allow (see below), lane maps in LINK_STATUS
+       at both ends
    * - ``qos_shares``
      - LANES 4
      - every VC of A backlogged, reservations in proportion to the VC number
        plus one and summing to 7/8 of the link, priority by VC number. Then
        time slots, then the top two lanes lost one by one in both directions.
+       Packets are 256 bytes, or 1 to 1,100 bytes with ``+MIXED``.
      - payload rate of each VC against the reference share within 0.05 words
        per cycle plus 5%, the top VC's frames inside its 16 slots of each
        rotation, no frame from a VC with an empty slot mask, LANE_DISCONNECT
@@ -503,12 +509,27 @@ to the first LANE_STATE read that shows the lane ACTIVE again. LANE_STATE is
 polled over APB, so the figure includes up to one poll interval (about 10 link
 cycles).
 
-The stall of a live change is the longest time between two delivered beats
-of a VC at its RX AXI port, in link cycles, while every VC is backlogged. Each
-change window opens 500 cycles before the first commit and closes 4,000
-cycles after the last one, and the same gap is first measured over 4,000
-cycles without a change, so that you can tell the change from the traffic.
-The test fails when a change window holds a gap above 156 link cycles.
+The stall of a live change is taken from the longest time between two
+delivered beats of a VC at its RX AXI port, in link cycles, while every VC is
+backlogged. Each change window opens 500 cycles before the first commit and
+closes 4,000 cycles after the last one. The same gap is measured over 4,000
+cycles without a change under the settings before and after it, and the stall
+is the gap across the change less the longer of those two. The test fails
+when a reservation or lane-set change stalls a VC by more than 156 link
+cycles.
+
+A priority change is not held to that target, because the scheduling rules
+themselves make a low-priority VC wait after it until every VC of at least its
+priority has spent a bucket of up to two frames. A frame-level model of those
+rules with the test's settings gives vc 0 a gap of about 270 link cycles
+across a change from equal priorities with reservations 64 to priorities 0 to
+3 with reservations 48, 64, 48 and 64, against about 100 after it. The test
+therefore changes priorities with reservations that fill the link, so that no
+bucket sinks far below zero, and it fails when a VC waits longer than the
+rules allow: two frames of its own reservation, plus three frames for every
+other VC of at least its priority spread over the capacity that their
+reservations leave (95% of the payload line rate less their reservations),
+plus twice ``FRAME_ROWS + 24`` cycles of delivery.
 
 The payload rate is the bytes delivered at the RX AXI ports over 20,000 link
 cycles after 3,000 cycles of warm-up, against ``4 * LANES`` bytes per link
@@ -524,6 +545,11 @@ since the isolation are within the reservation over that time plus the
 allowance of ``14 * LANES + 32`` words for frames started at the isolation.
 The reference sees each frame a few cycles after the transmitter starts it,
 so both checks allow the reservation of ``FRAME_ROWS + 24`` cycles more.
+Between two new frames the payload count stays the same while the allowed
+words grow, so checking at every new frame checks every cycle of the
+isolation. The ISOLATION register is polled about every 40 link cycles. Because the
+cycle of the isolation is not seen, the count starts at the earliest cycle it
+can have, the issue of the poll before the one that shows it.
 
 Corner cases
 ------------

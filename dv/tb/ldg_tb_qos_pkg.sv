@@ -43,6 +43,9 @@ package ldg_tb_qos_pkg;
     int takes;
     longint words;
 
+    // Print every new frame that ends up to this cycle
+    longint trace_until;
+
     function new(input string name, input int frame_words, input int lanes);
       this.name = name;
       this.frame_words = frame_words;
@@ -66,6 +69,7 @@ package ldg_tb_qos_pkg;
       first_violation = "";
       takes = 0;
       words = 0;
+      trace_until = -1;
     endfunction
 
     // Set the reservation and threshold; a full bucket when the channel has been idle
@@ -130,6 +134,9 @@ package ldg_tb_qos_pkg;
       advance(end_cycle);
       level -= 256 * longint'(frame_words_sent);
       if (level < BUCKET_FLOOR) level = BUCKET_FLOOR;
+      if (end_cycle <= trace_until)
+        $display("  %s: frame of %0d words from link cycle %0d to %0d, reference bucket %0.1f words",
+                 name, frame_words_sent, sof, end_cycle, level_words());
       if (!predicted && threshold > 0 && level < -256 * longint'(threshold)) begin
         predicted = 1'b1;
         isolations++;
@@ -149,8 +156,9 @@ package ldg_tb_qos_pkg;
         takes_held = 0;
         words_held = 0;
         highest = -256 * longint'(threshold) + gain * (seen - since + latency);
+        $display("  %s isolated between link cycles %0d and %0d, reference bucket %0.1f words",
+                 name, since, seen, level_words());
         if (level < highest) level = highest;
-        $display("  %s isolated between link cycles %0d and %0d", name, since, seen);
       end else if (!flag && held) begin
         held = 1'b0;
       end

@@ -565,6 +565,7 @@ task automatic test_qos_babble();
   $display("phase: clear the isolation of vc 0 at A, reference bucket %0.1f words, threshold -%0d",
            qos.bucket[END_A][0].level_words(), threshold[0]);
   takes_before = qos.bucket[END_A][0].takes;
+  qos.bucket[END_A][0].trace_until = qos_cycle() + 2000;
   qos_clear_isolation(END_A, 9'h1);
 
   // The reference bucket is an upper bound, short by the frames still on their way to the port
@@ -857,6 +858,13 @@ task automatic test_qos_shares();
   env.cfg.ready_percent = 100;
   env.cfg.length_min = 256;
   env.cfg.length_max = 256;
+
+  // Mixed packet lengths, where frames carry fewer words than FRAME_WORDS
+  if ($test$plusargs("MIXED")) begin
+    env.cfg.length_min = 1;
+    env.cfg.length_max = 1100;
+  end
+  $display("packets of %0d to %0d bytes", env.cfg.length_min, env.cfg.length_max);
   qos_start(4);
   if (LANES > 1) qos_set_master();
   start = now();
