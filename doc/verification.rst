@@ -468,7 +468,9 @@ Tests
      - RX_ERROR equal to the reference, RETRY 2 or 3 at A and 0 at B,
        CRC16_ERR 1 at B, CRC8_ERR 2 at A, BCAST_DROP equal to the losses,
        BABBLE 1 at A, every counter zero after a write clears it, then
-       LANE_DISCONNECT 1 at both ends
+       LANE_DISCONNECT 1 at both ends. EDAC_CORRECT, EDAC_FAIL,
+       DROP_CONTINUATION, DROP_TX_RESET and DROP_RX_RESET are driven by the
+       ``loss_edac_*`` and ``loss_*_reset`` tests instead.
 
 Measuring the targets
 ---------------------
