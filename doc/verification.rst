@@ -662,6 +662,12 @@ Limits of the testbench
   reinitialization of 385, and ``mlane_fail_in_change`` and
   ``mlane_manual_both`` passed. The other tests failed or have not been run,
   and the list says why for each.
+* The wait allowed after a priority change in ``qos_live`` is a bound from
+  the scheduling rules, not a prediction. At LANES 4 it allows vc 0 1,213
+  link cycles, so it catches a VC that starves but not one that waits a few
+  hundred cycles longer than an exact scheduler would.
+* ``qos_stats`` does not drive EDAC_CORRECT, EDAC_FAIL, DROP_CONTINUATION,
+  DROP_TX_RESET or DROP_RX_RESET, and it checks them only as zero.
 * With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
   differed from the reference by one in either direction (``bursts`` with
   seeds 23 and 24, not in the list). It has not yet been found whether the
