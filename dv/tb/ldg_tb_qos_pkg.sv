@@ -148,6 +148,7 @@ package ldg_tb_qos_pkg;
     // threshold when it was set, so it can be no higher than this now.
     function void observe(input bit flag, input longint since, input longint seen);
       longint highest;
+      longint slack;
       if (flag && !held) begin
         advance(seen);
         held = 1'b1;
@@ -158,6 +159,25 @@ package ldg_tb_qos_pkg;
         highest = -256 * longint'(threshold) + gain * (seen - since + latency);
         $display("  %s isolated between link cycles %0d and %0d, reference bucket %0.1f words",
                  name, since, seen, level_words());
+
+        // The transmitter charges a frame before its END reaches the port, so
+        // it can cross the threshold up to two frames before the reference
+        if (!predicted) begin
+          slack = level + 256 * longint'(threshold);
+          if (threshold > 0 && slack <= 256 * 2 * longint'(frame_words) + gain * latency) begin
+            predicted = 1'b1;
+            isolations++;
+            $display("  reference: %s within %0.1f words of its threshold, taken as crossed",
+                     name, real'(slack) / 256.0);
+          end else begin
+            breach($sformatf(
+                   "isolated between link cycles %0d and %0d with a reference bucket %0.1f words above its threshold",
+                   since,
+                   seen,
+                   real'(slack) / 256.0
+                   ));
+          end
+        end
         if (level < highest) level = highest;
       end else if (!flag && held) begin
         held = 1'b0;
