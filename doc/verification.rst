@@ -551,7 +551,11 @@ Between two new frames the payload count stays the same while the allowed
 words grow, so checking at every new frame checks every cycle of the
 isolation. The ISOLATION register is polled about every 40 link cycles. Because the
 cycle of the isolation is not seen, the count starts at the earliest cycle it
-can have, the issue of the poll before the one that shows it.
+can have, the issue of the poll before the one that shows it. The transmitter
+charges a frame before its END reaches the port, so a flag that appears while
+the reference bucket is within two frames (plus the reservation of
+``FRAME_ROWS + 24`` cycles) of the threshold is taken as the crossing, and one
+that appears further above it fails the test.
 
 Corner cases
 ------------
