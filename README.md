@@ -163,7 +163,6 @@ The Murphi models (`make model`, outside CI) are described in
 | item | reason |
 |---|---|
 | the stall target for a live change does not say whether a priority change is included | by the scheduling rules a low-priority VC waits after a priority change until the higher ones have spent their buckets, 354 link cycles in `top_qos_live_l4` against 58 before it, so the test holds priority changes to the wait that the rules allow and reservation and lane-set changes to 156 cycles |
-| `top_qos_babble_l1` fails (xfail) | at LANES=4 the same failure was the testbench's reference, which charges frames at the port after the transmitter does and so missed a re-isolation 6.5 words short of its threshold; the fix has not yet been run at LANES=1 |
 | `top_qos_shares_l4` and `top_qos_shares_mixed_l4` fail (xfail) | with three lanes left, a priority-2 VC gets 0.57 to 0.59 of its 1.05 reserved words per cycle while a lower priority gets more, with 256-byte and with 1- to 1,100-byte packets |
 | `top_mlane_stripe_l3`, `top_mlane_stripe_l4`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
 | `top_mlane_recovery_l4` fails (xfail) | with lanes at 0 and 16 words of skew a frame is not delivered within 5,000 cycles after a damaged word |
