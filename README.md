@@ -164,13 +164,12 @@ The Murphi models (`make model`, outside CI) are described in
 |---|---|
 | the stall target for a live change does not say whether a priority change is included | by the scheduling rules a low-priority VC waits after a priority change until the higher ones have spent their buckets, 354 link cycles in `top_qos_live_l4` against 58 before it, so the test holds priority changes to the wait that the rules allow and reservation and lane-set changes to 156 cycles |
 | `top_qos_shares_l4` and `top_qos_shares_mixed_l4` fail (xfail) | with three lanes left, a priority-2 VC gets 0.57 to 0.59 of its 1.05 reserved words per cycle while a lower priority gets more, with 256-byte and with 1- to 1,100-byte packets |
-| `top_mlane_stripe_l3`, `top_mlane_stripe_l4`, `top_mlane_stripe_l6`, `top_qos_reconfig_l3_v3` and `top_qos_babble_l8_v8` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
+| `top_mlane_stripe_l3`, `top_mlane_stripe_l4` and `top_mlane_stripe_l6` fail (xfail) | lane errors and retries with no fault injected at LANES 3, 6 and 8 and at LANES=4 with 16 words of skew; not yet traced to the deskew or the testbench's lane-error reference |
 | `top_mlane_recovery_l4` fails (xfail) | with lanes at 0 and 16 words of skew a frame is not delivered within 5,000 cycles after a damaged word |
 | `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32 |
 | `top_mlane_one_way_l4` fails (xfail) | a commit that makes a lane one-way is refused |
 | `top_mlane_lset_damage_l4` fails (xfail) | the testbench arms its fault too late to damage the refusal word |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 8.3% of the line rate; not yet traced, and the retry window at LANES=8 (review row 15) can't be judged until it is |
-| `top_qos_reconfig_l8_v8` fails (xfail) | a lane-role commit in the random reconfiguration is refused at LANES=8 |
 | two automatic lane-set requests with equal master bits refuse each other | the specification requires different master bits at the two ends, but both reset to 0, so software must set one before a lane fails |
 | no register shows the lane table in force | a later commit at the accepting end asks for its own LANE_CFG table again |
 | `top_loss_edac_correct_*`, `top_loss_edac_fail_*`, `top_loss_rx_stall_*` and `top_loss_rx_sideband_*` fail (xfail) | the testbench looks for 39-bit word codes in the RX buffer, which now stores 40-bit codes with a copy of the packet toggle; they passed before that change, except the sideband case, whose fix is covered only by the `vc_rx` unit tests |
