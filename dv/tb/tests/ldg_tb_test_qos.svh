@@ -694,6 +694,15 @@ task automatic test_qos_live();
   qos_live_settings(writes, reservation, vc_priority);
   qos_live_step("reservations back to equal", writes, '0, window, baseline, worst_stall);
 
+  // Reservations and priorities changed in one commit, then back, held to the stall target
+  writes.delete();
+  for (int v = 0; v < VCS; v++) qos_vc_writes(writes, v, v % 8, 224 / VCS - 8 + 16 * (v % 2), 0);
+  qos_live_step("reservations and priorities changed", writes, '0, window, baseline, worst_stall);
+  writes.delete();
+  for (int v = 0; v < VCS; v++) qos_vc_writes(writes, v, 0, 64, 0);
+  qos_live_step("reservations and priorities back to equal", writes, '0, window, baseline,
+                worst_stall);
+
   // Lane-set changes: retire the top lane to hot spare, bring it back, then lane 0.
   // One lane fewer must still carry a full frame, or the frame limit changes.
   if (LANES > 1 && 32 * (LANES - 1) >= FRAME_WORDS) begin
