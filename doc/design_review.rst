@@ -4,8 +4,9 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through it and reported only faults that
 they could show with a failing case. A second reading of the plan added the
-cases from row 17 on, and a review of the first integrated build (its RTL,
-testbench, synthesis and timing) added the cases from row 23 on. The table keeps each fault, its severity, the change made
+cases from row 17 on, a review of the first integrated build (its RTL,
+testbench, synthesis and timing) added the cases from row 23 on, and the
+top-level tests of the second integration added the cases from row 37 on. The table keeps each fault, its severity, the change made
 to the design (or the reason for none) and the test or run that covers it. A
 row whose test has not been written yet says so.
 
@@ -71,7 +72,8 @@ row whose test has not been written yet says so.
        failure handling follows state: while an active lane is down and no
        LSET is pending, an automatic request is sent.
      - laneset unit tests (automatic against manual requests from either
-       end) and the Murphi lane-set model; top level not yet covered
+       end, and equal master bits), the Murphi lane-set models, and
+       top_mlane_manual_both_l4 and top_mlane_fail_change_l4
    * - 6
      - LSET has no repeat. The answer to a lane swap is lost, one end
        switches and powers a lane down, and the other keeps sending on it.
@@ -159,7 +161,8 @@ row whose test has not been written yet says so.
      - No change. The buffer is fixed at 16 frames, which can't also be twice
        the round trip with 256-byte frames. The shortfall is a known issue and
        its effect is measured.
-     - not yet covered (throughput at LANES=8 with maximum skew)
+     - top_mlane_throughput_l8 (known issue): 69.6% of the line rate with no
+       retry. Receive credit binds before the window does, see row 41
    * - 16
      - A replay sent over a dead lane leaves the receiver waiting in the same
        recovery, whose repeated NACKs are ignored.
@@ -261,19 +264,19 @@ row whose test has not been written yet says so.
      - A full frame is charged when the frame is taken and the unused part is
        refunded at its end, so an isolated channel never starts a frame that
        its bucket does not cover.
-     - sched unit tests (the bound checked every cycle); the top-level
+     - sched unit tests (the bound checked every cycle) and the top-level
        babbling tests top_qos_babble_l1, top_qos_babble_l4 and
-       top_qos_babble_l8_v8 are known issues
+       top_qos_babble_l8_v8, whose monitor checks every isolated VC and the
+       broadcast channel at every frame
    * - 27
      - An uncorrectable sideband during a receive-buffer flush hides the
        packet boundary, so the flush can take the next packet's first row.
      - high
      - The packet toggle bit is kept in the codeword of every word of a row
        as well as in the sideband, and the flush takes a correctable copy.
-     - vc_rx unit tests (sidebands of the last row of a packet and the first
-       row of the next made uncorrectable with the user stalled); the
-       top-level tests top_loss_rx_sideband_l1 and top_loss_rx_sideband_l4
-       are known issues
+     - vc_rx unit tests and the top-level tests top_loss_rx_sideband_l1 and
+       top_loss_rx_sideband_l4 (sidebands of the last row of a packet and the
+       first row of the next made uncorrectable with the user stalled)
    * - 28
      - Packets sent but not acknowledged when the far end resets are lost
        without a count.
@@ -306,8 +309,7 @@ row whose test has not been written yet says so.
      - medium
      - One commit warms the lane up as a hot spare while traffic stays on the
        old set and then switches the set.
-     - laneset unit tests and top_mlane_cold_spare_l4; the one-way case at
-       the top level (top_mlane_one_way_l4) is a known issue
+     - laneset unit tests, top_mlane_cold_spare_l4 and top_mlane_one_way_l4
    * - 32
      - The scheduler makes no pick in the cycle after a take, so one-row
        frames go out at most every other cycle.
@@ -320,7 +322,8 @@ row whose test has not been written yet says so.
        wrong ALIGN pair, and the register accepted such values.
      - medium
      - A LINK_CFG write below 40 stores 40.
-     - mgmt unit tests (register test of the clamp)
+     - mgmt unit tests (register test of the clamp); mlane_l4_align16 drives
+       16 straight into the unit and stays a known issue
    * - 34
      - The lane-error count of a burst that straddles an ALIGN pair differed
        by one between the design and the testbench's reference.
@@ -349,3 +352,48 @@ row whose test has not been written yet says so.
        elaboration run beside the tests.
      - ``.ci/run`` prints the time of each phase; still above the aim (see
        README)
+   * - 37
+     - Each lane's elastic buffer may drop or repeat one ALIGN word on its
+       own, so two lanes 16 words apart can reach their ALIGN pairs 18 words
+       apart, and the deskew released only up to 17. The late lane took a
+       deskew error and left the set.
+     - high
+     - The deskew releases marks up to 18 words apart, and the
+       specification states the range.
+     - mlane unit tests with slips in both directions and a lane pushed past
+       the range; top_mlane_stripe_l3 to top_mlane_stripe_l8
+   * - 38
+     - A lane up to 16 words ahead of a running set never joined it. The set
+       waited the full window for lanes that had shown no mark, and a lane
+       ahead of it overfilled its FIFO at every ALIGN pair.
+     - high
+     - A running set waits only for lanes that have shown a mark since they
+       came up, and not for a lane that dropped its mark ahead of the set.
+     - mlane_l3_v4_join and mlane_l4_v1_join
+   * - 39
+     - Both ends reset with master bit 0, so two automatic lane-set requests
+       refused each other for ever.
+     - high
+     - Equal master bits are settled by the lower table and then the lower
+       tag, and two automatic requests with the same table and tag are both
+       accepted. A LANE_TABLE register shows the table in force.
+     - laneset unit cases with equal master bits; register tests
+   * - 40
+     - After a change of reservations and priorities the VCs that gained
+       priority spent up to two frames of saved tokens each before a low one
+       was served, a stall of about 200 link cycles over the 156 target.
+     - high
+     - A change of any VC's reservation or priority empties every bucket
+       above zero. With the threshold at zero a bucket's debt is floored at
+       512 frames, so spare bandwidth used in one phase is not paid back for
+       long after it.
+     - top_qos_live_l4 (changes of reservations, of priorities, of both in
+       one commit, and of lane sets)
+   * - 41
+     - One backlogged VC at LANES=8 with maximum skew reaches 69.6% of the
+       line rate, because the receive region of 16 frames of 8 rows lasts
+       less than the credit loop of about 180 cycles.
+     - medium
+     - None yet. The 90% target is set for four lanes. A deeper receive
+       region per VC at LANES=8 or a shorter credit loop would raise it.
+     - top_mlane_throughput_l8 (known issue)

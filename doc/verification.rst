@@ -524,8 +524,10 @@ beat carries data that had to cross the failed link. Only VC 0 sends, with
 
 The lane-set tests read LINK_STATUS at both ends every 64 cycles and fail when
 the transmit map of one end and the receive map of the other differ for more
-than 2,000 link cycles. They make A the master first, because the master bits
-must differ at the two ends and both reset to zero.
+than 2,000 link cycles. They make A the master first, so that one end's
+manual requests win a collision. No top-level test leaves both master bits at
+zero, the reset value. The unit tests of the lane-set unit cover equal master
+bits.
 
 Reinitialization time is measured from the loss of lock at the receiving port
 to the first LANE_STATE read that shows the lane ACTIVE again. LANE_STATE is

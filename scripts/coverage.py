@@ -35,9 +35,10 @@ def main():
     subprocess.run(["verilator_coverage", "--write-info", info] + data, check=True,
                    stdout=subprocess.DEVNULL)
 
-    # Count covered lines and branches per RTL file
-    lines = collections.defaultdict(lambda: [0, 0])
-    branches = collections.defaultdict(lambda: [0, 0])
+    # Collect the lines and branches of each RTL file. A point counts once
+    # for its module, covered when any instance in any build reached it.
+    line_hits = collections.defaultdict(dict)
+    branch_hits = collections.defaultdict(dict)
     current = None
     with open(info) as handle:
         for raw in handle:
@@ -46,13 +47,16 @@ def main():
                 keep = path.startswith("rtl/") and not any(path.startswith(p) for p in EXCLUDED)
                 current = path if keep else None
             elif current and raw.startswith("DA:"):
-                count = int(raw[3:].split(",")[1])
-                lines[current][0] += count > 0
-                lines[current][1] += 1
+                number, count = raw[3:].strip().split(",")[:2]
+                seen = line_hits[current]
+                seen[number] = seen.get(number, False) or int(count) > 0
             elif current and raw.startswith("BRDA:"):
-                count = raw.strip().rsplit(",", 1)[1]
-                branches[current][0] += count not in ("0", "-")
-                branches[current][1] += 1
+                number, block, branch, count = raw[5:].strip().split(",")
+                seen = branch_hits[current]
+                key = (number, block, branch)
+                seen[key] = seen.get(key, False) or count not in ("0", "-")
+    lines = {path: [sum(seen.values()), len(seen)] for path, seen in line_hits.items()}
+    branches = {path: [sum(seen.values()), len(seen)] for path, seen in branch_hits.items()}
     # Every design file with procedural code must have been reached by some
     # test; files of only assignments and instances carry no line points
     with open("rtl/ldg.f") as handle:
