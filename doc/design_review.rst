@@ -350,8 +350,9 @@ row whose test has not been written yet says so.
        methods that compile once, the files of test processes compile at
        -O0, each test starts as soon as its own build is done, and lint and
        elaboration run beside the tests.
-     - ``.ci/run`` prints the time of each phase; still above the aim (see
-       README)
+     - ``.ci/run`` prints the time of each phase. A clean clone took about 22
+       minutes on 8 cores, with every build carrying line coverage, still
+       above the aim (see README)
    * - 37
      - Each lane's elastic buffer may drop or repeat one ALIGN word on its
        own, so two lanes 16 words apart can reach their ALIGN pairs 18 words

@@ -754,3 +754,18 @@ so they are checked in every simulation. The arbiter's waiting bound, the
 window's progress and stale-NACK properties, and the FIFO's order are
 checked only by these proofs and, for the FIFO, by the scoreboard of its unit
 test with random clock ratios and resets.
+
+Coverage
+--------
+
+``make test`` builds every unit and top-level test with Verilator's line
+coverage and keeps one data file per passing test. ``make coverage`` merges
+them and counts each line and branch point of the RTL once for its module: a
+point is covered when any instance in any build reached it. The behavioural
+models of the SRAM macros are left out, because synthesis replaces them with
+the macros. The target fails when the lines or the branches of the design
+fall below 90%, when there is no data, or when a design file with procedural
+code has no data at all.
+
+The cases of the test plan are checked by the tests that the tables above
+name for them, not yet by covergroups.
