@@ -139,33 +139,39 @@ each unit, each clock's worst slack and its top paths. The reset ports are left
 out of timing, because their nets are buffered only in layout. The aim is 25%
 of each period as slack.
 
-The figures below were taken with these targets on a merge of the design made
-during this revision's work. It had the decode stage of the transmit buffer and
-the APB outputs from flops, but not the last changes of the lane-set unit, the
-scheduler and the multi-lane receiver's join rule, which have not been
-synthesized.
+The default build was synthesized and timed on this revision. The
+LANES=8,VCS=8 figures were taken on a merge made earlier in this revision's
+work, which had the decode stage of the transmit buffer and the APB outputs
+from flops, but not the last changes of the lane-set unit, the scheduler and
+the multi-lane receiver's join rule.
 
 | build | cells | area, SRAM macros included | link clock, 12.8 ns | user clock, 10.4 ns |
 |---|---|---|---|---|
-| default | 115,435 | 4.77 mm2 | 3.73 ns slack (29.1%) | 2.65 ns slack (25.5%) |
-| LANES=8, VCS=8 | 227,272 | 9.16 mm2 | 1.94 ns slack (15.2%) | 2.65 ns slack (25.5%) |
+| default, this revision | 116,381 | 4.78 mm2 | 0.27 ns slack (2.1%) | 2.65 ns slack (25.5%) |
+| default, earlier merge | 115,435 | 4.77 mm2 | 3.73 ns slack (29.1%) | 2.65 ns slack (25.5%) |
+| LANES=8, VCS=8, earlier merge | 227,272 | 9.16 mm2 | 1.94 ns slack (15.2%) | 2.65 ns slack (25.5%) |
 
-The worst user-clock path of both builds is the read access of the receive
+The worst user-clock path of every build is the read access of the receive
 buffer's two-port SRAM macro into the register ahead of its decoder. The worst
-link-clock path of both runs from the transmit buffer's read state through its
-VC-ready logic and the framer's take into the scheduler's pick, which at
-VCS=8 is about 30 gate levels and misses the aim (see Known issues).
+link-clock path runs from the transmit buffer's read state through its
+VC-ready logic and the framer's take into the scheduler's pick. The
+scheduler's last changes (buckets emptied at a change of settings, the debt
+floor and the broadcast cap) lengthened that path from 9.1 ns to 12.3 ns in
+the default build, of which 7.7 ns are now in the scheduler, so the default
+build now misses the aim
+on the link clock, and the LANES=8 build, not yet re-run, is expected to fail
+it (see Known issues).
 
-Cells of each unit in the default build, submodules included (`make timing`,
-same merge):
+Cells of each unit in the default build of this revision, submodules included
+(`make timing`):
 
 | unit | cells | unit | cells |
 |---|---|---|---|
-| `ldg_mlane_rx` | 26,518 | `ldg_link_tx` | 16,801 |
-| `ldg_mgmt` | 16,147 | `ldg_vc_tx_buf` | 14,226 |
+| `ldg_mlane_rx` | 26,513 | `ldg_link_tx` | 16,801 |
+| `ldg_mgmt` | 16,182 | `ldg_vc_tx_buf` | 14,239 |
 | `ldg_vc_rx_buf` | 12,840 | `ldg_link_rx` | 9,443 |
-| `ldg_mlane_tx` | 5,218 | `ldg_lane`, four | 4,430 |
-| `ldg_sched` | 4,225 | `ldg_lane_set` | 2,398 |
+| `ldg_mlane_tx` | 5,218 | `ldg_sched` | 5,123 |
+| `ldg_lane`, four | 4,430 | `ldg_lane_set` | 2,415 |
 | `ldg_bcast` | 1,706 | `ldg_retry_buf` | 1,409 |
 
 The transmit gearbox is 3,942 cells and the receive row former, its gearbox
@@ -207,7 +213,7 @@ The Murphi models (`make model`, outside CI) are described in
 | a packet whose last row left the transmit buffer in the few cycles before a reset of the own link domain, with its end word not yet at the PHY port, is lost without a count | the transmit buffer counts by the rows it has handed to the framer and sees nothing later in the pipeline |
 | losses at a reset that the specification names no counter for are allowed by the loss tests | complete packets in the receive buffer at a link-domain reset of the same end, and packets in both buffers at a user-domain reset |
 | `mlane_l4_align16` fails (xfail) | the unit test drives ALIGN_INTERVAL 16 straight into the multi-lane layer; the register clamps values below 40 to 40, so the top level can't be set this way |
-| the link clock misses the 25% slack aim at LANES=8, VCS=8 by 1.3 ns | the transmit buffer's VC-ready logic, the framer's take and the scheduler's pick over eight VCs form one path of 10.9 ns before placement; see Synthesis and timing. The last RTL changes have not been synthesized |
+| the link clock misses the 25% slack aim: 0.27 ns of slack (2.1%) in the default build of this revision, and 1.94 ns (15.2%) at LANES=8, VCS=8 on an earlier merge | the transmit buffer's VC-ready logic, the framer's take and the scheduler's pick form one path, which the scheduler's last changes lengthened from 9.1 ns to 12.3 ns. The scheduler's eligibility terms need a register stage ahead of the pick. The LANES=8 build has not been timed on this revision |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | not yet traced; the target list sets no figure for short packets |
 | the stall target for a live change names lane-set and reservation changes, and priority changes are measured the same way | `top_qos_live_l4` holds a change of reservations and priorities in one commit to 156 cycles (16 measured). Its priority-only steps are held to the wait the scheduling rules allow instead, a looser bound (vc 0 waited 354 and 425 cycles against 1,213 allowed) |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
