@@ -76,9 +76,11 @@ make lint test elab formal coverage mutants
 `.ci/run` installs what is missing and runs this command, with lint,
 elaboration and the proofs beside the tests at a lower priority, and prints the
 time of each phase. Builds and tests run in parallel on the cores that `nproc`
-reports. A clean clone took 22 minutes on this machine's 8 cores (`.ci/run`,
-19.5 minutes to the end of the coverage phase and 2.2 minutes of mutants), above
-the ten-minute aim (see Known issues).
+reports. On this machine's 8 cores `.ci/run` on a clean clone took 24.6
+minutes with a synthesis running beside it. An earlier clean-clone run of the
+same phases without it took 19.5 minutes to the end of the coverage phase, and
+its mutants 2.2 minutes more. Both are above the ten-minute aim (see Known
+issues).
 
 | target | what it does |
 |---|---|
@@ -203,7 +205,7 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| CI takes about 22 minutes on 8 cores, against the ten-minute aim | the nine top-level builds dominate, and every build now carries line coverage. The two device instances are generated twice in each top-level build (about 16 MB of C++ at LANES=4), because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed |
+| CI takes 22 to 25 minutes on 8 cores, against the ten-minute aim | the nine top-level builds dominate, and every build now carries line coverage. The two device instances are generated twice in each top-level build (about 16 MB of C++ at LANES=4), because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The 90% target is set for 4 lanes |
 | `top_mlane_degrade_l4` fails (xfail) | after the change to one active lane a 64-word EOF frame is sent where the frame limit is 32. The frame is taken with the two-lane limit before the accept and leaves after the switching ALIGN rows. New frames take the smaller limit from the accept on, which does not cover it. The switch would have to wait for frames queued with a larger limit, or the specification allow them |
 | `top_mlane_one_way_l4` and `top_qos_reconfig_l3_v3` fail (xfail) | RX_ERROR of lane 2 is 1 where the testbench's lane-error reference counts 2, and in the second test end A counts one retry. Both passed on the branches of the deskew change and of the channel model's clock-correction change, and fail on their merge; not yet traced to the deskew join rule or to the reference |
