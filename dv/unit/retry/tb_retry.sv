@@ -1561,14 +1561,19 @@ module tb_retry #(
     ack_pass_span = span;
   endtask
 
-  // Reset the link and check the transmitter's DROP_TX_RESET count
-  task automatic lost_count_reset(int expected_drops, string name);
-    int drops_before = tx_reset_drops;
+  // Pulse the link reset and hold the link down for 200 cycles
+  task automatic reset_link_down();
     link_reset = 1'b1;
     link_up = 1'b0;
     @(negedge clk);
     link_reset = 1'b0;
     wait_cycles(200);
+  endtask
+
+  // Reset the link and check the transmitter's DROP_TX_RESET count
+  task automatic lost_count_reset(int expected_drops, string name);
+    int drops_before = tx_reset_drops;
+    reset_link_down();
     if (tx_reset_drops - drops_before != expected_drops) begin
       fail($sformatf(
            "%s: DROP_TX_RESET from the retry layer %0d, expected %0d",
@@ -1714,11 +1719,7 @@ module tb_retry #(
   // The receiver must end it with an error end row that closes the packet, so
   // that the next packet on the VC is delivered on its own.
   task automatic link_reset_pulse();
-    link_reset = 1'b1;
-    link_up = 1'b0;
-    @(negedge clk);
-    link_reset = 1'b0;
-    wait_cycles(200);
+    reset_link_down();
     link_up = 1'b1;
     wait_cycles(50);
   endtask
@@ -1966,11 +1967,7 @@ module tb_retry #(
     // Link reset in mid-traffic
     $display("[%0d] link reset in mid-traffic", cycle);
     if (generated > PACKETS - 300) generated = PACKETS - 300;
-    link_reset = 1'b1;
-    link_up = 1'b0;
-    @(negedge clk);
-    link_reset = 1'b0;
-    wait_cycles(200);
+    reset_link_down();
     link_up = 1'b1;
     begin
       automatic int delivered_at_reset = delivered;
