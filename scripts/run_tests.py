@@ -112,6 +112,18 @@ def compile_model(test, obj_dir, log_path, jobs):
         return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
 
 
+def prune(obj_dir):
+    """Delete everything of a linked build but its program, to bound the disk a full run takes."""
+    for entry in os.listdir(obj_dir):
+        path = os.path.join(obj_dir, entry)
+        if entry == "sim":
+            continue
+        if os.path.isdir(path):
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            os.remove(path)
+
+
 def run(test, binary, log_dir, timeout):
     """Run one test; return (passed, reason, seconds, log path)."""
     log_path = os.path.join(log_dir, f"{test.name}.log")
@@ -178,6 +190,8 @@ def main():
     parser.add_argument("--build-dir", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--timeout", type=int, default=900,
                         help="wall-clock limit of one test run in seconds")
+    parser.add_argument("--keep-objects", action="store_true",
+                        help="keep the C++ and object files of each build after linking")
     parser.add_argument("--coverage-dir",
                         help="build with line and branch coverage and write each test's data here")
     args = parser.parse_args()
@@ -275,6 +289,8 @@ def main():
         def work():
             start = time.time()
             ok = compile_model(test, obj_dir, log_path, per_build)
+            if ok and not args.keep_objects:
+                prune(obj_dir)
             return ok, spent + time.time() - start, obj_dir, log_path
         return Job("compile", key, per_build, per_build * BUILD_GB_PER_JOB,
                    build_estimate(key), work)
