@@ -719,10 +719,13 @@ module ldg_link_tx
   // of numbered frames sit in the slots of the window, and the rest are still in
   // the read pipeline. A packet whose end is still in the transmit buffer is
   // counted there.
+  // Keep the slot distance unsigned. A signed one widens with its sign, which
+  // would drop the slots 8 to 15 past A from the window.
   always_comb begin
+    logic [SLOT_BITS-1:0] distance;
     for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
-      window_mask[slot] = 7'(SLOT_BITS'(slot - int'(oldest[SLOT_BITS-1:0]))) <
-          7'(seq_t'(next - oldest));
+      distance = SLOT_BITS'(unsigned'(slot)) - oldest[SLOT_BITS-1:0];
+      window_mask[slot] = 7'(distance) < 7'(seq_t'(next - oldest));
     end
   end
 

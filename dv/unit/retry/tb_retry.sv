@@ -518,6 +518,7 @@ module tb_retry #(
   int rtb_fail_prefix = 0;
   int ack_pass_span = -1;
   seq_t ack_base = '0;
+  seq_t ack_passed = '0;
 
   // Transmit monitor
   frame_record_t records[64];
@@ -1233,6 +1234,7 @@ module tb_retry #(
         if (drop_ack > 0) drop_ack--;
         else if (cycle >= ack_blackout_until && !ack_held(b_ack_seq)) begin
           push_reverse('{REV_ACK, b_ack_seq, '0, '0, '0, 0});
+          ack_passed = b_ack_seq;
         end
       end
       if (b_fct_taken) begin
@@ -1595,6 +1597,7 @@ module tb_retry #(
     int   ends_before;
     int   long_id;
     int   waited;
+    int   acked;
     seq_t base;
 
     // Three packets, the first acknowledged, the second only in part
@@ -1647,6 +1650,26 @@ module tb_retry #(
       wait_cycles(delay);
       if (ends_read - ends_before != 2) fail("packet ends not read");
       lost_count_reset(2, $sformatf("reset %0d cycles after the end was read", delay));
+    end
+
+    // Packet ends spread over most of the window, some acknowledged
+    for (int span = 0; span < 8; span += 5) begin
+      $display("[%0d] link reset with 12 one-frame packets out and up to %0d acknowledged", cycle,
+               span);
+      lost_count_setup(span, base);
+      ack_passed = base;
+      for (int packet = 0; packet < 12; packet++) make_packet(packet % VCS, 7);
+      waited = 0;
+      while (highest_new != int'(base + seq_t'(11))) begin
+        @(negedge clk);
+        if (++waited > 20000) fail("one-frame packets not all sent");
+      end
+      wait_cycles(300);
+      acked = int'(seq_t'(ack_passed - base));
+      $display("[%0d] ACK %0d passed for frames %0d to %0d", cycle, ack_passed, base,
+               base + seq_t'(11));
+      if (acked > span) fail("ACK passed beyond its span");
+      lost_count_reset(12 - acked, $sformatf("12 one-frame packets, %0d acknowledged", acked));
     end
     generate_on = 1'b1;
   endtask
