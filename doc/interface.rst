@@ -986,6 +986,12 @@ Frames are acknowledged in order, so a packet that spans several frames counts
 once however many of its frames were acknowledged, and it does not count when
 its end frame was. Broadcast messages are not counted.
 
+A frame is acknowledged only when an ACK that covers it has reached the
+transmitter of this end. The far end can send an ACK in its last cycles before
+its lanes go quiet, and that ACK is lost when the receiving lanes lose signal
+before the row that carries it has been deskewed. The packets it would have
+covered are then counted here, although the far end may have delivered them.
+
 Registers
 ---------
 
