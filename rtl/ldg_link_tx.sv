@@ -840,6 +840,16 @@ module ldg_link_tx
       number |-> seq_t'(next - oldest) < seq_t'(RETRY_SLOTS))
   else $error("new frame would overwrite an unacknowledged slot");
 
+  // The drop mask covers exactly the frames from A to N
+  a_window_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset) $countones(
+      window_mask
+  ) == int'(seq_t'(next - oldest)))
+  else
+    $error(
+        "window mask of %0d slots for %0d frames", $countones(window_mask), seq_t'(next - oldest)
+    );
+
   // Replays only read slots inside the window
   a_replay_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
