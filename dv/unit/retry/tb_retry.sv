@@ -1598,6 +1598,7 @@ module tb_retry #(
     int   long_id;
     int   waited;
     int   acked;
+    int   retries_before;
     seq_t base;
 
     // Three packets, the first acknowledged, the second only in part
@@ -1671,6 +1672,28 @@ module tb_retry #(
       if (acked > span) fail("ACK passed beyond its span");
       lost_count_reset(12 - acked, $sformatf("12 one-frame packets, %0d acknowledged", acked));
     end
+
+    // A replayed packet whose end frame was acknowledged, then one that was not
+    $display("[%0d] link reset after a replayed packet was acknowledged", cycle);
+    lost_count_setup(3, base);
+    ack_passed = base;
+    retries_before = retries;
+    fwd_command = FWD_DAMAGE_PAYLOAD;
+    make_packet(0, 2 * limit_bytes + 5);
+    waited = 0;
+    while (ack_passed != seq_t'(base + seq_t'(3))) begin
+      @(negedge clk);
+      if (++waited > 20000) fail("replayed packet not acknowledged");
+    end
+    if (retries == retries_before) fail("damaged frame of the packet caused no replay");
+    make_packet(0, 7);
+    waited = 0;
+    while (highest_new != int'(base + seq_t'(3))) begin
+      @(negedge clk);
+      if (++waited > 20000) fail("frame after the replayed packet not sent");
+    end
+    wait_cycles(300);
+    lost_count_reset(1, "replayed packet acknowledged, next one not");
     generate_on = 1'b1;
   endtask
 
