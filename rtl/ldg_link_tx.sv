@@ -14,6 +14,8 @@ module ldg_link_tx
     input logic i_replay_hold,
     input logic i_auto_switched,
     input logic [5:0] i_frame_limit_rows,
+    input logic i_take_hold,
+    output logic o_tx_queued,
     input logic [11:0] i_ack_timeout,
 
     // Word groups to the multi-lane layer
@@ -316,6 +318,9 @@ module ldg_link_tx
   assign replay_done = replay_active_r && !replay_busy_r && !soft_pending_r &&
       (replay_seq == next) && !background_open && (pending_r == '0);
 
+  // Rows not yet handed to the multi-lane layer, for a switch that changes the frame limit
+  assign o_tx_queued = new_busy_r || new_in_flight || (level != '0);
+
   // A timeout or lane switch replays from A once the frames already taken are complete
   assign soft_start = soft_pending_r && !replay_busy_r && !new_busy_r && !new_in_flight;
 
@@ -339,7 +344,7 @@ module ldg_link_tx
   ) && vc_bit(
       i_vc_ready, i_pick_vc
   ) && !pick_held;
-  assign take = !new_busy_r && !background && !soft_pending_r && i_link_up &&
+  assign take = !new_busy_r && !background && !soft_pending_r && i_link_up && !i_take_hold &&
       i_pick_valid && room && window_open &&
       (i_pick_bcast ? i_bc_msg_valid : pick_credit);
 

@@ -233,6 +233,8 @@ module tb_retry #(
       .i_replay_hold(replay_hold),
       .i_auto_switched(auto_switched),
       .i_frame_limit_rows(frame_limit_rows),
+      .i_take_hold(1'b0),
+      .o_tx_queued(),
       .i_ack_timeout(12'(ACK_TIMEOUT)),
       .o_grp_valid(grp_valid),
       .i_grp_ready(grp_ready),
