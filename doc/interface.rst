@@ -302,13 +302,17 @@ A data frame is a SOF word, 1 to ``FRAME_WORDS`` payload words and an END
 word. A packet is carried by one or more frames of its VC. The first has the
 first-of-packet bit, all but the last end with EOF, and the last ends with EOP
 or, for a packet in error, EEP. A frame ending with EOF carries exactly the
-current frame limit in words (below), so frames fill whole rows and only the
-last frame of a packet can end in the middle of a row. Frames of different VCs
-interleave at frame boundaries.
+frame limit in words (below) that was in force when the transmitter took it,
+so frames fill whole rows and only the last frame of a packet can end in the
+middle of a row. Frames of different VCs interleave at frame boundaries.
 
 The frame limit is the smaller of ``FRAME_WORDS`` and ``32 * K``, where K is
 the number of active lanes in the transmit direction, rounded down to a
-multiple of ``LANES``. It keeps a degraded link inside its recovery budget.
+multiple of ``LANES``. It keeps a degraded link inside its recovery budget. A
+replayed frame keeps the length it was first sent with. While the link is up,
+a switch of the lane set that changes the limit waits until the frames taken
+with the old limit have left (see Lane sets), so every new frame whose SOF
+follows the switching ALIGN rows carries the new limit.
 
 A broadcast frame has the broadcast bit, VC 0, the first-of-packet bit, exactly
 three payload words and EOP. Word 0 carries the channel in bits [7:0] and zero
@@ -793,14 +797,30 @@ table in a request is written from the sender's side, and the receiver applies
 its mirror image (a lane outbound at one end is inbound at the other).
 
 On accept, each end switches its transmitter at its next ALIGN rows, sent at
-once, and its receiver at the far end's ALIGN rows that carry the new map. A
+once unless the frame limit changes (below), and its receiver at the far end's
+ALIGN rows that carry the new map. A
 lane that joins the set is powered up at the switch. A lane that leaves the
 set is powered down, a direction that is no longer used goes quiet, and a
 quiet direction of a lane that was active wakes, only after this end has sent
 its own switching ALIGN rows and the far end's ALIGN rows name the new set,
 which shows that the far end has switched too. The map alone does not show it.
-From the accept until the switching ALIGN rows are sent, a new frame takes the
-smaller of the frame limits of the map in use and the new map.
+
+When the new table changes this end's frame limit and the link is up at the
+accept, the transmitter takes no new frame from the accept until its
+switching ALIGN pair has been sent. The switching ALIGN rows wait until the
+retry layer has had no frame row queued for ``2**ceil(log2(2 * LANES + 4)) +
+LANES + 4`` cycles, which is long enough for the multi-lane transmitter to send
+what it holds. The frames taken before the accept thus leave on the old map,
+which takes at most the rest of one frame and eight lane rows at the old
+map's rate, plus that drain time. ALIGN rows sent during the wait carry the
+old map and tag. A switch that keeps the frame limit, such as a hot spare
+taking over, is never held.
+
+When the link is down at the accept, or goes down during the wait, nothing can
+leave on the old map, so the transmitter switches at once. A frame taken while
+the link was still up and queued since then follows the switching ALIGN rows
+with the limit it was taken with, as a replay does. New frames take the new
+limit.
 
 ALIGN words name the lane set in force by the low four bits of the tag of
 the request that set it up. A new request takes the next tag whose low four

@@ -30,6 +30,8 @@ module ldg_lane_set
     input logic [LANES-1:0] i_tx_map,
     output logic [LANES-1:0] o_tx_map_next,
     output logic o_switch_now,
+    input logic i_tx_queued,
+    output logic o_take_hold,
     output logic [LANES-1:0] o_hot_map,
     output logic [LANES-1:0] o_rx_set,
     output logic [3:0] o_tag,
@@ -57,6 +59,13 @@ module ldg_lane_set
   localparam int FIELD_BITS = 2 * LANES;
   localparam int WORD_FIELD_BITS = 2 * MAX_LANES;
   localparam int WARM_BITS = 12;
+
+  // Cycles the transmit queue must stay empty before a held switch, enough
+  // for the group register and the gearbox of the multi-lane transmitter to
+  // drain, one ALIGN pair included
+  localparam int GEARBOX_WORDS = 1 << $clog2(2 * (LANES + 2));
+  localparam int DRAIN_CYCLES = GEARBOX_WORDS + LANES + 4;
+  localparam int DRAIN_BITS = $clog2(DRAIN_CYCLES + 1);
 
   // Cycles a warm-up may take, the single-lane reinitialization bound
   localparam logic [WARM_BITS-1:0] WARM_LIMIT = WARM_BITS'(2343);
@@ -242,6 +251,16 @@ module ldg_lane_set
   logic commit_refused_r;
   logic link_up_r;
   logic [LIMIT_BITS-1:0] limit_rows_r;
+
+  // Switch held for a change of the frame limit
+  logic hold_r;
+  logic take_hold_r;
+  logic [DRAIN_BITS-1:0] drain_count_r;
+  logic [ALIGN_TAG_BITS-1:0] hold_tag_r;
+  count_t switch_tx_count;
+  logic limit_changes;
+  logic hold_start;
+  logic hold_release;
 
   // Next state
   field_t role_nxt;
@@ -526,7 +545,7 @@ module ldg_lane_set
   // Far end transmits on the lanes this end receives on, and has seen this
   // end's own switching ALIGN rows only after they are out
   assign far_tx_expected = role_is(role_r, ROLE_ACTIVE) & receiving(dir_r);
-  assign own_switch_done = !switch_now_r && (switch_state_r == SWITCH_IDLE);
+  assign own_switch_done = !hold_r && !switch_now_r && (switch_state_r == SWITCH_IDLE);
   assign far_switched = own_switch_done &&
       (i_rx_align_tag == set_tag_r[ALIGN_TAG_BITS-1:0]) && (i_rx_map == far_tx_expected);
 
@@ -820,6 +839,43 @@ module ldg_lane_set
     end
   end
 
+  // Hold a switch that changes the frame limit
+  // Frames taken with the old limit must leave on the old map, so from the
+  // accept until the switching ALIGN pair is out no new frame is taken, and
+  // the pair waits until the transmit queue has been empty long enough to
+  // clear the multi-lane transmitter. With the link down nothing drains, so
+  // such a switch goes at once.
+  assign switch_tx_count = count_of(role_is(switch_role, ROLE_ACTIVE) & sending(switch_live));
+  assign limit_changes = LIMIT_ROWS[switch_tx_count] != LIMIT_ROWS[count_of(i_tx_map)];
+  assign hold_start = switch_event && link_up_r && limit_changes;
+  assign hold_release = hold_r && (!link_up_r || (drain_count_r == DRAIN_BITS'(DRAIN_CYCLES)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_hold_r <= 1'b0;
+    end else if (hold_start) begin
+      take_hold_r <= 1'b1;
+    end else if (own_switch_done) begin
+      take_hold_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r        <= 1'b0;
+      drain_count_r <= '0;
+      hold_tag_r    <= '0;
+    end else if (hold_start) begin
+      hold_r        <= 1'b1;
+      drain_count_r <= '0;
+      hold_tag_r    <= set_tag_r[ALIGN_TAG_BITS-1:0];
+    end else if (hold_release) begin
+      hold_r <= 1'b0;
+    end else if (hold_r) begin
+      drain_count_r <= i_tx_queued ? '0 : drain_count_r + 1'b1;
+    end
+  end
+
   // Follow the switch until its ALIGN pair is out
   // A pair already in progress when o_switch_now rises carries the old map, so
   // the o_align_sent pulse of the cycle after it is not counted.
@@ -933,7 +989,7 @@ module ldg_lane_set
       send_busy_r         <= send_busy_nxt;
       send_request_r      <= send_request_nxt;
       send_words_r        <= send_words_nxt;
-      switch_now_r        <= switch_event;
+      switch_now_r        <= (switch_event && !hold_start) || hold_release;
       switch_state_r      <= switch_state_nxt;
       switch_automatic_r  <= switch_automatic_nxt;
       auto_switched_r     <= auto_switched_nxt;
@@ -944,8 +1000,9 @@ module ldg_lane_set
 
   // Count transmitting lanes
   // A new frame takes the smaller limit of the map in use and the committed
-  // map, because frames taken before the switching ALIGN rows can still be
-  // queued behind them.
+  // map. Frames are not taken while a switch that changes the limit is held
+  // or its ALIGN pair is on its way out, so the smaller limit only matters
+  // for a switch made while the link is down.
   assign tx_count_now = count_of(i_tx_map);
   assign tx_count_next = count_of(role_is(role_r, ROLE_ACTIVE) & sending(dir_r));
   assign tx_count = (tx_count_next < tx_count_now) ? tx_count_next : tx_count_now;
@@ -969,15 +1026,16 @@ module ldg_lane_set
   assign o_lane_dir         = live_dirs(role_out_r, dir_out_r);
   assign o_table_role       = role_r;
   assign o_table_dir        = dir_r;
-  assign o_tx_map_next      = role_is(role_r, ROLE_ACTIVE) & sending(dir_r);
+  assign o_tx_map_next      = hold_r ? i_tx_map : role_is(role_r, ROLE_ACTIVE) & sending(dir_r);
   assign o_hot_map          = role_is(role_out_r, ROLE_HOT) & i_lane_active;
   assign o_rx_set           = (powered(role_r) & receiving(dir_r)) | rx_keep_r;
   assign o_switch_now       = switch_now_r;
-  assign o_tag              = set_tag_r[ALIGN_TAG_BITS-1:0];
+  assign o_tag              = hold_r ? hold_tag_r : set_tag_r[ALIGN_TAG_BITS-1:0];
   assign o_commit_done      = commit_done_r && !i_commit;
   assign o_commit_refused   = commit_refused_r && !i_commit;
   assign o_link_up          = link_up_r;
-  assign o_replay_hold      = pending_r || switch_now_r || (switch_state_r != SWITCH_IDLE);
+  assign o_replay_hold      = pending_r || hold_r || switch_now_r || (switch_state_r != SWITCH_IDLE);
+  assign o_take_hold        = take_hold_r;
   assign o_auto_switched    = auto_switched_r;
   assign o_frame_limit_rows = limit_rows_r;
   assign o_lset_valid       = send_busy_r;
@@ -1060,6 +1118,9 @@ module ldg_lane_set
   a_job_request_manual :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_r && !request_automatic_r |-> job_r);
+
+  a_no_switch_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !switch_event);
 
   a_new_tag_differs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

@@ -153,6 +153,8 @@ module ldg_top
   // Link state
   logic link_reset;
   logic [5:0] frame_limit_rows;
+  logic take_hold;
+  logic tx_queued;
 
   // Scheduler
   logic [VCS-1:0] vc_ready;
@@ -301,6 +303,8 @@ module ldg_top
       .i_tx_map(tx_map),
       .o_tx_map_next(tx_map_next),
       .o_switch_now(switch_now),
+      .i_tx_queued(tx_queued),
+      .o_take_hold(take_hold),
       .o_hot_map(hot_map),
       .o_rx_set(rx_set),
       .o_tag(lane_tag),
@@ -385,6 +389,8 @@ module ldg_top
       .i_replay_hold(replay_hold),
       .i_auto_switched(auto_switched),
       .i_frame_limit_rows(frame_limit_rows),
+      .i_take_hold(take_hold),
+      .o_tx_queued(tx_queued),
       .i_ack_timeout(cfg.ack_timeout),
       .o_grp_valid(grp_valid),
       .i_grp_ready(grp_ready),

@@ -52,6 +52,8 @@ module ldg_lane_set_tb
   map_t tx_map[ENDS];
   map_t tx_map_next[ENDS];
   logic switch_now[ENDS];
+  logic tx_queued[ENDS];
+  logic take_hold[ENDS];
   map_t hot_map[ENDS];
   map_t rx_set[ENDS];
   logic [3:0] tag[ENDS];
@@ -90,6 +92,8 @@ module ldg_lane_set_tb
         .i_tx_map(tx_map[e]),
         .o_tx_map_next(tx_map_next[e]),
         .o_switch_now(switch_now[e]),
+        .i_tx_queued(tx_queued[e]),
+        .o_take_hold(take_hold[e]),
         .o_hot_map(hot_map[e]),
         .o_rx_set(rx_set[e]),
         .o_tag(tag[e]),
@@ -327,6 +331,55 @@ module ldg_lane_set_tb
     end
   end
 
+  // Transmit queue: a frame taken while the link is up and takes are allowed
+  // keeps the queue busy for a random number of cycles
+  int queue_left[ENDS];
+  int limit_holds[ENDS];
+
+  always @(posedge clk) begin
+    for (int e = 0; e < ENDS; e++) begin
+      if (!rst_n) begin
+        queue_left[e] = 0;
+      end else if (link_up[e] && !take_hold[e] && $urandom_range(7) == 0) begin
+        automatic int frame = 1 + int'($urandom_range(60));
+        if (frame > queue_left[e]) queue_left[e] = frame;
+      end else if (link_up[e] && queue_left[e] != 0) begin
+        queue_left[e]--;
+      end
+      tx_queued[e] <= queue_left[e] != 0;
+    end
+  end
+
+  // Frame limit in rows of a transmit map
+  function automatic int map_limit(map_t map);
+    int words = 32 * $countones(map) < frame_words(LANES) ? 32 * $countones(map) :
+        frame_words(LANES);
+    return words / LANES;
+  endfunction
+
+  // A switch that changes the frame limit with the link up waits for an empty
+  // queue and blocks new frames. Any other switch goes at once.
+  logic queued_before[ENDS];
+
+  always @(posedge clk) begin
+    for (int e = 0; e < ENDS; e++) begin
+      if (rst_n && switch_now[e]) begin
+        if (map_limit(tx_map_next[e]) != map_limit(tx_map[e])) begin
+          if (link_up[e]) begin
+            if (!take_hold[e]) fail($sformatf("end %0d changes its frame limit taking frames", e));
+            if (tx_queued[e] || queued_before[e]) begin
+              fail($sformatf("end %0d changes its frame limit with frames queued", e));
+            end
+            limit_holds[e]++;
+          end
+        end else if (take_hold[e]) begin
+          fail($sformatf("end %0d holds frames for a switch that keeps the limit", e));
+        end
+      end
+      queued_before[e] = tx_queued[e];
+    end
+  end
+
   // Commit answers
   int outstanding[ENDS];
   int done_count[ENDS];
@@ -351,10 +404,7 @@ module ldg_lane_set_tb
 
   // Frame limit in rows for the smaller of the map in use and the committed map
   function automatic int expected_limit(map_t in_use, map_t committed);
-    int count = $countones(in_use) < $countones(committed) ? $countones(in_use) :
-        $countones(committed);
-    int words = 32 * count < frame_words(LANES) ? 32 * count : frame_words(LANES);
-    return words / LANES;
+    return map_limit(in_use) < map_limit(committed) ? map_limit(in_use) : map_limit(committed);
   endfunction
 
   int limit_due[ENDS];
@@ -370,7 +420,9 @@ module ldg_lane_set_tb
           fail($sformatf("end %0d frame limit %0d rows, expected %0d", e, frame_limit_rows[e],
                          limit_due[e]));
         end
-        limit_due[e] = expected_limit(tx_map[e], tx_map_next[e]);
+        limit_due[e] = expected_limit(
+            tx_map[e], role_map(table_role[e], ROLE_ACTIVE) & dir_map(table_dir[e], 1)
+        );
         limit_known[e] = 1;
       end
     end
@@ -1065,6 +1117,28 @@ module ldg_lane_set_tb
     expect_table("only lane back", fill_roles(ROLE_ACTIVE), '0);
   endtask
 
+  // A commit down to one transmitting lane and back changes the frame limit,
+  // so each of the four switches waits for the transmit queue
+  task automatic case_limit_hold();
+    field_t roles = fill_roles(ROLE_HOT);
+    int holds;
+    reset_all();
+    holds = limit_holds[0] + limit_holds[1];
+    roles[0] = ROLE_ACTIVE;
+    commit_at(0, roles, '0);
+    settle("one active lane");
+    expect_table("one active lane", roles, '0);
+    expect_answers("one active lane", 0, 1, 0);
+    commit_at(1, fill_roles(ROLE_ACTIVE), '0);
+    settle("every lane active again");
+    expect_table("every lane active again", fill_roles(ROLE_ACTIVE), '0);
+    expect_answers("every lane active again", 1, 1, 0);
+    if (limit_holds[0] + limit_holds[1] - holds != 4) begin
+      fail($sformatf("%0d of 4 switches waited for the transmit queue",
+                     limit_holds[0] + limit_holds[1] - holds));
+    end
+  endtask
+
   // Random failures, repairs, losses and commits, then calm
   task automatic case_random(int rounds);
     reset_all();
@@ -1116,10 +1190,12 @@ module ldg_lane_set_tb
       case_one_lane();
     end else if (LANES == 2) begin
       case_two_lanes();
+      case_limit_hold();
       case_collide_manual();
       case_drop_rejoin();
     end else begin
       case_swap();
+      case_limit_hold();
       case_cold_promote();
       case_one_way();
       case_widen_full();
@@ -1142,6 +1218,8 @@ module ldg_lane_set_tb
       case_random(20);
       equal_masters = 0;
     end
+    $display("lane_set_tb: %0d and %0d switches waited for the transmit queue", limit_holds[0],
+             limit_holds[1]);
     $display("TEST PASSED");
     $finish;
   end

@@ -61,6 +61,8 @@ module ldg_lane_set_test
       .i_tx_map(tx_map),
       .o_tx_map_next(tx_map_next),
       .o_switch_now(switch_now),
+      .i_tx_queued(1'b0),
+      .o_take_hold(),
       .o_hot_map(hot_map),
       .o_rx_set(rx_set),
       .o_tag(tag),
