@@ -816,11 +816,13 @@ map's rate, plus that drain time. ALIGN rows sent during the wait carry the
 old map and tag. A switch that keeps the frame limit, such as a hot spare
 taking over, is never held.
 
-When the link is down at the accept, or goes down during the wait, nothing can
-leave on the old map, so the transmitter switches at once. A frame taken while
-the link was still up and queued since then follows the switching ALIGN rows
-with the limit it was taken with, as a replay does. New frames take the new
-limit.
+When the link is down at the accept (LINK_STATUS link up clear), or goes down
+during the wait, nothing can leave on the old map, so the transmitter switches
+at once. The link goes down, for example, when a lane fails, and also when an
+automatic request makes active a lane that this end has not yet deskewed. A
+frame taken while the link was still up and queued since then follows the
+switching ALIGN rows with the limit it was taken with, as a replay does. Such frames leave before
+any frame taken after the switch, which takes the new limit.
 
 ALIGN words name the lane set in force by the low four bits of the tag of
 the request that set it up. A new request takes the next tag whose low four
