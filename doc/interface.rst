@@ -810,10 +810,10 @@ accept, the transmitter takes no new frame from the accept until its
 switching ALIGN pair has been sent. The switching ALIGN rows wait until the
 retry layer has had no frame row queued for ``2**ceil(log2(2 * LANES + 4)) +
 LANES + 4`` cycles, which is long enough for the multi-lane transmitter to send
-what it holds. The frames taken before the accept thus leave on the old map,
-which takes at most the rest of one frame and eight lane rows at the old
-map's rate, plus that drain time. ALIGN rows sent during the wait carry the
-old map and tag. A switch that keeps the frame limit, such as a hot spare
+what it holds. The frames taken before the accept thus leave on the old map.
+The wait is the time to send the rest of one frame and up to eight lane rows
+at the old map's rate, plus the control words sent meanwhile and that drain
+time. ALIGN rows sent during the wait carry the old map and tag. A switch that keeps the frame limit, such as a hot spare
 taking over, is never held.
 
 When the link is down at the accept (LINK_STATUS link up clear), or goes down
