@@ -335,6 +335,7 @@ module ldg_lane_set_tb
   // keeps the queue busy for a random number of cycles
   int queue_left[ENDS];
   int limit_holds[ENDS];
+  int limit_down_switches[ENDS];
 
   always @(posedge clk) begin
     for (int e = 0; e < ENDS; e++) begin
@@ -371,6 +372,8 @@ module ldg_lane_set_tb
               fail($sformatf("end %0d changes its frame limit with frames queued", e));
             end
             limit_holds[e]++;
+          end else begin
+            limit_down_switches[e]++;
           end
         end else if (take_hold[e]) begin
           fail($sformatf("end %0d holds frames for a switch that keeps the limit", e));
@@ -1220,6 +1223,8 @@ module ldg_lane_set_tb
     end
     $display("lane_set_tb: %0d and %0d switches waited for the transmit queue", limit_holds[0],
              limit_holds[1]);
+    $display("lane_set_tb: %0d and %0d switches changed the limit with the link down",
+             limit_down_switches[0], limit_down_switches[1]);
     $display("TEST PASSED");
     $finish;
   end
