@@ -46,6 +46,8 @@ for any configuration with ``-G``.
    * - ``ldg_tb_lane_check.sv``
      - counts lane-error cycles at a receiving PHY port by the specification's
        rules
+   * - ``ldg_tb_cover.sv``
+     - covergroups of the test plan's cases (see Coverage)
    * - ``ldg_tb_8b10b_pkg.sv``, ``ldg_tb_phy_channel.sv``,
        ``ldg_tb_link_channel.sv``
      - the PHY and channel model (8b/10b, latency, skew, faults)
@@ -758,14 +760,128 @@ test with random clock ratios and resets.
 Coverage
 --------
 
-``make test`` builds every unit and top-level test with Verilator's line
-coverage and keeps one data file per passing test. ``make coverage`` merges
-them and counts each line and branch point of the RTL once for its module: a
-point is covered when any instance in any build reached it. The behavioural
-models of the SRAM macros are left out, because synthesis replaces them with
-the macros. The target fails when the lines or the branches of the design
-fall below 90%, when there is no data, or when a design file with procedural
-code has no data at all.
+``make test`` builds every unit and top-level test with Verilator's line and
+user coverage and keeps one data file per passing test. ``make coverage``
+merges them and counts each line and branch point of the RTL once for its
+module: a point is covered when any instance in any build reached it. The
+behavioural models of the SRAM macros are left out, because synthesis replaces
+them with the macros. The target fails when the lines or the branches of the
+design fall below 90%, when there is no data, or when a design file with
+procedural code has no data at all.
 
-The cases of the test plan are checked by the tests that the tables above
-name for them, not yet by covergroups.
+Cover points
+~~~~~~~~~~~~
+
+The corner cases and the other cases of the test plan (the two tables under
+Corner cases) are written as covergroups in ``ldg_tb_cover.sv``, which
+``ldg_tb_top`` instantiates once. It samples the ports of both devices, the
+words on the transmitting PHY ports, the faults that the channel model reports
+and the bit flips that the loss tests put into the buffer RAMs. It reads no
+signal inside the design. ``make coverage`` reads every bin of these
+covergroups from the merged data, prints each with its hits, and fails when a
+bin was never hit and is not listed in ``scripts/coverage.py`` with the reason
+it is not covered. It also fails when the data holds no bins at all.
+
+Verilator writes each bin as ``covergroup.coverpoint.bin`` (a cross bin as
+``covergroup.cross.bin1_x_bin2``), summed over the builds. ``get_coverage()``
+returns 0 in Verilator, so the figures come only from the data file. Bins of
+``cg_length`` that depend on ``LANES`` exist only in the builds that have
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Case of the test plan
+     - Bins
+     - Hit by
+   * - an error burst that hits the NACK itself
+     - ``cg_line_fault.cp_fault.nack_burst``
+     - ``nack_hit``
+   * - a lane failing during a lane-set change
+     - ``cg_case.cp_case.lane_fail_in_change``: loss of lock or a stuck port
+       on a lane of the sending map while an LSET request is unanswered or
+       within 256 cycles of its answer
+     - ``mlane_fail_in_change``
+   * - sequence wrap with the retry buffer full
+     - ``cg_case.cp_case.seq_wrap_window_full``: a new frame with 16 frames
+       unacknowledged whose window spans sequence number 0
+     - ``seq_wrap``
+   * - a far-end reset mid-frame
+     - ``cg_case.cp_case.far_reset_mid_frame``: a link reset of one end while
+       both ends are inside a frame on the line
+     - ``loss_far_reset``
+   * - an uncorrectable EDAC error in a receive buffer while the user stalls
+     - ``cg_case.cp_case.rx_fail_user_stalled`` (a double flip in an RX row
+       while a VC of that end has ``tvalid`` high and ``tready`` low), and
+       ``cg_buffer_fault.x_buffer_severity.rx_x_uncorrectable``
+     - ``loss_rx_stall``, ``loss_edac_fail``
+   * - every length mod 4 and mod ``4 * LANES``, frame-size boundaries
+     - ``cg_length``: accepted packet lengths mod 4 and mod ``4 * LANES``,
+       and lengths within one word below, exactly at or within one word above
+       a multiple of the frame size
+     - ``lengths``
+   * - ``tkeep`` zero on a one-byte last beat, random ``tkeep`` elsewhere
+     - ``cg_keep.cp_beat``
+     - ``lengths``
+   * - a lane error on each word kind, CRC-8 and CRC-16 failures
+     - ``cg_line_fault.cp_fault``, a code violation on SOF, payload, END,
+       ACK, NACK, FCT, ALIGN and IDLE and a silent byte on SOF, payload, END,
+       ACK, NACK and FCT, with ``cg_counter.cp_nonzero`` for ``rx_error``,
+       ``crc8_err`` and ``crc16_err``
+     - ``single_errors``, ``recovery_time``
+   * - bursts of up to four words passing the disconnect threshold
+     - ``cg_line_fault.cp_burst``, bursts of 2, 3 and 4 words
+     - ``bursts``
+   * - lane disconnect and reinitialization with nothing lost
+     - ``cg_counter.cp_nonzero.lane_disconnect``
+     - ``reinit``, ``qos_stats``
+   * - standby start
+     - ``cg_case.cp_case.standby``: a LANE_STATE read that shows STANDBY
+     - ``standby``
+   * - each reset of one domain alone under traffic, at either end, with an
+       access in the first cycle after it
+     - ``cg_reset.x_end_domain`` (a reset of one domain while the other three
+       are out of reset and an AXI transfer took place within 200 link
+       cycles) and ``cg_reset_access.x_end_domain`` (an APB setup phase at
+       the first or second user edge after that reset ends), for both ends
+       and both domains
+     - ``loss_link_reset``, ``loss_user_reset``
+   * - correctable and uncorrectable errors in every buffer
+     - ``cg_buffer_fault.x_buffer_severity``, with ``cg_counter`` bins
+       ``edac_correct`` and ``edac_fail``
+     - ``loss_edac_correct``, ``loss_edac_fail``
+   * - a lane reinitialization under traffic at LANES=4
+     - ``cg_case.cp_case.reinit_under_traffic``
+     - ``reinit`` at LANES 4, ``mlane_hot_spare``
+   * - hot-spare takeover, cold-spare promotion, one-way lanes
+     - ``cg_case.cp_case`` bins ``hot_spare_takeover`` (a change of the
+       transmit map in ALIGN that keeps its lane count after an accepted
+       automatic request), ``cold_spare_promotion`` (a lane powered down after
+       the link came up that joins a transmit map) and ``one_way_lane`` (a
+       lane quiet for 1,000 cycles at one end while the far end sends on it)
+     - ``mlane_hot_spare``, ``mlane_cold_spare``, ``mlane_one_way``
+   * - every LSET word damaged once, both ends asking at once
+     - ``cg_line_fault.cp_fault`` bins ``lset_request_damaged``,
+       ``lset_accept_damaged``, ``lset_refuse_damaged``,
+       ``lset_roles_damaged`` and ``lset_directions_damaged``, and
+       ``cg_case.cp_case`` bins ``both_ends_ask`` and ``lset_refused``
+     - ``mlane_lset_damage``, ``mlane_manual_both``
+   * - babbling isolation, reservations, time slots
+     - ``cg_case.cp_case`` bins ``isolated_vc``, ``isolated_broadcast``,
+       ``isolation_cleared`` and the committed settings
+       (``reservation_commit``, ``priority_commit``, ``slot_mask_commit``,
+       ``threshold_commit``, ``broadcast_cfg_commit``), and
+       ``cg_counter.cp_nonzero.babble``
+     - ``qos_babble``, ``qos_shares``, ``qos_reconfig``
+   * - broadcast receive FIFO overflow
+     - ``cg_counter.cp_nonzero.bcast_drop``
+     - ``qos_bcast``, ``qos_stats``
+
+The other bins record outcomes that the tables name in passing: a lane set
+that shrinks or grows after an automatic request (``degrade``, ``rejoin``), a
+manual swap, a commit read back as done or refused, an error end beat at an
+RX AXI port, and every other statistics counter read as nonzero.
+
+A bin shows that the case took place, not that it was checked. The test that
+hits it does the checking.

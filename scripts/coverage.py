@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of a test run and check the RTL against its goal.
+"""Merge the coverage data of a test run and check it against the goals.
 
 Every test of `make test` writes a Verilator coverage file. This script merges
 them, counts the lines and branches of each RTL file, prints the files below
 the goal, and fails when the design as a whole is below it or when there is
-no data to read.
+no data to read. It then reads the bins of the test plan's covergroups and
+fails when one of them was never hit, unless it is listed below with the
+reason it is not covered.
 """
 
 import argparse
@@ -19,6 +21,60 @@ import sys
 EXCLUDED = {
     "rtl/sram_models/": "behavioural models of the SRAM macros, replaced by the macros in synthesis",
 }
+
+
+# Covergroups of the test plan
+COVER_SOURCE = "dv/tb/ldg_tb_cover.sv"
+
+# Bins of the test plan that no test reaches, each with its reason
+NOT_COVERED = {
+}
+
+
+def user_points(merged):
+    """Return {covergroup.coverpoint.bin: hits} of the cover module from merged data."""
+    points = {}
+    with open(merged, encoding="utf-8", errors="replace") as handle:
+        for raw in handle:
+            match = re.match(r"C '(.*)' (\d+)$", raw.strip())
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            if fields.get("t") != "covergroup" or not fields.get("f", "").endswith(COVER_SOURCE):
+                continue
+            name = fields.get("h")
+            if not name:
+                sys.exit(f"coverage: can't read the name of the cover point in: {raw.strip()}")
+            points[name] = points.get(name, 0) + int(match.group(2))
+    return points
+
+
+def check_user_points(data):
+    """Report every bin of the test plan's covergroups; return True when all are hit or waived."""
+    merged = os.path.join(os.path.dirname(data[0]), "merged.points")
+    subprocess.run(["verilator_coverage", "--write", merged] + data, check=True,
+                   stdout=subprocess.DEVNULL)
+    points = user_points(merged)
+    if not points:
+        print(f"coverage: no covergroup data from {COVER_SOURCE}; build with --coverage-user")
+        return False
+    missed = []
+    for name in sorted(points):
+        hits = points[name]
+        if hits:
+            print(f"coverage:   hit    {name} ({hits})")
+        elif name in NOT_COVERED:
+            print(f"coverage:   waived {name}: {NOT_COVERED[name]}")
+        else:
+            print(f"coverage:   MISSED {name}")
+            missed.append(name)
+    for name in sorted(set(NOT_COVERED) - set(points)):
+        print(f"coverage: waiver for {name} names no bin in the data")
+        missed.append(name)
+    hit = sum(1 for count in points.values() if count)
+    print(f"coverage: test plan cover points {hit} of {len(points)} hit, "
+          f"{len(missed)} missed, {sum(1 for n in NOT_COVERED if n in points and not points[n])} waived")
+    return not missed
 
 
 def main():
@@ -85,6 +141,10 @@ def main():
         verdict = "meets" if percent >= args.goal else "MISSES"
         print(f"coverage: {name} {covered} of {total} ({percent:.1f}%), {verdict} the {args.goal:.0f}% goal")
         failed |= percent < args.goal
+
+    # Cover points of the test plan
+    print("coverage: test plan cover points", flush=True)
+    failed |= not check_user_points(data)
     return 1 if failed else 0
 
 

@@ -87,7 +87,7 @@ def verilate(test, obj_dir, log_path):
                "--output-split", "20000", "--output-split-cfuncs", "2000",
                "--top-module", test.top, "-Mdir", obj_dir, "-o", "sim"]
     if COVERAGE:
-        command.append("--coverage-line")
+        command += ["--coverage-line", "--coverage-user"]
     for source in test.sources:
         command += ["-f", source] if source.endswith(".f") else [source]
     command += test.params

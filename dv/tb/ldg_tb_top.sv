@@ -268,6 +268,40 @@ module ldg_tb_top
       .o_b_rx_lol(phy_rx_lol[END_B])
   );
 
+  // Test plan cover points
+  ldg_tb_cover #(
+      .LANES(LANES),
+      .VCS(VCS),
+      .FRAME_WORDS(FRAME_WORDS)
+  ) u_cover (
+      .i_link_clk(link_clk),
+      .i_user_clk(user_clk),
+      .i_link_rst_n(link_rst_n),
+      .i_user_rst_n(user_rst_n),
+      .i_enable(monitor_enable),
+      .i_phy_tx_data(phy_tx_data),
+      .i_phy_tx_k(phy_tx_k),
+      .i_phy_tx_quiet(phy_tx_quiet),
+      .i_phy_pd(phy_pd),
+      .i_tx_tvalid(tx_tvalid),
+      .i_tx_tready(tx_tready),
+      .i_tx_tkeep(tx_tkeep),
+      .i_tx_tlast(tx_tlast),
+      .i_rx_tvalid(rx_tvalid),
+      .i_rx_tready(rx_tready),
+      .i_rx_tkeep(rx_tkeep),
+      .i_rx_tlast(rx_tlast),
+      .i_rx_tuser(rx_tuser),
+      .i_apb_psel(apb_psel),
+      .i_apb_penable(apb_penable),
+      .i_apb_pwrite(apb_pwrite),
+      .i_apb_paddr(apb_paddr),
+      .i_apb_pwdata(apb_pwdata),
+      .i_apb_pready(apb_pready),
+      .i_apb_prdata(apb_prdata),
+      .i_apb_pslverr(apb_pslverr)
+  );
+
   // Reference lane-error counts, indexed [direction][lane]
   bit check_enable[2][LANES];
   int lane_errors[2][LANES];

@@ -11,4 +11,5 @@ dv/tb/ldg_tb_bcast.sv
 dv/tb/ldg_tb_apb_host.sv
 dv/tb/ldg_tb_link_monitor.sv
 dv/tb/ldg_tb_lane_check.sv
+dv/tb/ldg_tb_cover.sv
 dv/tb/ldg_tb_top.sv
