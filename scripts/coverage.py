@@ -28,6 +28,9 @@ COVER_SOURCE = "dv/tb/ldg_tb_cover.sv"
 
 # Bins of the test plan that no test reaches, each with its reason
 NOT_COVERED = {
+    "cg_case.cp_case.one_way_lane":
+        "reached only by top_mlane_one_way_l4, a known issue whose failing run keeps no coverage "
+        "data (its log reports the bin hit)",
 }
 
 
@@ -62,7 +65,8 @@ def check_user_points(data):
     for name in sorted(points):
         hits = points[name]
         if hits:
-            print(f"coverage:   hit    {name} ({hits})")
+            note = ", its waiver can go" if name in NOT_COVERED else ""
+            print(f"coverage:   hit    {name} ({hits}){note}")
         elif name in NOT_COVERED:
             print(f"coverage:   waived {name}: {NOT_COVERED[name]}")
         else:

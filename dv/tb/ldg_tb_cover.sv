@@ -532,10 +532,10 @@ module ldg_tb_cover
       lanes_before = $countones(tx_map[end_id]);
       lanes_after  = $countones(map);
       if (lanes_after == lanes_before) begin
-        hit_case(last_accept_automatic ? POINT_HOT_TAKEOVER : POINT_MANUAL_SWAP);
-      end else if (lanes_after < lanes_before && last_accept_automatic) begin
+        hit_case(change_automatic() ? POINT_HOT_TAKEOVER : POINT_MANUAL_SWAP);
+      end else if (lanes_after < lanes_before && change_automatic()) begin
         hit_case(POINT_DEGRADE);
-      end else if (lanes_after > lanes_before && last_accept_automatic) begin
+      end else if (lanes_after > lanes_before && change_automatic()) begin
         hit_case(POINT_REJOIN);
       end
       for (int l = 0; l < LANES; l++)
@@ -544,6 +544,14 @@ module ldg_tb_cover
     end
     tx_map[end_id] = map;
     map_known[end_id] = 1'b1;
+  endfunction
+
+  // An end can switch before its answer is on the line, so a pending request names the change
+  function automatic bit change_automatic();
+    if (lset_pending[END_A] || lset_pending[END_B])
+      return (lset_pending[END_A] && lset_automatic[END_A]) ||
+          (lset_pending[END_B] && lset_automatic[END_B]);
+    return last_accept_automatic;
   endfunction
 
   function automatic bit in_change();
