@@ -796,7 +796,8 @@ them.
      - Bins
      - Hit by
    * - an error burst that hits the NACK itself
-     - ``cg_line_fault.cp_fault.nack_burst``
+     - ``cg_line_fault.cp_fault.nack_burst``, a burst of 2 to 4 words that
+       starts on a NACK
      - ``nack_hit``
    * - a lane failing during a lane-set change
      - ``cg_case.cp_case.lane_fail_in_change``: loss of lock or a stuck port
@@ -825,10 +826,11 @@ them.
      - ``cg_keep.cp_beat``
      - ``lengths``
    * - a lane error on each word kind, CRC-8 and CRC-16 failures
-     - ``cg_line_fault.cp_fault``, a code violation on SOF, payload, END,
-       ACK, NACK, FCT, ALIGN and IDLE and a silent byte on SOF, payload, END,
-       ACK, NACK and FCT, with ``cg_counter.cp_nonzero`` for ``rx_error``,
-       ``crc8_err`` and ``crc16_err``
+     - ``cg_line_fault.cp_fault``, a code violation (bit flips or a burst of
+       one word) on SOF, payload, END, ACK, NACK, FCT, ALIGN and IDLE and a
+       silent byte on SOF, payload, END, ACK, NACK and FCT, with
+       ``cg_counter.cp_nonzero`` for ``rx_error``, ``crc8_err`` and
+       ``crc16_err``
      - ``single_errors``, ``recovery_time``
    * - bursts of up to four words passing the disconnect threshold
      - ``cg_line_fault.cp_burst``, bursts of 2, 3 and 4 words
@@ -856,10 +858,11 @@ them.
      - ``reinit`` at LANES 4, ``mlane_hot_spare``
    * - hot-spare takeover, cold-spare promotion, one-way lanes
      - ``cg_case.cp_case`` bins ``hot_spare_takeover`` (a change of the
-       transmit map in ALIGN that keeps its lane count after an accepted
-       automatic request), ``cold_spare_promotion`` (a lane powered down after
-       the link came up that joins a transmit map) and ``one_way_lane`` (a
-       lane quiet for 1,000 cycles at one end while the far end sends on it)
+       transmit map in ALIGN that keeps its lane count, made for an automatic
+       request), ``cold_spare_promotion`` (a lane powered down after the link
+       came up that joins a transmit map) and ``one_way_lane`` (a lane quiet
+       or powered down for 1,000 cycles at one end while the far end sends on
+       it)
      - ``mlane_hot_spare``, ``mlane_cold_spare``, ``mlane_one_way``
    * - every LSET word damaged once, both ends asking at once
      - ``cg_line_fault.cp_fault`` bins ``lset_request_damaged``,
@@ -879,9 +882,47 @@ them.
      - ``qos_bcast``, ``qos_stats``
 
 The other bins record outcomes that the tables name in passing: a lane set
-that shrinks or grows after an automatic request (``degrade``, ``rejoin``), a
+that shrinks or grows for an automatic request (``degrade``, ``rejoin``), a
 manual swap, a commit read back as done or refused, an error end beat at an
-RX AXI port, and every other statistics counter read as nonzero.
+RX AXI port, and every other statistics counter read as nonzero. A change of
+a transmit map is named by the request that is pending when it appears on the
+line, or by the last one answered, because an end can switch before its
+answer is sent.
+
+The testbench prints ``cover: <bin> first hit at link cycle <n>`` the first
+time each bin of ``cg_case`` is hit, so the log of a failing test still shows
+what it reached. A failing test keeps no coverage data.
+
+``make coverage`` over the 56 passing tests of the ``LANES=1`` and
+``LANES=4`` builds (the five known issues of those builds keep no data) hit
+112 of the 113 bins. The bins of the other builds were not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins hit
+   * - ``cg_length``
+     - 23 of 23
+   * - ``cg_keep``
+     - 3 of 3
+   * - ``cg_line_fault``
+     - 23 of 23
+   * - ``cg_reset``
+     - 8 of 8
+   * - ``cg_reset_access``
+     - 8 of 8
+   * - ``cg_buffer_fault``
+     - 11 of 11
+   * - ``cg_counter``
+     - 12 of 12
+   * - ``cg_case``
+     - 24 of 25
+
+One bin is listed in ``scripts/coverage.py`` as not covered.
+``one_way_lane`` is reached only by ``top_mlane_one_way_l4``, which fails
+after its one-way phases (a known issue), so its data is not kept. Its log
+reports the bin hit.
 
 A bin shows that the case took place, not that it was checked. The test that
 hits it does the checking.
