@@ -794,7 +794,7 @@ them.
 
    * - Case of the test plan
      - Bins
-     - Hit by
+     - Hit in the measured run by
    * - an error burst that hits the NACK itself
      - ``cg_line_fault.cp_fault.nack_burst``, a burst of 2 to 4 words that
        starts on a NACK
@@ -807,37 +807,39 @@ them.
    * - sequence wrap with the retry buffer full
      - ``cg_case.cp_case.seq_wrap_window_full``: a new frame with 16 frames
        unacknowledged whose window spans sequence number 0
-     - ``seq_wrap``
+     - ``seq_wrap``, ``credit_stall``, ``qos_reconfig``
    * - a far-end reset mid-frame
      - ``cg_case.cp_case.far_reset_mid_frame``: a link reset of one end while
        both ends are inside a frame on the line
-     - ``loss_far_reset``
+     - ``loss_far_reset``, ``loss_link_reset``
    * - an uncorrectable EDAC error in a receive buffer while the user stalls
      - ``cg_case.cp_case.rx_fail_user_stalled`` (a double flip in an RX row
        while a VC of that end has ``tvalid`` high and ``tready`` low), and
        ``cg_buffer_fault.x_buffer_severity.rx_x_uncorrectable``
-     - ``loss_rx_stall``, ``loss_edac_fail``
+     - ``loss_edac_fail``, ``loss_rx_stall`` (the stalled bin only with
+       ``+SIDEBAND``)
    * - every length mod 4 and mod ``4 * LANES``, frame-size boundaries
      - ``cg_length``: accepted packet lengths mod 4 and mod ``4 * LANES``,
        and lengths within one word below, exactly at or within one word above
        a multiple of the frame size
-     - ``lengths``
+     - ``lengths``, ``clean`` and most other traffic
    * - ``tkeep`` zero on a one-byte last beat, random ``tkeep`` elsewhere
      - ``cg_keep.cp_beat``
-     - ``lengths``
+     - ``lengths``, ``mlane_stripe``
    * - a lane error on each word kind, CRC-8 and CRC-16 failures
      - ``cg_line_fault.cp_fault``, a code violation (bit flips or a burst of
        one word) on SOF, payload, END, ACK, NACK, FCT, ALIGN and IDLE and a
        silent byte on SOF, payload, END, ACK, NACK and FCT, with
        ``cg_counter.cp_nonzero`` for ``rx_error``, ``crc8_err`` and
        ``crc16_err``
-     - ``single_errors``, ``recovery_time``
+     - ``single_errors``, ``recovery_time``, ``qos_stats``
    * - bursts of up to four words passing the disconnect threshold
      - ``cg_line_fault.cp_burst``, bursts of 2, 3 and 4 words
-     - ``bursts``
+     - ``bursts``, ``nack_hit``
    * - lane disconnect and reinitialization with nothing lost
      - ``cg_counter.cp_nonzero.lane_disconnect``
-     - ``reinit``, ``qos_stats``
+     - ``loss_link_reset``, ``mlane_hot_spare``, ``qos_stats`` and others
+       (``reinit`` at LANES 1 is a known issue)
    * - standby start
      - ``cg_case.cp_case.standby``: a LANE_STATE read that shows STANDBY
      - ``standby``
@@ -848,14 +850,14 @@ them.
        cycles) and ``cg_reset_access.x_end_domain`` (an APB setup phase at
        the first or second user edge after that reset ends), for both ends
        and both domains
-     - ``loss_link_reset``, ``loss_user_reset``
+     - ``loss_link_reset``, ``loss_far_reset``, ``loss_user_reset``
    * - correctable and uncorrectable errors in every buffer
      - ``cg_buffer_fault.x_buffer_severity``, with ``cg_counter`` bins
        ``edac_correct`` and ``edac_fail``
-     - ``loss_edac_correct``, ``loss_edac_fail``
+     - ``loss_edac_correct``, ``loss_edac_fail``, ``loss_rx_stall``
    * - a lane reinitialization under traffic at LANES=4
      - ``cg_case.cp_case.reinit_under_traffic``
-     - ``reinit`` at LANES 4, ``mlane_hot_spare``
+     - ``reinit`` at LANES 4, ``mlane_hot_spare``, ``qos_shares``
    * - hot-spare takeover, cold-spare promotion, one-way lanes
      - ``cg_case.cp_case`` bins ``hot_spare_takeover`` (a change of the
        transmit map in ALIGN that keeps its lane count, made for an automatic
@@ -863,23 +865,27 @@ them.
        came up that joins a transmit map) and ``one_way_lane`` (a lane quiet
        or powered down for 1,000 cycles at one end while the far end sends on
        it)
-     - ``mlane_hot_spare``, ``mlane_cold_spare``, ``mlane_one_way``
+     - ``mlane_hot_spare``, ``mlane_fail_in_change``, ``mlane_cold_spare``,
+       and ``mlane_one_way`` (see below)
    * - every LSET word damaged once, both ends asking at once
      - ``cg_line_fault.cp_fault`` bins ``lset_request_damaged``,
        ``lset_accept_damaged``, ``lset_refuse_damaged``,
        ``lset_roles_damaged`` and ``lset_directions_damaged``, and
        ``cg_case.cp_case`` bins ``both_ends_ask`` and ``lset_refused``
-     - ``mlane_lset_damage``, ``mlane_manual_both``
+     - ``mlane_lset_damage``, ``mlane_manual_both`` and the lane failure
+       tests
    * - babbling isolation, reservations, time slots
      - ``cg_case.cp_case`` bins ``isolated_vc``, ``isolated_broadcast``,
        ``isolation_cleared`` and the committed settings
        (``reservation_commit``, ``priority_commit``, ``slot_mask_commit``,
        ``threshold_commit``, ``broadcast_cfg_commit``), and
        ``cg_counter.cp_nonzero.babble``
-     - ``qos_babble``, ``qos_shares``, ``qos_reconfig``
+     - ``qos_babble``, ``qos_stats``, ``qos_shares``, ``qos_reconfig``,
+       ``qos_live``
    * - broadcast receive FIFO overflow
      - ``cg_counter.cp_nonzero.bcast_drop``
-     - ``qos_bcast``, ``qos_stats``
+     - ``qos_bcast``, ``qos_stats``, ``loss_user_reset`` with
+       ``+BROADCAST``
 
 The other bins record outcomes that the tables name in passing: a lane set
 that shrinks or grows for an automatic request (``degrade``, ``rejoin``), a
