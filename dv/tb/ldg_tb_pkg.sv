@@ -919,6 +919,7 @@ package ldg_tb_pkg;
                               input realtime now);
       frame_record_t frame;
       logic [15:0] expected;
+      bit whole;
       if (!in_frame[tx_end]) begin
         if (!after_quiet[tx_end])
           fail($sformatf("end %s sent END %08x outside a frame", end_name(tx_end), data));
@@ -959,18 +960,13 @@ package ldg_tb_pkg;
                ));
         check_frame(tx_end, data);
       end
-      // Charge each sequence number once. A broken frame lost words we could not count, so an
-      // EOF frame is charged as full and any other waits for its replay.
-      if (!frame.bcast && !seq_charged[tx_end][frame.seq]) begin
-        if (!frame.broken) begin
-          seq_charged[tx_end][frame.seq] = 1'b1;
-          charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + rows_of(frame.words)) %
-              CREDIT_MODULO;
-        end else if (frame.end_kind == 1) begin
-          seq_charged[tx_end][frame.seq] = 1'b1;
-          charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + frame.limit_words / lanes) %
-              CREDIT_MODULO;
-        end
+      // Charge each sequence number once, by a copy whose CRC-16 matches the words seen. A frame
+      // cut by a quiet lane can end with the END of a later frame, so it waits for its replay.
+      whole = expected == {data[23:16], data[31:24]};
+      if (!frame.bcast && !seq_charged[tx_end][frame.seq] && (!frame.broken || whole)) begin
+        seq_charged[tx_end][frame.seq] = 1'b1;
+        charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + rows_of(frame.words)) %
+            CREDIT_MODULO;
       end
       if (frame.bcast) bc_frames[tx_end]++;
       store_frame(tx_end);
