@@ -32,8 +32,16 @@ module ldg_tb_lane_check
   bit pair_known = 1'b0;
   bit last_align = 1'b0;
   longint unsigned run_start = 0;
+  longint unsigned run_end = 0;
   bit run_known = 1'b0;
   bit last_run = 1'b0;
+  bit trace = 1'b0;
+  string name;
+
+  initial begin
+    trace = $test$plusargs("LANE_TRACE");
+    name  = $sformatf("%m");
+  end
 
   function automatic bit known_code(input logic [7:0] code);
     return code inside {8'hBC, 8'h3C, 8'hFB, 8'hFD, 8'h1C, 8'h5C, 8'h7C, 8'h9C, 8'hDC, 8'hF7};
@@ -54,7 +62,10 @@ module ldg_tb_lane_check
     return 1'b0;
   endfunction
 
-  function automatic void count();
+  function automatic void count(input string cause);
+    if (trace)
+      $display("  %s: link cycle %0d word %0d, %s%s", name, link_cycles(0, $realtime), word_index, cause,
+               counting ? "" : " (not counted)");
     if (!counting) return;
     if (errors == 0) first_error_time = $realtime;
     errors++;
@@ -72,6 +83,7 @@ module ldg_tb_lane_check
     bit is_run;
     bit missing;
     bit run_missing;
+    longint unsigned since_pair;
 
     // Count from the test's enable until loss of lock, which disconnects the lane
     if (!i_enable) begin
@@ -105,6 +117,7 @@ module ldg_tb_lane_check
         word_index++;
         is_align = k == 4'b0001 && data[7:0] == 8'h3C && cv == '0 && crc8(data) == data[31:24];
         missing  = 1'b0;
+        since_pair = word_index - pair_start;
         if (is_align) begin
           if (!last_align) begin
             pair_start = word_index;
@@ -115,27 +128,40 @@ module ldg_tb_lane_check
           missing_pairs++;
           pair_start += longint'(i_align_interval + 2);
         end
-        if (missing || word_error(data, k, cv)) count();
+        if (missing || word_error(data, k, cv))
+          count($sformatf("%s word %08x k %04b cv %04b, %0d words after the pair at %0d",
+                          missing ? "missing pair at" : "damaged", data, k, cv,
+                          since_pair, word_index - since_pair));
         last_align = is_align;
 
         // Deskew marks a lane after any K28.1 word, damaged or not. A pair
         // with none leaves the lane without a mark, which is a deskew error
         // in a later cycle when other lanes release. The lane is then out of
         // the deskewed set until its next K28.1 word.
+        //
+        // The next pair is due ALIGN_INTERVAL + 1 words after the last word
+        // of a run, whatever the PHY dropped or repeated, and a run of four
+        // (switching ALIGN rows right after a pair) is followed by a pair
+        // that late. Wait from the end of the run, so that a pair that comes
+        // after word ALIGN_INTERVAL + 4 of the run is not taken as missing.
         is_run = k[0] && data[7:0] == 8'h3C;
         run_missing = 1'b0;
         if (is_run) begin
-          if (!last_run) begin
-            run_start = word_index;
-            run_known = 1'b1;
+          if (!last_run) run_start = word_index;
+          run_end = word_index;
+          run_known = 1'b1;
+        end else begin
+          if (last_run && trace && word_index - run_start != 2)
+            $display("  %s: link cycle %0d, ALIGN run of %0d words at word %0d", name, link_cycles(
+                     0, $realtime), word_index - run_start, run_start);
+          if (run_known && word_index - run_end >= longint'(i_align_interval + 3)) begin
+            run_missing = 1'b1;
+            run_known = 1'b0;
           end
-        end else if (run_known && word_index - run_start >= longint'(i_align_interval + 4)) begin
-          run_missing = 1'b1;
-          run_known = 1'b0;
         end
         if (run_missing && i_deskewed_with_others) begin
           deskew_misses++;
-          count();
+          count($sformatf("no K28.1 word since the run at word %0d", run_start));
         end
         last_run = is_run;
       end
