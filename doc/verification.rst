@@ -197,8 +197,8 @@ At the end of a test, and between phases where a test says so, all counters of
 both ends are read over APB. ``RX_ERROR`` of each lane must equal the count of
 the lane-error reference at that port, which applies the lane-error rules of
 the specification to the received words (code violations, K flags outside
-byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8 and missing
-ALIGN pairs). The reference realigns the received words with the byte rotation
+byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8, missing
+ALIGN pairs, and the deskew error of a pair with no K28.1 word). The reference realigns the received words with the byte rotation
 of the channel model. It counts from the time the test has seen the lane
 ACTIVE until the lane loses lock. Other counters are compared with what the
 test caused, as listed per test below. Counters a test cannot predict are
@@ -364,6 +364,17 @@ Tests
        as master and once with B
      - the master's commit done and the other refused, the master's table in
        force at both ends
+   * - ``mlane_equal_masters``
+     - LANES 4
+     - both master bits left at 0. Both ends commit different tables in the
+       same cycle, once with B's table the lower and once with A's, then
+       both commit the same table. Lane 1 then loses lock in both
+       directions, and later lane 0 does while both ends commit
+     - the commit of the lower table done and the other refused, for equal
+       tables the commit with the lower tag done (both refused on equal
+       tags), LANE_TABLE the same at both ends, each failed lane replaced by
+       the lowest hot spare and back as a hot spare, and during the second
+       failure B's commit refused and A's done or refused (rows 5 and 6)
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -524,10 +535,11 @@ beat carries data that had to cross the failed link. Only VC 0 sends, with
 
 The lane-set tests read LINK_STATUS at both ends every 64 cycles and fail when
 the transmit map of one end and the receive map of the other differ for more
-than 2,000 link cycles. They make A the master first, so that one end's
-manual requests win a collision. No top-level test leaves both master bits at
-zero, the reset value. The unit tests of the lane-set unit cover equal master
-bits.
+than 2,000 link cycles. Most of them make A the master first, so that one
+end's manual requests win a collision. ``mlane_equal_masters`` leaves both
+master bits at zero, the reset value. It reads the tag of each colliding
+request from the LSET words at the transmit ports, and the rules of the Lane
+sets section then give the outcome it expects from the two tables and tags.
 
 Reinitialization time is measured from the loss of lock at the receiving port
 to the first LANE_STATE read that shows the lane ACTIVE again. LANE_STATE is
@@ -634,7 +646,8 @@ Other cases are covered as follows.
    * - hot-spare takeover, cold-spare promotion, one-way lanes
      - ``mlane_hot_spare``, ``mlane_cold_spare``, ``mlane_one_way``
    * - every LSET word damaged once, both ends asking at once
-     - ``mlane_lset_damage``, ``mlane_manual_both``
+     - ``mlane_lset_damage``, ``mlane_manual_both``, and with equal master
+       bits ``mlane_equal_masters``
    * - babbling isolation, reservations, time slots
      - ``qos_babble``, ``qos_shares``
    * - broadcast receive FIFO overflow
@@ -670,9 +683,12 @@ Limits of the testbench
   transmitter that runs ahead of a limit it has not yet received is not
   caught.
 * The lane-error reference assumes the sender's ALIGN rows every
-  ``ALIGN_INTERVAL`` rows per lane and the default ``ALIGN_INTERVAL``. It does
-  not model the deskew error of a lane more than 18 words away from the
-  others, which no test provokes.
+  ``ALIGN_INTERVAL`` rows per lane and the default ``ALIGN_INTERVAL``. It
+  gives a lane the deskew error of a pair with no K28.1 word when no K28.1
+  word arrives within ``ALIGN_INTERVAL + 3`` words of the last K28.1 word of
+  the run before, and it does not check that another lane of the receive set
+  brought its pair. It does not model the deskew error of a lane more than 18
+  words away from the others, which no test provokes.
 * CRC8_ERR is not compared after code violations, because the specification
   does not say whether a word that is already a lane error is also checked
   for its CRC-8.
@@ -687,10 +703,9 @@ Limits of the testbench
   which limit a frame started before the change keeps, so a new frame whose
   SOF leaves just after the switch with the old limit is reported
   (``mlane_degrade``).
-* ``mlane_degrade`` and ``mlane_one_way`` are known issues at LANES 4, and
-  ``mlane_throughput`` at LANES 8 gives 69.6% of the line rate, held by
-  credit rather than by the retry window. The test list gives the reason for
-  each.
+* ``mlane_degrade`` is a known issue at LANES 4, and ``mlane_throughput`` at
+  LANES 8 gives 69.6% of the line rate, held by credit rather than by the
+  retry window. The test list gives the reason for each.
 * The wait allowed after a priority change in ``qos_live`` is a bound from
   the scheduling rules, not a prediction. At LANES 4 it allows vc 0 1,213
   link cycles, so it catches a VC that starves but not one that waits a few

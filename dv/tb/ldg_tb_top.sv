@@ -778,6 +778,7 @@ module ldg_tb_top
   `LDG_TB_TEST(mlane_lset_damage)
   `LDG_TB_TEST(mlane_fail_in_change)
   `LDG_TB_TEST(mlane_manual_both)
+  `LDG_TB_TEST(mlane_equal_masters)
   `LDG_TB_TEST(loss_edac_correct)
   `LDG_TB_TEST(loss_edac_fail)
   `LDG_TB_TEST(loss_rx_stall)

@@ -15,6 +15,7 @@ localparam int MLANE_COMMIT_WAIT = 8000;
 localparam int MLANE_SETTLE_WAIT = 8000;
 localparam int MLANE_DISAGREE_LIMIT = 2000;
 localparam logic [11:0] MLANE_REG_VC_THRESHOLD = 12'h084;
+localparam logic [11:0] MLANE_REG_LANE_TABLE = 12'h10C;
 
 typedef struct {
   logic [7:0] tx_map;
@@ -1196,4 +1197,269 @@ task automatic test_mlane_manual_both();
     mlane_expect_maps("lane 3 spare again", 8'b0111, 8'b0111, MLANE_SETTLE_WAIT);
   end
   mlane_finish("manual changes from both ends", start, 20);
+endtask
+
+// LSET requests seen at the transmit ports, for the tie-breaks that use the tag
+bit mlane_capture_on = 1'b0;
+bit mlane_request_seen[ENDS];
+logic [7:0] mlane_request_tag[ENDS];
+bit mlane_request_automatic[ENDS];
+
+// Note the first request each end sends while the capture is on
+always @(posedge link_clk) begin
+  logic [31:0] word;
+  if (mlane_capture_on) begin
+    for (int e = 0; e < ENDS; e++) begin
+      for (int l = 0; l < LANES; l++) begin
+        word = phy_tx_data[e][l];
+        if (mlane_request_seen[e] || phy_tx_quiet[e][l] || phy_pd[e][l]) continue;
+        if (phy_tx_k[e][l] == 4'b0001 && word[7:0] == 8'h9C && word[9:8] == 2'd1 &&
+            crc8(word) == word[31:24]) begin
+          mlane_request_seen[e] = 1'b1;
+          mlane_request_tag[e] = word[23:16];
+          mlane_request_automatic[e] = word[10];
+        end
+      end
+    end
+  end
+end
+
+task automatic mlane_start_capture();
+  for (int e = 0; e < ENDS; e++) mlane_request_seen[e] = 1'b0;
+  mlane_capture_on = 1'b1;
+endtask
+
+// A table as one number: roles above directions, lane 0 lowest, lanes past LANES off
+function automatic logic [31:0] mlane_table_value(input int roles[TB_MAX_LANES],
+                                                  input int directions[TB_MAX_LANES]);
+  logic [15:0] role_field;
+  logic [15:0] direction_field;
+  for (int l = 0; l < TB_MAX_LANES; l++) begin
+    role_field[2*l+:2] = l < LANES ? 2'(roles[l]) : 2'd3;
+    direction_field[2*l+:2] = l < LANES && roles[l] == MLANE_ROLE_ACTIVE ? 2'(directions[l]) : 2'd0;
+  end
+  return {role_field, direction_field};
+endfunction
+
+// LANE_TABLE at both ends must show the same table, the one expected
+task automatic mlane_check_tables(input string what, input int roles[TB_MAX_LANES],
+                                  input int directions[TB_MAX_LANES]);
+  logic [31:0] seen[ENDS];
+  logic [31:0] expected;
+  for (int l = 0; l < TB_MAX_LANES; l++) begin
+    if (l >= LANES) expected[4*l+:4] = 4'h3;
+    else if (roles[l] == MLANE_ROLE_ACTIVE) expected[4*l+:4] = 4'((directions[l] << 2) | roles[l]);
+    else expected[4*l+:4] = 4'(roles[l]);
+  end
+  for (int e = 0; e < ENDS; e++) apb_read(e, MLANE_REG_LANE_TABLE, seen[e]);
+  $display("  %s: LANE_TABLE A %08x, B %08x, expected %08x", what, seen[END_A], seen[END_B],
+           expected);
+  if (seen[END_A] != expected || seen[END_B] != expected)
+    fail($sformatf(
+         "%s: LANE_TABLE A %08x and B %08x, expected %08x at both ends",
+         what,
+         seen[END_A],
+         seen[END_B],
+         expected
+         ));
+endtask
+
+// Both ends commit at once with equal master bits, and the table and tag rules pick the outcome
+task automatic mlane_collide(input string what, input int roles_a[TB_MAX_LANES],
+                             input int roles_b[TB_MAX_LANES], inout int in_force[TB_MAX_LANES]);
+  int directions[TB_MAX_LANES];
+  int unused[TB_MAX_LANES];
+  int outcome[ENDS];
+  int expected[ENDS];
+  longint cycles_taken[ENDS];
+  logic [31:0] table_value[ENDS];
+  int winner;
+  logic [7:0] active;
+  mlane_default_table(unused, directions);
+  mlane_write_table(END_A, roles_a, directions);
+  mlane_write_table(END_B, roles_b, directions);
+  table_value[END_A] = mlane_table_value(roles_a, directions);
+  table_value[END_B] = mlane_table_value(roles_b, directions);
+  $display("phase: %s, both ends commit at once with master bits 0", what);
+  mlane_start_capture();
+  fork
+    mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
+    mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
+  join
+  mlane_capture_on = 1'b0;
+  for (int e = 0; e < ENDS; e++) begin
+    if (!mlane_request_seen[e]) begin
+      fail($sformatf("%s: no LSET request seen from %s", what, end_name(e)));
+      return;
+    end
+    $display("  %s asked for table %08x with tag %02x%s", end_name(e), table_value[e],
+             mlane_request_tag[e], mlane_request_automatic[e] ? " (automatic)" : "");
+  end
+
+  // Lower table first, then lower tag, and a full tie of manual requests refuses both
+  if (table_value[END_A] != table_value[END_B])
+    winner = table_value[END_A] < table_value[END_B] ? END_A : END_B;
+  else if (mlane_request_tag[END_A] != mlane_request_tag[END_B])
+    winner = mlane_request_tag[END_A] < mlane_request_tag[END_B] ? END_A : END_B;
+  else winner = -1;
+  for (int e = 0; e < ENDS; e++) begin
+    expected[e] = e == winner ? MLANE_COMMIT_DONE : MLANE_COMMIT_REFUSED;
+    $display("  commit at %s %s after %0d link cycles, expected %s", end_name(e),
+             mlane_outcome_text(outcome[e]), cycles_taken[e], mlane_outcome_text(expected[e]));
+  end
+  if (outcome[END_A] != expected[END_A] || outcome[END_B] != expected[END_B])
+    fail($sformatf(
+         "%s: commit at A %s and at B %s, expected A %s and B %s",
+         what,
+         mlane_outcome_text(
+             outcome[END_A]
+         ),
+         mlane_outcome_text(
+             outcome[END_B]
+         ),
+         mlane_outcome_text(
+             expected[END_A]
+         ),
+         mlane_outcome_text(
+             expected[END_B]
+         )
+         ));
+  if (winner == END_A) in_force = roles_a;
+  else if (winner == END_B) in_force = roles_b;
+  active = mlane_mask(in_force, MLANE_ROLE_ACTIVE);
+  mlane_expect_maps(what, active, active, MLANE_SETTLE_WAIT);
+  mlane_check_tables(what, in_force, directions);
+
+  // Keep LANE_CFG at both ends equal to the table in force
+  mlane_write_table(END_A, in_force, directions);
+  mlane_write_table(END_B, in_force, directions);
+endtask
+
+// Fail one lane in both directions at once
+task automatic mlane_fail_both_ways(input int lane);
+  u_link.lose_lock(AB, lane, 300);
+  u_link.lose_lock(BA, lane, 300);
+  mlane_touched[lane] = 1'b1;
+endtask
+
+// Equal master bits: ties settled by the lower table and then the lower tag, with lane failures
+task automatic test_mlane_equal_masters();
+  int roles[TB_MAX_LANES];
+  int roles_a[TB_MAX_LANES];
+  int roles_b[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int in_force[TB_MAX_LANES];
+  int outcome[ENDS];
+  longint cycles_taken[ENDS];
+  int states[TB_MAX_LANES];
+  realtime start;
+  bring_up();
+  mlane_start_watch();
+  start = now();
+  mlane_background_traffic(1100, 90);
+  mlane_run(2000);
+
+  // Lane 3 hot spare, from A alone
+  mlane_default_table(roles, directions);
+  roles[3] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  mlane_write_table(END_B, roles, directions);
+  $display("phase: lane 3 made a hot spare from A");
+  mlane_commit_expect("hot spare", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("hot spare", 8'b0111, 8'b0111, MLANE_SETTLE_WAIT);
+  in_force = roles;
+  mlane_check_tables("hot spare", in_force, directions);
+  mlane_run(1000);
+
+  // B's table is lower: lane 1 to the spare against lane 2
+  mlane_default_table(roles_a, directions);
+  mlane_default_table(roles_b, directions);
+  roles_a[2] = MLANE_ROLE_HOT;
+  roles_b[1] = MLANE_ROLE_HOT;
+  mlane_collide("lower table at B", roles_a, roles_b, in_force);
+  mlane_run(1500);
+
+  // A's table is lower: lane 0 to the spare against lane 2
+  mlane_default_table(roles_a, directions);
+  mlane_default_table(roles_b, directions);
+  roles_a[0] = MLANE_ROLE_HOT;
+  roles_b[2] = MLANE_ROLE_HOT;
+  mlane_collide("lower table at A", roles_a, roles_b, in_force);
+  mlane_run(1500);
+
+  // Equal tables: the tags decide
+  mlane_default_table(roles_a, directions);
+  roles_a[3] = MLANE_ROLE_HOT;
+  mlane_collide("equal tables", roles_a, roles_a, in_force);
+  mlane_run(1500);
+
+  // Lane 3 the spare again, from A alone, which is done at once if it is in force already
+  mlane_default_table(roles, directions);
+  roles[3] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  mlane_write_table(END_B, roles, directions);
+  mlane_commit_expect("lane 3 spare", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("lane 3 spare", 8'b0111, 8'b0111, MLANE_SETTLE_WAIT);
+  mlane_run(1500);
+
+  // Lane 1 fails both ways: both ends ask to replace it with lane 3
+  $display("phase: lane 1 loses lock in both directions");
+  mlane_start_capture();
+  mlane_fail_both_ways(1);
+  mlane_expect_maps("lane 1 replaced", 8'b1101, 8'b1101, MLANE_SETTLE_WAIT);
+  mlane_capture_on = 1'b0;
+  for (int e = 0; e < ENDS; e++)
+    if (mlane_request_seen[e])
+      $display("  %s asked with tag %02x%s", end_name(e), mlane_request_tag[e],
+               mlane_request_automatic[e] ? " (automatic)" : " (manual)");
+  run_link(MLANE_REINIT_LIMIT);
+  for (int e = 0; e < ENDS; e++) begin
+    lane_states(e, states);
+    if (states[1] != LANE_STATE_ACTIVE)
+      fail($sformatf("lane 1 of %s not ACTIVE again (state %0d)", end_name(e), states[1]));
+  end
+  mlane_expect_maps("lane 1 back", 8'b1101, 8'b1101, MLANE_SETTLE_WAIT);
+  mlane_default_table(in_force, directions);
+  in_force[1] = MLANE_ROLE_HOT;
+  mlane_check_tables("lane 1 back as the spare", in_force, directions);
+  mlane_write_table(END_A, in_force, directions);
+  mlane_write_table(END_B, in_force, directions);
+  mlane_run(1500);
+
+  // Lane 0 fails both ways as both ends commit. A's table is the lower, but B sees lane 0 down,
+  // so B's commit is refused whatever comes first, and either way lane 1 replaces lane 0.
+  mlane_default_table(roles_a, directions);
+  mlane_default_table(roles_b, directions);
+  roles_a[2] = MLANE_ROLE_HOT;
+  roles_b[3] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles_a, directions);
+  mlane_write_table(END_B, roles_b, directions);
+  $display("phase: lane 0 loses lock in both directions as both ends commit");
+  fork
+    mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
+    mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
+    mlane_fail_both_ways(0);
+  join
+  for (int e = 0; e < ENDS; e++)
+    $display("  commit at %s %s after %0d link cycles", end_name(e), mlane_outcome_text(
+             outcome[e]), cycles_taken[e]);
+  if (!(outcome[END_A] inside {MLANE_COMMIT_DONE, MLANE_COMMIT_REFUSED}) ||
+      outcome[END_B] != MLANE_COMMIT_REFUSED)
+    fail($sformatf(
+         "commits during the failure: A %s and B %s, expected A done or refused and B refused",
+         mlane_outcome_text(
+             outcome[END_A]
+         ),
+         mlane_outcome_text(
+             outcome[END_B]
+         )
+         ));
+  mlane_expect_maps("lane 0 replaced", 8'b1110, 8'b1110, MLANE_SETTLE_WAIT);
+  run_link(MLANE_REINIT_LIMIT);
+  mlane_expect_maps("lane 0 back", 8'b1110, 8'b1110, MLANE_SETTLE_WAIT);
+  mlane_default_table(in_force, directions);
+  in_force[0] = MLANE_ROLE_HOT;
+  mlane_check_tables("lane 0 back as the spare", in_force, directions);
+  mlane_run(2000);
+  mlane_finish("equal master bits", start, 40);
 endtask
