@@ -368,7 +368,8 @@ Tests
      - LANES 4
      - both master bits left at 0. Both ends commit different tables in the
        same cycle, once with B's table the lower and once with A's, then
-       both commit the same table. Lane 1 then loses lock in both
+       both commit the same table, before and after two changes from A
+       alone that move A's tag on. Lane 1 then loses lock in both
        directions, and later lane 0 does while both ends commit
      - the commit of the lower table done and the other refused, for equal
        tables the commit with the lower tag done (both refused on equal

@@ -1393,6 +1393,24 @@ task automatic test_mlane_equal_masters();
   mlane_collide("equal tables", roles_a, roles_a, in_force);
   mlane_run(1500);
 
+  // Two changes from A alone move its tag on, then equal tables again
+  for (int change = 0; change < 2; change++) begin
+    mlane_default_table(roles, directions);
+    roles[change+1] = MLANE_ROLE_HOT;
+    mlane_write_table(END_A, roles, directions);
+    mlane_write_table(END_B, roles, directions);
+    $display("phase: change %0d from A alone", change + 1);
+    mlane_commit_expect("change from A", END_A, MLANE_COMMIT_DONE);
+    mlane_expect_maps("change from A", mlane_mask(roles, MLANE_ROLE_ACTIVE), mlane_mask(
+                      roles, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
+    in_force = roles;
+    mlane_run(1000);
+  end
+  mlane_collide("equal tables after changes from A", roles_a, roles_a, in_force);
+  if (mlane_request_tag[END_A] == mlane_request_tag[END_B])
+    $display("  the two requests carried the same tag, so the lower-tag rule was not reached");
+  mlane_run(1500);
+
   // Lane 3 the spare again, from A alone, which is done at once if it is in force already
   mlane_default_table(roles, directions);
   roles[3] = MLANE_ROLE_HOT;
