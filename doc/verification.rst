@@ -707,16 +707,18 @@ Limits of the testbench
 * ``mlane_degrade`` is a known issue at LANES 4, and ``mlane_throughput`` at
   LANES 8 gives 69.6% of the line rate, held by credit rather than by the
   retry window. The test list gives the reason for each.
+* Switching ALIGN rows sent right after a regular pair make a run of four
+  ALIGN words, and the next pair then starts ``ALIGN_INTERVAL + 4`` words
+  after the run's first word. When the PHY repeats one word of the run, the
+  Lane errors rules give a missing-pair error with no fault on the line, and
+  a replay when the word is inside a frame (``top_qos_reconfig_l3_v3``). The
+  reference counts that error as the rules do.
 * The wait allowed after a priority change in ``qos_live`` is a bound from
   the scheduling rules, not a prediction. At LANES 4 it allows vc 0 1,213
   link cycles, so it catches a VC that starves but not one that waits a few
   hundred cycles longer than an exact scheduler would.
 * ``qos_stats`` does not drive EDAC_CORRECT, EDAC_FAIL, DROP_CONTINUATION,
   DROP_TX_RESET or DROP_RX_RESET, and it checks them only as zero.
-* With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
-  differed from the reference by one in either direction (``bursts`` with
-  seeds 23 and 24, not in the list). It has not yet been found whether the
-  reference or the design counts a burst near an ALIGN pair differently.
 
 Formal proofs
 -------------
