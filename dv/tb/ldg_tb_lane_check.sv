@@ -63,9 +63,11 @@ module ldg_tb_lane_check
   endfunction
 
   function automatic void count(input string cause);
+    string note;
+    note = counting ? "" : " (not counted)";
     if (trace)
-      $display("  %s: link cycle %0d word %0d, %s%s", name, link_cycles(0, $realtime), word_index, cause,
-               counting ? "" : " (not counted)");
+      $display("  %s: link cycle %0d word %0d, %s%s", name, link_cycles(0, $realtime),
+               word_index, cause, note);
     if (!counting) return;
     if (errors == 0) first_error_time = $realtime;
     errors++;

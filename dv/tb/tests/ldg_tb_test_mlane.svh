@@ -1224,6 +1224,12 @@ always @(posedge link_clk) begin
   end
 end
 
+function automatic string mlane_request_kind(input int end_id);
+  string kind;
+  kind = mlane_request_automatic[end_id] ? "automatic" : "manual";
+  return kind;
+endfunction
+
 task automatic mlane_start_capture();
   for (int e = 0; e < ENDS; e++) mlane_request_seen[e] = 1'b0;
   mlane_capture_on = 1'b1;
@@ -1241,7 +1247,7 @@ function automatic logic [31:0] mlane_table_value(input int roles[TB_MAX_LANES],
   return {role_field, direction_field};
 endfunction
 
-// LANE_TABLE at both ends must show the same table, the one expected
+// Compare LANE_TABLE at both ends with a table that is its own mirror image
 task automatic mlane_check_tables(input string what, input int roles[TB_MAX_LANES],
                                   input int directions[TB_MAX_LANES]);
   logic [31:0] seen[ENDS];
@@ -1292,8 +1298,8 @@ task automatic mlane_collide(input string what, input int roles_a[TB_MAX_LANES],
       fail($sformatf("%s: no LSET request seen from %s", what, end_name(e)));
       return;
     end
-    $display("  %s asked for table %08x with tag %02x%s", end_name(e), table_value[e],
-             mlane_request_tag[e], mlane_request_automatic[e] ? " (automatic)" : "");
+    $display("  %s asked for table %08x with tag %02x, %s", end_name(e), table_value[e],
+             mlane_request_tag[e], mlane_request_kind(e));
   end
 
   // Lower table first, then lower tag, and a full tie of manual requests refuses both
@@ -1428,8 +1434,8 @@ task automatic test_mlane_equal_masters();
   mlane_capture_on = 1'b0;
   for (int e = 0; e < ENDS; e++)
     if (mlane_request_seen[e])
-      $display("  %s asked with tag %02x%s", end_name(e), mlane_request_tag[e],
-               mlane_request_automatic[e] ? " (automatic)" : " (manual)");
+      $display("  %s asked with tag %02x, %s", end_name(e), mlane_request_tag[e],
+               mlane_request_kind(e));
   run_link(MLANE_REINIT_LIMIT);
   for (int e = 0; e < ENDS; e++) begin
     lane_states(e, states);
