@@ -198,9 +198,10 @@ both ends are read over APB. ``RX_ERROR`` of each lane must equal the count of
 the lane-error reference at that port, which applies the lane-error rules of
 the specification to the received words (code violations, K flags outside
 byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8, missing
-ALIGN pairs, and the deskew error of a pair with no K28.1 word). The reference realigns the received words with the byte rotation
-of the channel model. It counts from the time the test has seen the lane
-ACTIVE until the lane loses lock. Other counters are compared with what the
+ALIGN pairs, and the deskew error of a pair with no K28.1 word). The
+reference realigns the received words with the byte rotation of the channel
+model. It counts from the time the test has seen the lane ACTIVE until the
+lane loses lock. Other counters are compared with what the
 test caused, as listed per test below. Counters a test cannot predict are
 printed and not compared, and the list below says which.
 
@@ -683,6 +684,10 @@ Limits of the testbench
 * Credit and ACK arrival are modelled at the earliest possible cycle, so a
   transmitter that runs ahead of a limit it has not yet received is not
   caught.
+* A frame cut by a quiet lane is charged to its VC when a copy whose CRC-16
+  matches the words seen is sent, which is usually its replay, because the
+  END that follows the cut can belong to a later frame. Until then the
+  credit check at each new frame allows the rows of the cut frame.
 * The lane-error reference assumes the sender's ALIGN rows every
   ``ALIGN_INTERVAL`` rows per lane and the default ``ALIGN_INTERVAL``. It
   gives a lane the deskew error of a pair with no K28.1 word when no K28.1
