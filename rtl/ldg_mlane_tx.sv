@@ -39,6 +39,10 @@ module ldg_mlane_tx
   localparam int DEPTH = 1 << $clog2(2 * GROUP_WORDS);
   localparam int COUNT_BITS = $clog2(DEPTH + 1);
 
+  // Take a shorter ALIGN interval as 40 rows here as well as in the register, because closer
+  // pairs would let a lane that joins a running set lock onto the wrong pair
+  localparam logic [7:0] ALIGN_INTERVAL_MIN = 8'd40;
+
   // Entry kinds, stripe words below the replicated rows
   typedef enum logic [1:0] {
     ENTRY_DATA    = 2'd0,
@@ -74,6 +78,7 @@ module ldg_mlane_tx
   logic [INDEX_BITS-1:0] next_width;
   row_state_e row_state_r;
   logic [7:0] interval_count_r;
+  logic [7:0] align_interval;
   logic switch_pending_r;
   logic grp_ready_r;
   logic grp_take;
@@ -160,8 +165,10 @@ module ldg_mlane_tx
   end
 
   // ALIGN pair is due
+  assign align_interval = (i_align_interval < ALIGN_INTERVAL_MIN) ? ALIGN_INTERVAL_MIN :
+      i_align_interval;
   assign align_start = (row_state_r == ROW_DATA) &&
-      ((interval_count_r >= i_align_interval) || switch_pending_r || i_switch_now);
+      ((interval_count_r >= align_interval) || switch_pending_r || i_switch_now);
   assign align_lanes = i_lane_active | map_r | i_hot_map;
 
   // Build the next lane row

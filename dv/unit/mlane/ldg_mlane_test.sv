@@ -21,8 +21,10 @@ module ldg_mlane_test
   localparam int CYCLE_LIMIT = 40 * GROUPS + 20000;
   localparam realtime PERIOD = 12.8ns;
 
-  // ALIGN interval register value, +align_interval=N
+  // ALIGN interval driven into the unit, +align_interval=N, and the rows it gives
+  localparam int ALIGN_INTERVAL_MIN = 40;
   int align_interval = 32;
+  int align_rows;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -422,9 +424,8 @@ module ldg_mlane_test
           end
         end
         if (pair_open) fail("first ALIGN word inside a pair");
-        if (!switch_seen && data_rows != align_interval && align_pairs > 0) begin
-          fail($sformatf("%0d lane rows between ALIGN pairs, expected %0d", data_rows,
-                         align_interval));
+        if (!switch_seen && data_rows != align_rows && align_pairs > 0) begin
+          fail($sformatf("%0d lane rows between ALIGN pairs, expected %0d", data_rows, align_rows));
         end
         lanes = row_active | check_map | row_hot | next_map;
         for (int lane = 0; lane < LANES; lane++) begin
@@ -778,7 +779,7 @@ module ldg_mlane_test
       @(posedge clk);
       while ((deskewed & joining) != joining) begin
         @(posedge clk);
-        if (++wait_cycles > 4 * (align_interval + 2) + 100) fail("joining lanes did not deskew");
+        if (++wait_cycles > 4 * (align_rows + 2) + 100) fail("joining lanes did not deskew");
       end
     end
 
@@ -828,9 +829,10 @@ module ldg_mlane_test
     int seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("align_interval=%d", align_interval));
+    align_rows = (align_interval < ALIGN_INTERVAL_MIN) ? ALIGN_INTERVAL_MIN : align_interval;
     void'($urandom(seed));
-    $display("mlane: LANES=%0d VCS=%0d FRAME_WORDS=%0d align_interval=%0d seed=%0d", LANES, VCS,
-             FRAME_WORDS, align_interval, seed);
+    $display("mlane: LANES=%0d VCS=%0d FRAME_WORDS=%0d align_interval=%0d (%0d rows) seed=%0d",
+             LANES, VCS, FRAME_WORDS, align_interval, align_rows, seed);
 
     for (int lane = 0; lane < LANES; lane++) skew[lane] = $urandom_range(MAX_SKEW);
     if (LANES > 1) begin
@@ -864,7 +866,7 @@ module ldg_mlane_test
     wait_cycles = 0;
     while (deskewed !== '1) begin
       @(posedge clk);
-      if (++wait_cycles > 4 * (align_interval + 2) + 100) fail("lanes did not deskew");
+      if (++wait_cycles > 4 * (align_rows + 2) + 100) fail("lanes did not deskew");
     end
     if (rx_map !== '1) fail("receive map is not every lane after the first ALIGN pair");
     if (align_tag !== tag) fail("ALIGN tag differs");
@@ -950,12 +952,12 @@ module ldg_mlane_test
       while (deskewed[late_lane] || errors_seen[late_lane] == 1'b0) begin
         @(posedge clk);
         errors_seen |= deskew_error;
-        if (++wait_cycles > 3 * (align_interval + 2) + 100) begin
+        if (++wait_cycles > 3 * (align_rows + 2) + 100) begin
           fail($sformatf("lane %0d, 5 words later, kept deskewed %b, deskew errors %b", late_lane,
                          deskewed, errors_seen));
         end
       end
-      repeat (2 * (align_interval + 2)) begin
+      repeat (2 * (align_rows + 2)) begin
         @(posedge clk);
         errors_seen |= deskew_error;
       end
@@ -968,7 +970,7 @@ module ldg_mlane_test
       wait_cycles = 0;
       while (deskewed !== '1) begin
         @(posedge clk);
-        if (++wait_cycles > 4 * (align_interval + 2) + 100) fail("lane did not rejoin in range");
+        if (++wait_cycles > 4 * (align_rows + 2) + 100) fail("lane did not rejoin in range");
       end
       $display("mlane: lane %0d rejoined %0d cycles after it came back in range", late_lane,
                wait_cycles);
