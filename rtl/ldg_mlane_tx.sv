@@ -165,6 +165,9 @@ module ldg_mlane_tx
   end
 
   // ALIGN pair is due
+  // A switching pair sent right after another pair makes one ALIGN run with it. The far end
+  // counts from the start of a run, so the rows of the second pair count toward the interval,
+  // and the next run starts ALIGN_INTERVAL + 2 rows after this one as usual.
   assign align_interval = (i_align_interval < ALIGN_INTERVAL_MIN) ? ALIGN_INTERVAL_MIN :
       i_align_interval;
   assign align_start = (row_state_r == ROW_DATA) &&
@@ -229,7 +232,7 @@ module ldg_mlane_tx
         slot_r           <= next_slot;
         width_r          <= next_width;
         row_state_r      <= ROW_ALIGN_SECOND;
-        interval_count_r <= '0;
+        interval_count_r <= align_sent_r ? (interval_count_r + 8'd2) : '0;
         switch_pending_r <= 1'b0;
       end else begin
         if (row_state_r == ROW_ALIGN_SECOND) begin

@@ -393,8 +393,10 @@ module ldg_mlane_test
   logic [LANES-1:0] pair_map;
   bit pair_open;
   bit switch_seen;
-  int data_rows;
+  int run_rows;
+  bit after_pair;
   int align_pairs;
+  int merged_runs;
   int stripe_words_checked;
   int rows_by_width[LANES+1];
 
@@ -403,7 +405,8 @@ module ldg_mlane_test
       check_map = '1;
       pair_open = 1'b0;
       switch_seen = 1'b0;
-      data_rows = 0;
+      run_rows = 0;
+      after_pair = 1'b0;
     end else begin
       automatic bit align_row = 1'b0;
       automatic bit second = 1'b0;
@@ -424,8 +427,17 @@ module ldg_mlane_test
           end
         end
         if (pair_open) fail("first ALIGN word inside a pair");
-        if (!switch_seen && data_rows != align_rows && align_pairs > 0) begin
-          fail($sformatf("%0d lane rows between ALIGN pairs, expected %0d", data_rows, align_rows));
+
+        // A pair right after another one extends its run, and the next run still starts
+        // ALIGN_INTERVAL + 2 rows after the start of this one
+        if (after_pair) begin
+          merged_runs++;
+        end else begin
+          if (!switch_seen && run_rows != align_rows + 2 && align_pairs > 0) begin
+            fail($sformatf("%0d lane rows from one ALIGN run to the next, expected %0d", run_rows,
+                           align_rows + 2));
+          end
+          run_rows = 0;
         end
         lanes = row_active | check_map | row_hot | next_map;
         for (int lane = 0; lane < LANES; lane++) begin
@@ -454,12 +466,12 @@ module ldg_mlane_test
         end
         check_map = pair_map;
         pair_open = 1'b0;
-        data_rows = 0;
         align_pairs++;
+        after_pair = 1'b1;
       end else begin
         automatic int first_lane = -1;
         if (pair_open) fail("ALIGN pair cut short");
-        data_rows++;
+        after_pair = 1'b0;
         for (int lane = LANES - 1; lane >= 0; lane--) if (check_map[lane]) first_lane = lane;
         if (first_lane >= 0 && tx_k[first_lane] == K_CONTROL &&
             (tx_word[first_lane][7:0] inside {CODE_NACK, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS})) begin
@@ -510,6 +522,7 @@ module ldg_mlane_test
         end
       end
       if (switch_now) switch_seen = 1'b1;
+      run_rows++;
     end
     row_active = lane_active;
     row_hot = hot_map;
@@ -768,7 +781,7 @@ module ldg_mlane_test
 
   // Lane-set change on a running link: lanes that join are powered and deskewed first, the map
   // switches at the next ALIGN pair, and lanes that leave are powered down once both ends switched
-  task automatic reconfigure(logic [LANES-1:0] map, logic [LANES-1:0] hot);
+  task automatic reconfigure(logic [LANES-1:0] map, logic [LANES-1:0] hot, bit merge);
     logic [LANES-1:0] keep = map | hot;
     logic [LANES-1:0] joining = keep & ~powered_lanes();
     int wait_cycles = 0;
@@ -786,6 +799,12 @@ module ldg_mlane_test
     wait_cycles = 0;
     tx_map_next <= map;
     hot_map <= hot;
+
+    // Time a merged switch to land while the second row of a regular pair is built
+    if (merge) begin
+      @(posedge clk);
+      while (u_tx.row_state_r != 1'b1) @(posedge clk);
+    end
     switch_now <= 1'b1;
     @(posedge clk);
     switch_now <= 1'b0;
@@ -897,7 +916,7 @@ module ldg_mlane_test
         end else begin
           pick_set(LANES - 1 - change, map, hot);
         end
-        reconfigure(map, hot);
+        reconfigure(map, hot, change == 0);
         $display("mlane: map %b hot %b at group %0d, %0d frames checked", map, hot, generated,
                  frames_checked);
       end
@@ -936,8 +955,9 @@ module ldg_mlane_test
     for (int width = 1; width <= LANES; width++) begin
       if (rows_by_width[width] == 0) fail($sformatf("no lane row of %0d stripe words", width));
     end
-    $display("mlane: %0d stripe words checked on the lanes, %0d ALIGN pairs, rows by width %p",
-             stripe_words_checked, align_pairs, rows_by_width);
+    if (merged_runs == 0) fail("no switching pair was sent right after another pair");
+    $display("mlane: %0d stripe words checked on the lanes, %0d ALIGN pairs (%0d merged into the run before), rows by width %p",
+             stripe_words_checked, align_pairs, merged_runs, rows_by_width);
     $display("mlane: gearbox peaks %0d words transmit, %0d receive", tx_peak, rx_peak);
 
     // Put the latest lane 19 or more words behind the earliest on an idle link, then bring it back
