@@ -446,6 +446,14 @@ all other rows. Cold spares and off lanes are powered down.
 the deskew range of 18 words apart, so a lane that joins a running set can't lock
 onto the wrong pair.
 
+The ALIGN pair of a lane-set switch is sent at once (see Lane sets). When it
+directly follows another pair, the two form one run of four ALIGN rows, and the
+rows of the second pair count toward the interval. The next pair then starts
+``ALIGN_INTERVAL + 2`` rows after the first row of the run, as after a single
+pair, because the far end numbers its words from the start of the run (see Lane
+errors and disconnection). A word repeated by the PHY in such a run is then
+not a missing pair.
+
 NACK words are sent as a whole lane row, the same word on every active lane.
 LSET words are sent as whole lane rows on every active and hot lane. ACK and
 FCT words take one slot of a lane row like frame words.
