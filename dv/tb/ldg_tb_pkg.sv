@@ -597,9 +597,11 @@ package ldg_tb_pkg;
     logic [7:0] tx_map[ENDS];
     bit after_quiet[ENDS];
 
-    // Frame limit of the transmit map, and the one before the last map change
+    // Frame limit of the transmit map, and the one before the last map change, which new EOF
+    // frames may still carry until one ends at the new limit
     int frame_limit[ENDS];
     int previous_limit[ENDS];
+    bit previous_open[ENDS];
 
     // Per-cycle duplicates of row-wide words
     logic [31:0] cycle_words[ENDS][$];
@@ -633,6 +635,7 @@ package ldg_tb_pkg;
       after_quiet[tx_end] = 1'b0;
       frame_limit[tx_end] = frame_words;
       previous_limit[tx_end] = frame_words;
+      previous_open[tx_end] = 1'b0;
       next_new_seq[tx_end] = 0;
       for (int s = 0; s < SEQ_COUNT; s++) seq_charged[tx_end][s] = 1'b1;
       for (int v = 0; v < TB_MAX_VCS; v++) begin
@@ -744,6 +747,7 @@ package ldg_tb_pkg;
       limit -= limit % lanes;
       if (limit != frame_limit[tx_end]) begin
         previous_limit[tx_end] = frame_limit[tx_end];
+        previous_open[tx_end] = 1'b1;
         frame_limit[tx_end] = limit;
       end
     endfunction
@@ -990,7 +994,8 @@ package ldg_tb_pkg;
              ));
       else if (kind == 1 && current[tx_end].words != current[tx_end].limit_words &&
                current[tx_end].words != frame_limit[tx_end] &&
-               !(current[tx_end].replay && current[tx_end].words == previous_limit[tx_end]))
+               !((current[tx_end].replay || previous_open[tx_end]) &&
+                 current[tx_end].words == previous_limit[tx_end]))
         fail($sformatf(
              "end %s frame %0d ended with EOF after %0d words, frame limit %0d",
              end_name(
@@ -1013,6 +1018,11 @@ package ldg_tb_pkg;
              kind,
              current[tx_end].vc
              ));
+
+      // Frames leave in the order they were taken, so one at the new limit ends the old one
+      if (kind == 1 && !current[tx_end].replay && frame_limit[tx_end] != previous_limit[tx_end] &&
+          current[tx_end].words == frame_limit[tx_end])
+        previous_open[tx_end] = 1'b0;
     endfunction
 
     // Keep a bounded history of frames and frame words
