@@ -703,21 +703,16 @@ Limits of the testbench
   not tested, because the specification does not say whether an ALIGN run
   longer than a pair is a lane error.
 * After a change of the transmit map the link monitor accepts an EOF frame
-  that carries the limit in force when its SOF was sent or when it ends, or,
-  for a replayed frame, the limit from before the change. It checks credit
-  against the smaller of the two limits. The specification does not say
-  which limit a frame started before the change keeps, so a new frame whose
-  SOF leaves just after the switch with the old limit is reported
-  (``mlane_degrade``).
-* ``mlane_degrade`` is a known issue at LANES 4, and ``mlane_throughput`` at
-  LANES 8 gives 69.6% of the line rate, held by credit rather than by the
-  retry window. The test list gives the reason for each.
-* Switching ALIGN rows sent right after a regular pair make a run of four
-  ALIGN words, and the next pair then starts ``ALIGN_INTERVAL + 4`` words
-  after the run's first word. When the PHY repeats one word of the run, the
-  Lane errors rules give a missing-pair error with no fault on the line, and
-  a replay when the word is inside a frame (``top_qos_reconfig_l3_v3``). The
-  reference counts that error as the rules do.
+  that carries the limit in force when its SOF was sent or when it ends. It
+  also accepts the limit from before the change, for a replayed frame at any
+  time and for a new frame until a new frame has ended with EOF at the new
+  limit, because frames leave in the order the transmitter took them and a
+  frame taken before the switch can leave after it while the link is down.
+  It checks credit against the smaller of the two limits. It does not check
+  that a switch made with the link up holds new frames until the switching
+  ALIGN pair is out.
+* ``mlane_throughput`` at LANES 8 gives 69.6% of the line rate, held by
+  credit rather than by the retry window. The test list gives the reason.
 * The wait allowed after a priority change in ``qos_live`` is a bound from
   the scheduling rules, not a prediction. At LANES 4 it allows vc 0 1,213
   link cycles, so it catches a VC that starves but not one that waits a few
