@@ -597,9 +597,11 @@ package ldg_tb_pkg;
     logic [7:0] tx_map[ENDS];
     bit after_quiet[ENDS];
 
-    // Frame limit of the transmit map, and the one before the last map change
+    // Frame limit of the transmit map, and the one before the last map change, which new EOF
+    // frames may still carry until one ends at the new limit
     int frame_limit[ENDS];
     int previous_limit[ENDS];
+    bit previous_open[ENDS];
 
     // Per-cycle duplicates of row-wide words
     logic [31:0] cycle_words[ENDS][$];
@@ -633,6 +635,7 @@ package ldg_tb_pkg;
       after_quiet[tx_end] = 1'b0;
       frame_limit[tx_end] = frame_words;
       previous_limit[tx_end] = frame_words;
+      previous_open[tx_end] = 1'b0;
       next_new_seq[tx_end] = 0;
       for (int s = 0; s < SEQ_COUNT; s++) seq_charged[tx_end][s] = 1'b1;
       for (int v = 0; v < TB_MAX_VCS; v++) begin
@@ -744,6 +747,7 @@ package ldg_tb_pkg;
       limit -= limit % lanes;
       if (limit != frame_limit[tx_end]) begin
         previous_limit[tx_end] = frame_limit[tx_end];
+        previous_open[tx_end] = 1'b1;
         frame_limit[tx_end] = limit;
       end
     endfunction
@@ -919,6 +923,7 @@ package ldg_tb_pkg;
                               input realtime now);
       frame_record_t frame;
       logic [15:0] expected;
+      bit whole;
       if (!in_frame[tx_end]) begin
         if (!after_quiet[tx_end])
           fail($sformatf("end %s sent END %08x outside a frame", end_name(tx_end), data));
@@ -959,18 +964,13 @@ package ldg_tb_pkg;
                ));
         check_frame(tx_end, data);
       end
-      // Charge each sequence number once. A broken frame lost words we could not count, so an
-      // EOF frame is charged as full and any other waits for its replay.
-      if (!frame.bcast && !seq_charged[tx_end][frame.seq]) begin
-        if (!frame.broken) begin
-          seq_charged[tx_end][frame.seq] = 1'b1;
-          charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + rows_of(frame.words)) %
-              CREDIT_MODULO;
-        end else if (frame.end_kind == 1) begin
-          seq_charged[tx_end][frame.seq] = 1'b1;
-          charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + frame.limit_words / lanes) %
-              CREDIT_MODULO;
-        end
+      // Charge each sequence number once, by a copy whose CRC-16 matches the words seen. A frame
+      // cut by a quiet lane can end with the END of a later frame, so it waits for its replay.
+      whole = expected == {data[23:16], data[31:24]};
+      if (!frame.bcast && !seq_charged[tx_end][frame.seq] && (!frame.broken || whole)) begin
+        seq_charged[tx_end][frame.seq] = 1'b1;
+        charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + rows_of(frame.words)) %
+            CREDIT_MODULO;
       end
       if (frame.bcast) bc_frames[tx_end]++;
       store_frame(tx_end);
@@ -994,7 +994,8 @@ package ldg_tb_pkg;
              ));
       else if (kind == 1 && current[tx_end].words != current[tx_end].limit_words &&
                current[tx_end].words != frame_limit[tx_end] &&
-               !(current[tx_end].replay && current[tx_end].words == previous_limit[tx_end]))
+               !((current[tx_end].replay || previous_open[tx_end]) &&
+                 current[tx_end].words == previous_limit[tx_end]))
         fail($sformatf(
              "end %s frame %0d ended with EOF after %0d words, frame limit %0d",
              end_name(
@@ -1017,6 +1018,11 @@ package ldg_tb_pkg;
              kind,
              current[tx_end].vc
              ));
+
+      // Frames leave in the order they were taken, so one at the new limit ends the old one
+      if (kind == 1 && !current[tx_end].replay && frame_limit[tx_end] != previous_limit[tx_end] &&
+          current[tx_end].words == frame_limit[tx_end])
+        previous_open[tx_end] = 1'b0;
     endfunction
 
     // Keep a bounded history of frames and frame words
