@@ -72,6 +72,8 @@ module ldg_sched
   open_t                         open_r          [CHANNELS];
   open_t                         open_nxt        [CHANNELS];
   open_t                         open_stay       [CHANNELS];
+  logic    [       CHANNELS-1:0] late_r;
+  logic    [       CHANNELS-1:0] late_nxt;
   logic    [       CHANNELS-1:0] isolated_r;
   logic    [       CHANNELS-1:0] isolated_nxt;
   logic    [       CHANNELS-1:0] babble_now;
@@ -79,10 +81,14 @@ module ldg_sched
   logic    [       CHANNELS-1:0] clear_isolation;
   logic    [       CHANNELS-1:0] started;
   logic    [       CHANNELS-1:0] ended;
-  logic    [       CHANNELS-1:0] covered_stay;
-  logic    [       CHANNELS-1:0] covered_start;
-  logic    [       CHANNELS-1:0] positive;
-  logic    [       CHANNELS-1:0] covered;
+  logic    [       CHANNELS-1:0] positive_r;
+  logic    [       CHANNELS-1:0] cover_stay_r;
+  logic    [       CHANNELS-1:0] cover_start_r;
+  logic    [       CHANNELS-1:0] babble_ahead;
+  logic    [       CHANNELS-1:0] free;
+  logic    [       CHANNELS-1:0] allow_stay;
+  logic    [       CHANNELS-1:0] allow_start;
+  logic    [       CHANNELS-1:0] picked;
   logic    [                7:0] reservation     [CHANNELS];
   logic    [               15:0] threshold       [CHANNELS];
   logic    [       CHANNELS-1:0] drain;
@@ -96,11 +102,13 @@ module ldg_sched
   logic    [SLOT_INDEX_BITS-1:0] slot_index_r;
   logic                          slot_advance;
 
-  logic    [            VCS-1:0] vc_eligible;
-  logic                          bc_eligible;
+  logic    [            VCS-1:0] slot_open;
   key_t                          vc_key          [     VCS];
-  logic    [            VCS-1:0] candidates;
-  logic    [            VCS-1:0] keyed;
+  logic    [       CHANNELS-1:0] eligible_view   [       2];
+  logic    [       CHANNELS-1:0] grant_view      [       2];
+  vc_t                           choice_view     [       2];
+  vc_t                           pointer_view    [       2];
+  logic    [       CHANNELS-1:0] eligible;
   logic    [       CHANNELS-1:0] grant;
   vc_t                           choice;
   vc_t                           last_served_r;
@@ -163,21 +171,28 @@ module ldg_sched
 
     sum_t gain;
     sum_t spent;
+    sum_t late_charge;
     sum_t dropped;
     sum_t sum;
+    sum_t fall;
     sum_t level;
     sum_t ceiling;
     sum_t floor;
     sum_t held_stay;
     sum_t balance_stay;
+    logic [2:0] cover_level;
 
-    assign gain  = sum_t'(reservation[c]) * sum_t'(LANES);
+    assign gain = sum_t'(reservation[c]) * sum_t'(LANES);
     assign spent = ended[c] ? sum_t'({i_sent_words, 8'h00}) : '0;
 
     // Charge frames lost to a link reset in full, so that the reset leaves
-    // the balance as it was and gives an isolated channel nothing
-    assign dropped = i_link_reset ? (sum_t'(open_stay[c]) + sum_t'(started[c])) * CHARGE : '0;
-    assign sum = sum_t'(bucket_r[c]) + gain - spent - dropped;
+    // the balance as it was and gives an isolated channel nothing. A frame
+    // started in the reset cycle is charged in the cycle after, which keeps
+    // the take out of the bucket arithmetic.
+    assign late_charge = late_r[c] ? CHARGE : '0;
+    assign dropped = i_link_reset ? sum_t'(open_stay[c]) * CHARGE : '0;
+    assign fall = sum_t'(bucket_r[c]) + gain - spent - late_charge;
+    assign sum = fall - dropped;
     assign level = -sum_t'({threshold[c], 8'h00});
 
     // Tokens saved under the old shares are dropped, because they would let
@@ -202,13 +217,7 @@ module ldg_sched
     // Count frames started and not yet ended
     assign open_stay[c] = open_r[c] - open_t'(ended[c]);
     assign open_nxt[c] = i_link_reset ? '0 : open_stay[c] + open_t'(started[c]);
-
-    // Balance for the next pick, both ways, so that the late take only selects
-    assign held_stay = i_link_reset ? sum_t'(0) : sum_t'(open_stay[c]) * CHARGE;
-    assign balance_stay = sum_t'(bucket_nxt[c]) - held_stay;
-    assign covered_stay[c] = balance_stay >= CHARGE;
-    assign covered_start[c] = balance_stay >= 2 * CHARGE;
-    assign positive[c] = bucket_nxt[c] > bucket_t'(0);
+    assign late_nxt[c] = i_link_reset && started[c];
 
     // A new isolation wins over a clear in the same cycle, and a clear of a
     // channel still below its level isolates it again at once
@@ -216,26 +225,44 @@ module ldg_sched
         (sum_t'(bucket_nxt[c]) < level);
     assign isolated_nxt[c] = babble_now[c] || (isolated_r[c] && !clear_isolation[c]);
 
+    // Balance for the pick of the next cycle, before this cycle's take
+    assign held_stay = i_link_reset ? sum_t'(0) : sum_t'(open_stay[c]) * CHARGE;
+    assign balance_stay = sum_t'(bucket_nxt[c]) - held_stay;
+    assign cover_level[0] = balance_stay >= CHARGE;
+    assign cover_level[1] = balance_stay >= 2 * CHARGE;
+    assign cover_level[2] = balance_stay >= 3 * CHARGE;
+
+    // Isolation after this cycle, for the pick formed now
+    // The bucket clamps never cross a non-zero level, so the unclamped sum
+    // decides. No pick is formed in a link-reset cycle, so its charge is left out.
+    assign babble_ahead[c] = (threshold[c] != '0) && (!isolated_r[c] || clear_isolation[c]) &&
+        (fall < level);
+    assign free[c] = !babble_ahead[c] && !(isolated_r[c] && !clear_isolation[c]);
+
+    // A drain empties the bucket, so the balance cannot cover a frame
+    assign allow_stay[c] = free[c] || (cover_stay_r[c] && !drain[c]);
+    assign allow_start[c] = free[c] || (cover_start_r[c] && !drain[c]);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         bucket_r[c]       <= '0;
         open_r[c]         <= '0;
+        late_r[c]         <= 1'b0;
         isolated_r[c]     <= 1'b0;
         babble_event_r[c] <= 1'b0;
+        positive_r[c]     <= 1'b0;
+        cover_stay_r[c]   <= 1'b0;
+        cover_start_r[c]  <= 1'b0;
       end else begin
         bucket_r[c]       <= bucket_nxt[c];
         open_r[c]         <= open_nxt[c];
+        late_r[c]         <= late_nxt[c];
         isolated_r[c]     <= isolated_nxt[c];
         babble_event_r[c] <= babble_now[c];
+        positive_r[c]     <= bucket_nxt[c] > bucket_t'(0);
+        cover_stay_r[c]   <= started[c] ? cover_level[1] : cover_level[0];
+        cover_start_r[c]  <= started[c] ? cover_level[2] : cover_level[1];
       end
-    end
-  end
-
-  // Select the balance view by this cycle's take
-  // A link reset drops the frames in flight and a take in the same cycle.
-  always_comb begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      covered[c] = (started[c] && !i_link_reset) ? covered_start[c] : covered_stay[c];
     end
   end
 
@@ -254,64 +281,89 @@ module ldg_sched
     end
   end
 
-  // Eligibility for the pick presented next cycle
-  // Readiness and credit of a VC taken this cycle do not yet show the frame
-  // just started. The transmitter checks both again when it takes the pick.
+  // Keys and the channel under the current pick
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
-      vc_eligible[v] = i_vc_ready[v] && i_credit_ok[v] &&
-          i_cfg.vc[v].slot_mask[slot_index_r] && (!isolated_nxt[v] || covered[v]);
-      vc_key[v] = {positive[v], i_cfg.vc[v].priority_level};
+      slot_open[v] = i_cfg.vc[v].slot_mask[slot_index_r];
+      vc_key[v] = {positive_r[v], i_cfg.vc[v].priority_level};
+      picked[v] = pick_valid_r && !pick_bcast_r && (pick_vc_r == vc_t'(v));
     end
-    bc_eligible = i_bc_ready && (!isolated_nxt[BCAST] || covered[BCAST]);
+    picked[BCAST] = pick_valid_r && pick_bcast_r;
   end
 
-  // Keep the VCs with the best key, one key bit at a time
-  always_comb begin
-    candidates = vc_eligible;
-    for (int b = KEY_BITS - 1; b >= 0; b--) begin
+  // Pick for both outcomes of this cycle's take, so that the take only selects
+  // View 1 charges the current pick and moves the round-robin past it.
+  // Readiness and credit of a VC taken this cycle do not yet show the frame
+  // just started. The transmitter checks both again when it takes the pick.
+  assign pointer_view[0] = last_served_r;
+  assign pointer_view[1] = pick_bcast_r ? last_served_r : pick_vc_r;
+
+  for (genvar view = 0; view < 2; view++) begin : g_view
+    logic [CHANNELS-1:0] allow;
+    logic [VCS-1:0] candidates;
+    logic [VCS-1:0] keyed;
+
+    assign allow = (view == 1) ? ((allow_start & picked) | (allow_stay & ~picked)) : allow_stay;
+
+    always_comb begin
       for (int v = 0; v < VCS; v++) begin
-        keyed[v] = candidates[v] && vc_key[v][b];
+        eligible_view[view][v] = i_vc_ready[v] && i_credit_ok[v] && slot_open[v] && allow[v];
       end
-      if (|keyed) begin
-        candidates = keyed;
+      eligible_view[view][BCAST] = i_bc_ready && allow[BCAST];
+    end
+
+    // Keep the VCs with the best key, one key bit at a time
+    always_comb begin
+      candidates = eligible_view[view][VCS-1:0];
+      for (int b = KEY_BITS - 1; b >= 0; b--) begin
+        for (int v = 0; v < VCS; v++) begin
+          keyed[v] = candidates[v] && vc_key[v][b];
+        end
+        if (|keyed) begin
+          candidates = keyed;
+        end
+      end
+    end
+
+    // Round-robin from the VC after the last one served
+    always_comb begin
+      int   index;
+      logic found;
+      choice_view[view] = '0;
+      found = 1'b0;
+      for (int offset = 1; offset <= VCS; offset++) begin
+        index = int'(pointer_view[view]) + offset;
+        if (index >= VCS) begin
+          index = index - VCS;
+        end
+        if (!found && candidates[index]) begin
+          found = 1'b1;
+          choice_view[view] = vc_t'(index);
+        end
+      end
+    end
+
+    // Broadcast goes first
+    always_comb begin
+      grant_view[view] = '0;
+      if (eligible_view[view][BCAST]) begin
+        grant_view[view][BCAST] = 1'b1;
+      end else begin
+        for (int v = 0; v < VCS; v++) begin
+          grant_view[view][v] = candidates[v] && (choice_view[view] == vc_t'(v));
+        end
       end
     end
   end
 
-  // Round-robin from the VC after the last one served, this cycle's take included
+  // Select the view by the take
+  // No pick is presented in the cycle after a link reset.
+  assign eligible = i_pick_take ? eligible_view[1] : eligible_view[0];
+  assign grant = i_pick_take ? grant_view[1] : grant_view[0];
+  assign choice = i_pick_take ? choice_view[1] : choice_view[0];
   assign last_served = (i_pick_take && !pick_bcast_r) ? pick_vc_r : last_served_r;
 
-  always_comb begin
-    int   index;
-    logic found;
-    choice = '0;
-    found  = 1'b0;
-    for (int offset = 1; offset <= VCS; offset++) begin
-      index = int'(last_served) + offset;
-      if (index >= VCS) begin
-        index = index - VCS;
-      end
-      if (!found && candidates[index]) begin
-        found  = 1'b1;
-        choice = vc_t'(index);
-      end
-    end
-  end
-
-  // Broadcast goes first
-  always_comb begin
-    grant = '0;
-    if (bc_eligible) begin
-      grant[BCAST] = 1'b1;
-    end else begin
-      for (int v = 0; v < VCS; v++) begin
-        grant[v] = candidates[v] && (choice == vc_t'(v));
-      end
-    end
-  end
-
-  assign pick_valid_nxt = |grant;
+  assign pick_valid_nxt = (|grant) && !i_link_reset;
   assign pick_bcast_nxt = grant[BCAST];
   assign pick_vc_nxt = grant[BCAST] ? '0 : choice;
 
@@ -338,6 +390,9 @@ module ldg_sched
   assign o_bc_babble_event = babble_event_r[BCAST];
 
 `ifndef SYNTHESIS
+  logic [VCS-1:0] eligible_vc;
+  assign eligible_vc = eligible[VCS-1:0];
+
   // Take only a valid pick
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_take |-> o_pick_valid)
@@ -347,20 +402,20 @@ module ldg_sched
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       grant
-  ) && ((|grant) == (bc_eligible || (|vc_eligible))))
+  ) && ((|grant) == (|eligible)))
   else $error("grant vector inconsistent");
 
   // Picked channel is eligible
   a_pick_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid_nxt |-> (pick_bcast_nxt ? bc_eligible : vc_eligible[VC_INDEX_BITS'(pick_vc_nxt)]))
+      pick_valid_nxt |-> (pick_bcast_nxt ? eligible[BCAST] : eligible_vc[VC_INDEX_BITS'(pick_vc_nxt)]))
   else $error("picked channel not eligible");
 
   for (genvar v = 0; v < VCS; v++) begin : g_pick_check
     // No eligible VC has a better key than the one picked
     a_pick_best :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        pick_valid_nxt && !pick_bcast_nxt && vc_eligible[v] |-> vc_key[VC_INDEX_BITS'(pick_vc_nxt)] >= vc_key[v])
+        pick_valid_nxt && !pick_bcast_nxt && eligible_vc[v] |-> vc_key[VC_INDEX_BITS'(pick_vc_nxt)] >= vc_key[v])
     else $error("picked VC beaten by VC %0d", v);
   end
 
@@ -392,16 +447,19 @@ module ldg_sched
     a_isolated_start :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         started[c] && isolated_r[c] |->
-        sum_t'(bucket_r[c]) - sum_t'(open_r[c]) * sum_t'(256 * charge_words(c)) >=
-        sum_t'(256 * charge_words(c)))
+        sum_t'(bucket_r[c]) - (sum_t'(open_r[c]) + sum_t'(late_r[c])) * sum_t'(256 * charge_words(
+        c
+    )) >= sum_t'(256 * charge_words(
+        c
+    )))
     else $error("isolated channel %0d started without a full frame in its balance", c);
   end
 
   // Track what an isolated channel has earned and started since its isolation
   // Frames open at the isolation end first, since a channel's frames end in
   // order, so their refunds are skipped.
-  longint earned_r[CHANNELS];
-  longint margin[CHANNELS];
+  longint earned_r    [CHANNELS];
+  longint margin      [CHANNELS];
   int     early_open_r[CHANNELS];
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_reservation_check
@@ -427,8 +485,10 @@ module ldg_sched
     // The frames started since the isolation never pass its earnings
     a_reservation_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) isolated_r[c] |-> margin[c] >= 0)
-    else $error("isolated channel %0d started %0d words past its reservation", c,
-                (-margin[c] + 255) / 256);
+    else
+      $error(
+          "isolated channel %0d started %0d words past its reservation", c, (-margin[c] + 255) / 256
+      );
   end
 `endif
 

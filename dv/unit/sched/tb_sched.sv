@@ -68,6 +68,9 @@ module tb_sched
   // Reference model state, written from the specification
   longint model_bucket[CHANNELS];
   int model_open[CHANNELS];
+  bit model_late[CHANNELS];
+  bit model_allow[CHANNELS];
+  bit model_positive[CHANNELS];
   bit model_isolated[CHANNELS];
   bit model_event[CHANNELS];
   int model_slot;
@@ -161,9 +164,8 @@ module tb_sched
   endfunction
 
   function automatic bit model_eligible(int c, int slot);
-    bit allowed = !model_isolated[c] || balance_of(c) >= charge_of(c);
-    if (c == BCAST) return bc_ready && allowed;
-    return vc_ready[c] && credit_ok[c] && cfg.vc[c].slot_mask[slot] && allowed;
+    if (c == BCAST) return bc_ready && model_allow[c];
+    return vc_ready[c] && credit_ok[c] && cfg.vc[c].slot_mask[slot] && model_allow[c];
   endfunction
 
   // Pick for the next frame from the current state and inputs
@@ -186,7 +188,7 @@ module tb_sched
       int distance;
       bit better;
       if (!model_eligible(v, slot)) continue;
-      positive = model_bucket[v] > 0;
+      positive = model_positive[v];
       distance = (v - model_last - 1 + 2 * VCS) % VCS;
       if (best < 0) better = 1'b1;
       else if (positive != best_positive) better = positive > best_positive;
@@ -207,8 +209,10 @@ module tb_sched
   endfunction
 
   // Advance the model over one clock edge
-  // The pick for the next cycle sees this cycle's take, end and isolation, but
-  // the readiness, credit and slot of this cycle.
+  // The pick for the next cycle sees the buckets, open frames and isolation
+  // as they stood at the start of this cycle, with this cycle's take charged,
+  // and this cycle's readiness, credit, slot and isolation. A frame started
+  // in a link-reset cycle is charged in the cycle after.
   function automatic void model_step(output bit babble_any[CHANNELS]);
     bit next_valid;
     bit next_bcast;
@@ -225,21 +229,38 @@ module tb_sched
       model_reservation[v] = int'(cfg.vc[v].reservation);
       model_priority[v] = int'(cfg.vc[v].priority_level);
     end
+
+    // Eligibility terms for the pick formed in this cycle
+    for (int c = 0; c < CHANNELS; c++) begin
+      bit charged = sent_valid && (c == BCAST ? sent_bcast : (!sent_bcast && int'(sent_vc) == c));
+      bit started = pick_take && (c == BCAST ? pick_bcast : (!pick_bcast && int'(pick_vc) == c));
+      bit drained = shares_changed && c != BCAST;
+      longint fall = model_bucket[c] + reservation_of(c) * LANES -
+          (charged ? 256 * longint'(sent_words) : 0) - (model_late[c] ? charge_of(c) : 0);
+      bit babble_ahead = threshold_of(c) != 0 && (!model_isolated[c] || clear_of(c)) &&
+          fall < -256 * threshold_of(c);
+      bit free = !babble_ahead && !(model_isolated[c] && !clear_of(c));
+      longint balance = model_bucket[c] -
+          longint'(model_open[c] + int'(model_late[c]) + int'(started)) * charge_of(c);
+      model_allow[c] = free || (!drained && balance >= charge_of(c));
+      model_positive[c] = model_bucket[c] > 0;
+    end
+
     for (int c = 0; c < CHANNELS; c++) begin
       longint value = model_bucket[c] + reservation_of(c) * LANES;
       bit charged = sent_valid && (c == BCAST ? sent_bcast : (!sent_bcast && int'(sent_vc) == c));
       bit started = pick_take && (c == BCAST ? pick_bcast : (!pick_bcast && int'(pick_vc) == c));
       bit was_isolated = model_isolated[c];
       if (charged) value -= 256 * longint'(sent_words);
-      if (link_reset) begin
-        value -= longint'(model_open[c] + int'(started) - int'(charged)) * charge_of(c);
-      end
+      if (model_late[c]) value -= charge_of(c);
+      if (link_reset) value -= longint'(model_open[c] - int'(charged)) * charge_of(c);
       if (shares_changed && c != BCAST && value > 0) value = 0;
       if (value > cap_of(c)) value = cap_of(c);
       if (value < FLOOR) value = FLOOR;
       if (threshold_of(c) == 0 && value < -cap_of(c)) value = -cap_of(c);
       model_bucket[c] = value;
       model_open[c] += int'(started) - int'(charged);
+      model_late[c] = link_reset && started;
       if (link_reset) model_open[c] = 0;
       babble_any[c] = threshold_of(c) != 0 && (!model_isolated[c] || clear_of(c)) &&
           value < -256 * threshold_of(c);
@@ -274,7 +295,7 @@ module tb_sched
     end
     if (pick_take && !pick_bcast) model_last = int'(pick_vc);
     model_pick(next_valid, next_bcast, next_vc, slot);
-    expect_valid = next_valid;
+    expect_valid = next_valid && !link_reset;
     expect_bcast = next_bcast;
     expect_vc = next_vc;
   endfunction
@@ -283,6 +304,7 @@ module tb_sched
     longint value = model_bucket[c] + reservation_of(c) * LANES;
     bit charged = sent_valid && (c == BCAST ? sent_bcast : (!sent_bcast && int'(sent_vc) == c));
     if (charged) value -= 256 * longint'(sent_words);
+    if (model_late[c]) value -= charge_of(c);
     if (value > cap_of(c)) value = cap_of(c);
     if (value < FLOOR) value = FLOOR;
     if (threshold_of(c) == 0 && value < -cap_of(c)) value = -cap_of(c);
@@ -294,6 +316,9 @@ module tb_sched
     for (int c = 0; c < CHANNELS; c++) begin
       model_bucket[c] = 0;
       model_open[c] = 0;
+      model_late[c] = 1'b0;
+      model_allow[c] = 1'b0;
+      model_positive[c] = 1'b0;
       model_isolated[c] = 1'b0;
       isolated_earned[c] = 0;
       isolated_words[c] = 0;
@@ -522,8 +547,14 @@ module tb_sched
     vc_ready  = '1;
     credit_ok = '1;
     run(200);
-    if (count_takes(0, VCS - 1) > 1) fail("VC with an empty bucket beat positive buckets");
-    if (count_takes(0, VCS - 2) < takes.size() - 1) fail("next priority VC not first");
+
+    // The first two picks are formed before any bucket is positive: the
+    // settings drain the buckets in the first cycle, and a pick sees the
+    // buckets of the cycle before.
+    for (int i = 2; i < takes.size(); i++) begin
+      if (takes[i].vc == VCS - 1) fail("VC with an empty bucket beat positive buckets");
+    end
+    if (count_takes(0, VCS - 2) < takes.size() - 2) fail("next priority VC not first");
   endtask
 
   // Round-robin among equals
