@@ -604,6 +604,12 @@ isolation. Among eligible VCs those with a positive bucket (below) go first,
 then the higher ``PRIORITY`` value, then round-robin from the VC after the last
 one served.
 
+The pick for a frame boundary is made in the cycle before it. It uses the
+readiness, credit, time slot and isolation of that cycle, and the buckets and
+balances as they stood at the start of that cycle, with a frame started in that
+cycle already charged. No pick is made in the cycle of a link reset, so no frame
+starts in the cycle after one.
+
 A new frame can start in every link cycle in which the frame before it issues
 its last row, so frames of one row (short packets and broadcast messages at
 ``LANES`` of 3 or more) can start in consecutive cycles.
@@ -631,9 +637,10 @@ bandwidth from being held back for more than two frames of its reservation
 once other VCs need theirs.
 
 A link reset seen from the far end drops the frames in flight, and each frame
-of the VC that has started and not yet ended, a frame started in the same cycle
-included, is charged ``256 * FRAME_WORDS``. The balance (below) is therefore
-the same after the reset as before it.
+of the VC that has started and not yet ended is charged ``256 * FRAME_WORDS``.
+A frame started in the cycle of the reset is dropped too and charged the same in
+the cycle after. The balance (below) is therefore the same after the reset as
+before it.
 
 When the ``RESERVATION`` or ``PRIORITY`` of any VC changes, every VC bucket
 above zero is set to zero in the cycle in which the new settings reach the link
@@ -655,8 +662,13 @@ Babbling isolation
 
 A VC whose bucket falls below ``-256 * THRESHOLD`` is isolated, counted once in
 BABBLE and flagged in ISOLATION. An isolated VC is eligible only while its
-balance is at least ``256 * FRAME_WORDS``, until software clears its flag. A VC
-whose bucket is still below the threshold when its flag is cleared is isolated
+balance is at least ``256 * FRAME_WORDS``, until software clears its flag. The
+pick takes the balance at the start of its cycle (see Frame scheduler), so the
+gain of that cycle and the words returned by a frame ending in it count one
+cycle later, and a balance that a change of shares empties in that cycle does
+not count. Isolation, by contrast, is taken as it stands at the end of the
+cycle, so a frame end that isolates a VC already holds it in that cycle's pick.
+A VC whose bucket is still below the threshold when its flag is cleared is isolated
 again in the same cycle and counted again. A threshold of zero turns detection
 off. The reservation is the rate a VC is expected to use, so a lone VC that runs
 far past it is isolated even on an idle link. Because every frame in flight
