@@ -300,8 +300,7 @@ module ldg_sched
 
   for (genvar view = 0; view < 2; view++) begin : g_view
     logic [CHANNELS-1:0] allow;
-    logic [VCS-1:0] candidates;
-    logic [VCS-1:0] keyed;
+    logic [VCS-1:0] ahead[VCS];
 
     assign allow = (view == 1) ? ((allow_start & picked) | (allow_stay & ~picked)) : allow_stay;
 
@@ -312,47 +311,35 @@ module ldg_sched
       eligible_view[view][BCAST] = i_bc_ready && allow[BCAST];
     end
 
-    // Keep the VCs with the best key, one key bit at a time
+    // Order the VCs by key, then round-robin from the VC after the pointer
+    // The order depends only on registers and settings, so readiness and
+    // credit meet it in one AND-OR level.
     always_comb begin
-      candidates = eligible_view[view][VCS-1:0];
-      for (int b = KEY_BITS - 1; b >= 0; b--) begin
-        for (int v = 0; v < VCS; v++) begin
-          keyed[v] = candidates[v] && vc_key[v][b];
-        end
-        if (|keyed) begin
-          candidates = keyed;
+      logic u_after;
+      logic v_after;
+      logic u_first;
+      for (int v = 0; v < VCS; v++) begin
+        for (int u = 0; u < VCS; u++) begin
+          u_after = u > int'(pointer_view[view]);
+          v_after = v > int'(pointer_view[view]);
+          u_first = (u_after != v_after) ? u_after : (u < v);
+          ahead[v][u] = (u != v) && ((vc_key[u] > vc_key[v]) ||
+              ((vc_key[u] == vc_key[v]) && u_first));
         end
       end
     end
 
-    // Round-robin from the VC after the last one served
+    // Grant the eligible VC with no eligible VC ahead of it, broadcast first
     always_comb begin
-      int   index;
-      logic found;
       choice_view[view] = '0;
-      found = 1'b0;
-      for (int offset = 1; offset <= VCS; offset++) begin
-        index = int'(pointer_view[view]) + offset;
-        if (index >= VCS) begin
-          index = index - VCS;
-        end
-        if (!found && candidates[index]) begin
-          found = 1'b1;
-          choice_view[view] = vc_t'(index);
+      for (int v = 0; v < VCS; v++) begin
+        grant_view[view][v] = !eligible_view[view][BCAST] && eligible_view[view][v] &&
+            ((ahead[v] & eligible_view[view][VCS-1:0]) == '0);
+        if (grant_view[view][v]) begin
+          choice_view[view] = choice_view[view] | vc_t'(v);
         end
       end
-    end
-
-    // Broadcast goes first
-    always_comb begin
-      grant_view[view] = '0;
-      if (eligible_view[view][BCAST]) begin
-        grant_view[view][BCAST] = 1'b1;
-      end else begin
-        for (int v = 0; v < VCS; v++) begin
-          grant_view[view][v] = candidates[v] && (choice_view[view] == vc_t'(v));
-        end
-      end
+      grant_view[view][BCAST] = eligible_view[view][BCAST];
     end
   end
 
@@ -363,7 +350,7 @@ module ldg_sched
   assign choice = i_pick_take ? choice_view[1] : choice_view[0];
   assign last_served = (i_pick_take && !pick_bcast_r) ? pick_vc_r : last_served_r;
 
-  assign pick_valid_nxt = (|grant) && !i_link_reset;
+  assign pick_valid_nxt = (|eligible) && !i_link_reset;
   assign pick_bcast_nxt = grant[BCAST];
   assign pick_vc_nxt = grant[BCAST] ? '0 : choice;
 
