@@ -126,14 +126,27 @@ after the ports reopen.
 A reset of one end's link domain leaves the far end with packets that the
 specification counts in DROP_TX_RESET. The test takes them from the far end's
 words on the line when its lanes go quiet: packets with a frame on the line and
-no acknowledged end frame, counted once each. A packet whose rows were taken
-for sending but never reached the line can't be seen at the port. The test
-therefore allows up to 16 further packets per VC after the last one on the
-line to be lost, and every one of them that is lost must be counted, so the
-expected DROP_TX_RESET is the first number plus those losses. A frame's VC is
-taken from its SOF and its packet from the first payload word. Byte 3 of that
-word is not packet data when the packet has 1 to 3 bytes, so the number of such
-a frame is found from byte 0 among the packets still queued on its VC.
+no acknowledged end frame, counted once each. The ACKs are the words that the
+resetting end sent before its lanes went quiet. With skew, the last rows before
+the quiet reach the far end's lanes at different times, and the earliest lane
+loses lock while the later lanes still carry those rows. The specification does
+not say whether a row that has arrived on only some lanes of the receive set is
+decoded when one of them loses lock. An ACK sent less than the skew spread plus
+8 cycles before the quiet may therefore count or not, and the expected
+DROP_TX_RESET is a range over those ACKs. It is one value when no ACK falls in
+that window. The test prints every frame of the far end past the last ACK that
+surely arrived (sequence number, VC, packet, end kind, and the link cycles of
+its SOF and end word) and every ACK of the window.
+
+A packet whose rows were taken for sending but never reached the line can't be
+seen at the port. If it is lost, it was taken and is due a count. If it was
+not taken, it must be sent after the link is back. The test therefore allows up
+to 16 further packets per VC after the last one on the line to be lost, and
+every one of them that is lost adds one to the expected DROP_TX_RESET. A
+frame's VC is taken from its SOF and its packet from the first payload word.
+Byte 3 of that word is not packet data when the packet has 1 to 3 bytes, so
+the number of such a frame is found from byte 0 among the packets still queued
+on its VC.
 
 Errors in the buffers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -203,6 +216,67 @@ of the channel model. It counts from the time the test has seen the lane
 ACTIVE until the lane loses lock. Other counters are compared with what the
 test caused, as listed per test below. Counters a test cannot predict are
 printed and not compared, and the list below says which.
+
+Every counter is driven by its cause in at least one test and read over APB
+there against what the test caused, as the table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Counter
+     - Driven by
+     - Compared with
+   * - RX_ERROR, per lane
+     - ``single_errors`` and ``bursts`` (lane 0 both ways), and
+       ``mlane_lset_damage`` (every lane of LANES 4 both ways)
+     - the lane-error reference, in every test and at every lane of both ends
+   * - LANE_DISCONNECT, per lane
+     - ``reinit`` and ``qos_stats`` (lane 0), ``qos_shares`` (lanes 2 and 3),
+       and ``loss_link_reset`` and ``loss_far_reset`` (every lane of the far
+       end, which loses lock once on each)
+     - one for each lane that the test disconnects, zero on the others
+   * - RETRY
+     - ``single_errors``, ``nack_hit``, ``seq_wrap``, ``recovery_time``,
+       ``qos_stats``, ``loss_edac_correct``
+     - a range per test, from the faults that must each cause one replay up to
+       a bound set by the test. No test predicts it exactly.
+   * - CRC8_ERR
+     - ``single_errors`` (SOF, ACK, FCT and NACK words), ``seq_wrap`` (every
+       destroyed ACK), ``qos_stats`` (an ACK and an FCT)
+     - the damaged words, exactly
+   * - CRC16_ERR
+     - ``single_errors``, ``recovery_time`` and ``qos_stats`` (silent bytes in
+       payload and END words)
+     - the damaged frames, exactly
+   * - EDAC_CORRECT
+     - ``loss_edac_correct`` (TX, RX and retry buffers)
+     - the rows damaged at each end, exactly
+   * - EDAC_FAIL
+     - ``loss_edac_fail``, ``loss_rx_stall`` and ``loss_rx_stall`` with
+       ``+SIDEBAND``
+     - the rows damaged at each end, exactly
+   * - DROP_TX_RESET
+     - ``loss_link_reset`` with ``+LOCAL_DROPS`` (the resetting end), and
+       ``loss_link_reset`` and ``loss_far_reset`` (the far end)
+     - the resetting end's packets not sent to their end word, exactly, and
+       the far end's packets left unfinished (see Loss model)
+   * - DROP_RX_RESET
+     - ``loss_link_reset`` (the far end's open VCs) and ``loss_link_reset``
+       with ``+LOCAL_DROPS`` (the resetting end's partly delivered packets)
+     - the packets that ended with an error end beat at that end's sinks,
+       exactly
+   * - DROP_CONTINUATION
+     - ``loss_user_reset`` with ``+CONTINUATION``, and ``loss_edac_fail``
+       (frames that follow an EEP replay)
+     - the frames that arrive with no open packet, exactly
+   * - BCAST_DROP
+     - ``qos_bcast`` and ``qos_stats`` (receive FIFO overflow), and every test
+       with broadcast traffic
+     - the messages missing at the scoreboard, exactly
+   * - BABBLE
+     - ``qos_babble`` and ``qos_stats``
+     - the isolations of the reference buckets, exactly
 
 Watchdog
 ~~~~~~~~
@@ -406,9 +480,10 @@ Tests
        had sent to its end word delivered, the rest missing or ended in
        error and equal in number to its DROP_TX_RESET, error ends at the far
        end equal to its DROP_RX_RESET and to the VCs it held open, the far
-       end's DROP_TX_RESET equal to its packets left unfinished (below),
-       packets accepted after the link is back delivered exactly once in
-       order, full credit and clean counters after the window
+       end's DROP_TX_RESET equal to its packets left unfinished (see Loss
+       model), LANE_DISCONNECT 1 on every lane of the far end and 0 at the
+       resetting end, packets accepted after the link is back delivered
+       exactly once in order, full credit and clean counters after the window
    * - ``loss_far_reset``
      - LANES 1 and 4
      - as ``loss_link_reset`` at end A, started while both ends are in the
@@ -425,6 +500,16 @@ Tests
        lane disconnect, retry or CRC error, packets accepted after the ports
        reopen and packets of the far end first sent after that delivered,
        full credit and clean counters after the window
+   * - ``loss_user_reset`` with ``+CONTINUATION``
+     - LANES 1 and 4
+     - a packet of four frames on VC 0, its source held after one frame (with
+       the receiving sink stalled) and then after two frames (with the sink
+       running), the receiver's user domain reset for 20 user cycles, then
+       the rest of the packet and one more packet
+     - DROP_CONTINUATION at the receiver equal to the frames that arrive
+       after the reset (3, then 2), the cut packet missing, the next packet
+       intact, DROP_TX_RESET zero at both ends and DROP_RX_RESET zero at the
+       sender, no link error, full credit after both rounds
    * - ``qos_throughput``
      - LANES 4
      - VC 0 of A backlogged with 256-byte packets, then VC 0 both ways, then
@@ -696,7 +781,15 @@ Limits of the testbench
   link cycles, so it catches a VC that starves but not one that waits a few
   hundred cycles longer than an exact scheduler would.
 * ``qos_stats`` does not drive EDAC_CORRECT, EDAC_FAIL, DROP_CONTINUATION,
-  DROP_TX_RESET or DROP_RX_RESET, and it checks them only as zero.
+  DROP_TX_RESET or DROP_RX_RESET, and it checks them only as zero. The loss
+  tests drive them (see Statistics).
+* DROP_RX_RESET at an end whose user domain is reset is printed and not
+  compared, because the specification names no counter for the packets that
+  the reset empties from the receive buffer.
+* RETRY is compared with a range in every test. The link monitor does not
+  model the replays, and the specification does not say whether the replay
+  after an automatic lane-set switch counts in RETRY, so the loss tests do not
+  compare it in the reset window.
 * With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
   differed from the reference by one in either direction (``bursts`` with
   seeds 23 and 24, not in the list). It has not yet been found whether the

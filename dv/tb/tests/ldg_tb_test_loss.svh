@@ -1135,61 +1135,156 @@ function automatic void sending_state(input int source_end, output int not_sent,
   end
 endfunction
 
-// Packets of the far end at its link restart: unacknowledged and partly sent
+// ACK words each end sends, and when the lanes of each end go quiet and lose lock
+realtime watch_ack_time[ENDS][$];
+int watch_ack_seq[ENDS][$];
+realtime quiet_time[ENDS];
+realtime lol_first[ENDS];
+bit quiet_seen[ENDS];
+bit lol_seen[ENDS];
+
+for (genvar e = 0; e < ENDS; e++) begin : gen_loss_watch
+  always @(posedge link_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (phy_tx_quiet[e][l] === 1'b0 && phy_pd[e][l] === 1'b0 && phy_tx_k[e][l] == 4'b0001 &&
+          phy_tx_data[e][l][7:0] == 8'h1C &&
+          crc8(phy_tx_data[e][l]) == phy_tx_data[e][l][31:24]) begin
+        watch_ack_time[e].push_back($realtime);
+        watch_ack_seq[e].push_back(int'(phy_tx_data[e][l][13:8]));
+        if (watch_ack_time[e].size() > 256) begin
+          void'(watch_ack_time[e].pop_front());
+          void'(watch_ack_seq[e].pop_front());
+        end
+      end
+      if (!quiet_seen[e] && phy_tx_quiet[e][l] !== 1'b0) begin
+        quiet_seen[e] = 1'b1;
+        quiet_time[e] = $realtime;
+      end
+      if (!lol_seen[e] && phy_rx_lol[e][l] === 1'b1) begin
+        lol_seen[e] = 1'b1;
+        lol_first[e] = $realtime;
+      end
+    end
+  end
+end
+
+// Start watching for the quiet lanes of a reset and the loss of lock it causes
+function automatic void watch_quiet();
+  quiet_seen = '{default: 1'b0};
+  lol_seen = '{default: 1'b0};
+endfunction
+
+// An ACK whose lane row reached the far end's ports on every lane this many cycles before
+// the first of them lost lock was surely decoded there
+localparam int ACK_SLACK = 8;
+
+// The far end's packets at its link restart: unacknowledged for certain, unacknowledged
+// unless an ACK that arrived as the lanes went down was decoded, and partly sent
 bit in_unacked[TB_MAX_VCS][int];
+bit in_maybe[TB_MAX_VCS][int];
 bit in_partial[TB_MAX_VCS][int];
 
-function automatic void far_end_state(input int source_end, output int unacked,
-                                      output int partial, output int either);
+function automatic void far_end_state(input int source_end, output int low, output int high);
   int last_number[TB_MAX_VCS];
   int last_kind[TB_MAX_VCS];
-  int acked;
+  int acker;
+  int direction;
+  int spread;
+  int skew_low;
+  int skew_high;
+  int ack_all;
+  int ack_sure;
+  int outstanding_all;
+  int outstanding_sure;
   int distance;
-  int outstanding;
-  logic [31:0] tag;
   int frame_vc;
   int frame_no;
+  realtime sure_before;
+  frame_record_t frame;
+  acker = 1 - source_end;
+  direction = acker == END_A ? AB : BA;
+  skew_low = MAX_SKEW;
+  skew_high = 0;
+  for (int l = 0; l < LANES; l++) begin
+    if (u_link.skew[direction][l] < skew_low) skew_low = u_link.skew[direction][l];
+    if (u_link.skew[direction][l] > skew_high) skew_high = u_link.skew[direction][l];
+  end
+  spread = skew_high - skew_low;
+
+  // ACKs of the resetting end: every one sent, and those whose row was complete in time
+  sure_before = quiet_time[acker] - (spread + ACK_SLACK) * LINK_PERIOD;
+  ack_all = env.link.known_ack[source_end];
+  ack_sure = ack_all;
+  foreach (watch_ack_time[acker][i]) begin
+    if (watch_ack_time[acker][i] >= quiet_time[acker]) break;
+    ack_all = watch_ack_seq[acker][i];
+    if (watch_ack_time[acker][i] <= sure_before) ack_sure = watch_ack_seq[acker][i];
+  end
+  $display("  end %s lanes quiet at link cycle %0d, end %s first loss of lock at %0d and first quiet lane at %0d, skew %0d to %0d",
+           end_name(acker), link_cycles(0, quiet_time[acker]), end_name(source_end),
+           link_cycles(0, lol_first[source_end]), link_cycles(0, quiet_time[source_end]), skew_low,
+           skew_high);
+  foreach (watch_ack_time[acker][i]) begin
+    if (watch_ack_time[acker][i] < quiet_time[acker] - (spread + ACK_SLACK + 48) * LINK_PERIOD)
+      continue;
+    if (watch_ack_time[acker][i] >= quiet_time[acker]) break;
+    $display("    ACK %0d sent by end %s at link cycle %0d%s", watch_ack_seq[acker][i],
+             end_name(acker), link_cycles(0, watch_ack_time[acker][i]),
+             pick(watch_ack_time[acker][i] <= sure_before, "", ", may be lost in deskew"));
+  end
+
+  // Frames on the line past each ACK, and the last frame of each VC
   foreach (last_kind[v]) begin
     last_kind[v]   = 2;
     last_number[v] = -1;
   end
-  env.link.deliver_acks(source_end, $realtime);
-  acked = env.link.known_ack[source_end];
-  outstanding = (env.link.next_new_seq[source_end] - acked + SEQ_COUNT) % SEQ_COUNT;
+  outstanding_all = (env.link.next_new_seq[source_end] - ack_all + SEQ_COUNT) % SEQ_COUNT;
+  outstanding_sure = (env.link.next_new_seq[source_end] - ack_sure + SEQ_COUNT) % SEQ_COUNT;
   foreach (env.link.frames[source_end][i]) begin
-    if (env.link.frames[source_end][i].bcast) continue;
-    tag = env.link.frames[source_end][i].first_word;
-    frame_vc = env.link.frames[source_end][i].vc;
-    frame_no = frame_number(source_end, env.link.frames[source_end][i]);
-    if (env.link.frames[source_end][i].words == 0) continue;
-    distance = (env.link.frames[source_end][i].seq - acked + SEQ_COUNT) % SEQ_COUNT;
-    if (distance < outstanding && i >= env.link.frames[source_end].size() - 40)
-      in_unacked[frame_vc][frame_no] = 1'b1;
-    last_kind[frame_vc] = env.link.frames[source_end][i].broken ? -1 :
-        env.link.frames[source_end][i].end_kind;
+    frame = env.link.frames[source_end][i];
+    if (frame.bcast || frame.words == 0) continue;
+    frame_vc = frame.vc;
+    frame_no = frame_number(source_end, frame);
+    if (i >= env.link.frames[source_end].size() - 40) begin
+      distance = (frame.seq - ack_all + SEQ_COUNT) % SEQ_COUNT;
+      if (distance < outstanding_all) in_unacked[frame_vc][frame_no] = 1'b1;
+      distance = (frame.seq - ack_sure + SEQ_COUNT) % SEQ_COUNT;
+      if (distance < outstanding_sure && !in_unacked[frame_vc].exists(frame_no))
+        in_maybe[frame_vc][frame_no] = 1'b1;
+      if ((frame.seq - ack_sure + SEQ_COUNT) % SEQ_COUNT < outstanding_sure)
+        $display("    end %s frame %0d: vc %0d packet %0d, %s%s, %0d words, SOF at %0d, end at %0d",
+                 end_name(source_end), frame.seq, frame_vc, frame_no,
+                 frame.end_kind == 1 ? "EOF" : frame.end_kind == 2 ? "EOP" :
+                 frame.end_kind == 3 ? "EEP" : "no end", pick(frame.broken, ", cut on the line", ""),
+                 frame.words, link_cycles(0, frame.sof_time), link_cycles(0, frame.end_time));
+    end
+    last_kind[frame_vc] = frame.broken ? -1 : frame.end_kind;
     last_number[frame_vc] = frame_no;
   end
   if (env.link.in_frame[source_end] && !env.link.current[source_end].bcast &&
       env.link.current[source_end].words > 0) begin
-    tag = env.link.current[source_end].first_word;
-    frame_vc = env.link.current[source_end].vc;
-    frame_no = frame_number(source_end, env.link.current[source_end]);
+    frame = env.link.current[source_end];
+    frame_vc = frame.vc;
+    frame_no = frame_number(source_end, frame);
     last_kind[frame_vc] = -1;
     last_number[frame_vc] = frame_no;
+    $display("    end %s frame %0d: vc %0d packet %0d, open when the lanes went quiet, SOF at %0d",
+             end_name(source_end), frame.seq, frame_vc, frame_no, link_cycles(0, frame.sof_time));
   end
   for (int v = 0; v < VCS; v++) if (last_kind[v] < 2 && last_number[v] >= 0)
     in_partial[v][last_number[v]] = 1'b1;
-  unacked = 0;
-  partial = 0;
-  either  = 0;
+
+  // Count each packet once: certain ones, then those that hang on the late ACKs
+  low  = 0;
+  high = 0;
   for (int v = 0; v < VCS; v++) begin
-    foreach (in_unacked[v][n]) unacked++;
-    foreach (in_partial[v][n]) begin
-      partial++;
-      if (!in_unacked[v].exists(n)) either++;
-    end
+    foreach (in_unacked[v][n]) low++;
+    foreach (in_partial[v][n]) if (!in_unacked[v].exists(n)) low++;
+    foreach (in_maybe[v][n]) if (!in_partial[v].exists(n)) high++;
   end
-  either += unacked;
+  high += low;
+  $display("  end %s: ACK %0d decoded for certain, %0d at most; %0d to %0d packets due a count from the line",
+           end_name(source_end), ack_sure, ack_all, low, high);
 endfunction
 
 // Packets of the far end that may have been taken for sending when its lanes went
@@ -1211,6 +1306,14 @@ function automatic void mark_beyond_line(input int source_end);
   end
 endfunction
 
+function automatic string loss_reason(input int v, input int n);
+  if (in_unacked[v].exists(n)) return "unacknowledged";
+  if (in_partial[v].exists(n)) return "partly sent";
+  if (in_maybe[v].exists(n)) return "acknowledged only by an ACK that arrived as the lanes went down";
+  if (beyond[v].exists(n)) return "never on the line";
+  return "other";
+endfunction
+
 // Print each lost packet of one end with the reason the test allowed its loss
 function automatic void print_losses(input int source_end);
   int v;
@@ -1220,8 +1323,7 @@ function automatic void print_losses(input int source_end);
     foreach (env.sb.loss.missing_set[source_end][vc][number]) begin
       v = vc;
       n = number;
-      reason = in_unacked[v].exists(n) ? "unacknowledged" : in_partial[v].exists(n) ?
-          "partly sent" : beyond[v].exists(n) ? "never on the line" : "other";
+      reason = loss_reason(v, n);
       $display("    lost: packet %0d of end %s vc %0d, missing, %s", n, end_name(source_end), v,
                reason);
     end
@@ -1231,8 +1333,7 @@ function automatic void print_losses(input int source_end);
       v = vc;
       n = number;
       if (env.sb.loss.outcome_kind[source_end][v][n] == 0) continue;
-      reason = in_unacked[v].exists(n) ? "unacknowledged" : in_partial[v].exists(n) ?
-          "partly sent" : beyond[v].exists(n) ? "never on the line" : "other";
+      reason = loss_reason(v, n);
       $display("    lost: packet %0d of end %s vc %0d, ended in error after %0d bytes, %s", n,
                end_name(source_end), v, env.sb.loss.outcome_bytes[source_end][v][n], reason);
     end
@@ -1298,9 +1399,8 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   int other;
   int not_sent;
   int open_vcs;
-  int unacked;
-  int partial;
-  int either;
+  int due_low;
+  int due_high;
   int count;
   int window_lost[ENDS];
   int lost[ENDS];
@@ -1321,9 +1421,8 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   other = 1 - reset_end;
   domain = link_domain ? "link" : "user";
   test_rng = new(env.cfg.seed, 32'h504);
-  unacked = 0;
-  partial = 0;
-  either = 0;
+  due_low = 0;
+  due_high = 0;
   bring_up();
   env.sb.loss = new(LANES);
   clear_all_counters();
@@ -1364,6 +1463,7 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   sink_withdraw_ok[reset_end] = 1'b1;
   if (link_domain) begin
     enable_checks(1'b0);
+    watch_quiet();
     assert_link_reset(reset_end);
     asserted = now();
     run_link(2);
@@ -1394,10 +1494,11 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     if (waited >= 3000)
       fail($sformatf(
            "end %s kept sending 3000 link cycles after the far end reset", end_name(other)));
-    far_end_state(other, unacked, partial, either);
-    $display(
-        "  end %s quiet after %0d link cycles, %0d packets unacknowledged and %0d partly sent on the line (%0d in all)",
-        end_name(other), waited, unacked, partial, either);
+    $display("  end %s quiet after %0d link cycles", end_name(other), waited);
+    if (!quiet_seen[reset_end] || !lol_seen[other])
+      fail($sformatf("no quiet lane seen at end %s or no loss of lock at end %s after the reset",
+                     end_name(reset_end), end_name(other)));
+    far_end_state(other, due_low, due_high);
     mark_sent_before(other, now(), count);
     mark_beyond_line(other);
     env.link.reset(reset_end);
@@ -1511,8 +1612,14 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
                            end_name(1 - e)), lost[e], 0);
   end
 
-  // Losses against their counted causes
+  // Losses against their counted causes. Every lane of the far end loses lock once.
   if (link_domain) begin
+    for (int l = 0; l < LANES; l++) begin
+      expect_equal($sformatf("end %s LANE_DISCONNECT[%0d]", end_name(other), l),
+                   c[other].lane_disconnect[l], 1);
+      expect_equal($sformatf("end %s LANE_DISCONNECT[%0d]", end_name(reset_end), l),
+                   c[reset_end].lane_disconnect[l], 0);
+    end
     if (local_drops)
       expect_equal($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
                    c[reset_end].drop_tx_reset, not_sent);
@@ -1530,8 +1637,8 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
              lost_beyond(other));
     print_losses(END_A);
     print_losses(END_B);
-    expect_equal($sformatf("end %s DROP_TX_RESET", end_name(other)), c[other].drop_tx_reset,
-                 either + lost_beyond(other));
+    expect_range($sformatf("end %s DROP_TX_RESET", end_name(other)), c[other].drop_tx_reset,
+                 due_low + lost_beyond(other), due_high + lost_beyond(other));
   end else begin
     for (int e = 0; e < ENDS; e++) begin
       expect_no_link_errors($sformatf("end %s", end_name(e)), c[e]);
@@ -1549,6 +1656,143 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   check_both(expected[END_A], expected[END_B]);
 endtask
 
+// Beats of the packet that the VC 0 source of one end is sending, or -1 for another packet
+function automatic int source_beats(input int source_end, input int number);
+  if (source_end == END_A) begin
+    if (gen_end[END_A].gen_vc[0].u_source.packet == null ||
+        gen_end[END_A].gen_vc[0].u_source.packet.number != number)
+      return -1;
+    return gen_end[END_A].gen_vc[0].u_source.beat;
+  end
+  if (gen_end[END_B].gen_vc[0].u_source.packet == null ||
+      gen_end[END_B].gen_vc[0].u_source.packet.number != number)
+    return -1;
+  return gen_end[END_B].gen_vc[0].u_source.beat;
+endfunction
+
+// Frames of a VC 0 packet that ended on the sender's line with EOF
+function automatic int eof_frames_sent(input int source_end, input int number);
+  int count = 0;
+  foreach (env.link.frames[source_end][i]) begin
+    if (env.link.frames[source_end][i].bcast || env.link.frames[source_end][i].vc != 0 ||
+        env.link.frames[source_end][i].replay || env.link.frames[source_end][i].end_kind != 1)
+      continue;
+    if (frame_number(source_end, env.link.frames[source_end][i]) == number) count++;
+  end
+  return count;
+endfunction
+
+// Continuation frames after a user-domain reset of the receiver in the middle of a packet
+task automatic loss_continuation_case(input int reset_end);
+  int sender;
+  int number;
+  int frames;
+  int frames_before;
+  int frame_bytes;
+  int waited;
+  int continuation;
+  bit sink_running;
+  realtime start;
+  counters_t c[ENDS];
+  sender = 1 - reset_end;
+  test_rng = new(env.cfg.seed, 32'h505);
+  bring_up();
+  env.sb.loss = new(LANES);
+  start = now();
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  port_check = 1'b1;
+
+  for (int round = 0; round < 2; round++) begin
+    clear_all_counters();
+
+    // Pick a packet of four frames, cut by the reset after its first or first two frames
+    frames_before = 1 + round;
+    sink_running = round == 1;
+    frame_bytes = 4 * env.link.frame_limit[sender];
+    frames = 4;
+    env.cfg.length_min = frames * frame_bytes - 1 - test_rng.below(BEAT_BYTES);
+    env.cfg.length_max = env.cfg.length_min;
+    env.cfg.ready_percent = sink_running ? 100 : 0;
+    number = env.sb.accepted[sender][0];
+    $display("phase: packet %0d of end %s vc 0 (%0d bytes, %0d frames), user-domain reset of end %s after %0d frames, sink %s",
+             number, end_name(sender), env.cfg.length_min, frames, end_name(reset_end),
+             frames_before, pick(sink_running, "running", "stalled"));
+    env.cfg.packets[sender][0] = number + 2;
+
+    // Hold the source one beat past the frames that go before the reset
+    waited = 0;
+    while (source_beats(sender, number) < frames_before * frame_bytes / BEAT_BYTES + 1 &&
+           waited < 20000) begin
+      user_negedge(sender);
+      waited++;
+    end
+    if (waited >= 20000) fail("the source did not reach the cut point of its packet");
+    env.cfg.pause[sender] = 1'b1;
+
+    // Wait until those frames have crossed the channel and been stored
+    waited = 0;
+    while (eof_frames_sent(sender, number) < frames_before && waited < 5000) begin
+      run_link(1);
+      waited++;
+    end
+    if (waited >= 5000)
+      fail($sformatf("end %s sent fewer than %0d frames of packet %0d", end_name(sender),
+                     frames_before, number));
+    run_link(CHANNEL_LATENCY + MAX_SKEW + 200);
+    if (eof_frames_sent(sender, number) != frames_before)
+      fail($sformatf("end %s sent %0d frames of packet %0d with its source held after %0d",
+                     end_name(sender), eof_frames_sent(sender, number), number, frames_before));
+
+    // Reset the receiver's user domain; its sink drops the part it holds
+    $display("  user-domain reset of end %s at link cycle %0d", end_name(reset_end), link_cycle);
+    env.sb.loss.mark(sender, 0, number);
+    sink_withdraw_ok[reset_end] = 1'b1;
+    assert_user_reset(reset_end);
+    user_edge(reset_end);
+    user_negedge(reset_end);
+    sink_restart[reset_end] = 1'b1;
+    repeat (19) user_edge(reset_end);
+    user_rst_n[reset_end] <= 1'b1;
+    user_negedge(reset_end);
+    sink_restart[reset_end] = 1'b0;
+    run_link(100);
+    sink_withdraw_ok[reset_end] = 1'b0;
+
+    // The rest of the packet arrives with no first frame, and the next packet is delivered
+    env.cfg.ready_percent = 100;
+    env.cfg.pause[sender] = 1'b0;
+    wait_delivered($sformatf("round %0d", round));
+    run_link(500);
+    continuation = frames - frames_before;
+    for (int e = 0; e < ENDS; e++) loss_counters(e, c[e]);
+    expect_equal($sformatf("end %s DROP_CONTINUATION", end_name(reset_end)),
+                 c[reset_end].drop_continuation, continuation);
+    expect_equal($sformatf("end %s DROP_CONTINUATION", end_name(sender)),
+                 c[sender].drop_continuation, 0);
+    for (int e = 0; e < ENDS; e++)
+      expect_equal($sformatf("end %s DROP_TX_RESET", end_name(e)), c[e].drop_tx_reset, 0);
+    expect_equal($sformatf("end %s DROP_RX_RESET", end_name(sender)), c[sender].drop_rx_reset, 0);
+    $display("  end %s DROP_RX_RESET %0d, not compared: no counter is specified for a packet emptied by a user-domain reset",
+             end_name(reset_end), c[reset_end].drop_rx_reset);
+    expect_equal($sformatf("packets of end %s missing", end_name(sender)),
+                 env.sb.loss.total_missing(sender), round + 1);
+    expect_equal($sformatf("packets of end %s ended in error", end_name(sender)),
+                 env.sb.loss.total_error_ended(sender), 0);
+    for (int e = 0; e < ENDS; e++) begin
+      expect_no_link_errors($sformatf("end %s", end_name(e)), c[e]);
+      expect_equal($sformatf("end %s RETRY", end_name(e)), c[e].retry, 0);
+      expect_equal($sformatf("end %s CRC16_ERR", end_name(e)), c[e].crc16, 0);
+      expect_equal($sformatf("end %s EDAC_CORRECT", end_name(e)), c[e].edac_correct, 0);
+      expect_equal($sformatf("end %s EDAC_FAIL", end_name(e)), c[e].edac_fail, 0);
+      expect_equal($sformatf("end %s BCAST_DROP", end_name(e)), c[e].bcast_drop, 0);
+    end
+    report_mismatches($sformatf("continuation frames, round %0d", round));
+  end
+  port_check = 1'b0;
+  finish_traffic("continuation frames", start);
+endtask
+
 task automatic test_loss_link_reset();
   int reset_end;
   if (!$value$plusargs("RESET_END=%d", reset_end)) reset_end = END_A;
@@ -1558,7 +1802,8 @@ endtask
 task automatic test_loss_user_reset();
   int reset_end;
   if (!$value$plusargs("RESET_END=%d", reset_end)) reset_end = END_A;
-  loss_reset_case(1'b0, reset_end, 1'b0, 1'b0);
+  if ($test$plusargs("CONTINUATION")) loss_continuation_case(reset_end);
+  else loss_reset_case(1'b0, reset_end, 1'b0, 1'b0);
 endtask
 
 // The far end resets its link domain while both ends are in mid-frame
