@@ -1280,7 +1280,7 @@ function automatic void far_end_state(input int source_end, output int low, outp
   for (int v = 0; v < VCS; v++) begin
     foreach (in_unacked[v][n]) low++;
     foreach (in_partial[v][n]) if (!in_unacked[v].exists(n)) low++;
-    foreach (in_maybe[v][n]) if (!in_partial[v].exists(n)) high++;
+    foreach (in_maybe[v][n]) if (!in_partial[v].exists(n) && !in_unacked[v].exists(n)) high++;
   end
   high += low;
   $display("  end %s: ACK %0d decoded for certain, %0d at most; %0d to %0d packets due a count from the line",
