@@ -1013,6 +1013,7 @@ endtask
 // Reset of one domain alone: ports, first access after the reset, losses and their counts
 
 bit port_check = 1'b0;
+realtime accepted_time[ENDS][TB_MAX_VCS][int];
 bit bcast_check = 1'b0;
 bit mark_on_open[ENDS];
 int open_marked[ENDS];
@@ -1055,6 +1056,13 @@ for (genvar e = 0; e < ENDS; e++) begin : gen_loss_ports
   end
 
   for (genvar v = 0; v < VCS; v++) begin : g_vc
+    // Note when each packet's last beat is accepted
+    always @(posedge user_clk[e]) begin
+      if (tx_tvalid[e][v] && tx_tready[e][v] && tx_tlast[e][v] &&
+          gen_end[e].gen_vc[v].u_source.packet != null)
+        accepted_time[e][v][gen_end[e].gen_vc[v].u_source.packet.number] = $realtime;
+    end
+
     // A source and sink in reset drop the packet they are in; withdrawals are allowed by reset
     always @(negedge user_clk[e]) begin
       if (sink_withdraw_ok[e]) gen_end[e].gen_vc[v].u_sink.held = 1'b0;
@@ -1324,6 +1332,9 @@ function automatic void print_losses(input int source_end);
       v = vc;
       n = number;
       reason = loss_reason(v, n);
+      if (accepted_time[source_end][v].exists(n))
+        reason = {reason, $sformatf(", last beat accepted at link cycle %0d",
+                                    link_cycles(0, accepted_time[source_end][v][n]))};
       $display("    lost: packet %0d of end %s vc %0d, missing, %s", n, end_name(source_end), v,
                reason);
     end
