@@ -123,6 +123,18 @@ source and a sink in a user-domain reset drop the packet they are in, and a
 sink accepts a withdrawn beat while its end is in reset and for 140 link cycles
 after the ports reopen.
 
+The same skew limits what the far end receives from the resetting end. A
+frame of the resetting end whose end word left less than the skew spread plus
+8 cycles before its lanes went quiet (the late window) may not be decoded at
+the far end. Its packet may then be lost or end with an error end beat,
+although it was sent to its end word, and the VCs that the far end holds open
+are a range over the point at which decoding stopped. The far end's
+DROP_RX_RESET must equal the error ends at its own sinks and lie in that range.
+The resetting end's own DROP_TX_RESET may be one below the packets not sent to
+their end word, because the specification lets a packet whose last row had
+left the buffer a few cycles before the reset go uncounted, and the testbench
+can't see those cycles at the port.
+
 A reset of one end's link domain leaves the far end with packets that the
 specification counts in DROP_TX_RESET. The test takes them from the far end's
 words on the line when its lanes go quiet: packets with a frame on the line and
@@ -146,7 +158,8 @@ every one of them that is lost adds one to the expected DROP_TX_RESET. A
 frame's VC is taken from its SOF and its packet from the first payload word.
 Byte 3 of that word is not packet data when the packet has 1 to 3 bytes, so
 the number of such a frame is found from byte 0 among the packets still queued
-on its VC.
+on its VC. A continuation frame of one word whose word is a partial last word
+carries zeros in its unused bytes, so it is given the packet open on its VC.
 
 Errors in the buffers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -259,8 +272,8 @@ there against what the test caused, as the table shows.
    * - DROP_TX_RESET
      - ``loss_link_reset`` with ``+LOCAL_DROPS`` (the resetting end), and
        ``loss_link_reset`` and ``loss_far_reset`` (the far end)
-     - the resetting end's packets not sent to their end word, exactly, and
-       the far end's packets left unfinished (see Loss model)
+     - the resetting end's packets not sent to their end word (or one
+       fewer), and the far end's packets left unfinished (see Loss model)
    * - DROP_RX_RESET
      - ``loss_link_reset`` (the far end's open VCs) and ``loss_link_reset``
        with ``+LOCAL_DROPS`` (the resetting end's partly delivered packets)
@@ -477,9 +490,11 @@ Tests
        ``+BROADCAST`` adds broadcast traffic
      - AXI ports closed during the reset, pslverr and zero for the read
        during it, no pslverr after it, every packet that the resetting end
-       had sent to its end word delivered, the rest missing or ended in
-       error and equal in number to its DROP_TX_RESET, error ends at the far
-       end equal to its DROP_RX_RESET and to the VCs it held open, the far
+       had sent to its end word before the late window delivered, the rest
+       missing or ended in error, its DROP_TX_RESET equal to the packets not
+       sent to their end word or one fewer, error ends at the far end equal
+       to its DROP_RX_RESET and to the VCs it held open (see Loss model), the
+       far
        end's DROP_TX_RESET equal to its packets left unfinished (see Loss
        model), LANE_DISCONNECT 1 on every lane of the far end and 0 at the
        resetting end, packets accepted after the link is back delivered
@@ -783,6 +798,11 @@ Limits of the testbench
 * ``qos_stats`` does not drive EDAC_CORRECT, EDAC_FAIL, DROP_CONTINUATION,
   DROP_TX_RESET or DROP_RX_RESET, and it checks them only as zero. The loss
   tests drive them (see Statistics).
+* A packet whose last row left the transmit buffer a few cycles before a
+  reset of the own link domain may go uncounted, and the test can't see it at
+  the port, so it accepts an own DROP_TX_RESET one below the packets not sent
+  to their end word. Two such packets in one reset would not be told from a
+  missed count.
 * DROP_RX_RESET at an end whose user domain is reset is printed and not
   compared, because the specification names no counter for the packets that
   the reset empties from the receive buffer.

@@ -469,10 +469,16 @@ endfunction
 // Packet number of a frame from its first word. Byte 3 of the first word of a packet of 1 to 3
 // bytes is not packet data, so the number of such a frame comes from byte 0 and the packets
 // still queued on its VC.
+// Packet of each continuation frame of one word, taken from the packet open on its VC, because
+// the unused bytes of a partial last word are sent as zero
+int short_frame_packet[ENDS][int];
+
 function automatic int frame_number(input int source_end, input frame_record_t frame);
   logic [31:0] tag;
   logic [7:0] low;
   tag = frame.first_word;
+  if (!frame.first && short_frame_packet[source_end].exists(frame.id))
+    return short_frame_packet[source_end][frame.id];
   if (!frame.first) return int'(tag[27:16]);
   low = tag[7:0] ^ {1'(source_end), 3'(frame.vc), 4'h0};
   foreach (env.sb.expected[source_end][frame.vc][i]) begin
@@ -487,6 +493,21 @@ function automatic int frame_number(input int source_end, input frame_record_t f
 
   // A short packet that was already delivered gets a number of its own that no packet has
   return -2 - frame.id;
+endfunction
+
+// Name the continuation frames of one word sent by one end
+function automatic void number_short_frames(input int source_end);
+  int open_number[TB_MAX_VCS];
+  frame_record_t frame;
+  foreach (open_number[v]) open_number[v] = -1;
+  short_frame_packet[source_end].delete();
+  foreach (env.link.frames[source_end][i]) begin
+    frame = env.link.frames[source_end][i];
+    if (frame.bcast || frame.replay) continue;
+    if (!frame.first && frame.words == 1 && open_number[frame.vc] >= 0)
+      short_frame_packet[source_end][frame.id] = open_number[frame.vc];
+    open_number[frame.vc] = frame_number(source_end, frame);
+  end
 endfunction
 
 // Highest packet number of a VC with a frame seen on the sending PHY port
@@ -1111,29 +1132,56 @@ function automatic void mark_queued(input int source_end);
   env.sb.loss.mark(source_end, v, env.sb.expected[source_end][v][i].number);
 endfunction
 
-// Packets of one end not yet sent to their end word, and VCs left with an open packet
-function automatic void sending_state(input int source_end, output int not_sent,
-                                      output int open_vcs);
+// Packets of one end not yet sent to their end word, and the VCs the far end holds open.
+// Frames that ended inside the late window may not have been decoded at the far end, so
+// their packets may be lost, and the open VCs are a range over where decoding stopped.
+function automatic void sending_state(input int source_end, input realtime late_from,
+                                      output int not_sent, output int late_ends,
+                                      output int open_low, output int open_high);
   bit complete[TB_MAX_VCS][int];
+  realtime cutoffs[$];
   int last_kind[TB_MAX_VCS];
-  logic [31:0] tag;
-  int frame_vc;
+  int open_vcs;
   int frame_no;
-  foreach (last_kind[v]) last_kind[v] = 2;
+  frame_record_t frame;
+  late_ends = 0;
+  cutoffs.push_back(late_from);
   foreach (env.link.frames[source_end][i]) begin
-    if (env.link.frames[source_end][i].bcast || env.link.frames[source_end][i].broken ||
-        env.link.frames[source_end][i].end_kind < 1)
-      continue;
-    tag = env.link.frames[source_end][i].first_word;
-    frame_vc = env.link.frames[source_end][i].vc;
-    frame_no = frame_number(source_end, env.link.frames[source_end][i]);
-    last_kind[frame_vc] = env.link.frames[source_end][i].end_kind;
-    if (env.link.frames[source_end][i].end_kind >= 2) complete[frame_vc][frame_no] = 1'b1;
+    frame = env.link.frames[source_end][i];
+    if (frame.bcast || frame.broken || frame.end_kind < 1) continue;
+    frame_no = frame_number(source_end, frame);
+    if (frame.end_time >= late_from) begin
+      cutoffs.push_back(frame.end_time + LINK_PERIOD / 2);
+      if (frame.end_kind >= 2) begin
+        late_ends++;
+        env.sb.loss.mark(source_end, frame.vc, frame_no);
+        $display("    end %s frame %0d: vc %0d packet %0d ends at link cycle %0d, inside the late window",
+                 end_name(source_end), frame.seq, frame.vc, frame_no,
+                 link_cycles(0, frame.end_time));
+      end
+    end
+    if (frame.end_kind >= 2) complete[frame.vc][frame_no] = 1'b1;
   end
+
+  // Open VCs for each point at which the far end may have stopped decoding
+  open_low  = VCS;
+  open_high = 0;
+  foreach (cutoffs[c]) begin
+    foreach (last_kind[v]) last_kind[v] = 2;
+    foreach (env.link.frames[source_end][i]) begin
+      frame = env.link.frames[source_end][i];
+      if (frame.bcast || frame.broken || frame.end_kind < 1 || frame.end_time >= cutoffs[c])
+        continue;
+      last_kind[frame.vc] = frame.end_kind;
+    end
+    open_vcs = 0;
+    for (int v = 0; v < VCS; v++) if (last_kind[v] == 1) open_vcs++;
+    if (open_vcs < open_low) open_low = open_vcs;
+    if (open_vcs > open_high) open_high = open_vcs;
+  end
+
   not_sent = 0;
-  open_vcs = 0;
   for (int v = 0; v < VCS; v++) begin
-    if (last_kind[v] == 1) open_vcs++;
     foreach (env.sb.expected[source_end][v][i]) begin
       if (!complete[v].exists(env.sb.expected[source_end][v][i].number)) begin
         not_sent++;
@@ -1185,6 +1233,22 @@ endfunction
 // An ACK whose lane row reached the far end's ports on every lane this many cycles before
 // the first of them lost lock was surely decoded there
 localparam int ACK_SLACK = 8;
+
+// Start of the last stretch before one end's lanes went quiet whose rows may not all have
+// reached the far end's lanes before the first of them lost lock
+function automatic realtime late_window(input int sender);
+  int direction;
+  int skew_low;
+  int skew_high;
+  direction = sender == END_A ? AB : BA;
+  skew_low = MAX_SKEW;
+  skew_high = 0;
+  for (int l = 0; l < LANES; l++) begin
+    if (u_link.skew[direction][l] < skew_low) skew_low = u_link.skew[direction][l];
+    if (u_link.skew[direction][l] > skew_high) skew_high = u_link.skew[direction][l];
+  end
+  return quiet_time[sender] - (skew_high - skew_low + ACK_SLACK) * LINK_PERIOD;
+endfunction
 
 // The far end's packets at its link restart: unacknowledged for certain, unacknowledged
 // unless an ACK that arrived as the lanes went down was decoded, and partly sent
@@ -1409,7 +1473,9 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
                                input bit far_check);
   int other;
   int not_sent;
-  int open_vcs;
+  int late_ends;
+  int open_low;
+  int open_high;
   int due_low;
   int due_high;
   int count;
@@ -1479,11 +1545,6 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     asserted = now();
     run_link(2);
 
-    // What the resetting end had not sent in full, and what the far end holds open
-    sending_state(reset_end, not_sent, open_vcs);
-    $display("  end %s: %0d accepted packets not sent to their end word, %0d VCs open at end %s",
-             end_name(reset_end), not_sent, open_vcs, end_name(other));
-
     // A link register read while the link domain is in reset completes with an error
     queue_first_access(reset_end, REG_RETRY, during);
     wait_request(during, "read during the link reset");
@@ -1509,7 +1570,14 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     if (!quiet_seen[reset_end] || !lol_seen[other])
       fail($sformatf("no quiet lane seen at end %s or no loss of lock at end %s after the reset",
                      end_name(reset_end), end_name(other)));
+    number_short_frames(reset_end);
+    number_short_frames(other);
     far_end_state(other, due_low, due_high);
+
+    // What the resetting end had not sent in full, and what the far end holds open
+    sending_state(reset_end, late_window(reset_end), not_sent, late_ends, open_low, open_high);
+    $display("  end %s: %0d accepted packets not sent to their end word, %0d ended inside the late window, %0d to %0d VCs open at end %s",
+             end_name(reset_end), not_sent, late_ends, open_low, open_high, end_name(other));
     mark_sent_before(other, now(), count);
     mark_beyond_line(other);
     env.link.reset(reset_end);
@@ -1632,15 +1700,15 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
                    c[reset_end].lane_disconnect[l], 0);
     end
     if (local_drops)
-      expect_equal($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
-                   c[reset_end].drop_tx_reset, not_sent);
-    expect_equal($sformatf("packets of end %s missing or ended in error", end_name(reset_end)),
+      expect_range($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
+                   c[reset_end].drop_tx_reset, not_sent > 0 ? not_sent - 1 : 0, not_sent);
+    expect_range($sformatf("packets of end %s missing or ended in error", end_name(reset_end)),
                  env.sb.loss.total_missing(reset_end) + env.sb.loss.total_error_ended(reset_end),
-                 not_sent);
+                 not_sent, not_sent + late_ends);
     expect_equal($sformatf("end %s DROP_RX_RESET", end_name(other)), c[other].drop_rx_reset,
-                 open_vcs);
-    expect_equal($sformatf("packets of end %s ended in error", end_name(reset_end)),
-                 env.sb.loss.total_error_ended(reset_end), open_vcs);
+                 env.sb.loss.total_error_ended(reset_end));
+    expect_range($sformatf("packets of end %s ended in error", end_name(reset_end)),
+                 env.sb.loss.total_error_ended(reset_end), open_low, open_high);
     if (local_drops)
       expect_equal($sformatf("end %s DROP_RX_RESET", end_name(reset_end)),
                    c[reset_end].drop_rx_reset, env.sb.loss.total_error_ended(other));
