@@ -123,18 +123,6 @@ source and a sink in a user-domain reset drop the packet they are in, and a
 sink accepts a withdrawn beat while its end is in reset and for 140 link cycles
 after the ports reopen.
 
-The same skew limits what the far end receives from the resetting end. A
-frame of the resetting end whose end word left less than the skew spread plus
-8 cycles before its lanes went quiet (the late window) may not be decoded at
-the far end. Its packet may then be lost or end with an error end beat,
-although it was sent to its end word, and the VCs that the far end holds open
-are a range over the point at which decoding stopped. The far end's
-DROP_RX_RESET must equal the error ends at its own sinks and lie in that range.
-The resetting end's own DROP_TX_RESET may be one below the packets not sent to
-their end word, because the specification lets a packet whose last row had
-left the buffer a few cycles before the reset go uncounted, and the testbench
-can't see those cycles at the port.
-
 A reset of one end's link domain leaves the far end with packets that the
 specification counts in DROP_TX_RESET. The test takes them from the far end's
 words on the line when its lanes go quiet: packets with a frame on the line and
@@ -160,6 +148,18 @@ Byte 3 of that word is not packet data when the packet has 1 to 3 bytes, so
 the number of such a frame is found from byte 0 among the packets still queued
 on its VC. A continuation frame of one word whose word is a partial last word
 carries zeros in its unused bytes, so it is given the packet open on its VC.
+
+The skew also limits what the far end receives from the resetting end. A
+frame of the resetting end whose end word left less than the skew spread plus
+8 cycles before its lanes went quiet (the late window) may not be decoded at
+the far end. Its packet may then be lost or end with an error end beat,
+although it was sent to its end word, and the VCs that the far end holds open
+are a range over the point at which decoding stopped. The far end's
+DROP_RX_RESET must equal the error ends at its own sinks and lie in that range.
+The resetting end's own DROP_TX_RESET may be one below the packets not sent to
+their end word, because the specification lets a packet whose last row had
+left the buffer a few cycles before the reset go uncounted, and the testbench
+can't see those cycles at the port.
 
 Errors in the buffers
 ~~~~~~~~~~~~~~~~~~~~~
