@@ -1823,7 +1823,7 @@ task automatic loss_continuation_case(input int reset_end);
       fail($sformatf("end %s sent %0d frames of packet %0d with its source held after %0d",
                      end_name(sender), eof_frames_sent(sender, number), number, frames_before));
 
-    // Reset the receiver's user domain; its sink drops the part it holds
+    // Reset the receiver's user domain, whose sink drops the part it holds
     $display("  user-domain reset of end %s at link cycle %0d", end_name(reset_end), link_cycle);
     env.sb.loss.mark(sender, 0, number);
     sink_withdraw_ok[reset_end] = 1'b1;
