@@ -302,13 +302,17 @@ A data frame is a SOF word, 1 to ``FRAME_WORDS`` payload words and an END
 word. A packet is carried by one or more frames of its VC. The first has the
 first-of-packet bit, all but the last end with EOF, and the last ends with EOP
 or, for a packet in error, EEP. A frame ending with EOF carries exactly the
-current frame limit in words (below), so frames fill whole rows and only the
-last frame of a packet can end in the middle of a row. Frames of different VCs
-interleave at frame boundaries.
+frame limit in words (below) that was in force when the transmitter took it,
+so frames fill whole rows and only the last frame of a packet can end in the
+middle of a row. Frames of different VCs interleave at frame boundaries.
 
 The frame limit is the smaller of ``FRAME_WORDS`` and ``32 * K``, where K is
 the number of active lanes in the transmit direction, rounded down to a
-multiple of ``LANES``. It keeps a degraded link inside its recovery budget.
+multiple of ``LANES``. It keeps a degraded link inside its recovery budget. A
+replayed frame keeps the length it was first sent with. While the link is up,
+a switch of the lane set that changes the limit waits until the frames taken
+with the old limit have left (see Lane sets), so every new frame whose SOF
+follows the switching ALIGN rows carries the new limit.
 
 A broadcast frame has the broadcast bit, VC 0, the first-of-packet bit, exactly
 three payload words and EOP. Word 0 carries the channel in bits [7:0] and zero
@@ -445,6 +449,14 @@ all other rows. Cold spares and off lanes are powered down.
 ``ALIGN_INTERVAL`` must be 40 or more. Pairs are then more than twice
 the deskew range of 18 words apart, so a lane that joins a running set can't lock
 onto the wrong pair.
+
+The ALIGN pair of a lane-set switch is sent at once (see Lane sets). When it
+directly follows another pair, the two form one run of four ALIGN rows, and the
+rows of the second pair count toward the interval. The next pair then starts
+``ALIGN_INTERVAL + 2`` rows after the first row of the run, as after a single
+pair, because the far end numbers its words from the start of the run (see Lane
+errors and disconnection). A word repeated by the PHY in such a run is then
+not a missing pair.
 
 NACK words are sent as a whole lane row, the same word on every active lane.
 LSET words are sent as whole lane rows on every active and hot lane. ACK and
@@ -604,6 +616,12 @@ isolation. Among eligible VCs those with a positive bucket (below) go first,
 then the higher ``PRIORITY`` value, then round-robin from the VC after the last
 one served.
 
+The pick for a frame boundary is made in the cycle before it. It uses the
+readiness, credit, time slot and isolation of that cycle, and the buckets and
+balances as they stood at the start of that cycle, with a frame started in that
+cycle already charged. No pick is made in the cycle of a link reset, so no frame
+starts in the cycle after one.
+
 A new frame can start in every link cycle in which the frame before it issues
 its last row, so frames of one row (short packets and broadcast messages at
 ``LANES`` of 3 or more) can start in consecutive cycles.
@@ -631,9 +649,10 @@ bandwidth from being held back for more than two frames of its reservation
 once other VCs need theirs.
 
 A link reset seen from the far end drops the frames in flight, and each frame
-of the VC that has started and not yet ended, a frame started in the same cycle
-included, is charged ``256 * FRAME_WORDS``. The balance (below) is therefore
-the same after the reset as before it.
+of the VC that has started and not yet ended is charged ``256 * FRAME_WORDS``.
+A frame started in the cycle of the reset is dropped too and charged the same in
+the cycle after. The balance (below) is therefore the same after the reset as
+before it.
 
 When the ``RESERVATION`` or ``PRIORITY`` of any VC changes, every VC bucket
 above zero is set to zero in the cycle in which the new settings reach the link
@@ -655,8 +674,13 @@ Babbling isolation
 
 A VC whose bucket falls below ``-256 * THRESHOLD`` is isolated, counted once in
 BABBLE and flagged in ISOLATION. An isolated VC is eligible only while its
-balance is at least ``256 * FRAME_WORDS``, until software clears its flag. A VC
-whose bucket is still below the threshold when its flag is cleared is isolated
+balance is at least ``256 * FRAME_WORDS``, until software clears its flag. The
+pick takes the balance at the start of its cycle (see Frame scheduler), so the
+gain of that cycle and the words returned by a frame ending in it count one
+cycle later, and a balance that a change of shares empties in that cycle does
+not count. Isolation, by contrast, is taken as it stands at the end of the
+cycle, so a frame end that isolates a VC already holds it in that cycle's pick.
+A VC whose bucket is still below the threshold when its flag is cleared is isolated
 again in the same cycle and counted again. A threshold of zero turns detection
 off. The reservation is the rate a VC is expected to use, so a lone VC that runs
 far past it is isolated even on an idle link. Because every frame in flight
@@ -793,14 +817,32 @@ table in a request is written from the sender's side, and the receiver applies
 its mirror image (a lane outbound at one end is inbound at the other).
 
 On accept, each end switches its transmitter at its next ALIGN rows, sent at
-once, and its receiver at the far end's ALIGN rows that carry the new map. A
+once unless the frame limit changes (below), and its receiver at the far end's
+ALIGN rows that carry the new map. A
 lane that joins the set is powered up at the switch. A lane that leaves the
 set is powered down, a direction that is no longer used goes quiet, and a
 quiet direction of a lane that was active wakes, only after this end has sent
 its own switching ALIGN rows and the far end's ALIGN rows name the new set,
 which shows that the far end has switched too. The map alone does not show it.
-From the accept until the switching ALIGN rows are sent, a new frame takes the
-smaller of the frame limits of the map in use and the new map.
+
+When the new table changes this end's frame limit and the link is up at the
+accept, the transmitter takes no new frame from the accept until its
+switching ALIGN pair has been sent. The switching ALIGN rows wait until the
+retry layer has had no frame row queued for ``2**ceil(log2(2 * LANES + 4)) +
+LANES + 4`` cycles, which is long enough for the multi-lane transmitter to send
+what it holds. The frames taken before the accept thus leave on the old map.
+The wait is the time to send the rest of one frame and up to eight lane rows
+at the old map's rate, plus the control words sent meanwhile and that drain
+time. ALIGN rows sent during the wait carry the old map and tag. A switch that keeps the frame limit, such as a hot spare
+taking over, is never held.
+
+When the link is down at the accept (LINK_STATUS link up clear), or goes down
+during the wait, nothing can leave on the old map, so the transmitter switches
+at once. The link goes down, for example, when a lane fails, and also when an
+automatic request makes active a lane that this end has not yet deskewed. A
+frame taken while the link was still up and queued since then follows the
+switching ALIGN rows with the limit it was taken with, as a replay does. Such frames leave before
+any frame taken after the switch, which takes the new limit.
 
 ALIGN words name the lane set in force by the low four bits of the tag of
 the request that set it up. A new request takes the next tag whose low four
@@ -985,6 +1027,12 @@ DROP_TX_RESET in either of two cases:
 Frames are acknowledged in order, so a packet that spans several frames counts
 once however many of its frames were acknowledged, and it does not count when
 its end frame was. Broadcast messages are not counted.
+
+A frame is acknowledged only when an ACK that covers it has reached the
+transmitter of this end. The far end can send an ACK in its last cycles before
+its lanes go quiet, and that ACK is lost when the receiving lanes lose signal
+before the row that carries it has been deskewed. The packets it would have
+covered are then counted here, although the far end may have delivered them.
 
 Registers
 ---------

@@ -46,6 +46,8 @@ for any configuration with ``-G``.
    * - ``ldg_tb_lane_check.sv``
      - counts lane-error cycles at a receiving PHY port by the specification's
        rules
+   * - ``ldg_tb_cover.sv``
+     - covergroups of the test plan's cases (see Coverage)
    * - ``ldg_tb_8b10b_pkg.sv``, ``ldg_tb_phy_channel.sv``,
        ``ldg_tb_link_channel.sv``
      - the PHY and channel model (8b/10b, latency, skew, faults)
@@ -223,10 +225,11 @@ At the end of a test, and between phases where a test says so, all counters of
 both ends are read over APB. ``RX_ERROR`` of each lane must equal the count of
 the lane-error reference at that port, which applies the lane-error rules of
 the specification to the received words (code violations, K flags outside
-byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8 and missing
-ALIGN pairs). The reference realigns the received words with the byte rotation
-of the channel model. It counts from the time the test has seen the lane
-ACTIVE until the lane loses lock. Other counters are compared with what the
+byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8, missing
+ALIGN pairs, and the deskew error of a pair with no K28.1 word). The
+reference realigns the received words with the byte rotation of the channel
+model. It counts from the time the test has seen the lane ACTIVE until the
+lane loses lock. Other counters are compared with what the
 test caused, as listed per test below. Counters a test cannot predict are
 printed and not compared, and the list below says which.
 
@@ -451,6 +454,18 @@ Tests
        as master and once with B
      - the master's commit done and the other refused, the master's table in
        force at both ends
+   * - ``mlane_equal_masters``
+     - LANES 4
+     - both master bits left at 0. Both ends commit different tables in the
+       same cycle, once with B's table the lower and once with A's, then
+       both commit the same table, before and after two changes from A
+       alone that move A's tag on. Lane 1 then loses lock in both
+       directions, and later lane 0 does while both ends commit
+     - the commit of the lower table done and the other refused, for equal
+       tables the commit with the lower tag done (both refused on equal
+       tags), LANE_TABLE the same at both ends, each failed lane replaced by
+       the lowest hot spare and back as a hot spare, and during the second
+       failure B's commit refused and A's done or refused (rows 5 and 6)
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -624,10 +639,11 @@ beat carries data that had to cross the failed link. Only VC 0 sends, with
 
 The lane-set tests read LINK_STATUS at both ends every 64 cycles and fail when
 the transmit map of one end and the receive map of the other differ for more
-than 2,000 link cycles. They make A the master first, so that one end's
-manual requests win a collision. No top-level test leaves both master bits at
-zero, the reset value. The unit tests of the lane-set unit cover equal master
-bits.
+than 2,000 link cycles. Most of them make A the master first, so that one
+end's manual requests win a collision. ``mlane_equal_masters`` leaves both
+master bits at zero, the reset value. It reads the tag of each colliding
+request from the LSET words at the transmit ports, and the rules of the Lane
+sets section then give the outcome it expects from the two tables and tags.
 
 Reinitialization time is measured from the loss of lock at the receiving port
 to the first LANE_STATE read that shows the lane ACTIVE again. LANE_STATE is
@@ -734,7 +750,8 @@ Other cases are covered as follows.
    * - hot-spare takeover, cold-spare promotion, one-way lanes
      - ``mlane_hot_spare``, ``mlane_cold_spare``, ``mlane_one_way``
    * - every LSET word damaged once, both ends asking at once
-     - ``mlane_lset_damage``, ``mlane_manual_both``
+     - ``mlane_lset_damage``, ``mlane_manual_both``, and with equal master
+       bits ``mlane_equal_masters``
    * - babbling isolation, reservations, time slots
      - ``qos_babble``, ``qos_shares``
    * - broadcast receive FIFO overflow
@@ -769,10 +786,17 @@ Limits of the testbench
 * Credit and ACK arrival are modelled at the earliest possible cycle, so a
   transmitter that runs ahead of a limit it has not yet received is not
   caught.
+* A frame cut by a quiet lane is charged to its VC when a copy whose CRC-16
+  matches the words seen is sent, which is usually its replay, because the
+  END that follows the cut can belong to a later frame. Until then the
+  credit check at each new frame allows the rows of the cut frame.
 * The lane-error reference assumes the sender's ALIGN rows every
-  ``ALIGN_INTERVAL`` rows per lane and the default ``ALIGN_INTERVAL``. It does
-  not model the deskew error of a lane more than 18 words away from the
-  others, which no test provokes.
+  ``ALIGN_INTERVAL`` rows per lane and the default ``ALIGN_INTERVAL``. It
+  gives a lane the deskew error of a pair with no K28.1 word when no K28.1
+  word arrives within ``ALIGN_INTERVAL + 3`` words of the last K28.1 word of
+  the run before, and it does not check that another lane of the receive set
+  brought its pair. It does not model the deskew error of a lane more than 18
+  words away from the others, which no test provokes.
 * CRC8_ERR is not compared after code violations, because the specification
   does not say whether a word that is already a lane error is also checked
   for its CRC-8.
@@ -781,16 +805,16 @@ Limits of the testbench
   not tested, because the specification does not say whether an ALIGN run
   longer than a pair is a lane error.
 * After a change of the transmit map the link monitor accepts an EOF frame
-  that carries the limit in force when its SOF was sent or when it ends, or,
-  for a replayed frame, the limit from before the change. It checks credit
-  against the smaller of the two limits. The specification does not say
-  which limit a frame started before the change keeps, so a new frame whose
-  SOF leaves just after the switch with the old limit is reported
-  (``mlane_degrade``).
-* ``mlane_degrade`` and ``mlane_one_way`` are known issues at LANES 4, and
-  ``mlane_throughput`` at LANES 8 gives 69.6% of the line rate, held by
-  credit rather than by the retry window. The test list gives the reason for
-  each.
+  that carries the limit in force when its SOF was sent or when it ends. It
+  also accepts the limit from before the change, for a replayed frame at any
+  time and for a new frame until a new frame has ended with EOF at the new
+  limit, because frames leave in the order the transmitter took them and a
+  frame taken before the switch can leave after it while the link is down.
+  It checks credit against the smaller of the two limits. It does not check
+  that a switch made with the link up holds new frames until the switching
+  ALIGN pair is out.
+* ``mlane_throughput`` at LANES 8 gives 69.6% of the line rate, held by
+  credit rather than by the retry window. The test list gives the reason.
 * The wait allowed after a priority change in ``qos_live`` is a bound from
   the scheduling rules, not a prediction. At LANES 4 it allows vc 0 1,213
   link cycles, so it catches a VC that starves but not one that waits a few
@@ -810,10 +834,6 @@ Limits of the testbench
   model the replays, and the specification does not say whether the replay
   after an automatic lane-set switch counts in RETRY, so the loss tests do not
   compare it in the reset window.
-* With ``LANES=4`` and bursts of two to four words, RX_ERROR of a lane has
-  differed from the reference by one in either direction (``bursts`` with
-  seeds 23 and 24, not in the list). It has not yet been found whether the
-  reference or the design counts a burst near an ALIGN pair differently.
 
 Formal proofs
 -------------
@@ -871,14 +891,178 @@ test with random clock ratios and resets.
 Coverage
 --------
 
-``make test`` builds every unit and top-level test with Verilator's line
-coverage and keeps one data file per passing test. ``make coverage`` merges
-them and counts each line and branch point of the RTL once for its module: a
-point is covered when any instance in any build reached it. The behavioural
-models of the SRAM macros are left out, because synthesis replaces them with
-the macros. The target fails when the lines or the branches of the design
-fall below 90%, when there is no data, or when a design file with procedural
-code has no data at all.
+``make test`` builds every unit and top-level test with Verilator's line and
+user coverage and keeps one data file per passing test. ``make coverage``
+merges them and counts each line and branch point of the RTL once for its
+module: a point is covered when any instance in any build reached it. The
+behavioural models of the SRAM macros are left out, because synthesis replaces
+them with the macros. The target fails when the lines or the branches of the
+design fall below 90%, when there is no data, or when a design file with
+procedural code has no data at all.
 
-The cases of the test plan are checked by the tests that the tables above
-name for them, not yet by covergroups.
+Cover points
+~~~~~~~~~~~~
+
+The corner cases and the other cases of the test plan (the two tables under
+Corner cases) are written as covergroups in ``ldg_tb_cover.sv``, which
+``ldg_tb_top`` instantiates once. It samples the ports of both devices, the
+words on the transmitting PHY ports, the faults that the channel model reports
+and the bit flips that the loss tests put into the buffer RAMs. It reads no
+signal inside the design. ``make coverage`` reads every bin of these
+covergroups from the merged data, prints each with its hits, and fails when a
+bin was never hit and is not listed in ``scripts/coverage.py`` with the reason
+it is not covered. It also fails when the data holds no bins at all.
+
+Verilator writes each bin as ``covergroup.coverpoint.bin`` (a cross bin as
+``covergroup.cross.bin1_x_bin2``), summed over the builds. ``get_coverage()``
+returns 0 in Verilator, so the figures come only from the data file. Bins of
+``cg_length`` that depend on ``LANES`` exist only in the builds that have
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Case of the test plan
+     - Bins
+     - Hit in the measured run by
+   * - an error burst that hits the NACK itself
+     - ``cg_line_fault.cp_fault.nack_burst``, a burst of 2 to 4 words that
+       starts on a NACK
+     - ``nack_hit``
+   * - a lane failing during a lane-set change
+     - ``cg_case.cp_case.lane_fail_in_change``: loss of lock or a stuck port
+       on a lane of the sending map while an LSET request is unanswered or
+       within 256 cycles of its answer
+     - ``mlane_fail_in_change``
+   * - sequence wrap with the retry buffer full
+     - ``cg_case.cp_case.seq_wrap_window_full``: a new frame with 16 frames
+       unacknowledged whose window spans sequence number 0
+     - ``seq_wrap``, ``credit_stall``, ``qos_reconfig``
+   * - a far-end reset mid-frame
+     - ``cg_case.cp_case.far_reset_mid_frame``: a link reset of one end while
+       both ends are inside a frame on the line
+     - ``loss_far_reset``, ``loss_link_reset``
+   * - an uncorrectable EDAC error in a receive buffer while the user stalls
+     - ``cg_case.cp_case.rx_fail_user_stalled`` (a double flip in an RX row
+       while a VC of that end has ``tvalid`` high and ``tready`` low), and
+       ``cg_buffer_fault.x_buffer_severity.rx_x_uncorrectable``
+     - ``loss_edac_fail``, ``loss_rx_stall`` (the stalled bin only with
+       ``+SIDEBAND``)
+   * - every length mod 4 and mod ``4 * LANES``, frame-size boundaries
+     - ``cg_length``: accepted packet lengths mod 4 and mod ``4 * LANES``,
+       and lengths within one word below, exactly at or within one word above
+       a multiple of the frame size
+     - ``lengths``, ``clean`` and most other traffic
+   * - ``tkeep`` zero on a one-byte last beat, random ``tkeep`` elsewhere
+     - ``cg_keep.cp_beat``
+     - ``lengths``, ``mlane_stripe``
+   * - a lane error on each word kind, CRC-8 and CRC-16 failures
+     - ``cg_line_fault.cp_fault``, a code violation (bit flips or a burst of
+       one word) on SOF, payload, END, ACK, NACK, FCT, ALIGN and IDLE and a
+       silent byte on SOF, payload, END, ACK, NACK and FCT, with
+       ``cg_counter.cp_nonzero`` for ``rx_error``, ``crc8_err`` and
+       ``crc16_err``
+     - ``single_errors``, ``recovery_time``, ``qos_stats``
+   * - bursts of up to four words passing the disconnect threshold
+     - ``cg_line_fault.cp_burst``, bursts of 2, 3 and 4 words
+     - ``bursts``, ``nack_hit``
+   * - lane disconnect and reinitialization with nothing lost
+     - ``cg_counter.cp_nonzero.lane_disconnect``
+     - ``loss_link_reset``, ``mlane_hot_spare``, ``qos_stats`` and others
+       (``reinit`` at LANES 1 is a known issue)
+   * - standby start
+     - ``cg_case.cp_case.standby``: a LANE_STATE read that shows STANDBY
+     - ``standby``
+   * - each reset of one domain alone under traffic, at either end, with an
+       access in the first cycle after it
+     - ``cg_reset.x_end_domain`` (a reset of one domain while the other three
+       are out of reset and an AXI transfer took place within 200 link
+       cycles) and ``cg_reset_access.x_end_domain`` (an APB setup phase at
+       the first or second user edge after that reset ends), for both ends
+       and both domains
+     - ``loss_link_reset``, ``loss_far_reset``, ``loss_user_reset``
+   * - correctable and uncorrectable errors in every buffer
+     - ``cg_buffer_fault.x_buffer_severity``, with ``cg_counter`` bins
+       ``edac_correct`` and ``edac_fail``
+     - ``loss_edac_correct``, ``loss_edac_fail``, ``loss_rx_stall``
+   * - a lane reinitialization under traffic at LANES=4
+     - ``cg_case.cp_case.reinit_under_traffic``
+     - ``reinit`` at LANES 4, ``mlane_hot_spare``, ``qos_shares``
+   * - hot-spare takeover, cold-spare promotion, one-way lanes
+     - ``cg_case.cp_case`` bins ``hot_spare_takeover`` (a change of the
+       transmit map in ALIGN that keeps its lane count, made for an automatic
+       request), ``cold_spare_promotion`` (a lane powered down after the link
+       came up that joins a transmit map) and ``one_way_lane`` (a lane quiet
+       or powered down for 1,000 cycles at one end while the far end sends on
+       it)
+     - ``mlane_hot_spare``, ``mlane_fail_in_change``, ``mlane_cold_spare``,
+       and ``mlane_one_way`` (see below)
+   * - every LSET word damaged once, both ends asking at once
+     - ``cg_line_fault.cp_fault`` bins ``lset_request_damaged``,
+       ``lset_accept_damaged``, ``lset_refuse_damaged``,
+       ``lset_roles_damaged`` and ``lset_directions_damaged``, and
+       ``cg_case.cp_case`` bins ``both_ends_ask`` and ``lset_refused``
+     - ``mlane_lset_damage``, ``mlane_manual_both`` and the lane failure
+       tests
+   * - babbling isolation, reservations, time slots
+     - ``cg_case.cp_case`` bins ``isolated_vc``, ``isolated_broadcast``,
+       ``isolation_cleared`` and the committed settings
+       (``reservation_commit``, ``priority_commit``, ``slot_mask_commit``,
+       ``threshold_commit``, ``broadcast_cfg_commit``), and
+       ``cg_counter.cp_nonzero.babble``
+     - ``qos_babble``, ``qos_stats``, ``qos_shares``, ``qos_reconfig``,
+       ``qos_live``
+   * - broadcast receive FIFO overflow
+     - ``cg_counter.cp_nonzero.bcast_drop``
+     - ``qos_bcast``, ``qos_stats``, ``loss_user_reset`` with
+       ``+BROADCAST``
+
+The other bins record outcomes that the tables name in passing: a lane set
+that shrinks or grows for an automatic request (``degrade``, ``rejoin``), a
+manual swap, a commit read back as done or refused, an error end beat at an
+RX AXI port, and every other statistics counter read as nonzero. A change of
+a transmit map is named by the request that is pending when it appears on the
+line, or by the last one answered, because an end can switch before its
+answer is sent.
+
+The testbench prints ``cover: <bin> first hit at link cycle <n>`` the first
+time each bin of ``cg_case`` is hit, so the log of a failing test still shows
+what it reached. A failing test keeps no coverage data.
+
+``make coverage`` over the 56 passing tests of the ``LANES=1`` and
+``LANES=4`` builds (the five known issues of those builds keep no data) hit
+112 of the 113 bins. With the three tests of the ``LANES=8`` build added,
+which bring the 16 bins of ``cg_length.cp_beat_residue`` above 15, 128 of 129
+bins were hit. The builds at other sizes were not run. Their bins carry the
+same names as bins of these builds, so they add no bin of their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins hit
+   * - ``cg_length``
+     - 23 of 23
+   * - ``cg_keep``
+     - 3 of 3
+   * - ``cg_line_fault``
+     - 23 of 23
+   * - ``cg_reset``
+     - 8 of 8
+   * - ``cg_reset_access``
+     - 8 of 8
+   * - ``cg_buffer_fault``
+     - 11 of 11
+   * - ``cg_counter``
+     - 12 of 12
+   * - ``cg_case``
+     - 24 of 25
+
+One bin is listed in ``scripts/coverage.py`` as not covered.
+``one_way_lane`` is reached only by ``top_mlane_one_way_l4``, which fails
+after its one-way phases (a known issue), so its data is not kept. Its log
+reports the bin hit.
+
+A bin shows that the case took place, not that it was checked. The test that
+hits it does the checking.

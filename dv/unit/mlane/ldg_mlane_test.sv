@@ -21,8 +21,10 @@ module ldg_mlane_test
   localparam int CYCLE_LIMIT = 40 * GROUPS + 20000;
   localparam realtime PERIOD = 12.8ns;
 
-  // ALIGN interval register value, +align_interval=N
+  // ALIGN interval driven into the unit, +align_interval=N, and the rows it gives
+  localparam int ALIGN_INTERVAL_MIN = 40;
   int align_interval = 32;
+  int align_rows;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -391,8 +393,10 @@ module ldg_mlane_test
   logic [LANES-1:0] pair_map;
   bit pair_open;
   bit switch_seen;
-  int data_rows;
+  int run_rows;
+  bit after_pair;
   int align_pairs;
+  int merged_runs;
   int stripe_words_checked;
   int rows_by_width[LANES+1];
 
@@ -401,7 +405,8 @@ module ldg_mlane_test
       check_map = '1;
       pair_open = 1'b0;
       switch_seen = 1'b0;
-      data_rows = 0;
+      run_rows = 0;
+      after_pair = 1'b0;
     end else begin
       automatic bit align_row = 1'b0;
       automatic bit second = 1'b0;
@@ -422,9 +427,17 @@ module ldg_mlane_test
           end
         end
         if (pair_open) fail("first ALIGN word inside a pair");
-        if (!switch_seen && data_rows != align_interval && align_pairs > 0) begin
-          fail($sformatf("%0d lane rows between ALIGN pairs, expected %0d", data_rows,
-                         align_interval));
+
+        // A pair right after another one extends its run, and the next run still starts
+        // ALIGN_INTERVAL + 2 rows after the start of this one
+        if (after_pair) begin
+          merged_runs++;
+        end else begin
+          if (!switch_seen && run_rows != align_rows + 2 && align_pairs > 0) begin
+            fail($sformatf("%0d lane rows from one ALIGN run to the next, expected %0d", run_rows,
+                           align_rows + 2));
+          end
+          run_rows = 0;
         end
         lanes = row_active | check_map | row_hot | next_map;
         for (int lane = 0; lane < LANES; lane++) begin
@@ -453,12 +466,12 @@ module ldg_mlane_test
         end
         check_map = pair_map;
         pair_open = 1'b0;
-        data_rows = 0;
         align_pairs++;
+        after_pair = 1'b1;
       end else begin
         automatic int first_lane = -1;
         if (pair_open) fail("ALIGN pair cut short");
-        data_rows++;
+        after_pair = 1'b0;
         for (int lane = LANES - 1; lane >= 0; lane--) if (check_map[lane]) first_lane = lane;
         if (first_lane >= 0 && tx_k[first_lane] == K_CONTROL &&
             (tx_word[first_lane][7:0] inside {CODE_NACK, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS})) begin
@@ -509,6 +522,7 @@ module ldg_mlane_test
         end
       end
       if (switch_now) switch_seen = 1'b1;
+      run_rows++;
     end
     row_active = lane_active;
     row_hot = hot_map;
@@ -767,7 +781,7 @@ module ldg_mlane_test
 
   // Lane-set change on a running link: lanes that join are powered and deskewed first, the map
   // switches at the next ALIGN pair, and lanes that leave are powered down once both ends switched
-  task automatic reconfigure(logic [LANES-1:0] map, logic [LANES-1:0] hot);
+  task automatic reconfigure(logic [LANES-1:0] map, logic [LANES-1:0] hot, bit merge);
     logic [LANES-1:0] keep = map | hot;
     logic [LANES-1:0] joining = keep & ~powered_lanes();
     int wait_cycles = 0;
@@ -778,13 +792,19 @@ module ldg_mlane_test
       @(posedge clk);
       while ((deskewed & joining) != joining) begin
         @(posedge clk);
-        if (++wait_cycles > 4 * (align_interval + 2) + 100) fail("joining lanes did not deskew");
+        if (++wait_cycles > 4 * (align_rows + 2) + 100) fail("joining lanes did not deskew");
       end
     end
 
     wait_cycles = 0;
     tx_map_next <= map;
     hot_map <= hot;
+
+    // Time a merged switch to land while the second row of a regular pair is built
+    if (merge) begin
+      @(posedge clk);
+      while (u_tx.row_state_r != 1'b1) @(posedge clk);
+    end
     switch_now <= 1'b1;
     @(posedge clk);
     switch_now <= 1'b0;
@@ -828,9 +848,10 @@ module ldg_mlane_test
     int seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("align_interval=%d", align_interval));
+    align_rows = (align_interval < ALIGN_INTERVAL_MIN) ? ALIGN_INTERVAL_MIN : align_interval;
     void'($urandom(seed));
-    $display("mlane: LANES=%0d VCS=%0d FRAME_WORDS=%0d align_interval=%0d seed=%0d", LANES, VCS,
-             FRAME_WORDS, align_interval, seed);
+    $display("mlane: LANES=%0d VCS=%0d FRAME_WORDS=%0d align_interval=%0d (%0d rows) seed=%0d",
+             LANES, VCS, FRAME_WORDS, align_interval, align_rows, seed);
 
     for (int lane = 0; lane < LANES; lane++) skew[lane] = $urandom_range(MAX_SKEW);
     if (LANES > 1) begin
@@ -864,7 +885,7 @@ module ldg_mlane_test
     wait_cycles = 0;
     while (deskewed !== '1) begin
       @(posedge clk);
-      if (++wait_cycles > 4 * (align_interval + 2) + 100) fail("lanes did not deskew");
+      if (++wait_cycles > 4 * (align_rows + 2) + 100) fail("lanes did not deskew");
     end
     if (rx_map !== '1) fail("receive map is not every lane after the first ALIGN pair");
     if (align_tag !== tag) fail("ALIGN tag differs");
@@ -895,7 +916,7 @@ module ldg_mlane_test
         end else begin
           pick_set(LANES - 1 - change, map, hot);
         end
-        reconfigure(map, hot);
+        reconfigure(map, hot, change == 0);
         $display("mlane: map %b hot %b at group %0d, %0d frames checked", map, hot, generated,
                  frames_checked);
       end
@@ -934,8 +955,9 @@ module ldg_mlane_test
     for (int width = 1; width <= LANES; width++) begin
       if (rows_by_width[width] == 0) fail($sformatf("no lane row of %0d stripe words", width));
     end
-    $display("mlane: %0d stripe words checked on the lanes, %0d ALIGN pairs, rows by width %p",
-             stripe_words_checked, align_pairs, rows_by_width);
+    if (merged_runs == 0) fail("no switching pair was sent right after another pair");
+    $display("mlane: %0d stripe words checked on the lanes, %0d ALIGN pairs (%0d merged into the run before), rows by width %p",
+             stripe_words_checked, align_pairs, merged_runs, rows_by_width);
     $display("mlane: gearbox peaks %0d words transmit, %0d receive", tx_peak, rx_peak);
 
     // Put the latest lane 19 or more words behind the earliest on an idle link, then bring it back
@@ -950,12 +972,12 @@ module ldg_mlane_test
       while (deskewed[late_lane] || errors_seen[late_lane] == 1'b0) begin
         @(posedge clk);
         errors_seen |= deskew_error;
-        if (++wait_cycles > 3 * (align_interval + 2) + 100) begin
+        if (++wait_cycles > 3 * (align_rows + 2) + 100) begin
           fail($sformatf("lane %0d, 5 words later, kept deskewed %b, deskew errors %b", late_lane,
                          deskewed, errors_seen));
         end
       end
-      repeat (2 * (align_interval + 2)) begin
+      repeat (2 * (align_rows + 2)) begin
         @(posedge clk);
         errors_seen |= deskew_error;
       end
@@ -968,7 +990,7 @@ module ldg_mlane_test
       wait_cycles = 0;
       while (deskewed !== '1) begin
         @(posedge clk);
-        if (++wait_cycles > 4 * (align_interval + 2) + 100) fail("lane did not rejoin in range");
+        if (++wait_cycles > 4 * (align_rows + 2) + 100) fail("lane did not rejoin in range");
       end
       $display("mlane: lane %0d rejoined %0d cycles after it came back in range", late_lane,
                wait_cycles);
