@@ -73,7 +73,8 @@ row whose test has not been written yet says so.
        LSET is pending, an automatic request is sent.
      - laneset unit tests (automatic against manual requests from either
        end, and equal master bits), the Murphi lane-set models, and
-       top_mlane_manual_both_l4 and top_mlane_fail_change_l4
+       top_mlane_manual_both_l4, top_mlane_fail_change_l4 and
+       top_mlane_equal_masters_l4
    * - 6
      - LSET has no repeat. The answer to a lane swap is lost, one end
        switches and powers a lane down, and the other keeps sending on it.
@@ -322,8 +323,9 @@ row whose test has not been written yet says so.
        wrong ALIGN pair, and the register accepted such values.
      - medium
      - A LINK_CFG write below 40 stores 40.
-     - mgmt unit tests (register test of the clamp); mlane_l4_align16 drives
-       16 straight into the unit and stays a known issue
+     - mgmt unit tests (register test of the clamp); the multi-lane
+       transmitter takes a value below 40 as 40 too, and mlane_l4_align16_as_40
+       drives 16 straight into the unit and checks 40 rows between pairs
    * - 34
      - The lane-error count of a burst that straddles an ALIGN pair differed
        by one between the design and the testbench's reference.
@@ -378,7 +380,8 @@ row whose test has not been written yet says so.
      - Equal master bits are settled by the lower table and then the lower
        tag, and two automatic requests with the same table and tag are both
        accepted. A LANE_TABLE register shows the table in force.
-     - laneset unit cases with equal master bits; register tests
+     - laneset unit cases with equal master bits; register tests;
+       top_mlane_equal_masters_l4
    * - 40
      - After a change of reservations and priorities the VCs that gained
        priority spent up to two frames of saved tokens each before a low one

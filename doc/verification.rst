@@ -969,8 +969,8 @@ them.
      - ``bursts``, ``nack_hit``
    * - lane disconnect and reinitialization with nothing lost
      - ``cg_counter.cp_nonzero.lane_disconnect``
-     - ``loss_link_reset``, ``mlane_hot_spare``, ``qos_stats`` and others
-       (``reinit`` at LANES 1 is a known issue)
+     - ``loss_link_reset``, ``mlane_hot_spare``, ``qos_stats``, ``reinit``
+       and others
    * - standby start
      - ``cg_case.cp_case.standby``: a LANE_STATE read that shows STANDBY
      - ``standby``
@@ -1059,10 +1059,7 @@ same names as bins of these builds, so they add no bin of their own.
    * - ``cg_case``
      - 24 of 25
 
-One bin is listed in ``scripts/coverage.py`` as not covered.
-``one_way_lane`` is reached only by ``top_mlane_one_way_l4``, which fails
-after its one-way phases (a known issue), so its data is not kept. Its log
-reports the bin hit.
+No bin is listed in ``scripts/coverage.py`` as not covered.
 
 A bin shows that the case took place, not that it was checked. The test that
 hits it does the checking.

@@ -27,11 +27,7 @@ EXCLUDED = {
 COVER_SOURCE = "dv/tb/ldg_tb_cover.sv"
 
 # Bins of the test plan that no test reaches, each with its reason
-NOT_COVERED = {
-    "cg_case.cp_case.one_way_lane":
-        "reached only by top_mlane_one_way_l4, a known issue whose failing run keeps no coverage "
-        "data (its log reports the bin hit)",
-}
+NOT_COVERED = {}
 
 
 def user_points(merged):
