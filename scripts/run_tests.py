@@ -22,6 +22,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 # Memory that one job may take, in GB
@@ -30,8 +31,39 @@ VERILATE_GB = 0.6
 RUN_GB = 0.3
 
 
+# Bytes of generated C++ in one compilation unit, for optimized and for
+# unoptimized code
+UNIT_BYTES = {"fast": 3_000_000, "slow": 5_000_000}
+
+# Fewest units of one kind that share a precompiled header
+PCH_UNITS = 3
+
 # Folder of coverage data, or None for builds without coverage
 COVERAGE = None
+
+
+def call(command, log, timeout=None):
+    """Run a command into an open log.
+
+    Return the exit code (None on a timeout), the CPU seconds and the peak
+    memory in MB of the largest process. Both cover the command and every
+    process it waited for, so a make counts its compilers.
+    """
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        process.kill()
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), cpu, usage.ru_maxrss / 1024
 
 
 class Test:
@@ -82,7 +114,7 @@ def parse_list(path):
 
 
 def verilate(test, obj_dir, log_path):
-    """Convert one build to C++; return True on success."""
+    """Convert one build to C++; return (success, CPU seconds)."""
     command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                "--output-split", "20000", "--output-split-cfuncs", "2000",
                "--top-module", test.top, "-Mdir", obj_dir, "-o", "sim"]
@@ -94,22 +126,116 @@ def verilate(test, obj_dir, log_path):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+        code, cpu, _ = call(command, log)
+    return code == 0, cpu
 
 
-def compile_model(test, obj_dir, log_path, jobs):
-    """Compile the C++ of one build; return True on success."""
-    command = ["make", "-C", obj_dir, "-f", f"V{test.top}.mk", "-j", str(jobs)]
-    extra_rules = os.path.join("dv", "tb", f"{test.top}.mk")
-    if os.path.exists(extra_rules):
-        command += ["-f", os.path.abspath(extra_rules)]
+def read_classes(obj_dir, top):
+    """The generated C++ files of one build by kind, as listed in its make rules."""
+    lists = {"fast": [], "slow": [], "global": []}
+    kind = None
+    with open(os.path.join(obj_dir, f"V{top}_classes.mk")) as handle:
+        for text in handle:
+            match = re.match(r"VM_(CLASSES|SUPPORT|GLOBAL)_(FAST|SLOW) \+= \\", text)
+            if match:
+                kind = "global" if match.group(1) == "GLOBAL" else match.group(2).lower()
+            elif kind and text.startswith("  ") and text.strip() != "\\":
+                lists[kind].append(text.split()[0])
+            else:
+                kind = None
+    return lists
+
+
+def is_test_process(path):
+    """True for a file that holds only initial processes and no scheduled logic."""
+    with open(path, errors="replace") as handle:
+        text = handle.read()
+    return (re.search(r"^VlCoroutine .*_eval_initial__", text, re.MULTILINE) is not None
+            and re.search(r"^void .*___(nba|act|ico)_", text, re.MULTILINE) is None)
+
+
+def plan_units(test, obj_dir):
+    """Join the generated files of one build into larger compilation units.
+
+    Return the make arguments that compile the units, the number of units and
+    the objects of the Verilator runtime.
+    """
+    prefix = f"V{test.top}"
+    files = read_classes(obj_dir, test.top)
+    runtime = [name + ".o" for name in files.pop("global")]
+
+    # Compile test processes like the slow code, as they mostly wait on events
+    moved = [name for name in files["fast"] if is_test_process(os.path.join(obj_dir, name + ".cpp"))]
+    files["fast"] = [name for name in files["fast"] if name not in moved]
+    files["slow"] += moved
+
+    # Cut each kind into runs of files in the order Verilator wrote them, so
+    # that a small change to the design moves few files to another unit
+    units = {}
+    for kind, names in files.items():
+        units[kind] = []
+        size = 0
+        for name in names:
+            length = os.path.getsize(os.path.join(obj_dir, name + ".cpp"))
+            if not units[kind] or size + length > UNIT_BYTES[kind]:
+                units[kind].append([])
+                size = 0
+            units[kind][-1].append(name)
+            size += length
+
+    rules = ["# Compilation units of this build, written by scripts/run_tests.py", ""]
+    arguments = ["VM_DEFAULT_RULES=0", "VM_PARALLEL_BUILDS=1",
+                 "VM_SUPPORT_FAST=", "VM_SUPPORT_SLOW="]
+    for kind, groups in units.items():
+        names = []
+        for index, group in enumerate(groups):
+            name = f"{prefix}__unit_{kind}_{index}"
+            names.append(name)
+            with open(os.path.join(obj_dir, name + ".cpp"), "w") as handle:
+                handle.write("// Written by scripts/run_tests.py\n")
+                handle.writelines(f'#include "{member}.cpp"\n' for member in group)
+        arguments.append(f"VM_CLASSES_{kind.upper()}={' '.join(names)}")
+        if not names:
+            continue
+        # A precompiled header costs about as much as three units spend reading the headers
+        header = len(names) >= PCH_UNITS
+        flags = "$(OPT_FAST)" if kind == "fast" else "$(OPT_SLOW)"
+        rules.append(f"$(addsuffix .o, {' '.join(names)}): %.o: %.cpp"
+                     + (f" $(VK_PCH_H).{kind}.gch" if header else ""))
+        rules.append(f"\t$(OBJCACHE) $(CXX) {flags} $(CXXFLAGS) $(CPPFLAGS)"
+                     + (f" $(VK_PCH_I_{kind.upper()})" if header else "") + " -c $<")
+        rules.append("")
+    rules += [
+        "%.o: %.cpp",
+        "\t$(OBJCACHE) $(CXX) $(OPT_FAST) $(CXXFLAGS) $(CPPFLAGS) -c -o $@ $<",
+        "",
+        "$(VK_GLOBAL_OBJS): %.o: %.cpp",
+        "\t$(OBJCACHE) $(CXX) $(OPT_GLOBAL) $(CXXFLAGS) $(CPPFLAGS) -c -o $@ $<",
+        "",
+        "%.fast.gch: %",
+        "\t$(OBJCACHE) $(CXX) $(OPT_FAST) $(CXXFLAGS) $(CPPFLAGS) $(CFG_CXXFLAGS_PCH) $< -o $@",
+        "",
+        "%.slow.gch: %",
+        "\t$(OBJCACHE) $(CXX) $(OPT_SLOW) $(CXXFLAGS) $(CPPFLAGS) $(CFG_CXXFLAGS_PCH) $< -o $@",
+    ]
+    with open(os.path.join(obj_dir, f"{prefix}__units.mk"), "w") as handle:
+        handle.write("\n".join(rules) + "\n")
+    arguments += ["-f", f"{prefix}__units.mk"]
+    return arguments, sum(len(groups) for groups in units.values()), runtime
+
+
+def compile_model(test, obj_dir, log_path, jobs, arguments, targets=("sim",)):
+    """Compile the C++ of one build; return (success, CPU seconds)."""
+    command = ["make", "-C", obj_dir, "-f", f"V{test.top}.mk", "-j", str(jobs)] + arguments
     if shutil.which("ccache"):
         command.append("OBJCACHE=ccache")
-    command.append("sim")
+    command += targets
     with open(log_path, "a") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+        code, cpu, peak = call(command, log)
+        log.write(f"{cpu:.0f} CPU s, largest process {peak:.0f} MB\n")
+    return code == 0, cpu
 
 
 def prune(obj_dir):
@@ -125,7 +251,7 @@ def prune(obj_dir):
 
 
 def run(test, binary, log_dir, timeout):
-    """Run one test; return (passed, reason, seconds, log path)."""
+    """Run one test; return (passed, reason, seconds, log path, CPU seconds)."""
     log_path = os.path.join(log_dir, f"{test.name}.log")
     command = [binary] + test.plusargs
     if COVERAGE:
@@ -134,26 +260,20 @@ def run(test, binary, log_dir, timeout):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        try:
-            result = subprocess.run(command, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-            output = result.stdout.decode(errors="replace")
-            code = result.returncode
-        except subprocess.TimeoutExpired as expired:
-            output = (expired.stdout or b"").decode(errors="replace")
-            code = None
-        log.write(output)
+        code, cpu, _ = call(command, log, timeout)
     elapsed = time.time() - start
+    with open(log_path, errors="replace") as log:
+        output = log.read()
     if code is None:
-        return False, f"wall-clock timeout after {timeout} s", elapsed, log_path
+        return False, f"wall-clock timeout after {timeout} s", elapsed, log_path, cpu
     failure = re.search(r"^TEST FAILED.*$", output, re.MULTILINE)
     if failure:
-        return False, failure.group(0), elapsed, log_path
+        return False, failure.group(0), elapsed, log_path, cpu
     if code != 0:
-        return False, f"exit code {code}", elapsed, log_path
+        return False, f"exit code {code}", elapsed, log_path, cpu
     if not re.search(r"^TEST PASSED\s*$", output, re.MULTILINE):
-        return False, "no TEST PASSED line", elapsed, log_path
-    return True, "", elapsed, log_path
+        return False, "no TEST PASSED line", elapsed, log_path, cpu
+    return True, "", elapsed, log_path, cpu
 
 
 def memory_budget():
@@ -249,9 +369,17 @@ def main():
     passed = failed = xfailed = 0
     built = {}
     measured = {}
+    cpu_spent = {"convert": 0.0, "compile": 0.0, "run": 0.0}
+    conversion_cpu = {}
+    units = {}
+    cached = shutil.which("ccache") is not None
+    runtime_lock = threading.Lock()
+    runtime_claimed = []
+    runtime_ready = threading.Event()
 
-    def report(test, result, reason, elapsed, log_path):
+    def report(test, result, reason, elapsed, log_path, cpu=0.0):
         nonlocal passed, failed, xfailed
+        cpu_spent["run"] += cpu
         if result and test.xfail:
             passed += 1
             print(f"XPASS  {test.name}  ({elapsed:.1f} s)  listed as a known issue", flush=True)
@@ -279,21 +407,40 @@ def main():
 
         def work():
             start = time.time()
-            ok = verilate(test, obj_dir, log_path)
-            return ok, time.time() - start, obj_dir, log_path
+            ok, cpu = verilate(test, obj_dir, log_path)
+            if ok:
+                units[key] = plan_units(test, obj_dir)
+            return ok, time.time() - start, obj_dir, log_path, cpu
         return Job("verilate", key, 1, VERILATE_GB, build_estimate(key), work)
 
     def make_compile(key, spent, obj_dir, log_path):
         test = builds[key][0]
+        arguments, count, runtime = units[key]
+        jobs = max(1, min(per_build, count))
 
         def work():
             start = time.time()
-            ok = compile_model(test, obj_dir, log_path, per_build)
+            cpu = 0.0
+            # Let the first build fill the compiler cache with the Verilator
+            # runtime while the others wait, rather than all compiling it at once
+            if cached:
+                with runtime_lock:
+                    first = not runtime_claimed
+                    runtime_claimed.append(key)
+                if first:
+                    try:
+                        cpu = compile_model(test, obj_dir, log_path, len(runtime), arguments,
+                                            runtime)[1]
+                    finally:
+                        runtime_ready.set()
+                else:
+                    runtime_ready.wait()
+            ok, more = compile_model(test, obj_dir, log_path, jobs, arguments)
+            cpu += more
             if ok and not args.keep_objects:
                 prune(obj_dir)
-            return ok, spent + time.time() - start, obj_dir, log_path
-        return Job("compile", key, per_build, per_build * BUILD_GB_PER_JOB,
-                   build_estimate(key), work)
+            return ok, spent + time.time() - start, obj_dir, log_path, cpu
+        return Job("compile", key, jobs, jobs * BUILD_GB_PER_JOB, build_estimate(key), work)
 
     def make_run(test):
         binary = built[test.build_key()]
@@ -329,12 +476,18 @@ def main():
                     measured["run " + job.name.name] = round(result[2], 1)
                     report(job.name, *result)
                     continue
-                ok, elapsed, obj_dir, log_path = future.result()
-                if ok and job.kind == "verilate":
-                    ready.append(make_compile(job.name, elapsed, obj_dir, log_path))
-                    continue
-                print(f"{'built' if ok else 'BUILD FAILED'}  {job.name}  ({elapsed:.0f} s)"
-                      + ("" if ok else f"  see {log_path}"), flush=True)
+                ok, elapsed, obj_dir, log_path, cpu = future.result()
+                if job.kind == "verilate":
+                    cpu_spent["convert"] += cpu
+                    conversion_cpu[job.name] = cpu
+                    if ok:
+                        ready.append(make_compile(job.name, elapsed, obj_dir, log_path))
+                        continue
+                else:
+                    cpu_spent["compile"] += cpu
+                    cpu += conversion_cpu[job.name]
+                print(f"{'built' if ok else 'BUILD FAILED'}  {job.name}  ({elapsed:.0f} s, "
+                      f"{cpu:.0f} CPU s)" + ("" if ok else f"  see {log_path}"), flush=True)
                 if ok:
                     measured["build " + job.name] = round(elapsed)
                     built[job.name] = os.path.join(obj_dir, "sim")
@@ -352,6 +505,9 @@ def main():
         json.dump(times, handle, indent=1, sort_keys=True)
 
     print(f"builds and runs done in {time.time() - start_all:.0f} s", flush=True)
+    print(f"CPU time: conversion {cpu_spent['convert']:.0f} s, compilation "
+          f"{cpu_spent['compile']:.0f} s, test runs {cpu_spent['run']:.0f} s, total "
+          f"{sum(cpu_spent.values()):.0f} s", flush=True)
     summary = f"{passed} passed, {failed} failed"
     if any(t.xfail for t in tests):
         summary += f", {xfailed} xfail"
