@@ -101,13 +101,25 @@ that Verilator and gcc handle many small coroutines rather than one large one.
 The steps that the tests share (APB access, resets, link bring-up, counter
 checks, traffic control and fault injection) are methods of two classes
 declared in the testbench module, because Verilator copies a module task into
-every process at every call site. The files that hold only test processes are
-compiled at `-O0` (`dv/tb/ldg_tb_top.mk`).
+every process at every call site.
 
 `scripts/run_tests.py` converts and compiles each build as separate jobs in
 one pool of `-j` slots, starts each test as soon as its own build is done, and
 starts the longest work first. It takes its estimates from `times.json` in the
 build folder, which each run updates.
+
+Before a build is compiled, the C++ files that Verilator wrote for it are
+joined into compilation units of about 3 MB of optimized or 5 MB of
+unoptimized code. Every file would otherwise spend about a second loading the
+precompiled header, and a top-level build has more than a hundred files. The
+files that hold only initial processes (the test processes of every
+testbench) are compiled with the slow code at `-O0`, because they spend their
+time waiting on events. Where a build has fewer than three units of one kind,
+those units read the headers directly instead of precompiling them. The first
+build fills the compiler cache with the Verilator runtime while the others
+wait, so that the runtime is compiled once rather than by every build that
+starts at the same time. Each build prints its CPU time, and the run ends with
+the CPU seconds of conversion, compilation and test runs.
 
 ## Measured results
 
