@@ -121,6 +121,27 @@ wait, so that the runtime is compiled once rather than by every build that
 starts at the same time. Each build prints its CPU time, and the run ends with
 the CPU seconds of conversion, compilation and test runs.
 
+The figures below are from `make test` on 8 cores with other work loading the
+machine to between 13 and 29, which inflates both CPU and wall time. The full
+run of the earlier flow (one compilation per generated file, unit-testbench
+processes at `-Os`) could not be completed at that load, so it is compared on
+the builds measured both ways.
+
+| `make test` | earlier flow | this flow |
+|---|---|---|
+| full run, CPU | not measured | 5,514 s |
+| full run, wall | not measured | 2,865 s |
+| full run, peak size of the build folder | not measured | 947 MB |
+| LANES=4 top-level build, conversion and compilation CPU | 513 s (480 s without the runtime) | 291 s (runtime from the cache) |
+| eleven unit builds and their tests, CPU | 578 s | 348 s |
+
+Of the 5,514 s the runner counts 480 s for conversion, 4,243 s for
+compilation and 782 s for test runs. All 168 tests ran, 160 passed and 8
+failed as listed known issues. The nine
+top-level builds took 2,823 CPU s and the 71 unit builds 1,900 CPU s. The
+longest runs were `top_recovery_time_l4` (146 s) and `top_mlane_recovery_l4`
+(122 s).
+
 ## Measured results
 
 Each figure is printed by the named test, which fails when its limit is
