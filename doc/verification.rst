@@ -1030,12 +1030,10 @@ The testbench prints ``cover: <bin> first hit at link cycle <n>`` the first
 time each bin of ``cg_case`` is hit, so the log of a failing test still shows
 what it reached. A failing test keeps no coverage data.
 
-``make coverage`` over the 56 passing tests of the ``LANES=1`` and
-``LANES=4`` builds (the five known issues of those builds keep no data) hit
-112 of the 113 bins. With the three tests of the ``LANES=8`` build added,
-which bring the 16 bins of ``cg_length.cp_beat_residue`` above 15, 128 of 129
-bins were hit. The builds at other sizes were not run. Their bins carry the
-same names as bins of these builds, so they add no bin of their own.
+``make coverage`` after a full ``make test`` (171 passing tests in every
+build, the one known issue keeping no data) hit all 129 bins. The 16 bins of
+``cg_length.cp_beat_residue`` above 15 are reached only by the ``LANES=8``
+build.
 
 .. list-table::
    :header-rows: 1
@@ -1043,7 +1041,7 @@ same names as bins of these builds, so they add no bin of their own.
    * - Covergroup
      - Bins hit
    * - ``cg_length``
-     - 23 of 23
+     - 39 of 39
    * - ``cg_keep``
      - 3 of 3
    * - ``cg_line_fault``
@@ -1057,7 +1055,7 @@ same names as bins of these builds, so they add no bin of their own.
    * - ``cg_counter``
      - 12 of 12
    * - ``cg_case``
-     - 24 of 25
+     - 25 of 25
 
 No bin is listed in ``scripts/coverage.py`` as not covered.
 
