@@ -6,9 +6,10 @@ part in it. They worked concrete cases through it and reported only faults that
 they could show with a failing case. A second reading of the plan added the
 cases from row 17 on, a review of the first integrated build (its RTL,
 testbench, synthesis and timing) added the cases from row 23 on, and the
-top-level tests of the second integration added the cases from row 37 on. The table keeps each fault, its severity, the change made
-to the design (or the reason for none) and the test or run that covers it. A
-row whose test has not been written yet says so.
+top-level tests of the second integration added the cases from row 37 on, and
+those of the third the cases from row 42 on. The table keeps each fault, its
+severity, the change made to the design (or the reason for none) and the test
+or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -94,8 +95,7 @@ row whose test has not been written yet says so.
        load.
      - sched unit tests (isolation past the reservation, none within it);
        top_qos_babble_l4 checks the isolation rule at every new frame at the
-       top level and is a known issue (an isolated VC starts frames with too
-       small a balance)
+       top level
    * - 8
      - Clock correction in the PHY is counted as a lane error. Each ALIGN word
        dropped by the elastic buffer forces a NACK and a replay, and payload
@@ -113,8 +113,8 @@ row whose test has not been written yet says so.
      - medium
      - FCT for a VC only when its limit has moved by a full frame of rows, or
        once per FCT_REFRESH, and ACK at most once per ACK_GAP.
-     - top_qos_throughput_both_l4 (both directions backlogged), which
-       measures 87.8% against 90% and is a known issue
+     - top_qos_throughput_both_l4 (both directions backlogged, 91.0% each
+       way against 90%)
    * - 10
      - The end word and LSET can't hold their fields with a CRC-8 in every
        control word.
@@ -401,3 +401,34 @@ row whose test has not been written yet says so.
      - None yet. The 90% target is set for four lanes. A deeper receive
        region per VC at LANES=8 or a shorter credit loop would raise it.
      - top_mlane_throughput_l8 (known issue)
+   * - 42
+     - At a far-end link reset the framer counted no packet whose end frame
+       sat 8 to 15 frames past the oldest unacknowledged one, so such packets
+       were lost without a count in DROP_TX_RESET.
+     - high
+     - The window mask takes the slot distance unsigned, and an assertion
+       checks that it covers exactly the frames from the oldest
+       unacknowledged one to the next to send.
+     - retry unit tests (12 one-frame packets outstanding at the reset);
+       top_loss_link_reset_b_l4 and top_loss_link_drops_a_l4
+   * - 43
+     - After a switch to fewer lanes a frame taken with the larger frame
+       limit left on the new set, so a 64-word frame went out on one lane.
+     - medium
+     - With the link up, a switch that lowers the limit blocks new frames
+       from the accept and sends its switching ALIGN pair only once the
+       frames taken before it have left. With the link down the queue can't
+       drain, so those frames keep their limit, as replays do.
+     - lane-set unit tests (every switch that changes the limit);
+       top_mlane_degrade_l4
+   * - 44
+     - A switching ALIGN pair sent right after a regular pair restarted the
+       interval, so the next pair came two rows late. A word repeated by
+       clock correction then pushed it past the lane layer's window and
+       raised a lane error and a retry with no fault on the line.
+     - medium
+     - The rows of a switching pair that follows a pair count toward the
+       interval, so pairs stay ALIGN_INTERVAL + 2 rows apart from run start
+       to run start. The transmitter also takes an interval below 40 as 40.
+     - multi-lane unit tests (spacing after a switch, interval 16 taken as
+       40); top_mlane_one_way_l4 and top_qos_reconfig_l3_v3
