@@ -172,6 +172,8 @@ module ldg_tb_cover
     x_end_domain: cross cp_end, cp_domain;
   endgroup
 
+  // Same bins as cg_reset under a type of its own, because the coverage data
+  // names bins by covergroup type, and two instances of one type would share them
   covergroup cg_reset_access with function sample (int end_id, int domain);
     option.per_instance = 1;
     cp_end: coverpoint end_id {
