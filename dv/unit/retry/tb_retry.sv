@@ -2,6 +2,17 @@
 
 `timescale 1ns / 1ps
 
+// Wait on negedges while a condition holds, failing after a cycle limit
+`define WAIT_WHILE(condition, limit, message) \
+  begin \
+    int waited_cycles; \
+    waited_cycles = 0; \
+    while (condition) begin \
+      @(negedge clk); \
+      if (++waited_cycles > (limit)) fail(message); \
+    end \
+  end
+
 module tb_retry #(
     parameter int LANES = 4,
     parameter int VCS = 4,
@@ -1598,7 +1609,6 @@ module tb_retry #(
     int   limit_bytes = limit_rows * ROW_BYTES;
     int   ends_before;
     int   long_id;
-    int   waited;
     int   acked;
     int   retries_before;
     seq_t base;
@@ -1611,11 +1621,8 @@ module tb_retry #(
     wait_cycles(300);
     make_packet(0, 2 * limit_bytes + 5);
     make_packet(0, 7);
-    waited = 0;
-    while (highest_new != int'(base + seq_t'(4))) begin
-      @(negedge clk);
-      if (++waited > 20000) fail("frames of the partly acknowledged packets not sent");
-    end
+    `WAIT_WHILE(highest_new != int'(base + seq_t'(4)), 20000,
+                "frames of the partly acknowledged packets not sent")
     wait_cycles(300);
     if (ends_read - ends_before != 3) fail("packet ends not all read");
     $display("[%0d] acknowledged up to %0d of frames %0d to %0d", cycle,
@@ -1629,11 +1636,8 @@ module tb_retry #(
     make_packet(0, 7);
     make_packet(0, 2 * limit_bytes + 5);
     long_id = next_id - 1;
-    waited  = 0;
-    while (!(last_read_id == long_id && last_read_row == limit_rows + 1)) begin
-      @(negedge clk);
-      if (++waited > 20000) fail("second frame of the long packet not read");
-    end
+    `WAIT_WHILE(!(last_read_id == long_id && last_read_row == limit_rows + 1), 20000,
+                "second frame of the long packet not read")
     if (ends_read - ends_before != 1) fail("packet ends read before the mid-frame reset");
     lost_count_reset(1, "mid-frame reset");
 
@@ -1645,11 +1649,8 @@ module tb_retry #(
       make_packet(0, 7);
       make_packet(0, limit_bytes + 5);
       long_id = next_id - 1;
-      waited  = 0;
-      while (!(last_read_id == long_id && last_read_last)) begin
-        @(negedge clk);
-        if (++waited > 20000) fail("end of the long packet not read");
-      end
+      `WAIT_WHILE(!(last_read_id == long_id && last_read_last), 20000,
+                  "end of the long packet not read")
       wait_cycles(delay);
       if (ends_read - ends_before != 2) fail("packet ends not read");
       lost_count_reset(2, $sformatf("reset %0d cycles after the end was read", delay));
@@ -1662,11 +1663,7 @@ module tb_retry #(
       lost_count_setup(span, base);
       ack_passed = base;
       for (int packet = 0; packet < 12; packet++) make_packet(packet % VCS, 7);
-      waited = 0;
-      while (highest_new != int'(base + seq_t'(11))) begin
-        @(negedge clk);
-        if (++waited > 20000) fail("one-frame packets not all sent");
-      end
+      `WAIT_WHILE(highest_new != int'(base + seq_t'(11)), 20000, "one-frame packets not all sent")
       wait_cycles(300);
       acked = int'(seq_t'(ack_passed - base));
       $display("[%0d] ACK %0d passed for frames %0d to %0d", cycle, ack_passed, base,
@@ -1682,18 +1679,11 @@ module tb_retry #(
     retries_before = retries;
     fwd_command = FWD_DAMAGE_PAYLOAD;
     make_packet(0, 2 * limit_bytes + 5);
-    waited = 0;
-    while (ack_passed != seq_t'(base + seq_t'(3))) begin
-      @(negedge clk);
-      if (++waited > 20000) fail("replayed packet not acknowledged");
-    end
+    `WAIT_WHILE(ack_passed != seq_t'(base + seq_t'(3)), 20000, "replayed packet not acknowledged")
     if (retries == retries_before) fail("damaged frame of the packet caused no replay");
     make_packet(0, 7);
-    waited = 0;
-    while (highest_new != int'(base + seq_t'(3))) begin
-      @(negedge clk);
-      if (++waited > 20000) fail("frame after the replayed packet not sent");
-    end
+    `WAIT_WHILE(highest_new != int'(base + seq_t'(3)), 20000,
+                "frame after the replayed packet not sent")
     wait_cycles(300);
     lost_count_reset(1, "replayed packet acknowledged, next one not");
     generate_on = 1'b1;
@@ -1779,7 +1769,6 @@ module tb_retry #(
     int next_bytes;
     int drops_before;
     int errors_before;
-    int waited;
     expect_t entry;
 
     vc = 0;
@@ -1808,11 +1797,7 @@ module tb_retry #(
     drops_before  = rx_reset_drops;
     errors_before = delivered_error;
     link_reset_pulse();
-    waited = 0;
-    while (expected[vc].size() != 0) begin
-      @(negedge clk);
-      if (++waited > 5000) fail("packet open at the link reset not ended");
-    end
+    `WAIT_WHILE(expected[vc].size() != 0, 5000, "packet open at the link reset not ended")
     if (delivered_error != errors_before + 1)
       fail("packet open at the link reset not ended in error");
     if (rx_reset_drops != drops_before + 1) begin
@@ -1826,11 +1811,7 @@ module tb_retry #(
     entry.prefix_rows = (next_bytes + ROW_BYTES - 1) / ROW_BYTES;
     expected[vc].push_back(entry);
     inject_frame(vc, seq_t'(0), 1'b1, 2'b10, next_packet_id, 0, next_bytes);
-    waited = 0;
-    while (expected[vc].size() != 0) begin
-      @(negedge clk);
-      if (++waited > 5000) fail("packet after the link reset not delivered");
-    end
+    `WAIT_WHILE(expected[vc].size() != 0, 5000, "packet after the link reset not delivered")
     $display("[%0d] open packet ended with an error end beat, next packet delivered whole", cycle);
   endtask
 
