@@ -81,12 +81,13 @@ the tests at a lower priority. On fewer cores they run after the tests,
 because beside them the proofs starve and reach their time-out. Builds and
 tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
-below 1 GB. On this machine's 8 cores `.ci/run` on a clean clone took 23.3
-minutes (7,496 CPU seconds), with a synthesis of the LANES=8 build running
-beside it for most of that time: tests 20.5 minutes, proofs 12.6 minutes
-beside them, coverage 13 s and mutants 2.6 minutes. This is above the
-ten-minute aim (see Known issues). A 2-core machine has not been timed on this
-revision. At 7,496 CPU seconds it needs at least an hour.
+below 1 GB. On this machine's 8 cores `.ci/run` on a clean clone took 18.9
+minutes (7,254 CPU seconds): tests 15.7 minutes, with lint, elaboration and
+proofs (4.7 minutes) beside them, coverage 15 s and mutants 3.0 minutes. A
+run of the same code with a synthesis of the LANES=8 build beside it took 23.3
+minutes. Both are above the ten-minute aim (see Known issues). A 2-core
+machine has not been timed on this revision. At 7,254 CPU seconds it needs at
+least an hour.
 
 | target | what it does |
 |---|---|
@@ -146,8 +147,8 @@ compilation and 782 s for test runs, over the 168 tests of the list at that
 time. The nine top-level builds took 2,823 CPU s and the 71 unit builds 1,900
 CPU s. The longest runs were `top_recovery_time_l4` (146 s) and
 `top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 172
-tests, the runner counted 556 s for conversion, 4,867 s for compilation and
-822 s for test runs.
+tests, the runner counted 511 s for conversion, 4,637 s for compilation and
+838 s for test runs.
 
 ## Measured results
 
@@ -217,7 +218,7 @@ replaced.
 `make formal` proves the round-robin arbiter, the retry window and the
 transmit credit unbounded, and the asynchronous FIFO with unrelated clocks and
 resets of either side bounded at 24 steps. [doc/verification.rst](doc/verification.rst)
-lists each property and its assumptions. The last clean-clone run took 756 s
+lists each property and its assumptions. The last clean-clone run took 282 s
 for the proofs, beside the tests.
 
 `make coverage` counts each line and branch of the RTL once for its module,
@@ -238,7 +239,7 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| CI takes 23 minutes on 8 cores, against the ten-minute aim | the nine top-level builds and their line and user coverage dominate. The two device instances are generated twice in each top-level build, because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed on this revision (see Build and test) |
+| CI takes 19 minutes on 8 cores, against the ten-minute aim | the nine top-level builds and their line and user coverage dominate. The two device instances are generated twice in each top-level build, because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed on this revision (see Build and test) |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | a reset of an end's own link domain can lose packets without a count | complete packets in its receive buffer, and a transmit packet whose last row left the buffer in the few cycles before the reset with its end word not yet at the PHY port. The specification names no counter for these, so the loss tests allow them and accept the resetting end's own DROP_TX_RESET one below their count |
 | packets in both buffers of an end whose user domain is reset are lost without a named counter | the specification names none, and the loss tests allow them |
