@@ -167,6 +167,8 @@ beat of a good packet has ``tkeep`` set for exactly the bytes of the packet in
 that beat. The last beat of a packet that ended in error has ``tuser`` set. An
 error end that replaces lost data (see Error outcomes) is a beat with
 ``tlast`` and ``tuser`` set and ``tkeep`` zero, and its data is undefined.
+While ``o_rx_tvalid`` is low, ``o_rx_tlast`` and ``o_rx_tuser`` are 0 and
+``o_rx_tkeep`` is all ones, and ``o_rx_tdata`` is undefined.
 
 Broadcast port (user clock)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

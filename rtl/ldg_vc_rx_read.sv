@@ -328,14 +328,16 @@ module ldg_vc_rx_read
   end
 
   // Present the FIFO heads
+  // The FIFO entries have no reset, so the flags are gated by tvalid to keep
+  // them known while no beat is presented.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       o_rx_tvalid[v] = i_rst_n && i_open && fifo_valid[v];
       o_rx_tdata[v]  = fifo_out[v].data;
-      o_rx_tlast[v]  = fifo_out[v].last;
-      o_rx_tuser[v]  = fifo_out[v].user;
+      o_rx_tlast[v]  = o_rx_tvalid[v] && fifo_out[v].last;
+      o_rx_tuser[v]  = o_rx_tvalid[v] && fifo_out[v].user;
       for (int b = 0; b < KEEP_BITS; b++) begin
-        o_rx_tkeep[v][b] = !fifo_out[v].last || (ROW_BYTES_BITS'(b) < fifo_out[v].bytes);
+        o_rx_tkeep[v][b] = !o_rx_tlast[v] || (ROW_BYTES_BITS'(b) < fifo_out[v].bytes);
       end
     end
   end
