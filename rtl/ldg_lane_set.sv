@@ -70,6 +70,10 @@ module ldg_lane_set
   // Cycles a warm-up may take, the single-lane reinitialization bound
   localparam logic [WARM_BITS-1:0] WARM_LIMIT = WARM_BITS'(2343);
 
+  // Cycles an automatic request that adds a lane may be held for that lane,
+  // the same bound
+  localparam logic [WARM_BITS-1:0] JOIN_LIMIT = WARM_LIMIT;
+
   // ALIGN pairs sent after the warm-up lanes are ready, so that the far end
   // has deskewed them before the final request arrives
   localparam int WARM_PAIRS = 2;
@@ -218,6 +222,11 @@ module ldg_lane_set
   logic far_warm_r;
   logic answer_due_r;
 
+  // Automatic request from the far end held for a joining lane
+  logic join_hold_r;
+  tag_t join_tag_r;
+  logic [WARM_BITS-1:0] join_timer_r;
+
   // Commit waiting for the handshake
   logic held_r;
   field_t held_role_r;
@@ -332,6 +341,12 @@ module ldg_lane_set
   logic far_lower;
   logic joint;
   logic far_ready;
+  map_t rx_joining;
+  logic rx_removes;
+  logic join_expired;
+  logic join_wait;
+  logic join_busy;
+  logic join_hold;
 
   // Failure handling and restore
   map_t was_up_r;
@@ -430,6 +445,20 @@ module ldg_lane_set
 
   assign up = i_lane_active & i_deskewed;
   assign far_ready = lanes_ready(rx_roles, rx_dirs, up);
+
+  // Hold an automatic request that adds a lane not yet deskewed here
+  // A request that removes an active lane is a failure and is answered at once,
+  // so a hot-spare takeover never waits here. A held request is taken anyway
+  // once this end has a failure of its own or the bound has passed, so failure
+  // handling never waits behind a lane that does not deskew. Two joint
+  // requests are accepted at once, because the far end accepts this end's.
+  assign rx_joining = role_is(rx_roles, ROLE_ACTIVE) & receiving(rx_dirs) &
+      ~(role_is(role_r, ROLE_ACTIVE) & receiving(dir_r));
+  assign rx_removes = (role_is(role_r, ROLE_ACTIVE) & ~role_is(rx_roles, ROLE_ACTIVE)) != '0;
+  assign join_expired = join_hold_r && (rx_tag == join_tag_r) && (join_timer_r == JOIN_LIMIT);
+  assign join_wait = rx_automatic && !rx_removes && ((rx_joining & ~up) != '0) &&
+      (down == '0) && !join_expired && !(pending_r && joint);
+  assign join_busy = join_hold_r && (join_timer_r != JOIN_LIMIT);
 
   // Remember lanes that have come up since reset
   always_ff @(posedge i_clk) begin
@@ -533,7 +562,7 @@ module ldg_lane_set
   );
   assign final_ready = lanes_ready(job_role_r, job_dir_r, up) && usable(job_role_r, job_dir_r);
   assign warm_ready = (warm_map_r & ~up) == '0;
-  assign job_start = held_r && !job_r && idle && !auto_wanted && !i_lset_valid;
+  assign job_start = held_r && !job_r && idle && !auto_wanted && !i_lset_valid && !join_busy;
 
   // Choose a new tag that differs in its ALIGN bits from the tag in force
   assign tag_step = tag_r + tag_t'(1);
@@ -653,20 +682,31 @@ module ldg_lane_set
     end
 
     // Answer a request from the far end
+    // A held request gets no answer, and its next copy is judged afresh.
+    join_hold = 1'b0;
     if (request_in) begin
-      answer_due_nxt = 1'b1;
-      if (!seen_r || (rx_tag != far_tag_r)) begin
+      if (seen_r && (rx_tag == far_tag_r)) begin
+        answer_due_nxt = 1'b1;
+      end else if (pending_r && !far_wins) begin
+        answer_due_nxt = 1'b1;
         seen_nxt = 1'b1;
         far_tag_nxt = rx_tag;
         far_automatic_nxt = rx_automatic;
         far_warm_nxt = rx_warm;
-        if (pending_r && !far_wins) begin
-          far_accepted_nxt = 1'b0;
+        far_accepted_nxt = 1'b0;
+      end else begin
+        if (pending_r) begin
+          pending_nxt = 1'b0;
+          request_due_nxt = 1'b0;
+        end
+        if (join_wait) begin
+          join_hold = 1'b1;
         end else begin
-          if (pending_r) begin
-            pending_nxt = 1'b0;
-            request_due_nxt = 1'b0;
-          end
+          answer_due_nxt = 1'b1;
+          seen_nxt = 1'b1;
+          far_tag_nxt = rx_tag;
+          far_automatic_nxt = rx_automatic;
+          far_warm_nxt = rx_warm;
           far_accepted_nxt = rx_automatic || far_ready;
           if (rx_automatic || far_ready) begin
             switch_event = 1'b1;
@@ -873,6 +913,24 @@ module ldg_lane_set
       hold_r <= 1'b0;
     end else if (hold_r) begin
       drain_count_r <= i_tx_queued ? '0 : drain_count_r + 1'b1;
+    end
+  end
+
+  // Time a held request from its first copy
+  // Any answered request or switch ends the hold. A new tag starts it again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      join_hold_r  <= 1'b0;
+      join_tag_r   <= '0;
+      join_timer_r <= '0;
+    end else if (join_hold && (!join_hold_r || (rx_tag != join_tag_r))) begin
+      join_hold_r  <= 1'b1;
+      join_tag_r   <= rx_tag;
+      join_timer_r <= '0;
+    end else if (switch_event || (request_in && !join_hold)) begin
+      join_hold_r <= 1'b0;
+    end else if (join_busy) begin
+      join_timer_r <= join_timer_r + 1'b1;
     end
   end
 
@@ -1121,6 +1179,17 @@ module ldg_lane_set
 
   a_no_switch_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !switch_event);
+
+  a_join_hold_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_timer_r <= JOIN_LIMIT);
+
+  a_join_accepted_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      request_in && switch_event && rx_automatic && !rx_removes && (down == '0) && !join_expired &&
+      !(pending_r && joint) |-> (rx_joining & ~up) == '0);
+
+  a_join_no_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_hold |=> !answer_due_r);
 
   a_new_tag_differs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

@@ -389,6 +389,12 @@ module ldg_lane_set_tb
   int refused_count[ENDS];
   int auto_switch_count[ENDS];
   bit hold_seen[ENDS];
+  int link_drops[ENDS];
+  int requests_sent[ENDS];
+  int answers_sent[ENDS];
+  int first_request_cycle[ENDS];
+  logic [7:0] last_request_tag[ENDS];
+  logic link_up_before[ENDS];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -401,6 +407,16 @@ module ldg_lane_set_tb
         if (commit_refused[e]) refused_count[e]++;
         if (auto_switched[e]) auto_switch_count[e]++;
         if (replay_hold[e]) hold_seen[e] = 1;
+        if (link_up_before[e] && !link_up[e]) link_drops[e]++;
+        link_up_before[e] = link_up[e];
+
+        // Count LSET words as they leave
+        if (lset_ready[e] && lset_words[e][0][9:8] == LSET_REQUEST) begin
+          if (requests_sent[e] == 0) first_request_cycle[e] = cycle;
+          requests_sent[e]++;
+          last_request_tag[e] = lset_words[e][0][23:16];
+        end
+        if (lset_ready[e] && lset_words[e][0][9:8] != LSET_REQUEST) answers_sent[e]++;
       end
     end
   end
@@ -480,6 +496,10 @@ module ldg_lane_set_tb
       refused_count[e] = 0;
       auto_switch_count[e] = 0;
       hold_seen[e] = 0;
+      link_drops[e] = 0;
+      requests_sent[e] = 0;
+      answers_sent[e] = 0;
+      link_up_before[e] = 1'b0;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1063,6 +1083,111 @@ module ldg_lane_set_tb
     if (auto_switch_count[0] != 2 || auto_switch_count[1] != 2) fail("rejoin: auto switch count");
   endtask
 
+  // Drop lane 1, then repair it with end 1 unable to deskew it, so end 0
+  // asks to rejoin a lane that end 1 can't receive yet
+  task automatic rejoin_unready(string step);
+    field_t expected = fill_roles(ROLE_ACTIVE);
+    int start;
+    reset_all();
+    expected[1]  = ROLE_HOT;
+    broken[1][1] = 1'b1;
+    settle({step, " setup"});
+    expect_table({step, " setup"}, expected, '0);
+    deskew_fault[1][1] = 1'b1;
+    requests_sent[0] = 0;
+    broken[1][1] = 1'b0;
+    start = cycle;
+    while (!(lane_active[0][1] && lane_active[1][1] && deskewed[0][1])) begin
+      @(posedge clk);
+      if (cycle - start > 5000) fail({step, ": lane 1 not up at end 0"});
+    end
+  endtask
+
+  // The accepting end holds an automatic request that adds a lane until the
+  // lane is deskewed there, so its link stays up
+  task automatic case_rejoin_held();
+    int requests;
+    int answers;
+    int drops;
+    int start;
+    int took;
+    logic [7:0] tag_first;
+    rejoin_unready("held rejoin");
+    requests = requests_sent[0];
+    answers = answers_sent[1];
+    drops = link_drops[1];
+    repeat (200) @(posedge clk);
+    tag_first = last_request_tag[0];
+    repeat (800) @(posedge clk);
+    if (requests_sent[0] - requests < 10) begin
+      fail($sformatf("held rejoin: %0d copies of the request in 1000 cycles",
+                     requests_sent[0] - requests));
+    end
+    if (last_request_tag[0] != tag_first) fail("held rejoin: the request changed its tag");
+    if (answers_sent[1] != answers) fail("held rejoin: end 1 answered before lane 1 deskewed");
+    if (table_role[1][1] != ROLE_HOT || table_role[0][1] != ROLE_HOT) begin
+      fail("held rejoin: lane 1 joined before it deskewed at end 1");
+    end
+
+    // Once the lane deskews the next copy is accepted
+    deskew_fault[1] = '0;
+    start = cycle;
+    while (!deskewed[1][1]) @(posedge clk);
+    while (table_role[1][1] != ROLE_ACTIVE) begin
+      @(posedge clk);
+      if (cycle - start > 300) fail("held rejoin: not accepted once lane 1 deskewed");
+    end
+    took = cycle - start;
+    settle("held rejoin");
+    expect_table("held rejoin", fill_roles(ROLE_ACTIVE), '0);
+    if (link_drops[1] != drops) fail("held rejoin: link of end 1 went down");
+    if (refuse_sent[1] != 0) fail("held rejoin: automatic request refused");
+    $display("lane_set_tb: held rejoin: %0d copies held, accepted %0d cycles after deskew",
+             requests_sent[0] - requests, took);
+  endtask
+
+  // A lane that does not deskew holds the request for at most 2,343 cycles
+  task automatic case_rejoin_bound();
+    int took;
+    rejoin_unready("rejoin bound");
+    while (table_role[1][1] != ROLE_ACTIVE) begin
+      @(posedge clk);
+      if (cycle - first_request_cycle[0] > 4000) fail("rejoin bound: never accepted");
+    end
+    took = cycle - first_request_cycle[0];
+    if (took < 2343 || took > 2343 + 64 + 2 * max_delay + 20) begin
+      fail($sformatf("rejoin bound: accepted %0d cycles after the first copy", took));
+    end
+    if (refuse_sent[1] != 0) fail("rejoin bound: automatic request refused");
+    deskew_fault[1] = '0;
+    settle("rejoin bound");
+    expect_table("rejoin bound", fill_roles(ROLE_ACTIVE), '0);
+    $display("lane_set_tb: rejoin bound: accepted %0d cycles after the first copy", took);
+  endtask
+
+  // A failure at the holding end ends the hold at once
+  task automatic case_rejoin_fail();
+    int start;
+    int took;
+    rejoin_unready("rejoin and failure");
+    repeat (300) @(posedge clk);
+    broken[0][0] = 1'b1;
+    broken[1][0] = 1'b1;
+    start = cycle;
+    while (tx_map[0][0] || tx_map[1][0]) begin
+      @(posedge clk);
+      if (cycle - start > 600) fail("rejoin and failure: failed lane still in use");
+    end
+    took = cycle - start;
+    deskew_fault[1] = '0;
+    settle("rejoin and failure");
+    if ((role_map(lane_role[0], ROLE_ACTIVE) & ~lane_active[0]) != '0) begin
+      fail("rejoin and failure: a failed lane is still active");
+    end
+    $display("lane_set_tb: rejoin and failure: lane 0 left the maps after %0d cycles",
+             took);
+  endtask
+
   task automatic case_fail_during_change();
     field_t roles = spare_table();
     reset_all();
@@ -1213,6 +1338,9 @@ module ldg_lane_set_tb
       case_spare_takeover();
       case_auto_forced();
       case_drop_rejoin();
+      case_rejoin_held();
+      case_rejoin_bound();
+      case_rejoin_fail();
       case_fail_during_change();
       case_equal_masters_same();
       case_equal_masters_differ();
