@@ -109,6 +109,8 @@ module ldg_mlane_rx
   logic [LANES-1:0] over_spread;
   logic [LANES-1:0] over_hold;
   logic [LANES-1:0][LANES-1:0] older;
+  logic [LANES-1:0][LANES-1:0] other_set;
+  logic [LANES-1:0] wrong_pair;
   logic map_update;
   logic [LANES-1:0] map_new;
   logic [3:0] tag_new;
@@ -221,6 +223,8 @@ module ldg_mlane_rx
       over_hold[lane]   = age[lane] > AGE_BITS'(HOLD_LIMIT);
       for (int other = 0; other < LANES; other++) begin
         older[lane][other] = age[lane] > age[other] + AGE_BITS'(MARK_SPREAD);
+        other_set[lane][other] = mark_good[lane] && mark_good[other] &&
+            (mark_tag[lane] != mark_tag[other]);
       end
     end
   end
@@ -272,16 +276,26 @@ module ldg_mlane_rx
     end
 
     // Seekers join when their mark is within the spread of every reference mark
+    // A seeker whose mark names another lane set than a reference mark keeps
+    // it for a later release. A switching pair can follow a regular pair by
+    // fewer rows than twice the spread, and joining at the wrong one of the
+    // two would skew the lane by the rows between them. Without a running
+    // set the lowest seeker is the reference.
     joiners = '0;
     rejects = '0;
+    wrong_pair = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       logic close;
       close = 1'b1;
       for (int other = 0; other < LANES; other++) begin
         if ((any_held ? kept[other] : seek_marked[other]) && older[lane][other]) close = 1'b0;
         if (any_held && kept[other] && older[other][lane]) close = 1'b0;
+        if ((any_held ? kept[other] : (seek_marked[other] && (other < lane))) &&
+            other_set[lane][other]) begin
+          wrong_pair[lane] = 1'b1;
+        end
       end
-      if (seek_marked[lane] && release_row) begin
+      if (seek_marked[lane] && release_row && !wrong_pair[lane]) begin
         if (close) begin
           joiners[lane] = 1'b1;
         end else begin
@@ -577,6 +591,9 @@ module ldg_mlane_rx
 
 `ifndef SYNTHESIS
   // Assertions
+  a_join_named_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (joiners & wrong_pair) == '0);
+
   a_read_or_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_row && release_row));
 

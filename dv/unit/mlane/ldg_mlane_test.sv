@@ -995,6 +995,67 @@ module ldg_mlane_test
       $display("mlane: lane %0d rejoined %0d cycles after it came back in range", late_lane,
                wait_cycles);
     end
+    // Bring the earliest lane up just before a switching pair that follows a regular pair by a
+    // few rows, so its first mark is the switching pair's while the set releases the regular one
+    if (LANES > 1) begin
+      int join_lane = 0;
+      int watch_lane;
+      int gap;
+      int pair_start;
+      int pair_gap;
+      logic [3:0] new_tag;
+      logic [LANES-1:0] others;
+      logic [LANES-1:0] errors_seen = '0;
+      for (int lane = 1; lane < LANES; lane++) if (skew[lane] < skew[join_lane]) join_lane = lane;
+      others = ~((LANES)'(1) << join_lane);
+      watch_lane = (join_lane == 0) ? 1 : 0;
+      reconfigure(others, '0, 0);
+
+      // Wait for the first word of a regular pair at the transmitter
+      while (!(tx_k[watch_lane][0] && tx_word[watch_lane][7:0] == CODE_ALIGN &&
+               !tx_word[watch_lane][23])) begin
+        @(posedge clk);
+      end
+      pair_start = cycles;
+      gap = 2 + int'($urandom_range(8));
+      repeat (gap) @(posedge clk);
+      new_tag = tag + 4'd1;
+      tag <= new_tag;
+      switch_now <= 1'b1;
+      powered[join_lane] = 1'b1;
+      lane_active <= lane_active | ~others;
+      hot_map <= ~others;
+      rx_set <= rx_set | ~others;
+      @(posedge clk);
+      switch_now <= 1'b0;
+      while (!(tx_k[watch_lane][0] && tx_word[watch_lane][7:0] == CODE_ALIGN &&
+               tx_word[watch_lane][19:16] == new_tag)) begin
+        @(posedge clk);
+      end
+      pair_gap = cycles - pair_start;
+      if (pair_gap < 3 || pair_gap > 16) fail($sformatf("switching pair %0d rows after the regular pair", pair_gap));
+
+      // The lane must join at the switching pair's release, not the regular pair's
+      wait_cycles = 0;
+      while (!deskewed[join_lane]) begin
+        @(posedge clk);
+        errors_seen |= deskew_error;
+        if (++wait_cycles > 4 * (align_rows + 2) + 100) fail("lane did not join after the switch");
+      end
+      if (align_tag !== new_tag) begin
+        fail($sformatf("lane %0d joined at the release of tag %h, before the switching pair (tag %h)",
+                       join_lane, align_tag, new_tag));
+      end
+      repeat (2 * (align_rows + 2)) begin
+        @(posedge clk);
+        errors_seen |= deskew_error;
+      end
+      if (errors_seen != '0) fail($sformatf("deskew errors %b after the join", errors_seen));
+      if (!deskewed[join_lane]) fail("joined lane left the set");
+      $display("mlane: lane %0d came up at a switching pair %0d rows after a regular pair and joined at it",
+               join_lane, pair_gap);
+    end
+
     $display(
         "mlane: %0d frames, %0d rows, %0d control words, %0d damaged words (%0d rows), %0d ALIGN slips, %0d CRC-8 errors, %0d start-up damage rows",
         frames_checked, rows_checked, controls_checked, damage_done, damaged_rows, slips_done,
