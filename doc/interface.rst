@@ -446,9 +446,10 @@ sends two ALIGN rows on every lane that is up (lane state ACTIVE), so the far
 end sees them on active, hot and retiring lanes alike. Hot spares send IDLE in
 all other rows. Cold spares and off lanes are powered down.
 
-``ALIGN_INTERVAL`` must be 40 or more. Pairs are then more than twice
-the deskew range of 18 words apart, so a lane that joins a running set can't lock
-onto the wrong pair.
+``ALIGN_INTERVAL`` must be 40 or more, so that regular pairs are more than
+twice the deskew range of 18 words apart. The pair of a lane-set switch can
+follow a regular pair more closely (see Deskew for how a joining lane tells
+them apart).
 
 The ALIGN pair of a lane-set switch is sent at once (see Lane sets). When it
 directly follows another pair, the two form one run of four ALIGN rows, and the
@@ -474,7 +475,14 @@ one repeated on another. A lane that reaches its mark more than 18 words away
 from the others has a lane error, and it is realigned at its next ALIGN pair.
 
 A lane that joins a running set is taken in at an ALIGN pair whose mark it
-reaches within 18 words of the marks of the set. The set waits up to 18 words
+reaches within 18 words of the marks of the set, and whose tag (the low four
+bits in the ALIGN words) equals the tag of the marks that the set releases. A
+switching pair carries a tag that differs from the pair before it, so a lane
+that comes up between a regular pair and a switching pair sent a few rows later
+is not taken in at the wrong one of the two. It keeps its mark and joins at the
+switching pair or a later pair. Without a running set the lowest lane with a
+mark is the reference, and a mark whose ALIGN words were all damaged is judged
+by its position alone. The set waits up to 18 words
 for the mark of a joining lane, but only for a lane that has already shown a
 mark since it came up, so a lane that trails the set can take until its second
 ALIGN pair to join. Rows of the set are delayed by the words waited, and the delay drains by
@@ -811,10 +819,23 @@ table of roles and directions in force is agreed with the far end by LSET.
 
 A request is the LSET word with a new tag, then the roles word and the
 directions word, and it is repeated every 64 cycles until it is answered. The
-far end accepts if every lane that it must receive on is up and deskewed, and
-refuses otherwise. It answers a repeated tag again with the same answer. The
-table in a request is written from the sender's side, and the receiver applies
-its mirror image (a lane outbound at one end is inbound at the other).
+far end accepts a manual request if every lane that it must receive on is up
+and deskewed, and refuses it otherwise. It answers a repeated tag again with
+the same answer. The table in a request is written from the sender's side, and
+the receiver applies its mirror image (a lane outbound at one end is inbound at
+the other).
+
+An automatic request is never refused. One that takes an active lane out of
+the set, such as a failed lane replaced by a hot spare, is accepted at once. One
+that takes no active lane out and makes active a lane that the far end receives
+on but has not yet deskewed (a lane that rejoins, or a one-way lane restored
+after a failed warm-up) is held. The far end sends no answer to it and judges
+each repeat afresh, and it accepts the first copy that arrives once every such
+lane is up and deskewed there. Its link therefore stays up through the switch.
+A held request is also accepted at its next copy once the far end has an active
+lane down, or once 2,343 cycles have passed since its first held copy, so that
+failure handling never waits behind a lane that does not deskew. Two automatic
+requests accepted together by rule 5 below are never held.
 
 On accept, each end switches its transmitter at its next ALIGN rows, sent at
 once unless the frame limit changes (below), and its receiver at the far end's
@@ -838,8 +859,9 @@ taking over, is never held.
 
 When the link is down at the accept (LINK_STATUS link up clear), or goes down
 during the wait, nothing can leave on the old map, so the transmitter switches
-at once. The link goes down, for example, when a lane fails, and also when an
-automatic request makes active a lane that this end has not yet deskewed. A
+at once. The link goes down, for example, when a lane fails, and also when a
+held automatic request is accepted before its lane is deskewed (after a
+failure or the bound of the hold). A
 frame taken while the link was still up and queued since then follows the
 switching ALIGN rows with the limit it was taken with, as a replay does. Such frames leave before
 any frame taken after the switch, which takes the new limit.
@@ -884,7 +906,8 @@ commit ends as done or refused in COMMIT_STATUS. Nothing that you commit is
 dropped. A commit is carried out on the link side in this order:
 
 1. It waits until no request of this end is pending, the far end's ALIGN rows
-   name the set in force and no automatic request is due. A commit that
+   name the set in force, no automatic request is due and no automatic request
+   of the far end has been held here for less than 2,343 cycles. A commit that
    reaches the link side while an earlier one is still being carried out waits
    behind it.
 2. A table equal to the one in force completes as done at once.
@@ -937,14 +960,16 @@ While an active lane is down and no LSET is pending, the end that sees it
 sends an automatic request that replaces the lane with the lowest hot spare
 that is up and deskewed at that end, which takes over the failed lane's
 direction, or drops it when there is none.
-The failed lane becomes a hot spare. The far end must accept an automatic
-request. A lane that comes back becomes a hot spare, or rejoins the active set in both
+The failed lane becomes a hot spare. The far end accepts such a request at
+once. A lane that comes back becomes a hot spare, or rejoins the active set in both
 directions when the set is below the committed size, which is the number of active lanes
 in the last table agreed by a manual request without the warm-up bit. While a commit
 warms up lanes, a lane is not rejoined, so that the warm-up set is not taken
 over. The committing end rejoins no lane until its commit is done or refused,
-and the far end rejoins none while the table in force is a warm-up table. A replay waits until a pending switch is done, and after an automatic
-switch the transmitter replays from A.
+and the far end rejoins none while the table in force is a warm-up table. The
+request that rejoins a lane is held at the far end until the lane is deskewed
+there (see Lane sets). A replay waits until a pending switch is done, and after
+an automatic switch the transmitter replays from A.
 
 An automatic request that would leave an end no active lane to send on is not
 sent. The lane layer restarts the failed lane instead.
