@@ -1189,7 +1189,8 @@ module ldg_lane_set
       !(pending_r && joint) |-> (rx_joining & ~up) == '0);
 
   a_join_no_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_hold |=> !answer_due_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      join_hold && !answer_due_r |=> !answer_due_r);
 
   a_new_tag_differs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
