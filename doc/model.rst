@@ -105,16 +105,17 @@ Lane-set models
 
 The file ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end. A manual commit is carried out in steps, as in the specification: a warm-up request when the table powers a cold lane, the committed table once the lane is up, and an automatic request that puts the lane back when the warm-up fails.
 
-The file holds two models, chosen by the constant ``COMMITS``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the other one removed.
+The file holds three models, chosen by the constants ``COMMITS`` and ``REJOIN``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the others removed.
 
 * The commit model (``COMMITS`` true) starts with lane 1 a hot spare or a cold spare, and has one manual commit at either end and no lane failure.
 * The failure model (``COMMITS`` false) starts with lane 1 a hot spare, and has one lane failure and one repair and no manual commit.
+* The rejoin model (``COMMITS`` false, ``REJOIN`` true) starts as after lane 1 was dropped from a set of two: lane 1 is a hot spare that is down at both ends and the committed size is 2. Lane 1 comes up and rejoins, lane 0 may fail in both directions, nothing is repaired, and one row is in flight per direction. With two rows in flight, or with lane 1 failing as well, it did not finish within five minutes.
 
-A single model with a lane failure during a commit did not finish its liveness check within five minutes (see What the lane-set models leave out).
+A single model with a lane failure during a commit, or the failure model with the rejoin start added, did not finish its liveness check within five minutes (see What the lane-set models leave out).
 
 Rows travel in one bounded channel per direction, two rows deep. A row is a request (tag, table, automatic bit, warm-up bit), an accept, a refuse or ALIGN (TX map and tag of the set in force). A row is sent on several lanes at once and arrives if one copy can cross. The copy is decided when the row is sent: the lane must be up at both ends and sound in that direction, and for LSET rows it must be active or hot at both ends. Any row in flight can be lost. Rows keep their order across lanes, because deskew releases every lane of the receive set together. A model with an independent channel per lane would not be valid for the RTL.
 
-Lanes fail in one direction or in both, and a failed lane can be repaired. The lane layer is three rules: an end drops a lane when its receive direction fails or the far end goes quiet, and a lane comes up at both ends once both have it powered and it is sound. Every rule may fire at any time, so every timing is covered, including an ALIGN row sent long after a commit.
+Lanes fail in one direction or in both, and a failed lane can be repaired. The lane layer is four rules: an end drops a lane when its receive direction fails or the far end goes quiet, a lane comes up at both ends once both have it powered and it is sound, and each end deskews a lane that is up on its own, in either order. Rows cross only on lanes that the receiving end has deskewed. Every rule may fire at any time, so every timing is covered, including an ALIGN row sent long after a commit.
 
 The model sizes are given below.
 
@@ -124,13 +125,13 @@ quantity                      link            model
 lanes                         1 to 8          2
 roles                         4               3 (off behaves as cold)
 directions                    3               both only
-rows in flight                line rate       2 per direction
+rows in flight                line rate       2 per direction, 1 in the rejoin model
 request tag                   8 bits          modulo 4, absolute
 master bits                   either          equal (the reset value) at both ends
-lane failures                 any number      1 in the failure model, none from a cold spare
+lane failures                 any number      1 in the failure and rejoin models, none from a cold spare
 repairs                       any number      1 in the failure model
 manual commits                any number      1 in the commit model
-start tables                  any             lane 1 hot spare, or cold in the commit model
+start tables                  any             lane 1 hot spare, cold in the commit model, down in the rejoin model
 ============================  ==============  ======================================
 
 Tags are kept as absolute values modulo 4, because the collision rule compares the tags of the two ends. A new tag skips the value of the set in force, as in the RTL. The ALIGN row carries the tag of the set in force and nothing else, as in the RTL, and the set is named by that tag alone.
@@ -138,13 +139,13 @@ Tags are kept as absolute values modulo 4, because the collision rule compares t
 Lane-set rules
 ~~~~~~~~~~~~~~
 
-A manual commit whose table makes a cold lane hot or active first sends a warm-up request, which is its table in force with those lanes made hot spares. After the accept, the commit waits until the lanes are up at its end and the far end's ALIGN rows name the set, and then sends the committed table. The warm-up bound is a rule that may fire at any moment while the commit waits. It refuses the commit, and an automatic request then returns the warm-up lanes to their roles before the commit. A warm-up request does not change the committed size at either end. A commit whose table needs no warm-up sends the table at once, and it is refused without a request when a lane that it makes active is not up at its end.
+A manual commit whose table makes a cold lane hot or active first sends a warm-up request, which is its table in force with those lanes made hot spares. After the accept, the commit waits until the lanes are up at its end and the far end's ALIGN rows name the set, and then sends the committed table. The warm-up bound is a rule that may fire at any moment while the commit waits. It refuses the commit, and an automatic request then returns the warm-up lanes to their roles before the commit. A warm-up request does not change the committed size at either end. A commit whose table needs no warm-up sends the table at once, and it is refused without a request when a lane that it makes active is not up and deskewed at its end.
 
-A request starts with a new tag, and the request is repeated until an accept or refuse with its tag arrives. An answer with another tag is ignored. The receiver answers a repeated tag with its stored answer. For a new tag it first settles a collision with its own pending request. An automatic request beats a manual one. Between two of the same kind the lower table wins (the roles as a number, lane 1 high), then the lower tag. Two automatic requests with the same table and the same tag are both accepted. A losing request is refused, and an end whose own request loses drops it as refused. A manual request is then accepted if every lane that it makes active is up at the receiver. An automatic request is accepted without this check.
+A request starts with a new tag, and the request is repeated until an accept or refuse with its tag arrives. An answer with another tag is ignored. The receiver answers a repeated tag with its stored answer. For a new tag it first settles a collision with its own pending request. An automatic request beats a manual one. Between two of the same kind the lower table wins (the roles as a number, lane 1 high), then the lower tag. Two automatic requests with the same table and the same tag are both accepted. A losing request is refused, and an end whose own request loses drops it as refused. A manual request is then accepted if every lane that it makes active is up and deskewed at the receiver. An automatic request is never refused. One that takes no active lane out and makes active a lane that is not deskewed at the receiver is held: the receiver records its tag, sends nothing, and judges the next copy again. It is accepted once the lane is deskewed there, once the receiver has an active lane down, or once the bound of the hold has passed, which is a rule that may fire at any moment. Any other automatic request is accepted at once.
 
 On accept the receiver commits the table, and the requester commits it when the accept arrives. A commit powers every active and hot lane at once. The transmitter takes the new map at its next ALIGN rows. The receiver takes a map from every ALIGN row it receives.
 
-While an active lane is down and nothing is pending, the end that sees it sends an automatic request. The failed lane becomes a hot spare, and the lowest hot spare that is up at that end becomes active. When a hot lane is up and the active set is below the committed size, an automatic request makes it active again, unless a commit of this end is in progress or the table in force is a warm-up table. Only a manual commit sets the committed size.
+While an active lane is down and nothing is pending, the end that sees it sends an automatic request. The failed lane becomes a hot spare, and the lowest hot spare that is up and deskewed at that end becomes active. When a hot lane is up and deskewed and the active set is below the committed size, an automatic request makes it active again, unless a commit of this end is in progress or the table in force is a warm-up table. Only a manual commit sets the committed size.
 
 Properties
 ~~~~~~~~~~
@@ -155,13 +156,14 @@ property                                              form
 data sent only on lanes powered at both ends          invariant on the TX map and power
 receive map only on lanes the receiver has powered    invariant, and assertion at ALIGN receipt
 committed tables and sizes agree when nothing pends   invariant
+held request accepted only once its lane is deskewed  assertion at the accept, unless a failure or the bound ended the hold
 no state without a move                               deadlock check (stuttering)
 requests answered and lanes settled                   liveness
 ====================================================  ==========================================
 
 The data-safety invariant follows from the ALIGN map rule. Data rows after an ALIGN row are striped over the map in that row, and the receiver reads them with that map because rows keep their order. The rows can only be lost if a lane in the map is powered down at either end while the map is in force, so the invariant requires every lane of every TX map to be powered at both ends, and every lane of every RX map to be powered at the receiver.
 
-The liveness property says that from every reachable state a state can be reached in which faults have stopped, no request is pending, no commit is in progress and no undo is due, both ends have the same table, every TX map is the active set of its table and equals the far end's RX map, every active lane is up at both ends and each end's last ALIGN names the other's committed set. As for the retry model, it holds under a fair scheduler and says nothing about time.
+The liveness property says that from every reachable state a state can be reached in which faults have stopped, no request is pending, no commit is in progress and no undo is due, both ends have the same table, every TX map is the active set of its table and equals the far end's RX map, every active lane is up and deskewed at both ends and each end's last ALIGN names the other's committed set. As for the retry model, it holds under a fair scheduler and says nothing about time.
 
 The cover points of the commit model check that one commit promotes a cold spare to active, that a refused warm-up leaves the lane cold and powered down again, and that a lane is powered down at one end while the other still has it powered. The cover points of the failure model check that two automatic requests meet, that two automatic requests are both accepted and the lanes settle, that a repaired lane comes back as a hot spare, and that the hot spare takes over after lane 0 fails in both directions.
 
@@ -183,6 +185,9 @@ The models fix these rules. The specification must state them and the RTL must f
 * Two requests that meet are settled without the master bit when the master bits are equal: the lower table wins, then the lower tag, and two automatic requests that tie in both are both accepted, so both ends commit one table under one tag. The end whose request loses drops it as refused. The winning request still needs the lane check, so two manual requests may both end refused.
 * The receiver checks only the lanes that a manual request makes active. A commit that powers a cold lane therefore warms it up as a hot spare with a request of its own, and sends its table only once the lane is up at the committing end. The far end may still refuse the table, and the warm-up lanes then go back by an automatic request, which the far end must accept.
 * A failed warm-up is undone by an automatic request, not a manual one, so that the undo can't be refused and leave a lane powered that no commit asked for.
+* An automatic request that adds a lane not yet deskewed at the receiver is held rather than refused, so the requester keeps it pending and repeats it. The hold ends at a failure of the holding end or at its bound, so that failure handling never waits behind a lane that does not deskew.
+* Two automatic requests that are accepted together (same table, same tag) are never held, because each end accepts the other's at once.
+* The holding end starts no manual commit until the hold ends or its bound passes.
 * A lane is not rejoined while a commit is in progress or its undo is due, and at the far end not while the table in force is a warm-up table, so that failure handling does not take a warm-up lane into the set before the committed table.
 * An automatic request makes the failed lane a hot spare and picks the lowest hot spare that is up at the requesting end.
 * The committed size is set by manual commits only.
@@ -206,6 +211,9 @@ Last active lane lost with a cold spare
 Two automatic requests with equal master bits
   Both ends leave reset with master bit 0. Lane 0 fails in both directions, and both ends send an automatic request at about the same time. With the earlier rule (the master's request wins, so with equal bits neither does) each end refuses the other's request and drops its own, the lane stays down, and both send new requests that meet again, without end. This was seen in simulation. The models can't show it, because their liveness property asks only that some order of events settles, and an order in which one request arrives before the other is sent always exists. A copy of the failure model with the earlier rule passes. The unit test cases ``case_equal_masters_same`` and ``case_equal_masters_differ`` of the lane-set testbench check the rule in force with both master bits at 0, where both ends send their requests within one cycle of each other.
 
+Joint rejoin held at one end
+  Lane 1 is dropped from a set of two and comes up again. Both ends send an automatic request that makes it active, with the same tag, so each must accept the other's. Lane 1 then drops and comes up again at one end and is not yet deskewed there, so that end holds the far end's request, while the far end accepts this end's request and commits. Nothing is pending at the far end, and the tables differ. Joint requests must not be held. The first version of the rejoin model found this.
+
 Far end rejoins a warming lane
   Every lane is active and one lane is outbound only. A commit makes it bidirectional again, so the warm-up table makes it a hot spare. At the far end the active set is now below the committed size, and once the lane is up it sends an automatic request that makes it active. That request beats the final table of the commit, which is refused, and the warm-up is undone. The far end must not rejoin a lane while the table in force is a warm-up table. The models can't reach this case, because with two lanes no warm-up table leaves the set below its size. The unit test case ``case_widen_full`` of the lane-set testbench covers it.
 
@@ -217,8 +225,10 @@ What the lane-set models leave out
 * Different master bits at the two ends. Both are at their reset value, so collisions are settled by tables and tags only.
 * A commit that overtakes another one, which the specification allows only after a user-domain reset. There is one manual commit per run.
 * The two ALIGN pairs that the RTL waits for after the warm-up lanes are up, and the 2,343-cycle warm-up bound. The bound is a rule that may fire at any time.
-* More than one failure, and the rejoin of a lane to a set below its committed size. The rejoin rule is in the model but is not reached, because the start tables are at their committed size and one failure with a hot spare leaves the set at that size.
-* A check that a repeated tag names the same request. Tag aliasing needs many requests that are dropped without reaching the far end, and it is not covered.
+* More than one failure. The rejoin of a lane to a set below its committed size is reached only in the rejoin model, which has no repair and no failure in one direction.
+* The 64-cycle repeat of a request and the 2,343-cycle bound of a hold. The repeat is a rule that may fire while the request is pending, and the bound a rule that may fire while a request is held.
+* The deskew itself. A lane is deskewed at each end by a rule of its own, so a switching ALIGN pair sent close after a regular one, and the tag rule of a deskew join, are covered by the multi-lane unit test instead.
+* A check that a repeated tag names the same request. Tag aliasing needs many requests that are dropped without reaching the far end, and it is not covered. A rejoin model in which the failure rule could send a request with no active lane (which the RTL never sends) ran into such an alias, an old answer taken for a new request with the same tag modulo 4. The failure rule now sends no such request, as in the specification.
 * Losing every lane, link resets and the cold-spare case above.
 * Data, replays and the switch row itself. The replay from A after an automatic switch is not modelled.
 * Timing, as in the retry model. The takeover and reconfiguration time targets are measured in simulation.
@@ -229,10 +239,11 @@ Results
 ==================================  =========  ==========  ==============================
 model                               states     run time    result
 ==================================  =========  ==========  ==============================
-``retry.m``                         1,896,368  199 s       no error, covers hit
-``lane_set.m``, commit model        39,504     2 s         no error, covers hit
-``lane_set.m``, failure model       69,132     4 s         no error, covers hit
-``lane_set.m``, active lanes only   5,044      under 1 s   liveness violated, as expected
+``retry.m``                         1,896,368  272 s       no error, covers hit
+``lane_set.m``, commit model        80,284     6 s         no error, covers hit
+``lane_set.m``, failure model       104,736    6 s         no error, covers hit
+``lane_set.m``, rejoin model        572,932    30 s        no error, covers hit
+``lane_set.m``, active lanes only   5,740      1 s         liveness violated, as expected
 ==================================  =========  ==========  ==============================
 
-The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit.
+The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit. The whole ``make model`` run, with generation and compilation, took 7 minutes of wall time at a load average of about 33, of which the lane-set models took about one minute.

@@ -16,6 +16,13 @@ const
   COMMITS: true;
   KEYS: 9;              -- 3 to the power LANES
 
+  -- Without commits, start instead as after lane 1 was dropped from a set of
+  -- two: lane 1 is a hot spare that is down at both ends and the committed
+  -- size is 2, so the lane rejoins once it is up. Only lane 0 fails then, in
+  -- both directions. Checked as its own run, because the failure model with
+  -- this start as well did not finish within five minutes.
+  REJOIN: false;
+
   -- LSET rows go on every active and hot lane. Set it false for the variant
   -- in which they go on active lanes only, which fails its liveness check.
   LSET_ON_HOT: true;
@@ -55,6 +62,7 @@ type
     rx_map: LaneMap;
     powered: LaneMap;
     up: LaneMap;
+    desk: LaneMap;        -- up and deskewed at this end
 
     -- lane set in force, named by the tag of its request, whether it is a
     -- warm-up table, and whether the far end's ALIGN rows name the same set
@@ -80,6 +88,12 @@ type
     far_tag: Tag;
     far_accepted: boolean;
     answer_due: boolean;
+
+    -- automatic request of the far end held for a joining lane, and whether
+    -- the bound of the hold has passed
+    held: boolean;
+    hold_tag: Tag;
+    hold_over: boolean;
   end;
 
 var
@@ -147,6 +161,24 @@ begin
   return true;
 end;
 
+-- Up and deskewed at end e
+function ready(e: Peer; l: Lane): boolean;
+begin
+  return side[e].up[l] & side[e].desk[l];
+end;
+
+function has_down(e: Peer): boolean;
+begin
+  return exists l: Lane do side[e].table[l] = Active & !side[e].up[l] endexists;
+end;
+
+procedure end_hold(e: Peer);
+begin
+  side[e].held := false;
+  side[e].hold_over := false;
+  undefine side[e].hold_tag;
+end;
+
 function healthy(l: Lane): boolean;
 begin
   return !broken[0][l] & !broken[1][l];
@@ -169,7 +201,7 @@ var
 begin
   f := far(e);
   for l: Lane do
-    if side[e].up[l] & side[f].up[l] & !broken[e][l] then
+    if side[e].up[l] & ready(f, l) & !broken[e][l] then
       if kind = Align then
         return true;
       elsif carries_lset(side[e].table[l]) & carries_lset(side[f].table[l]) then
@@ -267,6 +299,7 @@ begin
   side[e].set_tag := tag;
   side[e].set_warm := warm;
   side[e].synced := false;
+  end_hold(e);
   if !auto & !warm then
     side[e].size := active_count(t);
   endif;
@@ -344,6 +377,7 @@ begin
       side[e].rx_map[l] := side[e].table[l] = Active;
       side[e].powered[l] := true;
       side[e].up[l] := true;
+      side[e].desk[l] := true;
       broken[e][l] := false;
     endfor;
     side[e].set_tag := 0;
@@ -355,6 +389,7 @@ begin
     side[e].tag := 0;
     side[e].seen := false;
     side[e].answer_due := false;
+    end_hold(e);
     count[e] := 0;
   endfor;
   faults := 0;
@@ -364,13 +399,27 @@ begin
   joints := false;
 end;
 
-startstate "lane 0 active, lane 1 hot spare"
+procedure rejoin_start();
 begin
   power_on(Hot);
+  for e: Peer do
+    side[e].size := 2;
+    side[e].up[1] := false;
+    side[e].desk[1] := false;
+  endfor;
+end;
+
+startstate "lane 0 active, lane 1 hot spare"
+begin
+  if REJOIN & !COMMITS then
+    rejoin_start();
+  else
+    power_on(Hot);
+  endif;
   cold_start := false;
 end;
 
--- Without commits this is the hot start again
+-- Without commits this is the first start again
 startstate "lane 0 active, lane 1 cold spare"
 begin
   if COMMITS then
@@ -379,7 +428,11 @@ begin
     for e: Peer do
       side[e].powered[1] := false;
       side[e].up[1] := false;
+      side[e].desk[1] := false;
     endfor;
+  elsif REJOIN then
+    rejoin_start();
+    cold_start := false;
   else
     power_on(Hot);
     cold_start := false;
@@ -394,6 +447,7 @@ ruleset e: Peer; first: Role; second: Role do
   rule "manual commit"
     COMMITS & manual < MAX_MANUAL & faults = 0 & repairs = 0
     & !side[e].pending & side[e].synced & side[e].job = JobNone & !side[e].restore_due
+    & !(side[e].held & !side[e].hold_over)
     & (first = Active | second = Active) & first != Cold
     & (first != side[e].table[0] | second != side[e].table[1])
   ==>
@@ -402,24 +456,24 @@ ruleset e: Peer; first: Role; second: Role do
     w: Table;
     warm: LaneMap;
     any_warm: boolean;
-    ready: boolean;
+    lanes_ok: boolean;
   begin
     t[0] := first;
     t[1] := second;
     w := side[e].table;
     any_warm := false;
-    ready := true;
+    lanes_ok := true;
     for l: Lane do
       warm[l] := side[e].table[l] = Cold & t[l] != Cold;
       if warm[l] then
         w[l] := Hot;
         any_warm := true;
-      elsif t[l] = Active & !side[e].up[l] then
-        ready := false;
+      elsif t[l] = Active & !ready(e, l) then
+        lanes_ok := false;
       endif;
     endfor;
     manual := manual + 1;
-    if ready then
+    if lanes_ok then
       side[e].job_table := t;
       side[e].warm_map := warm;
       if any_warm then
@@ -436,7 +490,7 @@ endruleset;
 ruleset e: Peer do
   rule "warm-up lanes up"
     side[e].job = JobWarming & side[e].synced
-    & forall l: Lane do !side[e].warm_map[l] | side[e].up[l] endforall
+    & forall l: Lane do !side[e].warm_map[l] | ready(e, l) endforall
   ==>
   begin
     side[e].job := JobFinalDue;
@@ -452,7 +506,7 @@ ruleset e: Peer do
 
   rule "send the committed table"
     side[e].job = JobFinalDue & !side[e].pending & side[e].synced
-    & !exists l: Lane do side[e].table[l] = Active & !side[e].up[l] endexists
+    & !exists l: Lane do side[e].table[l] = Active & !ready(e, l) endexists
   ==>
   begin
     side[e].job := JobFinal;
@@ -502,18 +556,22 @@ ruleset e: Peer do
     endfor;
     done := false;
     for l: Lane do
-      if !done & side[e].table[l] = Hot & side[e].up[l] then
+      if !done & side[e].table[l] = Hot & ready(e, l) then
         t[l] := Active;
         done := true;
       endif;
     endfor;
-    start_request(e, t, true, false);
+
+    -- A request that leaves no active lane is not sent
+    if active_count(t) > 0 then
+      start_request(e, t, true, false);
+    endif;
   end;
 
   rule "automatic request to rejoin"
     !side[e].pending & side[e].synced & side[e].job = JobNone & !side[e].restore_due
     & !side[e].set_warm & active_count(side[e].table) < side[e].size
-    & exists l: Lane do side[e].table[l] = Hot & side[e].up[l] endexists
+    & exists l: Lane do side[e].table[l] = Hot & ready(e, l) endexists
   ==>
   var
     t: Table;
@@ -522,7 +580,7 @@ ruleset e: Peer do
     t := side[e].table;
     done := false;
     for l: Lane do
-      if !done & t[l] = Hot & side[e].up[l] then
+      if !done & t[l] = Hot & ready(e, l) then
         t[l] := Active;
         done := true;
       endif;
@@ -568,6 +626,9 @@ var
   mine: 0..KEYS-1;
   theirs: 0..KEYS-1;
   accept: boolean;
+  adds: boolean;
+  removes: boolean;
+  over: boolean;
 begin
   e := far(f);
 
@@ -580,6 +641,7 @@ begin
   -- Collision, automatic first, then the lower table and the lower tag.
   -- Both master bits are at their reset value. Two automatic requests
   -- with one table and one tag are both accepted.
+  joint := false;
   if side[f].pending then
     mine := table_key(side[f].request);
     theirs := table_key(row.table);
@@ -597,11 +659,42 @@ begin
     clear_request(f, false);
   endif;
 
-  -- Every lane to be received on must be up, unless automatic
+  -- An automatic request that removes no active lane and adds one not yet
+  -- deskewed here is held, and its next copy is judged again. A failure at
+  -- this end, or the bound of the hold, ends the wait. Two joint requests
+  -- are both accepted at once, because the far end accepts this end's too.
+  adds := false;
+  removes := false;
+  for l: Lane do
+    if row.table[l] = Active & side[f].table[l] != Active & !ready(f, l) then
+      adds := true;
+    endif;
+    if side[f].table[l] = Active & row.table[l] != Active then
+      removes := true;
+    endif;
+  endfor;
+  over := side[f].held & side[f].hold_over & side[f].hold_tag = row.tag;
+  if row.auto & adds & !removes & !has_down(f) & !over & !joint then
+    if !side[f].held | side[f].hold_tag != row.tag then
+      side[f].held := true;
+      side[f].hold_tag := row.tag;
+      side[f].hold_over := false;
+    endif;
+    return;
+  endif;
+  if row.auto & !removes & !has_down(f) & !over & !joint then
+    for l: Lane do
+      assert !(row.table[l] = Active & side[f].table[l] != Active) | ready(f, l)
+        "automatic request accepted before its joining lane is deskewed";
+    endfor;
+  endif;
+  end_hold(f);
+
+  -- Every lane to be received on must be up and deskewed, unless automatic
   accept := true;
   if !row.auto then
     for l: Lane do
-      if row.table[l] = Active & !side[f].up[l] then
+      if row.table[l] = Active & !ready(f, l) then
         accept := false;
       endif;
     endfor;
@@ -659,6 +752,7 @@ ruleset e: Peer; l: Lane do
   begin
     side[e].powered[l] := false;
     side[e].up[l] := false;
+    side[e].desk[l] := false;
   end;
 
   -- Loss of lock, or the far end gone quiet
@@ -667,6 +761,25 @@ ruleset e: Peer; l: Lane do
   ==>
   begin
     side[e].up[l] := false;
+    side[e].desk[l] := false;
+  end;
+
+  -- The far end's ALIGN pairs deskew the lane, at either end first
+  rule "lane deskewed"
+    side[e].up[l] & !side[e].desk[l]
+  ==>
+  begin
+    side[e].desk[l] := true;
+  end;
+endruleset;
+
+ruleset e: Peer do
+  -- The bound of a hold may pass at any moment
+  rule "hold bound passes"
+    side[e].held & !side[e].hold_over
+  ==>
+  begin
+    side[e].hold_over := true;
   end;
 endruleset;
 
@@ -698,7 +811,7 @@ end;
 
 ruleset e: Peer; l: Lane do
   rule "lane fails in one direction"
-    !COMMITS & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
+    !COMMITS & !REJOIN & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
   ==>
   begin
     broken[e][l] := true;
@@ -708,7 +821,7 @@ endruleset;
 
 ruleset l: Lane do
   rule "lane fails in both directions"
-    !COMMITS & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
+    !COMMITS & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l) & (!REJOIN | l = 0)
   ==>
   begin
     broken[0][l] := true;
@@ -779,7 +892,7 @@ begin
       if side[far(e)].rx_map[l] != side[e].tx_map[l] then
         return false;
       endif;
-      if side[e].table[l] = Active & !side[e].up[l] then
+      if side[e].table[l] = Active & !ready(e, l) then
         return false;
       endif;
     endfor;
@@ -819,3 +932,17 @@ cover "spare takes over after lane 0 fails"
   broken[0][0] & broken[1][0] & settled()
   & side[0].table[0] = Hot & side[0].table[1] = Active;
 -- End of the covers of failures
+
+-- Covers of rejoin
+cover "automatic request held for a joining lane"
+  exists e: Peer do side[e].held & !side[e].hold_over endexists;
+
+cover "lane 1 rejoins"
+  settled() & side[0].table[0] = Active & side[0].table[1] = Active;
+
+cover "held request accepted after the bound"
+  exists e: Peer do side[e].held & side[e].hold_over endexists;
+
+cover "held request and a failure at the holding end"
+  exists e: Peer do side[e].held & has_down(e) endexists;
+-- End of the covers of rejoin
