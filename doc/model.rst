@@ -212,7 +212,7 @@ Two automatic requests with equal master bits
   Both ends leave reset with master bit 0. Lane 0 fails in both directions, and both ends send an automatic request at about the same time. With the earlier rule (the master's request wins, so with equal bits neither does) each end refuses the other's request and drops its own, the lane stays down, and both send new requests that meet again, without end. This was seen in simulation. The models can't show it, because their liveness property asks only that some order of events settles, and an order in which one request arrives before the other is sent always exists. A copy of the failure model with the earlier rule passes. The unit test cases ``case_equal_masters_same`` and ``case_equal_masters_differ`` of the lane-set testbench check the rule in force with both master bits at 0, where both ends send their requests within one cycle of each other.
 
 Joint rejoin held at one end
-  Lane 1 is dropped from a set of two and comes up again. Both ends send an automatic request that makes it active, with the same tag, so each must accept the other's. Lane 1 then drops and comes up again at one end and is not yet deskewed there, so that end holds the far end's request, while the far end accepts this end's request and commits. Nothing is pending at the far end, and the tables differ. Joint requests must not be held. The first version of the rejoin model found this.
+  Lane 1 is dropped from a set of two and comes up again. Both ends send an automatic request that makes it active, with the same tag, so each must accept the other's. Lane 1 then drops and comes up again at one end and is not yet deskewed there, so that end holds the far end's request, while the far end accepts this end's request and commits. Nothing is pending at the far end, and the tables differ. Joint requests must not be held. The first version of the rejoin model found this, and the unit test case ``case_rejoin_joint`` of the lane-set testbench covers it.
 
 Far end rejoins a warming lane
   Every lane is active and one lane is outbound only. A commit makes it bidirectional again, so the warm-up table makes it a hot spare. At the far end the active set is now below the committed size, and once the lane is up it sends an automatic request that makes it active. That request beats the final table of the commit, which is refused, and the warm-up is undone. The far end must not rejoin a lane while the table in force is a warm-up table. The models can't reach this case, because with two lanes no warm-up table leaves the set below its size. The unit test case ``case_widen_full`` of the lane-set testbench covers it.

@@ -1188,6 +1188,59 @@ module ldg_lane_set_tb
              took);
   endtask
 
+  // Two joint rejoins are both accepted at once, even where the lane has lost
+  // its deskew since the request was made, because the far end has accepted
+  // this end's request already. Joint requests need equal master bits.
+  task automatic case_rejoin_joint();
+    field_t expected = fill_roles(ROLE_ACTIVE);
+    int start;
+    equal_masters = 1;
+    reset_all();
+    expected[1]  = ROLE_HOT;
+    deskew_fault[0][1] = 1'b1;
+    deskew_fault[1][1] = 1'b1;
+    broken[0][1] = 1'b1;
+    broken[1][1] = 1'b1;
+    settle("joint rejoin setup");
+    expect_table("joint rejoin setup", expected, '0);
+    refuse_sent = '{0, 0};
+    broken[0][1] = 1'b0;
+    broken[1][1] = 1'b0;
+    start = cycle;
+    while (!(lane_active[0][1] && lane_active[1][1])) begin
+      @(posedge clk);
+      if (cycle - start > 5000) fail("joint rejoin: lane 1 not up");
+    end
+
+    // Both ends deskew at their next ALIGN pair from the far end and ask at once
+    requests_sent = '{0, 0};
+    deskew_fault[0] = '0;
+    deskew_fault[1] = '0;
+    start = cycle;
+    while (requests_sent[0] == 0 || requests_sent[1] == 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("joint rejoin: both ends did not ask");
+    end
+    deskew_fault[1][1] = 1'b1;
+    if (last_request_tag[0] != last_request_tag[1] ||
+        first_request_cycle[0] - first_request_cycle[1] > min_delay ||
+        first_request_cycle[1] - first_request_cycle[0] > min_delay) begin
+      fail($sformatf("joint rejoin: requests %h at %0d and %h at %0d are not joint",
+                     last_request_tag[0], first_request_cycle[0], last_request_tag[1],
+                     first_request_cycle[1]));
+    end
+    repeat (600) @(posedge clk);
+    if (table_role[0] != fill_roles(ROLE_ACTIVE) || table_role[1] != fill_roles(ROLE_ACTIVE)) begin
+      fail($sformatf("joint rejoin: tables %p and %p, both must have taken lane 1", table_role[0],
+                     table_role[1]));
+    end
+    deskew_fault[1] = '0;
+    settle("joint rejoin");
+    expect_table("joint rejoin", fill_roles(ROLE_ACTIVE), '0);
+    if (refuse_sent[0] != 0 || refuse_sent[1] != 0) fail("joint rejoin: refused");
+    equal_masters = 0;
+  endtask
+
   task automatic case_fail_during_change();
     field_t roles = spare_table();
     reset_all();
@@ -1341,6 +1394,7 @@ module ldg_lane_set_tb
       case_rejoin_held();
       case_rejoin_bound();
       case_rejoin_fail();
+      case_rejoin_joint();
       case_fail_during_change();
       case_equal_masters_same();
       case_equal_masters_differ();
