@@ -480,9 +480,9 @@ bits in the ALIGN words) equals the tag of the marks that the set releases. A
 switching pair carries a tag that differs from the pair before it, so a lane
 that comes up between a regular pair and a switching pair sent a few rows later
 is not taken in at the wrong one of the two. It keeps its mark and joins at the
-switching pair or a later pair. Without a running set the lowest lane with a
-mark is the reference, and a mark whose ALIGN words were all damaged is judged
-by its position alone. The set waits up to 18 words
+switching pair or a later pair. Without a running set, a lane is taken in only
+if its tag equals the tag of every lower lane with a mark. A mark whose ALIGN
+words were all damaged carries no tag and is judged by its position alone. The set waits up to 18 words
 for the mark of a joining lane, but only for a lane that has already shown a
 mark since it came up, so a lane that trails the set can take until its second
 ALIGN pair to join. Rows of the set are delayed by the words waited, and the delay drains by

@@ -280,7 +280,7 @@ module ldg_mlane_rx
     // it for a later release. A switching pair can follow a regular pair by
     // fewer rows than twice the spread, and joining at the wrong one of the
     // two would skew the lane by the rows between them. Without a running
-    // set the lowest seeker is the reference.
+    // set every lower seeker is a reference.
     joiners = '0;
     rejects = '0;
     wrong_pair = '0;
