@@ -825,7 +825,8 @@ the same answer. The table in a request is written from the sender's side, and
 the receiver applies its mirror image (a lane outbound at one end is inbound at
 the other).
 
-An automatic request is never refused. One that takes an active lane out of
+An automatic request is refused only when it loses a collision (below), never
+because of its lanes. One that takes an active lane out of
 the set, such as a failed lane replaced by a hot spare, is accepted at once. One
 that takes no active lane out and makes active a lane that the far end receives
 on but has not yet deskewed (a lane that rejoins, or a one-way lane restored
