@@ -141,7 +141,7 @@ Lane-set rules
 
 A manual commit whose table makes a cold lane hot or active first sends a warm-up request, which is its table in force with those lanes made hot spares. After the accept, the commit waits until the lanes are up at its end and the far end's ALIGN rows name the set, and then sends the committed table. The warm-up bound is a rule that may fire at any moment while the commit waits. It refuses the commit, and an automatic request then returns the warm-up lanes to their roles before the commit. A warm-up request does not change the committed size at either end. A commit whose table needs no warm-up sends the table at once, and it is refused without a request when a lane that it makes active is not up and deskewed at its end.
 
-A request starts with a new tag, and the request is repeated until an accept or refuse with its tag arrives. An answer with another tag is ignored. The receiver answers a repeated tag with its stored answer. For a new tag it first settles a collision with its own pending request. An automatic request beats a manual one. Between two of the same kind the lower table wins (the roles as a number, lane 1 high), then the lower tag. Two automatic requests with the same table and the same tag are both accepted. A losing request is refused, and an end whose own request loses drops it as refused. A manual request is then accepted if every lane that it makes active is up and deskewed at the receiver. An automatic request is never refused. One that takes no active lane out and makes active a lane that is not deskewed at the receiver is held: the receiver records its tag, sends nothing, and judges the next copy again. It is accepted once the lane is deskewed there, once the receiver has an active lane down, or once the bound of the hold has passed, which is a rule that may fire at any moment. Any other automatic request is accepted at once.
+A request starts with a new tag, and the request is repeated until an accept or refuse with its tag arrives. An answer with another tag is ignored. The receiver answers a repeated tag with its stored answer. For a new tag it first settles a collision with its own pending request. An automatic request beats a manual one. Between two of the same kind the lower table wins (the roles as a number, lane 1 high), then the lower tag. Two automatic requests with the same table and the same tag are both accepted. A losing request is refused, and an end whose own request loses drops it as refused. A manual request is then accepted if every lane that it makes active is up and deskewed at the receiver. An automatic request is then never refused. One that takes no active lane out and makes active a lane that is not deskewed at the receiver is held: the receiver records its tag, sends nothing, and judges the next copy again. It is accepted once the lane is deskewed there, once the receiver has an active lane down, or once the bound of the hold has passed, which is a rule that may fire at any moment. Any other automatic request is accepted at once.
 
 On accept the receiver commits the table, and the requester commits it when the accept arrives. A commit powers every active and hot lane at once. The transmitter takes the new map at its next ALIGN rows. The receiver takes a map from every ALIGN row it receives.
 
