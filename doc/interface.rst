@@ -969,8 +969,10 @@ warms up lanes, a lane is not rejoined, so that the warm-up set is not taken
 over. The committing end rejoins no lane until its commit is done or refused,
 and the far end rejoins none while the table in force is a warm-up table. The
 request that rejoins a lane is held at the far end until the lane is deskewed
-there (see Lane sets). A replay waits until a pending switch is done, and after
-an automatic switch the transmitter replays from A.
+there (see Lane sets). A replay waits until a pending switch is done, unless
+the pending request is this end's automatic request that takes no lane out of
+the active set, because such a request can stay held at the far end while every
+lane in use works. After an automatic switch the transmitter replays from A.
 
 An automatic request that would leave an end no active lane to send on is not
 sent. The lane layer restarts the failed lane instead.

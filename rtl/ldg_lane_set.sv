@@ -347,6 +347,7 @@ module ldg_lane_set
   logic join_wait;
   logic join_busy;
   logic join_hold;
+  logic request_joins;
 
   // Failure handling and restore
   map_t was_up_r;
@@ -459,6 +460,12 @@ module ldg_lane_set
   assign join_wait = rx_automatic && !rx_removes && ((rx_joining & ~up) != '0) &&
       (down == '0) && !join_expired && !(pending_r && joint);
   assign join_busy = join_hold_r && (join_timer_r != JOIN_LIMIT);
+
+  // Let replays go on while the own request only adds lanes
+  // Such a request can stay pending while the far end holds it, and every lane
+  // in use still works, so the retry layer need not wait for its switch.
+  assign request_joins = request_automatic_r &&
+      ((role_is(role_r, ROLE_ACTIVE) & ~role_is(request_role_r, ROLE_ACTIVE)) == '0);
 
   // Remember lanes that have come up since reset
   always_ff @(posedge i_clk) begin
@@ -1092,7 +1099,8 @@ module ldg_lane_set
   assign o_commit_done      = commit_done_r && !i_commit;
   assign o_commit_refused   = commit_refused_r && !i_commit;
   assign o_link_up          = link_up_r;
-  assign o_replay_hold      = pending_r || hold_r || switch_now_r || (switch_state_r != SWITCH_IDLE);
+  assign o_replay_hold      = (pending_r && !request_joins) || hold_r || switch_now_r ||
+      (switch_state_r != SWITCH_IDLE);
   assign o_take_hold        = take_hold_r;
   assign o_auto_switched    = auto_switched_r;
   assign o_frame_limit_rows = limit_rows_r;
@@ -1151,7 +1159,8 @@ module ldg_lane_set
   )) != '0) |-> !synced_r && synced_nxt);
 
   a_hold_while_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> o_replay_hold);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r && !request_joins |-> o_replay_hold);
 
   function automatic logic narrows(field_t old_dirs, field_t new_dirs);
     logic found;

@@ -1118,7 +1118,12 @@ module ldg_lane_set_tb
     drops = link_drops[1];
     repeat (200) @(posedge clk);
     tag_first = last_request_tag[0];
-    repeat (800) @(posedge clk);
+
+    // Replays go on at the requesting end while its rejoin is held
+    repeat (800) begin
+      @(posedge clk);
+      if (replay_hold[0]) fail("held rejoin: replays wait for a request that only adds a lane");
+    end
     if (requests_sent[0] - requests < 10) begin
       fail($sformatf("held rejoin: %0d copies of the request in 1000 cycles",
                      requests_sent[0] - requests));
