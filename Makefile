@@ -17,7 +17,7 @@ SYNTH_WORK ?= $(BUILD)/syn$(if $(SYNTH_PARAMS),_$(subst $(comma),_,$(subst =,,$(
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
 	WORK_HOME=$(abspath $(SYNTH_WORK)) SYNTH_PARAMS=$(SYNTH_PARAMS)
 
-.PHONY: lint test elab coverage formal mutants model synth timing clean
+.PHONY: lint test elab coverage formal mutants model synth timing gls clean
 
 # Each build is checked on its own job
 lint:
@@ -49,6 +49,25 @@ synth:
 
 timing:
 	python3 scripts/timing.py $(SYNTH_WORK) "$(SYNTH_PARAMS)"
+
+# Netlist test of the LANES=1, VCS=1 build in Icarus, outside CI. GLS_NETLIST
+# picks another netlist of that build, such as the routed one.
+GLS_SYNTH_RESULTS = $(BUILD)/syn_LANES1_VCS1/results/ihp-sg13g2/ldg/base
+GLS_NETLIST ?= $(firstword $(wildcard $(GLS_SYNTH_RESULTS)/1_synth.v $(GLS_SYNTH_RESULTS)/1_2_yosys.v))
+GLS_WORK = $(BUILD)/gls
+STDCELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+
+# The cell models' path delays are not read, so Icarus says sorry for each one
+gls:
+	@test -n "$(GLS_NETLIST)" -a -f "$(GLS_NETLIST)" || \
+		{ echo "gls: no netlist, run make synth SYNTH_PARAMS=LANES=1,VCS=1 or set GLS_NETLIST"; exit 1; }
+	@mkdir -p $(GLS_WORK)
+	@echo "gls: compiling $(GLS_NETLIST)"
+	@iverilog -g2012 -gno-specify -DLDG_GLS_NETLIST -s ldg_gls_tb -o $(GLS_WORK)/sim \
+		-f dv/gls/ldg_gls.f -f rtl/sram_models.f $(GLS_NETLIST) \
+		$(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v 2> $(GLS_WORK)/compile.log; \
+		status=$$?; grep -v 'ifnone with an edge-sensitive path' $(GLS_WORK)/compile.log; exit $$status
+	vvp -n $(GLS_WORK)/sim
 
 clean:
 	rm -rf $(BUILD)
