@@ -888,6 +888,128 @@ window's progress and stale-NACK properties, and the FIFO's order are
 checked only by these proofs and, for the FIFO, by the scoreboard of its unit
 test with random clock ratios and resets.
 
+Netlist test
+------------
+
+``make gls`` runs the netlist of the ``LANES=1``, ``VCS=1`` build in Icarus
+Verilog with the PDK's standard-cell models (read with ``-gno-specify``) and the
+project's SRAM models. By default it takes the netlist that ``make synth
+SYNTH_PARAMS=LANES=1,VCS=1`` writes. Set ``GLS_NETLIST=<file>`` to run another
+netlist of that build, such as the routed one. The target is part of ``make
+pnr`` and is not run in CI.
+
+Neither the netlist nor the cell and SRAM models has an initial value, so every
+flop and RAM word starts unknown. The testbench in ``dv/gls`` is plain
+SystemVerilog without classes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``ldg_gls_tb.sv``
+     - clocks and resets, both ends, the lane channels, the test sequence and
+       the watchdog
+   * - ``ldg_gls_end.sv``
+     - one ``ldg_top`` with its APB host, packet sources, checking sinks and the
+       checks of its control outputs
+   * - ``ldg_gls_line.sv``
+     - one direction of one lane, a delay line of 40 link words
+
+Two netlist instances are joined back to back. Both link clocks run at 78.125
+MHz with end B 3.1 ns behind end A, because the delay line has no elastic
+buffer to absorb a frequency offset. The user clocks run at 96.0 MHz (A) and
+96.3 MHz (B). While a sender is quiet or powered down, or its quiet and
+power-down outputs are unknown, the receiving end sees loss of lock with random
+data, K and code-violation flags. The testbench drives and samples every port
+at falling edges, so that it never races the netlist's flops.
+
+The test runs these steps:
+
+1. All four resets are asserted from time zero. They are released after 16
+   (A link), 24 (B link), 20 (A user) and 12 (B user) cycles of their own
+   clocks.
+2. Each end reads ID and BUILD, writes LINK_CFG (the master bit at end A) and
+   IRQ_ENABLE (commit done and link up), and writes COMMIT. It then polls
+   LINK_STATUS until the link is up and COMMIT_STATUS until the commit is done.
+   ``o_irq`` must be high and IRQ_STATUS must read 0x09, and after IRQ_STATUS is
+   cleared ``o_irq`` must be low. LINK_STATUS and LANE_STATE must show lane 0
+   active.
+3. Each end sends 24 packets of 1 to 160 bytes on every VC. A source leaves
+   20% of its cycles idle, and the far sink is ready in 60% of them. Length
+   and payload of a packet are a hash of the seed, the sending end, the VC and
+   the packet number, so the sink recomputes them. Every byte, ``tkeep`` and
+   ``tlast`` are compared, ``tuser`` must be low on the last beat, and a packet
+   that is missing, doubled or out of order fails the comparison.
+4. After 500 more link cycles every statistics counter must read zero at both
+   ends.
+
+Every APB access must complete within 200 cycles with ``pslverr`` low, and a
+read must return a known value. The test fails at 40,000 link cycles. It
+prints its progress and a table of the control outputs, and ends with ``TEST
+PASSED`` or with ``TEST FAILED:`` and a nonzero exit code.
+
+Control outputs are checked at every falling edge of their own clock from the
+fourth edge of their domain's reset, the shortest reset that the specification
+allows. Any unknown bit on them fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Check
+   * - ``o_phy_tx_k``, ``o_phy_tx_quiet``, ``o_phy_pd``
+     - known
+   * - ``o_tx_tready``, ``o_rx_tvalid``, ``o_bc_tx_ready``, ``o_bc_rx_valid``
+     - known, and low from the first edge of the user reset until it ends
+   * - ``o_rx_tlast``, ``o_rx_tkeep``, ``o_rx_tuser``
+     - known, also while ``o_rx_tvalid`` is low
+   * - ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``
+     - known
+   * - ``o_phy_tx_data``
+     - known while its lane is neither quiet nor powered down
+   * - ``o_rx_tdata``
+     - compared on the bytes that ``tkeep`` marks in every beat taken
+   * - ``o_bc_rx_channel``, ``o_bc_rx_data``
+     - not checked, because no broadcast message is sent and
+       ``o_bc_rx_valid`` must stay low
+   * - ``o_apb_prdata``
+     - known when a read completes
+
+The data buses are held to a weaker rule because flops and RAM words that hold
+only data are not reset, and their value is ignored until the qualifying valid
+or ready is set. ``tlast``, ``tkeep`` and ``tuser`` are held to the rule of
+control outputs, so that user logic that decodes them ahead of ``tvalid`` never
+sees an unknown.
+
+The testbench also builds against the RTL, which Verilator runs with
+``--timing``. Icarus 13 cannot read the RTL, because it does not support the
+``inside`` operator or constant functions that return unpacked arrays. As
+Verilator has two states, the RTL run checks the traffic, the registers and
+the counters but not the unknowns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make gls`` on the synthesized netlist of ``make synth
+       SYNTH_PARAMS=LANES=1,VCS=1`` (49,173 cells)
+     - FAIL. All 48 packets arrive intact and in order, the registers and
+       counters read as expected, and every control output is known except
+       ``o_rx_tlast``, ``o_rx_tkeep`` and ``o_rx_tuser``. These are unknown at
+       both ends from reset until about 7 us, when the receive FIFO of the VC
+       has been written. This is a known issue.
+   * - the same testbench on the RTL in Verilator
+     - PASS, 1,868 link cycles
+   * - ``make gls`` on the routed netlist
+     - not yet run
+
+The unknown ``tlast``, ``tkeep`` and ``tuser`` come from the RTL and not from
+synthesis. ``ldg_vc_rx_read`` drives them from the head entry of the VC's
+output FIFO (``ldg_vc_rx_fifo``) whether or not the FIFO holds a beat, and the
+entries of that FIFO are not reset.
+
 Coverage
 --------
 
