@@ -936,7 +936,7 @@ The test runs these steps:
    cleared ``o_irq`` must be low. LINK_STATUS and LANE_STATE must show lane 0
    active.
 3. Each end sends 24 packets of 1 to 160 bytes on every VC. A source leaves
-   20% of its cycles idle, and the far sink is ready in 60% of them. Length
+   20% of its cycles idle, and the far sink is ready in 60% of the cycles. Length
    and payload of a packet are a hash of the seed, the sending end, the VC and
    the packet number, so the sink recomputes them. Every byte, ``tkeep`` and
    ``tlast`` are compared, ``tuser`` must be low on the last beat, and a packet
@@ -947,7 +947,8 @@ The test runs these steps:
 Every APB access must complete within 200 cycles with ``pslverr`` low, and a
 read must return a known value. The test fails at 40,000 link cycles. It
 prints its progress and a table of the control outputs, and ends with ``TEST
-PASSED`` or with ``TEST FAILED:`` and a nonzero exit code.
+PASSED`` or with ``TEST FAILED:`` and a nonzero exit code. A run of ``make
+gls`` takes about two minutes, nearly all of it in ``vvp``.
 
 Control outputs are checked at every falling edge of their own clock from the
 fourth edge of their domain's reset, the shortest reset that the specification
@@ -982,8 +983,10 @@ or ready is set. ``tlast``, ``tkeep`` and ``tuser`` are held to the rule of
 control outputs, so that user logic that decodes them ahead of ``tvalid`` never
 sees an unknown.
 
-The testbench also builds against the RTL, which Verilator runs with
-``--timing``. Icarus 13 cannot read the RTL, because it does not support the
+Without the define ``LDG_GLS_NETLIST``, the files of ``dv/gls/ldg_gls.f``
+build against the RTL (``rtl/ldg.f`` and ``rtl/sram_models.f``) with the
+build's parameters, and Verilator runs them with ``--timing``. Icarus 13
+cannot read the RTL, because it does not support the
 ``inside`` operator or constant functions that return unpacked arrays. As
 Verilator has two states, the RTL run checks the traffic, the registers and
 the counters but not the unknowns.
