@@ -986,9 +986,10 @@ sees an unknown.
 Without the define ``LDG_GLS_NETLIST``, the files of ``dv/gls/ldg_gls.f``
 build against the RTL (``rtl/ldg.f`` and ``rtl/sram_models.f``) with the
 build's parameters, and Verilator runs them with ``--timing``. Icarus 13
-cannot read the RTL, because it does not support the
-``inside`` operator or constant functions that return unpacked arrays. As
-Verilator has two states, the RTL run checks the traffic, the registers and
+cannot read the RTL. It does not support the ``inside`` operator, and it fails
+to evaluate the constant functions that fill arrays, such as the frame-limit
+table of ``ldg_lane_set`` and the CRC-16 maps of ``ldg_pkg``. As Verilator has
+two states, the RTL run checks the traffic, the registers and
 the counters but not the unknowns.
 
 .. list-table::
