@@ -964,7 +964,8 @@ allows. Any unknown bit on them fails the test.
    * - ``o_tx_tready``, ``o_rx_tvalid``, ``o_bc_tx_ready``, ``o_bc_rx_valid``
      - known, and low from the first edge of the user reset until it ends
    * - ``o_rx_tlast``, ``o_rx_tkeep``, ``o_rx_tuser``
-     - known, also while ``o_rx_tvalid`` is low
+     - known, and while ``o_rx_tvalid`` is low ``tlast`` and ``tuser`` low and
+       ``tkeep`` all ones
    * - ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``
      - known
    * - ``o_phy_tx_data``
@@ -981,7 +982,8 @@ The data buses are held to a weaker rule because flops and RAM words that hold
 only data are not reset, and their value is ignored until the qualifying valid
 or ready is set. ``tlast``, ``tkeep`` and ``tuser`` are held to the rule of
 control outputs, so that user logic that decodes them ahead of ``tvalid`` never
-sees an unknown.
+sees an unknown, and the specification gives their values while ``tvalid`` is
+low.
 
 Without the define ``LDG_GLS_NETLIST``, the files of ``dv/gls/ldg_gls.f``
 build against the RTL (``rtl/ldg.f`` and ``rtl/sram_models.f``) with the
@@ -998,21 +1000,14 @@ the counters but not the unknowns.
    * - Run
      - Result
    * - ``make gls`` on the synthesized netlist of ``make synth
-       SYNTH_PARAMS=LANES=1,VCS=1`` (49,173 cells)
-     - FAIL. All 48 packets arrive intact and in order, the registers and
-       counters read as expected, and every control output is known except
-       ``o_rx_tlast``, ``o_rx_tkeep`` and ``o_rx_tuser``. These are unknown at
-       both ends from reset until about 7 us, when the receive FIFO of the VC
-       has been written. This is a known issue.
+       SYNTH_PARAMS=LANES=1,VCS=1`` (49,169 cells)
+     - PASS, 1,868 link cycles. All 48 packets arrive intact and in order,
+       the registers and counters read as expected, and every control output
+       is known from the fourth edge of its reset.
    * - the same testbench on the RTL in Verilator
      - PASS, 1,868 link cycles
    * - ``make gls`` on the routed netlist
      - not yet run
-
-The unknown ``tlast``, ``tkeep`` and ``tuser`` come from the RTL and not from
-synthesis. ``ldg_vc_rx_read`` drives them from the head entry of the VC's
-output FIFO (``ldg_vc_rx_fifo``) whether or not the FIFO holds a beat, and the
-entries of that FIFO are not reset.
 
 Coverage
 --------

@@ -342,6 +342,7 @@ module ldg_gls_end #(
     OUT_RX_TLAST,
     OUT_RX_TKEEP,
     OUT_RX_TUSER,
+    OUT_RX_IDLE_FLAGS,
     OUT_BC_TX_READY,
     OUT_BC_RX_VALID,
     OUT_APB_PREADY,
@@ -368,6 +369,7 @@ module ldg_gls_end #(
       OUT_RX_TLAST: return "o_rx_tlast";
       OUT_RX_TKEEP: return "o_rx_tkeep";
       OUT_RX_TUSER: return "o_rx_tuser";
+      OUT_RX_IDLE_FLAGS: return "rx flags while not valid";
       OUT_BC_TX_READY: return "o_bc_tx_ready";
       OUT_BC_RX_VALID: return "o_bc_rx_valid";
       OUT_APB_PREADY: return "o_apb_pready";
@@ -414,6 +416,11 @@ module ldg_gls_end #(
       check_output(OUT_RX_TLAST, $isunknown(rx_tlast));
       check_output(OUT_RX_TKEEP, $isunknown(rx_tkeep));
       check_output(OUT_RX_TUSER, $isunknown(rx_tuser));
+      for (int v = 0; v < VCS; v++)
+      check_output(OUT_RX_IDLE_FLAGS,
+                   rx_tvalid[v] === 1'b0 &&
+                     (rx_tlast[v] !== 1'b0 || rx_tuser[v] !== 1'b0 ||
+                      rx_tkeep[v*BEAT_BYTES+:BEAT_BYTES] !== '1));
       check_output(OUT_BC_TX_READY, $isunknown(bc_tx_ready));
       check_output(OUT_BC_RX_VALID, $isunknown(bc_rx_valid));
       check_output(OUT_APB_PREADY, $isunknown(apb_pready));
