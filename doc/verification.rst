@@ -1004,10 +1004,17 @@ the counters but not the unknowns.
      - PASS, 1,868 link cycles. All 48 packets arrive intact and in order,
        the registers and counters read as expected, and every control output
        is known from the fourth edge of its reset.
+   * - ``make gls`` on the netlist after clock-tree synthesis, written by
+       OpenROAD from the layout database (``4_cts.odb``)
+     - PASS, 1,868 link cycles
    * - the same testbench on the RTL in Verilator
      - PASS, 1,868 link cycles
    * - ``make gls`` on the routed netlist
      - not yet run
+
+The cell models have no delays, so a clock tree only changes the order of
+events within one time step. The netlist with its clock tree ran cycle for
+cycle like the RTL.
 
 Coverage
 --------
