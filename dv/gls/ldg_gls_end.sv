@@ -435,19 +435,13 @@ module ldg_gls_end #(
 
   // Print the tally of the control outputs
   task automatic report_outputs();
-    for (int i = 0; i < OUT_COUNT; i++)
-      if (x_count[i] == 0) $display("end %s: %-28s known", end_name(), output_name(i));
-      else
-        $display(
-            "end %s: %-28s failed %0d checks from %0t to %0t",
-            end_name(),
-            output_name(
-                i
-            ),
-            x_count[i],
-            x_first[i],
-            x_last[i]
-        );
+    string result;
+    for (int i = 0; i < OUT_COUNT; i++) begin
+      result = "ok";
+      if (x_count[i] > 0)
+        result = $sformatf("failed %0d checks from %0t to %0t", x_count[i], x_first[i], x_last[i]);
+      $display("end %s: %-28s %s", end_name(), output_name(i), result);
+    end
   endtask
 
   // APB transfer: setup cycle, then access cycles until pready
