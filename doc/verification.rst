@@ -948,7 +948,7 @@ Every APB access must complete within 200 cycles with ``pslverr`` low, and a
 read must return a known value. The test fails at 40,000 link cycles. It
 prints its progress and a table of the control outputs, and ends with ``TEST
 PASSED`` or with ``TEST FAILED:`` and a nonzero exit code. A run of ``make
-gls`` takes about two minutes, nearly all of it in ``vvp``.
+gls`` takes two to three minutes, nearly all of it in ``vvp``.
 
 Control outputs are checked at every falling edge of their own clock from the
 fourth edge of their domain's reset, the shortest reset that the specification
