@@ -1621,7 +1621,7 @@ module tb_retry #(
     wait_cycles(300);
     make_packet(0, 2 * limit_bytes + 5);
     make_packet(0, 7);
-    `WAIT_WHILE(highest_new != int'(base + seq_t'(4)), 20000,
+    `WAIT_WHILE(highest_new != int'(seq_t'(base + seq_t'(4))), 20000,
                 "frames of the partly acknowledged packets not sent")
     wait_cycles(300);
     if (ends_read - ends_before != 3) fail("packet ends not all read");
@@ -1663,7 +1663,8 @@ module tb_retry #(
       lost_count_setup(span, base);
       ack_passed = base;
       for (int packet = 0; packet < 12; packet++) make_packet(packet % VCS, 7);
-      `WAIT_WHILE(highest_new != int'(base + seq_t'(11)), 20000, "one-frame packets not all sent")
+      `WAIT_WHILE(highest_new != int'(seq_t'(base + seq_t'(11))), 20000,
+                  "one-frame packets not all sent")
       wait_cycles(300);
       acked = int'(seq_t'(ack_passed - base));
       $display("[%0d] ACK %0d passed for frames %0d to %0d", cycle, ack_passed, base,
@@ -1682,7 +1683,7 @@ module tb_retry #(
     `WAIT_WHILE(ack_passed != seq_t'(base + seq_t'(3)), 20000, "replayed packet not acknowledged")
     if (retries == retries_before) fail("damaged frame of the packet caused no replay");
     make_packet(0, 7);
-    `WAIT_WHILE(highest_new != int'(base + seq_t'(3)), 20000,
+    `WAIT_WHILE(highest_new != int'(seq_t'(base + seq_t'(3))), 20000,
                 "frame after the replayed packet not sent")
     wait_cycles(300);
     lost_count_reset(1, "replayed packet acknowledged, next one not");
