@@ -335,9 +335,11 @@ module tb_vc_rx_buf #(
   endtask
 
   // End an open packet with an error end row, as the receiver does
+  // A packet already cut at a damaged row keeps that cut, because the
+  // buffer ends it there and discards the rest, error end row included.
   task automatic abandon(int vc);
     foreach (expected[vc][i]) begin
-      if (expected[vc][i].id == packet_id[vc]) begin
+      if (expected[vc][i].id == packet_id[vc] && expected[vc][i].cut_bytes < 0) begin
         expected[vc][i].cut_bytes = packet_sent_rows[vc] * ROW_BYTES;
       end
     end
