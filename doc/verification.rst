@@ -765,6 +765,74 @@ INIT1 with no far end, and it reports whether the lane enters STANDBY. It
 fails only when the commit is not done, when a lane in STANDBY is not quiet, or
 when the link does not come up.
 
+Seed sweeps
+-----------
+
+The tests of the list run one seed each. To find what those seeds miss, the
+top-level tests were also run over ranges of further seeds, at the parameter
+sets of the list. Each run used the ``sim`` binary that
+``scripts/run_tests.py`` builds for that parameter set, started as
+``sim +TEST=<test> +SEED=<n>`` with the plusargs shown, and was judged as the
+script judges a test: a ``TEST PASSED`` line and exit code 0, within 1,500 s
+of wall-clock time. All 1,175 runs passed, so no seed was added to the list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - LANES of the build
+     - Seeds per build
+   * - ``bursts``, ``single_errors``, ``nack_hit``, ``seq_wrap``,
+       ``credit_stall``, ``lengths``, ``recovery_time``, ``reinit``,
+       ``standby``, ``qos_reconfig``, ``qos_babble``
+     - 1
+     - 40 (1001 to 1040)
+   * - ``clean``, ``apb_smoke``
+     - 1
+     - 20 (1001 to 1020)
+   * - ``credit_stall``, ``lengths``, ``reinit``, ``qos_reconfig``,
+       ``qos_babble``, ``qos_bcast``
+     - 4
+     - 35 (1001 to 1035)
+   * - ``bursts`` with ``+ROUNDS=3``, ``qos_live``, ``clean``,
+       ``qos_stats``, ``qos_shares`` (also with ``+MIXED``),
+       ``qos_throughput`` with ``+BOTH_WAYS``
+     - 4
+     - 20 (1001 to 1020)
+   * - ``recovery_time``
+     - 4
+     - 10 (1001 to 1010)
+   * - ``mlane_stripe``, ``qos_reconfig``
+     - 3, 5 and 7
+     - 20 (1001 to 1020)
+   * - ``mlane_stripe``, ``qos_reconfig``, and ``qos_babble`` at LANES 8
+     - 2, 6 and 8
+     - 10 (1001 to 1010)
+   * - ``clean``
+     - 3, 5 and 7
+     - 10 (2001 to 2010)
+   * - ``bursts`` with ``+ROUNDS=16``, ``nack_hit`` with ``+CASES=30``
+     - 1
+     - 10 (2001 to 2010)
+   * - ``seq_wrap`` with ``+WRAPS=40``, and ``bursts`` with ``+ROUNDS=12``
+       at LANES 4
+     - 1 and 4
+     - 5 (2001 to 2005)
+   * - ``qos_reconfig`` with ``+STEPS=150``
+     - 1, 3, 4, 5 and 7
+     - 5 (2001 to 2005)
+   * - ``clean`` with ``+READY=10 +GAP=0``, and with ``+LENGTH_MIN=1
+       +LENGTH_MAX=8 +PACKETS=600``
+     - 2, 3, 4, 5, 7 and 8
+     - 5 (3001 to 3005)
+
+The builds at LANES 2 to 8 are those of ``top_qos_reconfig_l2_v1`` to
+``top_qos_reconfig_l8_v8``, with their VCS and buffer depths. The loss tests
+and the multi-lane tests other than ``mlane_stripe`` were not part of this
+sweep, and neither was ``mlane_throughput``. A sweep applies only the checks
+of the test it runs, so it adds cases to those checks and does not add
+checks.
+
 Limits of the testbench
 -----------------------
 * The loss tests allow, and do not count, losses that the specification
