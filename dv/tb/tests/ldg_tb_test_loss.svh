@@ -1092,6 +1092,7 @@ for (genvar e = 0; e < ENDS; e++) begin : gen_loss_ports
         gen_end[e].gen_vc[v].u_sink.beats = 0;
         if (gen_end[e].gen_vc[v].u_source.packet != null && gen_end[e].gen_vc[v].u_source.beat > 0)
         begin
+          env.sb.loss.mark(e, v, gen_end[e].gen_vc[v].u_source.packet.number);
           gen_end[e].gen_vc[v].u_source.packet = null;
           gen_end[e].gen_vc[v].u_source.beat = 0;
           gen_end[e].gen_vc[v].u_source.o_tvalid = 1'b0;
@@ -1100,6 +1101,9 @@ for (genvar e = 0; e < ENDS; e++) begin : gen_loss_ports
     end
   end
 end
+
+// Counts of a reset are all made within this many link cycles after the ports open again
+localparam int RESET_COUNT_CYCLES = 600;
 
 // Packets of one end with a frame seen on its PHY port before a time
 function automatic void mark_sent_before(input int source_end, input realtime limit,
@@ -1126,41 +1130,26 @@ function automatic void mark_sent_before(input int source_end, input realtime li
   end
 endfunction
 
-function automatic void mark_queued(input int source_end);
-  for (int v = 0; v < VCS; v++)
-  foreach (env.sb.expected[source_end][v][i])
-  env.sb.loss.mark(source_end, v, env.sb.expected[source_end][v][i].number);
-endfunction
-
-// Packets of one end not yet sent to their end word, and the VCs the far end holds open.
-// Frames that ended inside the late window may not have been decoded at the far end, so
-// their packets may be lost, and the open VCs are a range over where decoding stopped.
+// Packets of one end that a link reset of that end loses unless acknowledged, and the VCs
+// the far end holds open. Rows sent from late_from on may not be decoded at the far end, so
+// the open VCs are a range over where decoding stopped.
 function automatic void sending_state(input int source_end, input realtime late_from,
-                                      output int not_sent, output int late_ends,
-                                      output int open_low, output int open_high);
+                                      input int ack_sure, input int ack_max,
+                                      output int off_line, output int due_low,
+                                      output int due_high, output int open_low,
+                                      output int open_high);
   bit complete[TB_MAX_VCS][int];
   realtime cutoffs[$];
   int last_kind[TB_MAX_VCS];
   int open_vcs;
-  int frame_no;
+  int number;
   frame_record_t frame;
-  late_ends = 0;
   cutoffs.push_back(late_from);
   foreach (env.link.frames[source_end][i]) begin
     frame = env.link.frames[source_end][i];
     if (frame.bcast || frame.broken || frame.end_kind < 1) continue;
-    frame_no = frame_number(source_end, frame);
-    if (frame.end_time >= late_from) begin
-      cutoffs.push_back(frame.end_time + LINK_PERIOD / 2);
-      if (frame.end_kind >= 2) begin
-        late_ends++;
-        env.sb.loss.mark(source_end, frame.vc, frame_no);
-        $display("    end %s frame %0d: vc %0d packet %0d ends at link cycle %0d, inside the late window",
-                 end_name(source_end), frame.seq, frame.vc, frame_no,
-                 link_cycles(0, frame.end_time));
-      end
-    end
-    if (frame.end_kind >= 2) complete[frame.vc][frame_no] = 1'b1;
+    if (frame.end_time >= late_from) cutoffs.push_back(frame.end_time + LINK_PERIOD / 2);
+    if (frame.end_kind >= 2) complete[frame.vc][frame_number(source_end, frame)] = 1'b1;
   end
 
   // Open VCs for each point at which the far end may have stopped decoding
@@ -1180,12 +1169,23 @@ function automatic void sending_state(input int source_end, input realtime late_
     if (open_vcs > open_high) open_high = open_vcs;
   end
 
-  not_sent = 0;
+  // Every accepted packet whose end frame is not acknowledged counts, and may be lost
+  off_line = 0;
+  due_low  = 0;
+  due_high = 0;
   for (int v = 0; v < VCS; v++) begin
     foreach (env.sb.expected[source_end][v][i]) begin
-      if (!complete[v].exists(env.sb.expected[source_end][v][i].number)) begin
-        not_sent++;
-        env.sb.loss.mark(source_end, v, env.sb.expected[source_end][v][i].number);
+      number = env.sb.expected[source_end][v][i].number;
+      if (!complete[v].exists(number)) off_line++;
+      if (!end_acked(source_end, v, number, ack_max)) due_low++;
+      if (!end_acked(source_end, v, number, ack_sure)) begin
+        due_high++;
+        env.sb.loss.mark(source_end, v, number);
+        $display("    end %s vc %0d packet %0d: end frame %s", end_name(source_end), v, number,
+                 pick(complete[v].exists(number), pick(end_acked(source_end, v, number, ack_max),
+                                                       "sent, acknowledged only by a late ACK",
+                                                       "sent, not acknowledged"),
+                      "not sent"));
       end
     end
   end
@@ -1230,24 +1230,74 @@ function automatic void watch_quiet();
   lol_seen = '{default: 1'b0};
 endfunction
 
-// An ACK whose lane row reached the far end's ports on every lane this many cycles before
-// the first of them lost lock was surely decoded there
-localparam int ACK_SLACK = 8;
+// An ACK whose row was complete at the taking end's PHY port this many cycles before that end's
+// reset, or before its first lane lost lock at a reset of the far end, has been taken
+localparam int ACK_TAKEN_CYCLES = 24;
 
-// Start of the last stretch before one end's lanes went quiet whose rows may not all have
-// reached the far end's lanes before the first of them lost lock
-function automatic realtime late_window(input int sender);
+// The channel model's register and the byte rotation of its receive port delay a word by up to
+// two cycles beyond the latency and the lane's skew
+localparam int PORT_CYCLES = 2;
+
+// Latest and earliest arrival at the far end's PHY port of a row sent by one end
+function automatic realtime row_complete_delay(input int sender);
   int direction;
-  int skew_low;
   int skew_high;
   direction = sender == END_A ? AB : BA;
-  skew_low = MAX_SKEW;
   skew_high = 0;
-  for (int l = 0; l < LANES; l++) begin
-    if (u_link.skew[direction][l] < skew_low) skew_low = u_link.skew[direction][l];
+  for (int l = 0; l < LANES; l++)
     if (u_link.skew[direction][l] > skew_high) skew_high = u_link.skew[direction][l];
+  return (CHANNEL_LATENCY + skew_high + PORT_CYCLES) * LINK_PERIOD;
+endfunction
+
+function automatic realtime row_first_delay(input int sender);
+  int direction;
+  int skew_low;
+  direction = sender == END_A ? AB : BA;
+  skew_low = MAX_SKEW;
+  for (int l = 0; l < LANES; l++)
+    if (u_link.skew[direction][l] < skew_low) skew_low = u_link.skew[direction][l];
+  return (CHANNEL_LATENCY + skew_low) * LINK_PERIOD;
+endfunction
+
+// Last ACK of one end that the other took for certain (row complete there by sure_limit) and
+// the last it may have taken (row complete before max_limit, sent before the sender went quiet)
+function automatic void acks_taken(input int sender, input realtime sure_limit,
+                                   input realtime max_limit, output int ack_sure,
+                                   output int ack_max);
+  realtime complete;
+  ack_sure = -1;
+  ack_max  = -1;
+  foreach (watch_ack_time[sender][i]) begin
+    if (quiet_seen[sender] && watch_ack_time[sender][i] >= quiet_time[sender]) break;
+    complete = watch_ack_time[sender][i] + row_complete_delay(sender);
+    if (complete >= max_limit) break;
+    ack_max = watch_ack_seq[sender][i];
+    if (complete <= sure_limit) ack_sure = watch_ack_seq[sender][i];
   end
-  return quiet_time[sender] - (skew_high - skew_low + ACK_SLACK) * LINK_PERIOD;
+  if (ack_sure < 0 || ack_max < 0)
+    fail($sformatf("no ACK of end %s recorded before the reset", end_name(sender)));
+endfunction
+
+// Whether an ACK carrying the next expected number covers a frame of the transmitting end
+function automatic bit frame_covered(input int tx_end, input int seq, input int ack);
+  int outstanding;
+  outstanding = (env.link.next_new_seq[tx_end] - ack + SEQ_COUNT) % SEQ_COUNT;
+  return (seq - ack + SEQ_COUNT) % SEQ_COUNT >= outstanding;
+endfunction
+
+// Whether the frame that ends a packet is covered by an ACK. Frames older than the last 40 on
+// the line are outside any window and acknowledged.
+function automatic bit end_acked(input int tx_end, input int vc, input int number, input int ack);
+  frame_record_t frame;
+  int oldest_open;
+  oldest_open = env.link.frames[tx_end].size() - 40;
+  foreach (env.link.frames[tx_end][i]) begin
+    frame = env.link.frames[tx_end][i];
+    if (frame.bcast || frame.broken || frame.vc != vc || frame.end_kind < 2) continue;
+    if (frame_number(tx_end, frame) != number) continue;
+    if (i < oldest_open || frame_covered(tx_end, frame.seq, ack)) return 1'b1;
+  end
+  return 1'b0;
 endfunction
 
 // The far end's packets at its link restart: unacknowledged for certain, unacknowledged
@@ -1284,20 +1334,16 @@ function automatic void far_end_state(input int source_end, output int low, outp
   spread = skew_high - skew_low;
 
   // ACKs of the resetting end: every one sent, and those whose row was complete in time
-  sure_before = quiet_time[acker] - (spread + ACK_SLACK) * LINK_PERIOD;
-  ack_all = env.link.known_ack[source_end];
-  ack_sure = ack_all;
-  foreach (watch_ack_time[acker][i]) begin
-    if (watch_ack_time[acker][i] >= quiet_time[acker]) break;
-    ack_all = watch_ack_seq[acker][i];
-    if (watch_ack_time[acker][i] <= sure_before) ack_sure = watch_ack_seq[acker][i];
-  end
+  sure_before = lol_first[source_end] - ACK_TAKEN_CYCLES * LINK_PERIOD -
+      row_complete_delay(acker);
+  acks_taken(acker, lol_first[source_end] - ACK_TAKEN_CYCLES * LINK_PERIOD, now() + 1.0,
+             ack_sure, ack_all);
   $display("  end %s lanes quiet at link cycle %0d, end %s first loss of lock at %0d and first quiet lane at %0d, skew %0d to %0d",
            end_name(acker), link_cycles(0, quiet_time[acker]), end_name(source_end),
            link_cycles(0, lol_first[source_end]), link_cycles(0, quiet_time[source_end]), skew_low,
            skew_high);
   foreach (watch_ack_time[acker][i]) begin
-    if (watch_ack_time[acker][i] < quiet_time[acker] - (spread + ACK_SLACK + 48) * LINK_PERIOD)
+    if (watch_ack_time[acker][i] < quiet_time[acker] - (spread + ACK_TAKEN_CYCLES + 48) * LINK_PERIOD)
       continue;
     if (watch_ack_time[acker][i] >= quiet_time[acker]) break;
     $display("    ACK %0d sent by end %s at link cycle %0d%s", watch_ack_seq[acker][i],
@@ -1378,7 +1424,12 @@ function automatic void mark_beyond_line(input int source_end);
   end
 endfunction
 
-function automatic string loss_reason(input int v, input int n);
+// The far end's reasons apply to its own packets only; the resetting end's lost packets were
+// all unacknowledged
+int far_end_id;
+
+function automatic string loss_reason(input int source_end, input int v, input int n);
+  if (source_end != far_end_id) return "not acknowledged";
   if (in_unacked[v].exists(n)) return "unacknowledged";
   if (in_partial[v].exists(n)) return "partly sent";
   if (in_maybe[v].exists(n)) return "acknowledged only by an ACK that arrived as the lanes went down";
@@ -1395,7 +1446,7 @@ function automatic void print_losses(input int source_end);
     foreach (env.sb.loss.missing_set[source_end][vc][number]) begin
       v = vc;
       n = number;
-      reason = loss_reason(v, n);
+      reason = loss_reason(source_end, v, n);
       if (accepted_time[source_end][v].exists(n))
         reason = {reason, $sformatf(", last beat accepted at link cycle %0d",
                                     link_cycles(0, accepted_time[source_end][v][n]))};
@@ -1408,7 +1459,7 @@ function automatic void print_losses(input int source_end);
       v = vc;
       n = number;
       if (env.sb.loss.outcome_kind[source_end][v][n] == 0) continue;
-      reason = loss_reason(v, n);
+      reason = loss_reason(source_end, v, n);
       $display("    lost: packet %0d of end %s vc %0d, ended in error after %0d bytes, %s", n,
                end_name(source_end), v, env.sb.loss.outcome_bytes[source_end][v][n], reason);
     end
@@ -1468,12 +1519,152 @@ task automatic close_broadcast_window(output int lost[ENDS]);
   end
 endtask
 
+// Packets of the far end that the resetting end's receive buffer holds for certain (a frame
+// covered by its last ACK) or may hold (a frame whose rows can have arrived before the reset)
+bit stored_sure[TB_MAX_VCS][int];
+bit stored_maybe[TB_MAX_VCS][int];
+
+function automatic void receive_state(input int receiver, input realtime reset_time);
+  int sender;
+  int ack;
+  int number;
+  frame_record_t frame;
+  sender = 1 - receiver;
+  foreach (stored_sure[v]) begin
+    stored_sure[v].delete();
+    stored_maybe[v].delete();
+  end
+  ack = -1;
+  foreach (watch_ack_time[receiver][i]) begin
+    if (watch_ack_time[receiver][i] >= reset_time) break;
+    ack = watch_ack_seq[receiver][i];
+  end
+  if (ack < 0) fail($sformatf("no ACK of end %s recorded before its reset", end_name(receiver)));
+  foreach (env.link.frames[sender][i]) begin
+    frame = env.link.frames[sender][i];
+    if (frame.bcast || frame.words == 0) continue;
+    number = frame_number(sender, frame);
+    if ((i < env.link.frames[sender].size() - 40 || frame_covered(sender, frame.seq, ack)) &&
+        !frame.broken && frame.end_kind >= 1)
+      stored_sure[frame.vc][number] = 1'b1;
+    else if (frame.end_kind >= 1 &&
+             frame.end_time + row_complete_delay(sender) - PORT_CYCLES * LINK_PERIOD < reset_time)
+      stored_maybe[frame.vc][number] = 1'b1;
+  end
+  $display("  end %s: last ACK before its reset %0d", end_name(receiver), ack);
+endfunction
+
+function automatic bit lost_packet(input int source_end, input int vc, input int number);
+  if (env.sb.loss.missing_set[source_end][vc].exists(number)) return 1'b1;
+  return env.sb.loss.outcome_kind[source_end][vc].exists(number) &&
+      env.sb.loss.outcome_kind[source_end][vc][number] != 0;
+endfunction
+
+function automatic bit error_ended(input int source_end, input int vc, input int number);
+  return env.sb.loss.outcome_kind[source_end][vc].exists(number) &&
+      env.sb.loss.outcome_kind[source_end][vc][number] != 0;
+endfunction
+
+// Lost packets of the far end against the resetting end's DROP_RX_RESET: partly delivered or
+// held for certain, and those that may have been held. A lost packet that neither end's rule
+// names is reported.
+function automatic void receive_losses(input int source_end, output int low, output int high,
+                                       output int uncovered);
+  low = 0;
+  high = 0;
+  uncovered = 0;
+  for (int v = 0; v < VCS; v++) begin
+    for (int n = 0; n < env.sb.accepted[source_end][v]; n++) begin
+      if (!lost_packet(source_end, v, n)) continue;
+      if (error_ended(source_end, v, n) || stored_sure[v].exists(n)) low++;
+      if (error_ended(source_end, v, n) || stored_sure[v].exists(n) || stored_maybe[v].exists(n))
+        high++;
+      else if (!in_unacked[v].exists(n) && !in_partial[v].exists(n) && !in_maybe[v].exists(n) &&
+               !beyond[v].exists(n)) begin
+        uncovered++;
+        $display("    lost with no counter: packet %0d of end %s vc %0d", n, end_name(source_end),
+                 v);
+      end
+    end
+  end
+endfunction
+
+// A user-domain reset may lose only the packet open at each transmit port and the three
+// packets accepted last before it
+int last_before_reset[ENDS][TB_MAX_VCS];
+
+function automatic void mark_user_tx(input int source_end);
+  int marked;
+  int number;
+  for (int v = 0; v < VCS; v++) begin
+    last_before_reset[source_end][v] = env.sb.accepted[source_end][v] - 1;
+    marked = 0;
+    for (int i = env.sb.expected[source_end][v].size() - 1; i >= 0 && marked < 3; i--) begin
+      number = env.sb.expected[source_end][v][i].number;
+      if (!accepted_time[source_end][v].exists(number)) continue;
+      env.sb.loss.mark(source_end, v, number);
+      marked++;
+    end
+  end
+endfunction
+
+// Lost packets of each transmit VC must be the last ones accepted before the reset
+function automatic void check_lost_suffix(input int source_end);
+  int first_lost;
+  for (int v = 0; v < VCS; v++) begin
+    first_lost = -1;
+    for (int n = 0; n <= last_before_reset[source_end][v]; n++) begin
+      if (lost_packet(source_end, v, n)) begin
+        if (first_lost < 0) first_lost = n;
+      end else if (first_lost >= 0) begin
+        env.mismatches.push_back($sformatf(
+                                 "end %s vc %0d: packet %0d delivered whole after packet %0d was lost",
+                                 end_name(source_end), v, n, first_lost));
+        break;
+      end
+    end
+  end
+endfunction
+
+// Continuation frames of the packets emptied by a user-domain reset of the receiver: frames
+// that reached it after its port opened must count, and frames accepted after the reset ended
+// may count
+localparam int ACCEPT_CYCLES = 64;
+
+function automatic void continuation_range(input int receiver, input realtime released,
+                                           input realtime opened, output int low,
+                                           output int high);
+  int sender;
+  int number;
+  frame_record_t frame;
+  sender = 1 - receiver;
+  low = 0;
+  high = 0;
+  foreach (env.link.frames[sender][i]) begin
+    frame = env.link.frames[sender][i];
+    if (frame.bcast || frame.replay || frame.first || frame.words == 0) continue;
+    number = frame_number(sender, frame);
+    if (number < 0 || !lost_packet(sender, frame.vc, number)) continue;
+    if (frame.sof_time + row_first_delay(sender) >= opened) low++;
+    if (frame.end_time + row_complete_delay(sender) + ACCEPT_CYCLES * LINK_PERIOD > released)
+      high++;
+  end
+endfunction
+
 // Reset one domain of one end in mid-traffic and check everything the specification says
 task automatic loss_reset_case(input bit link_domain, input int reset_end, input bit mid_frame,
                                input bit far_check);
   int other;
-  int not_sent;
-  int late_ends;
+  int off_line;
+  int own_low;
+  int own_high;
+  int own_ack_sure;
+  int own_ack_max;
+  int rx_low;
+  int rx_high;
+  int uncovered;
+  int continuation_low;
+  int continuation_high;
   int open_low;
   int open_high;
   int due_low;
@@ -1490,12 +1681,12 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   apb_request_c first;
   apb_request_c second;
   counters_t c[ENDS];
+  counters_t early[ENDS];
   expected_t expected[ENDS];
   string domain;
-  bit local_drops;
   bcast_check = $test$plusargs("BROADCAST");
-  local_drops = $test$plusargs("LOCAL_DROPS");
   other = 1 - reset_end;
+  far_end_id = other;
   domain = link_domain ? "link" : "user";
   test_rng = new(env.cfg.seed, 32'h504);
   due_low = 0;
@@ -1574,10 +1765,19 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     number_short_frames(other);
     far_end_state(other, due_low, due_high);
 
-    // What the resetting end had not sent in full, and what the far end holds open
-    sending_state(reset_end, late_window(reset_end), not_sent, late_ends, open_low, open_high);
-    $display("  end %s: %0d accepted packets not sent to their end word, %0d ended inside the late window, %0d to %0d VCs open at end %s",
-             end_name(reset_end), not_sent, late_ends, open_low, open_high, end_name(other));
+    // What the resetting end had not seen acknowledged, and what the far end holds open. The
+    // reset is sampled at the edge after it is driven.
+    acks_taken(other, asserted + LINK_PERIOD - ACK_TAKEN_CYCLES * LINK_PERIOD,
+               asserted + LINK_PERIOD, own_ack_sure, own_ack_max);
+    $display("  end %s: ACK %0d taken for certain, %0d at most", end_name(reset_end), own_ack_sure,
+             own_ack_max);
+    sending_state(reset_end,
+                  lol_first[other] - ACK_TAKEN_CYCLES * LINK_PERIOD - row_complete_delay(reset_end),
+                  own_ack_sure, own_ack_max, off_line, own_low, own_high, open_low, open_high);
+    $display("  end %s: %0d accepted packets not sent to their end word, %0d to %0d not acknowledged, %0d to %0d VCs open at end %s",
+             end_name(reset_end), off_line, own_low, own_high, open_low, open_high,
+             end_name(other));
+    receive_state(reset_end, asserted + LINK_PERIOD);
     mark_sent_before(other, now(), count);
     mark_beyond_line(other);
     env.link.reset(reset_end);
@@ -1612,7 +1812,7 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     assert_user_reset(reset_end);
     user_edge(reset_end);
     user_negedge(reset_end);
-    mark_queued(reset_end);
+    mark_user_tx(reset_end);
     mark_sent_before(other, now(), count);
     mark_on_open[reset_end] = 1'b1;
     sink_restart[reset_end] = 1'b1;
@@ -1660,7 +1860,10 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   mark_on_open[reset_end] = 1'b0;
   $display("  ports of end %s open %0d link cycles after the reset ended",
            end_name(reset_end), link_cycles(released, port_open_time[reset_end]));
-  run_link(CHANNEL_LATENCY + 100);
+
+  // Every count of the reset is made within 600 link cycles after the ports open
+  while (link_cycles(port_open_time[reset_end], now()) < RESET_COUNT_CYCLES) run_link(1);
+  loss_counters(reset_end, early[reset_end]);
   sink_withdraw_ok[reset_end] = 1'b0;
   if (link_domain) enable_checks(1'b1);
   report_mismatches("accesses around the reset");
@@ -1692,6 +1895,12 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   end
 
   // Losses against their counted causes. Every lane of the far end loses lock once.
+  expect_equal($sformatf("end %s DROP_TX_RESET %0d cycles after its ports opened",
+                         end_name(reset_end), RESET_COUNT_CYCLES), early[reset_end].drop_tx_reset,
+               c[reset_end].drop_tx_reset);
+  expect_equal($sformatf("end %s DROP_RX_RESET %0d cycles after its ports opened",
+                         end_name(reset_end), RESET_COUNT_CYCLES), early[reset_end].drop_rx_reset,
+               c[reset_end].drop_rx_reset);
   if (link_domain) begin
     for (int l = 0; l < LANES; l++) begin
       expect_equal($sformatf("end %s LANE_DISCONNECT[%0d]", end_name(other), l),
@@ -1699,26 +1908,43 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
       expect_equal($sformatf("end %s LANE_DISCONNECT[%0d]", end_name(reset_end), l),
                    c[reset_end].lane_disconnect[l], 0);
     end
-    if (local_drops)
-      expect_range($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
-                   c[reset_end].drop_tx_reset, not_sent > 0 ? not_sent - 1 : 0, not_sent);
+    expect_range($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
+                 c[reset_end].drop_tx_reset, own_low, own_high);
     expect_range($sformatf("packets of end %s missing or ended in error", end_name(reset_end)),
                  env.sb.loss.total_missing(reset_end) + env.sb.loss.total_error_ended(reset_end),
-                 not_sent, not_sent + late_ends);
+                 off_line, own_high);
     expect_equal($sformatf("end %s DROP_RX_RESET", end_name(other)), c[other].drop_rx_reset,
                  env.sb.loss.total_error_ended(reset_end));
     expect_range($sformatf("packets of end %s ended in error", end_name(reset_end)),
                  env.sb.loss.total_error_ended(reset_end), open_low, open_high);
-    if (local_drops)
-      expect_equal($sformatf("end %s DROP_RX_RESET", end_name(reset_end)),
-                   c[reset_end].drop_rx_reset, env.sb.loss.total_error_ended(other));
     $display("  end %s: %0d packets never on the line were lost", end_name(other),
              lost_beyond(other));
     print_losses(END_A);
     print_losses(END_B);
+    receive_losses(other, rx_low, rx_high, uncovered);
+    expect_range($sformatf("end %s DROP_RX_RESET", end_name(reset_end)),
+                 c[reset_end].drop_rx_reset, rx_low, rx_high);
+    expect_equal($sformatf("packets of end %s lost with no counter", end_name(other)), uncovered,
+                 0);
     expect_range($sformatf("end %s DROP_TX_RESET", end_name(other)), c[other].drop_tx_reset,
                  due_low + lost_beyond(other), due_high + lost_beyond(other));
   end else begin
+    number_short_frames(other);
+    continuation_range(reset_end, released, port_open_time[reset_end], continuation_low,
+                       continuation_high);
+    check_lost_suffix(reset_end);
+    expect_equal($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
+                 c[reset_end].drop_tx_reset,
+                 env.sb.loss.total_missing(reset_end) + env.sb.loss.total_error_ended(reset_end));
+    expect_equal($sformatf("end %s DROP_RX_RESET", end_name(reset_end)),
+                 c[reset_end].drop_rx_reset,
+                 env.sb.loss.total_missing(other) + env.sb.loss.total_error_ended(other));
+    expect_range($sformatf("end %s DROP_CONTINUATION", end_name(reset_end)),
+                 c[reset_end].drop_continuation, continuation_low, continuation_high);
+    expect_equal($sformatf("end %s DROP_TX_RESET", end_name(other)), c[other].drop_tx_reset, 0);
+    expect_equal($sformatf("end %s DROP_RX_RESET", end_name(other)), c[other].drop_rx_reset, 0);
+    expect_equal($sformatf("end %s DROP_CONTINUATION", end_name(other)),
+                 c[other].drop_continuation, 0);
     for (int e = 0; e < ENDS; e++) begin
       expect_no_link_errors($sformatf("end %s", end_name(e)), c[e]);
       expect_equal($sformatf("end %s RETRY", end_name(e)), c[e].retry, 0);
@@ -1852,8 +2078,8 @@ task automatic loss_continuation_case(input int reset_end);
     for (int e = 0; e < ENDS; e++)
       expect_equal($sformatf("end %s DROP_TX_RESET", end_name(e)), c[e].drop_tx_reset, 0);
     expect_equal($sformatf("end %s DROP_RX_RESET", end_name(sender)), c[sender].drop_rx_reset, 0);
-    $display("  end %s DROP_RX_RESET %0d, not compared: no counter is specified for a packet emptied by a user-domain reset",
-             end_name(reset_end), c[reset_end].drop_rx_reset);
+    expect_equal($sformatf("end %s DROP_RX_RESET", end_name(reset_end)),
+                 c[reset_end].drop_rx_reset, 1);
     expect_equal($sformatf("packets of end %s missing", end_name(sender)),
                  env.sb.loss.total_missing(sender), round + 1);
     expect_equal($sformatf("packets of end %s ended in error", end_name(sender)),
