@@ -959,25 +959,23 @@ Resets
      - What the block does
    * - link domain alone
      - Lanes go quiet for ``QUIET_TIME`` and reinitialize with the link-reset
-       flag. Sequence numbers, retry buffer and credit restart. A partly
-       written transmit packet is dropped up to its ``tlast``, and every packet
-       in the transmit buffer is dropped, each counted in DROP_TX_RESET. A
-       partly delivered receive packet ends with an error end beat and counts
-       in DROP_RX_RESET (see Lost packets). Both buffers are emptied.
+       flag. Sequence numbers, retry buffer and credit restart. Both buffers
+       are emptied. A partly written transmit packet is dropped up to its
+       ``tlast``. A partly delivered receive packet ends with an error end
+       beat. Lost packets are counted as described under Lost packets.
        Statistics clear, and the link side uses the register reset values
        until the next commit.
    * - user domain alone
      - The link stays up. The receive buffers are emptied and their rows
-       freed. A partly sent transmit packet ends with an EEP frame. The
-       buffers stay empty until the user domain leaves reset. Registers return
-       to their reset values, and the link keeps its committed configuration
-       until the next commit.
+       freed. Whole packets in the transmit buffer are sent, and a partly
+       written one ends with an EEP frame. The buffers stay empty until the
+       user domain leaves reset. Registers return to their reset values, and
+       the link keeps its committed configuration until the next commit.
+       Statistics live in the link domain and keep their counts.
    * - far end link domain
      - Seen as the link-reset flag in INIT words. Sequence numbers, retry
-       buffer and credit restart. Each transmit packet that the reset leaves
-       unfinished counts once in DROP_TX_RESET (see Lost packets). A partly
-       received packet ends with an error end beat and counts in
-       DROP_RX_RESET. Whole packets waiting in the transmit buffer are sent
+       buffer and credit restart. A partly received packet ends with an
+       error end beat. Whole packets waiting in the transmit buffer are sent
        after the link is back, and complete packets in the receive buffer are
        delivered.
 
@@ -995,44 +993,76 @@ transfer can happen in the first cycle after the ports open again.
 Lost packets
 ~~~~~~~~~~~~
 
-At a reset of this end's own link domain a transmit packet counts once in
-DROP_TX_RESET when its last row had not been taken from the transmit buffer
-for sending when the reset began. This covers every whole packet waiting in
-the buffer, a packet that was partly sent, a packet whose last beat was
-accepted at its port but not yet written, and the packet still open at its
-port, which is dropped up to its ``tlast``. A packet whose last row had been
-taken is not counted. It is delivered if its end word reached the PHY port
-before the reset, and it is lost without a count if the reset caught it in
-the few cycles between the buffer and the PHY port.
+Every packet that a reset loses counts once in DROP_TX_RESET at the end that
+accepted it for sending, or once in DROP_RX_RESET at the end that was receiving
+it, or at both ends where the rules below name it at both. A broadcast message
+is never counted.
 
-A receive packet of which some beats, but not the last, had been taken at its
-AXI port when the port closed ends with an error end beat when the port opens
-again, and counts once in DROP_RX_RESET. Complete packets in the receive
-buffer are emptied with it and are not counted.
+A transmit packet is safe from a link reset of either end once the frame that
+ends it (EOP or EEP) is acknowledged. A frame is acknowledged when an ACK that
+covers it has been taken by the transmitter of this end. An ACK whose row had
+reached every lane of the receive set at the PHY port 24 link cycles or more
+before the reset is taken. One that arrived later may or may not be. The far
+end can send an ACK in its last cycles before its lanes go quiet, and that ACK
+is lost when the receiving lanes lose signal before its row has been deskewed.
+Frames are acknowledged in order, so a packet that spans several frames counts
+once however many of its frames were acknowledged.
 
-The counts of a reset of the own link domain are made after the reset ends,
-while the buffers re-base, so the statistics clear of the same reset does not
-remove them. They reach the counters at up to one packet per VC and link
-cycle.
+At a reset of this end's own link domain, every transmit packet accepted at a
+port whose end frame is not acknowledged counts once in DROP_TX_RESET. This
+covers every whole packet waiting in the buffer, a packet that was partly
+sent, a packet whose end frame was sent but not acknowledged, a packet whose
+last beat was accepted at its port but not yet written, and the packet still
+open at its port, which is dropped up to its ``tlast``. A packet whose end
+frame was sent but not acknowledged may still be delivered at the far end.
+
+At a reset of this end's own link domain, every receive packet of which the
+receiver had accepted and stored at least one frame, and whose last beat had
+not been taken at its AXI port when the port closed, counts once in
+DROP_RX_RESET. This covers complete packets emptied from the receive buffer, a
+packet of which only the first frames had arrived, and the packet partly taken
+at its port, which ends with an error end beat when the port opens again. The
+receiver stores every accepted frame except those it drops as continuations
+(see Packet state at the receiver), and every frame that an ACK sent by this
+end covers has been stored. A frame accepted in the last cycles before the
+reset may be stored or not.
 
 At a reset of the far end's link domain a transmit packet counts once in
 DROP_TX_RESET in either of two cases:
 
 * Some of its rows had been taken for sending but not its last row. The rest
   of the packet is discarded from the transmit buffer.
-* Its last row had been taken for sending, and the frame that ends it (EOP or
-  EEP) is not acknowledged. Such a packet may or may not have been delivered
-  at the far end.
+* Its last row had been taken for sending, and its end frame is not
+  acknowledged. Such a packet may or may not have been delivered at the far
+  end.
 
-Frames are acknowledged in order, so a packet that spans several frames counts
-once however many of its frames were acknowledged, and it does not count when
-its end frame was. Broadcast messages are not counted.
+The receiver ends the packet it was receiving with an error end beat, which
+counts once in DROP_RX_RESET.
 
-A frame is acknowledged only when an ACK that covers it has reached the
-transmitter of this end. The far end can send an ACK in its last cycles before
-its lanes go quiet, and that ACK is lost when the receiving lanes lose signal
-before the row that carries it has been deskewed. The packets it would have
-covered are then counted here, although the far end may have delivered them.
+At a reset of this end's user domain, the packets on each transmit VC are sent
+whole in order up to some packet, and the packets accepted after that one are
+lost. Only the packet still open at the port and at most three packets
+accepted just before the reset can be lost. A lost packet whose first rows had
+been written to the transmit buffer is sent up to its last written row and
+ends with an EEP frame, and the others are not sent at all. Each lost packet
+counts once in DROP_TX_RESET.
+
+At a reset of this end's user domain, every receive packet that the receive
+buffer empties counts once in DROP_RX_RESET. These are the packets of which at
+least one frame was stored and whose last beat had not been taken at the port
+before the reset, and every packet with a frame stored while the buffer is kept
+empty. The buffer is kept empty while the user domain is in reset and on each
+VC until the first frame boundary after the reset ends, so a frame accepted
+after the reset ends and before the port opens may be delivered or emptied. A
+packet whose first frames were emptied counts once here, and each of its later
+frames counts in DROP_CONTINUATION.
+
+The counts of a reset are made on the link side after the reset ends, while
+the buffers re-base, so the statistics clear of a reset of the own link domain
+does not remove them. They reach the counters at up to one packet per VC and
+link cycle for each buffer, all within 600 link cycles after the ports open
+again. A second reset of the link domain before then loses the counts not yet
+made.
 
 Registers
 ---------
