@@ -367,7 +367,7 @@ package ldg_pkg;
     logic [1:0] edac_correct;
     logic [1:0] edac_fail;
     logic [DROP_COUNT_BITS-1:0] drop_tx_reset;
-    logic [1:0] drop_rx_reset;
+    logic [DROP_COUNT_BITS-1:0] drop_rx_reset;
     logic drop_continuation;
     logic [MAX_VCS-1:0] babble_isolated;
     logic bcast_isolated;

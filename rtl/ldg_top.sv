@@ -233,7 +233,7 @@ module ldg_top
   logic sof_crc8_error;
   logic crc16_error;
   logic drop_rx_reset;
-  logic rxb_drop_rx_reset;
+  logic [VCS-1:0] rxb_drop_rx_reset;
   logic drop_continuation;
 
   // Lanes
@@ -656,7 +656,7 @@ module ldg_top
     events.edac_correct = 2'(txb_rd_corrected) + 2'(rtb_rd_corrected);
     events.edac_fail = 2'(txb_rd_fail) + 2'(rtb_rd_fail);
     events.drop_tx_reset = DROP_COUNT_BITS'($countones(txb_drop_event)) + retry_drop_tx_reset;
-    events.drop_rx_reset = 2'(drop_rx_reset) + 2'(rxb_drop_rx_reset);
+    events.drop_rx_reset = DROP_COUNT_BITS'($countones(rxb_drop_rx_reset)) + DROP_COUNT_BITS'(drop_rx_reset);
     events.drop_continuation = drop_continuation;
     events.babble_isolated[VCS-1:0] = babble_event;
     events.bcast_isolated = bc_babble_event;

@@ -42,7 +42,7 @@ module ldg_vc_rx_buf
     output logic [1:0] o_edac_fail,
 
     // Statistics, link clock
-    output logic o_drop_rx_reset
+    output logic [VCS-1:0] o_drop_rx_reset
 );
 
   localparam int REGION_ROWS = RX_FRAMES * unit_rows(LANES);
@@ -83,10 +83,13 @@ module ldg_vc_rx_buf
   logic link_release;
   logic link_user_back;
 
-  // Crossing counts and error ends made after a link-domain reset
-  logic [VCS-1:0] ends_cut;
-  logic [VCS-1:0] drops_left_r;
-  logic [VCS-1:0] drop_lowest;
+  // Crossing counts and packets emptied by a reset
+  count_t [VCS-1:0] ends_emptied;
+  logic [VCS-1:0] emptied_start;
+  count_t [VCS-1:0] ends_taken;
+  logic ends_valid;
+  logic link_seen_r;
+  count_t [VCS-1:0] drops_left_r;
   logic link_settle_start;
   count_t [VCS-1:0] link_visible;
   logic [VCS-1:0] link_visible_clear;
@@ -179,6 +182,9 @@ module ldg_vc_rx_buf
       .o_visible_clear(link_visible_clear),
       .o_credit_limit (o_credit_limit),
       .o_emptied      (o_emptied),
+      .i_settle_start (link_settle_start),
+      .o_ends_emptied (ends_emptied),
+      .o_emptied_start(emptied_start),
       .o_ram_wr_addr  (ram_wr_addr),
       .o_ram_wr_toggle(ram_wr_sideband.toggle)
   );
@@ -297,7 +303,8 @@ module ldg_vc_rx_buf
       .i_rebase           (user_rebase),
       .i_visible          (user_visible),
       .o_retired          (user_retired),
-      .o_ends_cut         (ends_cut),
+      .o_ends_taken       (ends_taken),
+      .o_ends_valid       (ends_valid),
       .o_ram_rd_en        (ram_rd_en),
       .o_ram_rd_addr      (ram_rd_addr),
       .o_ram_rd_capture   (ram_rd_capture),
@@ -320,22 +327,41 @@ module ldg_vc_rx_buf
       .o_edac_fail        (o_edac_fail)
   );
 
-  // Count the error ends made after a reset of the link domain
-  // The user side holds its mask from the re-base until the port opens, which
-  // is after the settle start. One VC counts per cycle, lowest first.
-  assign drop_lowest = drops_left_r & (~drops_left_r + 1'b1);
-
+  // Note an open session that a reset of the user domain may cut
   always_ff @(posedge i_link_clk) begin
     if (!i_link_rst_n) begin
-      drops_left_r <= '0;
+      link_seen_r <= 1'b0;
     end else if (link_settle_start) begin
-      drops_left_r <= ends_cut;
-    end else begin
-      drops_left_r <= drops_left_r & ~drop_lowest;
+      link_seen_r <= 1'b0;
+    end else if (link_open) begin
+      link_seen_r <= 1'b1;
     end
   end
 
-  assign o_drop_rx_reset = (drops_left_r != '0);
+  // Count the packets emptied by a reset
+  // Packets stored minus packet ends taken at the port, per VC, plus each
+  // packet stored while the VC is being emptied. The user side holds its count
+  // from its re-base until the port opens, which is after the settle start,
+  // and vouches for it after a link-domain reset. After a user-domain reset
+  // this side does, having been open since the last settle start.
+  always_ff @(posedge i_link_clk) begin
+    if (!i_link_rst_n) begin
+      drops_left_r <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        drops_left_r[v] <= drops_left_r[v] - count_t'(drops_left_r[v] != '0) +
+            count_t'(emptied_start[v]) +
+            ((link_settle_start && (ends_valid || link_seen_r)) ?
+             (ends_emptied[v] - ends_taken[v]) : '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      o_drop_rx_reset[v] = (drops_left_r[v] != '0);
+    end
+  end
 
 `ifndef SYNTHESIS
   // Rows and frames name existing VCs
@@ -353,6 +379,15 @@ module ldg_vc_rx_buf
   assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
       i_free_valid |-> 32'(i_free_vc) < VCS)
   else $error("free for VC %0d past the last VC", i_free_vc);
+
+  // Never more packets taken than stored
+  for (genvar v = 0; v < VCS; v++) begin : g_drop_check
+    a_drops_bound :
+    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+        link_settle_start && (ends_valid || link_seen_r) |->
+        (ends_emptied[v] - ends_taken[v]) <= count_t'(REGION_ROWS + 8))
+    else $error("VC %0d took %0d more packet ends than it stored", v, ends_taken[v] - ends_emptied[v]);
+  end
 
   // Row byte counts within a row
   a_wr_bytes_range :

@@ -22,7 +22,8 @@ module ldg_vc_rx_read
     // Crossing counts and state read by the link side
     input  logic [VCS-1:0][COUNT_BITS-1:0] i_visible,
     output logic [VCS-1:0][COUNT_BITS-1:0] o_retired,
-    output logic [VCS-1:0]                 o_ends_cut,
+    output logic [VCS-1:0][COUNT_BITS-1:0] o_ends_taken,
+    output logic                           o_ends_valid,
 
     // RAM read, its output registered and then decoded two cycles after the address
     output logic                                     o_ram_rd_en,
@@ -65,6 +66,7 @@ module ldg_vc_rx_read
     logic [ROW_BYTES_BITS-1:0] bytes;
     logic last;
     logic user;
+    logic reset_end;
   } beat_t;
 
   typedef struct packed {
@@ -81,7 +83,13 @@ module ldg_vc_rx_read
   logic [VCS-1:0] packet_toggle_r;
   logic [VCS-1:0] axi_mid_r;
   logic [VCS-1:0] pending_end_r;
-  logic [VCS-1:0] ends_cut_r;
+
+  // Packet ends taken at the ports, for the counts of a re-base
+  count_t [VCS-1:0] ends_taken_r;
+  count_t [VCS-1:0] ends_taken_held_r;
+  logic rebase_r;
+  logic session_open_r;
+  logic ends_valid_r;
 
   // Arbitration
   logic [VCS-1:0] request;
@@ -204,10 +212,12 @@ module ldg_vc_rx_read
     row_beat.bytes = i_dec_bytes;
     row_beat.last = i_dec_last;
     row_beat.user = i_dec_error && i_dec_last;
+    row_beat.reset_end = 1'b0;
     end_beat.data = i_dec_words;
     end_beat.bytes = '0;
     end_beat.last = 1'b1;
     end_beat.user = 1'b1;
+    end_beat.reset_end = 1'b0;
   end
 
   // Register the error counts
@@ -272,18 +282,14 @@ module ldg_vc_rx_read
   assign o_retired = read_r;
 
   // End packets cut by a reset of the link domain
-  // The error end beat goes into the emptied FIFO before the port opens. The
-  // cut mask stays until the port opens, so that the link side can count the
-  // ends at its settle start.
+  // The error end beat goes into the emptied FIFO before the port opens.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       axi_mid_r <= '0;
       pending_end_r <= '0;
-      ends_cut_r <= '0;
     end else if (i_rebase) begin
       axi_mid_r <= '0;
       pending_end_r <= pending_end_r | axi_mid_r;
-      ends_cut_r <= ends_cut_r | axi_mid_r;
     end else begin
       for (int v = 0; v < VCS; v++) begin
         if (fifo_pop[v]) begin
@@ -293,19 +299,61 @@ module ldg_vc_rx_read
       if (i_up) begin
         pending_end_r <= '0;
       end
-      if (i_open) begin
-        ends_cut_r <= '0;
+    end
+  end
+
+  // Count packet ends taken at the ports
+  // Kept through this domain's reset and cleared by the re-base, which first
+  // holds the count for the link side to read at its settle start. The error
+  // end made after a reset closes a packet already counted, so it is left out.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebase_r <= 1'b0;
+    end else begin
+      rebase_r <= i_rebase;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int v = 0; v < VCS; v++) begin
+      if (i_rebase) begin
+        ends_taken_r[v] <= '0;
+      end else if (i_rst_n && fifo_pop[v] && fifo_out[v].last && !fifo_out[v].reset_end) begin
+        ends_taken_r[v] <= ends_taken_r[v] + 1'b1;
+      end
+      if (i_rebase && !rebase_r) begin
+        ends_taken_held_r[v] <= ends_taken_r[v];
       end
     end
   end
 
-  assign o_ends_cut = ends_cut_r;
+  // Mark the held count valid after a re-base that cut an open session
+  // Only a link-domain reset re-bases an open session with this side out of
+  // reset. After a reset of this side the link side vouches for the count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      session_open_r <= 1'b0;
+      ends_valid_r   <= 1'b0;
+    end else if (i_rebase) begin
+      session_open_r <= 1'b0;
+      if (session_open_r) begin
+        ends_valid_r <= 1'b1;
+      end
+    end else if (i_open) begin
+      session_open_r <= 1'b1;
+      ends_valid_r   <= 1'b0;
+    end
+  end
+
+  assign o_ends_taken = ends_taken_held_r;
+  assign o_ends_valid = ends_valid_r;
 
   // Fill the output FIFOs
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       fifo_push[v] = (deliver && (s2_r.vc == VC_INDEX_BITS'(v))) || (i_up && pending_end_r[v]);
       fifo_in[v]   = (push_end || (i_up && pending_end_r[v])) ? end_beat : row_beat;
+      fifo_in[v].reset_end = i_up && pending_end_r[v];
       fifo_pop[v]  = o_rx_tvalid[v] && i_rx_tready[v];
     end
   end

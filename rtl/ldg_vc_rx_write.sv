@@ -43,6 +43,11 @@ module ldg_vc_rx_write
     output logic [VCS-1:0][COUNT_BITS-1:0] o_credit_limit,
     output logic [VCS-1:0]                 o_emptied,
 
+    // Packets emptied at a re-base, counted at the settle start
+    input  logic                           i_settle_start,
+    output logic [VCS-1:0][COUNT_BITS-1:0] o_ends_emptied,
+    output logic [VCS-1:0]                 o_emptied_start,
+
     // RAM write address and row toggle
     output logic [RAM_ADDR_BITS-1:0] o_ram_wr_addr,
     output logic                     o_ram_wr_toggle
@@ -64,6 +69,16 @@ module ldg_vc_rx_write
   row_t [VCS-1:0] committed_local_r;
   logic [VCS-1:0] committed_toggle_r;
   row_t [VCS-1:0] uncharged_r;
+  logic [VCS-1:0] tentative_end_r;
+
+  // Packets stored since the last re-base of each VC
+  count_t [VCS-1:0] ends_committed_r;
+  count_t [VCS-1:0] ends_committed_nxt;
+  logic [VCS-1:0] stored_open_r;
+  logic [VCS-1:0] stored_open_nxt;
+  logic [VCS-1:0] stored_start;
+  logic [VCS-1:0] cut_here;
+  count_t [VCS-1:0] ends_emptied_r;
 
   // Visibility and credit
   count_t [VCS-1:0] visible_r;
@@ -162,6 +177,76 @@ module ldg_vc_rx_write
       end
     end
   end
+
+  // Note a packet end among the rows of the frame being written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tentative_end_r <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        if (zero_here[v] || rewind_here[v] || commit_here[v]) begin
+          tentative_end_r[v] <= 1'b0;
+        end else if (write_here[v] && i_wr_last) begin
+          tentative_end_r[v] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count packets stored, ended or still open
+  // A packet counts from its first committed row. The counts are kept through
+  // this domain's reset, because they are what that reset empties. They move
+  // into the emptied count where the VC is cut, at the release after a reset
+  // of this domain or at the fold after a reset of the user domain.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      ends_committed_nxt[v] = ends_committed_r[v];
+      stored_open_nxt[v] = stored_open_r[v];
+      stored_start[v] = 1'b0;
+      if (i_rst_n && commit_here[v]) begin
+        if (tentative_end_r[v] || (write_here[v] && i_wr_last)) begin
+          ends_committed_nxt[v] = ends_committed_r[v] + 1'b1;
+          stored_open_nxt[v] = 1'b0;
+          stored_start[v] = !stored_open_r[v];
+        end else if (tentative_nxt[v] != committed_r[v]) begin
+          stored_open_nxt[v] = 1'b1;
+          stored_start[v] = !stored_open_r[v];
+        end
+      end
+      cut_here[v] = fold || (i_release && !emptying_r[v]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int v = 0; v < VCS; v++) begin
+      if (cut_here[v] || emptying_r[v]) begin
+        ends_committed_r[v] <= '0;
+      end else begin
+        ends_committed_r[v] <= ends_committed_nxt[v];
+      end
+      if (zero_here[v] || (i_release && !emptying_r[v])) begin
+        stored_open_r[v] <= 1'b0;
+      end else begin
+        stored_open_r[v] <= stored_open_nxt[v];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int v = 0; v < VCS; v++) begin
+      if (i_settle_start) begin
+        ends_emptied_r[v] <= '0;
+      end else if (cut_here[v]) begin
+        ends_emptied_r[v] <= ends_emptied_r[v] + ends_committed_nxt[v] +
+            count_t'(stored_open_nxt[v]);
+      end
+    end
+  end
+
+  assign o_ends_emptied = ends_emptied_r;
+
+  // Count each packet stored while the VC is being emptied as it starts
+  assign o_emptied_start = emptying_r & stored_start;
 
   // Empty each VC after a reset of the user domain
   // A VC is zeroed between frames once the user side is back, so rows that

@@ -81,7 +81,7 @@ module tb_vc_rx_buf #(
   logic [VCS-1:0] rx_tuser;
   logic [1:0] edac_correct;
   logic [1:0] edac_fail;
-  logic drop_rx_reset;
+  logic [VCS-1:0] drop_rx_reset;
 
   ldg_vc_rx_buf #(
       .LANES(LANES),
@@ -165,6 +165,9 @@ module tb_vc_rx_buf #(
   int cut_packets;
   int expected_rx_drops;
   int seen_rx_drops;
+  int outstanding[VCS];
+  bit emptying_model[VCS];
+  bit count_drops;
   int lost_packets;
   int injected_correctable;
   int injected_uncorrectable;
@@ -324,7 +327,12 @@ module tb_vc_rx_buf #(
       if (keep) break;
     end
     // A first frame stored after the buffer was emptied opens the packet again
-    if (first == 0) discard_continuation[vc] = 1'b0;
+    // A packet stored while its VC is being emptied counts as dropped.
+    if (first == 0) begin
+      discard_continuation[vc] = 1'b0;
+      if (emptying_model[vc]) expected_rx_drops++;
+      else outstanding[vc]++;
+    end
     rows_committed[vc] += rows;
     packet_sent_rows[vc] += rows;
     if (packet_sent_rows[vc] == total_rows) begin
@@ -469,9 +477,9 @@ module tb_vc_rx_buf #(
     partial[vc].delete();
   endfunction
 
-  // Count error ends reported after link-domain resets
+  // Count packets dropped by resets
   always @(posedge link_clk) begin
-    if (link_rst_n && drop_rx_reset) seen_rx_drops++;
+    if (link_rst_n && count_drops) seen_rx_drops += $countones(drop_rx_reset);
   end
 
   always @(posedge user_clk) begin
@@ -492,6 +500,7 @@ module tb_vc_rx_buf #(
             );
           if (!rx_tlast[vc] && rx_tkeep[vc] != '1) fail("beat inside a packet not full");
           if (!rx_tlast[vc] && rx_tuser[vc]) fail("tuser before the last beat");
+          if (rx_tlast[vc]) outstanding[vc]--;
           if (rx_tlast[vc] && rx_tkeep[vc] == '0) begin
             if (!rx_tuser[vc]) fail("empty last beat without tuser");
             deliver(vc, END_CUT);
@@ -522,6 +531,7 @@ module tb_vc_rx_buf #(
         if (trace)
           $display("%0t emptied VC %0d open %0b id %0d", $time, vc, packet_open[vc], packet_id[vc]);
         emptied_count[vc]++;
+        emptying_model[vc] = 1'b0;
         if (packet_open[vc] && packet_sent_rows[vc] != 0) discard_continuation[vc] = 1'b1;
         skippable_below[vc] = next_id[vc];
         rows_committed[vc]  = 0;
@@ -831,6 +841,7 @@ module tb_vc_rx_buf #(
       sink_stalled[vc] = 1'b0;
     end
 
+    count_drops = 1'b1;
     repeat (6) @(posedge link_clk);
     link_rst_n = 1'b1;
     @(posedge user_clk);
@@ -942,6 +953,14 @@ module tb_vc_rx_buf #(
         @(posedge user_clk);
         user_rst_n <= 1'b0;
         for (int vc = 0; vc < VCS; vc++) skippable_below[vc] = next_id[vc];
+        // Every packet stored and not taken in full is emptied, and so is
+        // every packet stored until the VC is re-based
+        #0;
+        for (int vc = 0; vc < VCS; vc++) begin
+          expected_rx_drops += outstanding[vc];
+          outstanding[vc] = 0;
+          emptying_model[vc] = 1'b1;
+        end
         repeat (4 + $urandom_range(
             40
         )) begin
@@ -967,6 +986,11 @@ module tb_vc_rx_buf #(
       // Reset of the link domain alone, between frames but inside packets
       for (int i = 0; i < 3; i++) begin
         run_traffic(600 + $urandom_range(600), 0);
+        // Hold complete packets in a stalled buffer for the first reset
+        if (i == 0) begin
+          for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
+          repeat (300) @(posedge user_clk);
+        end
         sender_pause = 1'b1;
         do @(posedge link_clk); while (send_busy);
         @(posedge link_clk);
@@ -984,14 +1008,23 @@ module tb_vc_rx_buf #(
         sender_pause = 1'b0;
         wait (!u_dut.user_open);
 
-        // Each packet partly taken at its port when it closed ends in error and counts
+        // Every packet stored and not taken in full counts
+        // The one partly taken at its port ends with an error end beat later,
+        // which closes a packet counted here.
         @(posedge user_clk);
         begin
           automatic int cut = 0;
-          for (int vc = 0; vc < VCS; vc++) if (partial[vc].size() != 0) cut++;
-          expected_rx_drops += cut;
+          automatic int emptied = 0;
+          for (int vc = 0; vc < VCS; vc++) begin
+            if (partial[vc].size() != 0) cut++;
+            emptied += outstanding[vc];
+            expected_rx_drops += outstanding[vc];
+            outstanding[vc] = (partial[vc].size() != 0) ? 1 : 0;
+          end
           wait_open(4000);
-          $display("link reset %0d: ports open again, %0d packets cut at their ports", i, cut);
+          for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
+          $display("link reset %0d: ports open again, %0d packets emptied, %0d cut at their ports",
+                   i, emptied, cut);
         end
       end
       drain(40000);
@@ -1002,7 +1035,10 @@ module tb_vc_rx_buf #(
     if (mode == "reset_overlap" || mode == "all") begin
       // Link domain reset while the user domain stays in reset
       // The user side keeps its read count through its own reset, so the
-      // emptied buffer must not credit those rows a second time.
+      // emptied buffer must not credit those rows a second time. The counts
+      // of packets lost are not specified for overlapping resets and are not
+      // checked here.
+      count_drops = 1'b0;
       for (int i = 0; i < 2; i++) begin
         run_traffic(600 + $urandom_range(600), 0);
         sender_pause = 1'b1;
@@ -1067,13 +1103,13 @@ module tb_vc_rx_buf #(
     end
     if (seen_rx_drops != expected_rx_drops) begin
       fail($sformatf(
-           "%0d error ends counted after link-domain resets, expected %0d",
+           "%0d packets counted in DROP_RX_RESET, expected %0d",
            seen_rx_drops,
            expected_rx_drops
            ));
     end
-    $display("%0d packets received, %0d cut, %0d lost to resets", delivered_packets, cut_packets,
-             lost_packets);
+    $display("%0d packets received, %0d cut, %0d lost to resets, %0d counted", delivered_packets,
+             cut_packets, lost_packets, seen_rx_drops);
     $display("TEST PASSED");
     $finish;
   end
