@@ -125,43 +125,67 @@ source and a sink in a user-domain reset drop the packet they are in, and a
 sink accepts a withdrawn beat while its end is in reset and for 140 link cycles
 after the ports reopen.
 
-A reset of one end's link domain leaves the far end with packets that the
-specification counts in DROP_TX_RESET. The test takes them from the far end's
-words on the line when its lanes go quiet: packets with a frame on the line and
-no acknowledged end frame, counted once each. The ACKs are the words that the
-resetting end sent before its lanes went quiet. With skew, the last rows before
-the quiet reach the far end's lanes at different times, and the earliest lane
-loses lock while the later lanes still carry those rows. The specification does
-not say whether a row that has arrived on only some lanes of the receive set is
-decoded when one of them loses lock. An ACK sent less than the skew spread plus
-8 cycles before the quiet may therefore count or not, and the expected
-DROP_TX_RESET is a range over those ACKs. It is one value when no ACK falls in
-that window. The test prints every frame of the far end past the last ACK that
-surely arrived (sequence number, VC, packet, end kind, and the link cycles of
-its SOF and end word) and every ACK of the window.
+The link-reset tests compare every count with the rules of the specification
+(Lost packets). Both ends count a packet whose end frame was not acknowledged,
+so the test first finds which ACKs each transmitter took. It records every ACK
+word at the sending PHY port and takes the ACK's row as complete at the far
+port after the channel latency, the largest skew of the direction and two
+cycles for the channel model's register and byte rotation. At the resetting
+end an ACK whose row was complete 24 cycles before the reset was taken, and
+one that arrived later may or may not have been. At the far end the same
+24 cycles are counted back from the first loss of lock on its lanes. Every
+DROP_TX_RESET is then a range over the ACKs in that window, and a single value
+when none falls in it.
 
-A packet whose rows were taken for sending but never reached the line can't be
+The resetting end must count in DROP_TX_RESET every accepted packet whose end
+frame was not acknowledged (the open packet at its port included). Only those
+packets may be lost, and every packet that never reached the line with its end
+frame must be. Its DROP_RX_RESET must count every packet of the far end that
+its receive buffer held and did not deliver in full. The lower bound is the
+lost packets with a frame covered by the last ACK that the resetting end sent,
+plus those that ended with an error end beat at its sinks. The upper bound
+adds the lost packets with a frame whose rows could have reached it before the
+reset, because the specification leaves open whether a frame accepted in the
+last cycles is stored.
+
+The far end must count in DROP_TX_RESET its packets that were partly sent, or
+whose end frame went out without an ACK that it took. The test takes them from
+the far end's words on the line when its lanes go quiet and prints every frame
+past the last ACK that surely arrived (sequence number, VC, packet, end kind,
+and the link cycles of its SOF and end word) and every ACK of the window. A
+packet whose rows were taken for sending but never reached the line can't be
 seen at the port. If it is lost, it was taken and is due a count. If it was
 not taken, it must be sent after the link is back. The test therefore allows up
 to 16 further packets per VC after the last one on the line to be lost, and
-every one of them that is lost adds one to the expected DROP_TX_RESET. A
-frame's VC is taken from its SOF and its packet from the first payload word.
+every one of them that is lost adds one to the expected DROP_TX_RESET. Every
+packet of the far end that is lost must be named by one of the two ends'
+rules, and the test lists any that is not.
+
+A frame's VC is taken from its SOF and its packet from the first payload word.
 Byte 3 of that word is not packet data when the packet has 1 to 3 bytes, so
 the number of such a frame is found from byte 0 among the packets still queued
 on its VC. A continuation frame of one word whose word is a partial last word
 carries zeros in its unused bytes, so it is given the packet open on its VC.
 
-The skew also limits what the far end receives from the resetting end. A
-frame of the resetting end whose end word left less than the skew spread plus
-8 cycles before its lanes went quiet (the late window) may not be decoded at
-the far end. Its packet may then be lost or end with an error end beat,
-although it was sent to its end word, and the VCs that the far end holds open
-are a range over the point at which decoding stopped. The far end's
-DROP_RX_RESET must equal the error ends at its own sinks and lie in that range.
-The resetting end's own DROP_TX_RESET may be one below the packets not sent to
-their end word, because the specification lets a packet whose last row had
-left the buffer a few cycles before the reset go uncounted, and the testbench
-can't see those cycles at the port.
+The specification does not say which data rows of the resetting end the far
+end decodes once its first lane loses lock. The test applies the 24 cycles of
+the ACK rule to them too, so the VCs that the far end holds open are a range
+over the point at which decoding stopped. The far end's DROP_RX_RESET must
+equal the error ends at its own sinks and lie in that range.
+
+At a user-domain reset the resetting end must count in DROP_TX_RESET exactly
+the packets of its own that are lost. Only the packet open at each transmit
+port and the three packets accepted last before the reset may be lost, and on
+each VC the lost packets must follow every packet delivered whole. Its
+DROP_RX_RESET must equal the far end's packets that are lost. Its
+DROP_CONTINUATION must lie between the later frames of those packets that
+reached it after its ports opened and those that can have been accepted after
+the reset ended (64 cycles are allowed from a frame's last row at the port to
+its acceptance), because the specification lets a frame accepted in between
+be delivered or emptied. The far end counts nothing.
+
+In both kinds of reset the resetting end's drop counters read 600 link cycles
+after its ports open again must equal those read at the end of the window.
 
 Errors in the buffers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -273,19 +297,25 @@ there against what the test caused, as the table shows.
        ``+SIDEBAND``
      - the rows damaged at each end, exactly
    * - DROP_TX_RESET
-     - ``loss_link_reset`` with ``+LOCAL_DROPS`` (the resetting end), and
-       ``loss_link_reset`` and ``loss_far_reset`` (the far end)
-     - the resetting end's packets not sent to their end word (or one
-       fewer), and the far end's packets left unfinished (see Loss model)
+     - ``loss_link_reset`` and ``loss_far_reset`` (both ends), and
+       ``loss_user_reset`` (the resetting end)
+     - the packets whose end frame was not acknowledged, a range only over
+       the ACKs of the last 24 cycles, and at a user-domain reset the lost
+       packets exactly (see Loss model)
    * - DROP_RX_RESET
-     - ``loss_link_reset`` (the far end's open VCs) and ``loss_link_reset``
-       with ``+LOCAL_DROPS`` (the resetting end's partly delivered packets)
-     - the packets that ended with an error end beat at that end's sinks,
-       exactly
+     - ``loss_link_reset`` and ``loss_far_reset`` (both ends), and
+       ``loss_user_reset`` with and without ``+CONTINUATION`` (the resetting
+       end)
+     - at the far end of a link reset the error end beats at its sinks,
+       exactly. At the resetting end the lost packets of the far end that it
+       held (a range over the frames of its last cycles), and at a user-domain
+       reset those lost packets exactly
    * - DROP_CONTINUATION
-     - ``loss_user_reset`` with ``+CONTINUATION``, and ``loss_edac_fail``
-       (frames that follow an EEP replay)
-     - the frames that arrive with no open packet, exactly
+     - ``loss_user_reset`` with and without ``+CONTINUATION``, and
+       ``loss_edac_fail`` (frames that follow an EEP replay)
+     - the frames that arrive with no open packet, exactly in the directed
+       cases and as a range over the frames accepted between the end of a
+       user-domain reset and the opening of its ports
    * - BCAST_DROP
      - ``qos_bcast`` and ``qos_stats`` (receive FIFO overflow), and every test
        with broadcast traffic
@@ -501,17 +531,13 @@ Tests
      - traffic both ways on every VC, the link domain of one end
        (``+RESET_END``) reset for 150 link cycles, a read of RETRY during the
        reset and of LINK_STATUS in the first user cycle after it;
-       ``+LOCAL_DROPS`` adds the resetting end's own drop counters and
        ``+BROADCAST`` adds broadcast traffic
      - AXI ports closed during the reset, pslverr and zero for the read
-       during it, no pslverr after it, every packet that the resetting end
-       had sent to its end word before the late window delivered, the rest
-       missing or ended in error, its DROP_TX_RESET equal to the packets not
-       sent to their end word or one fewer, error ends at the far end equal
-       to its DROP_RX_RESET and to the VCs it held open (see Loss model), the
-       far
-       end's DROP_TX_RESET equal to its packets left unfinished (see Loss
-       model), LANE_DISCONNECT 1 on every lane of the far end and 0 at the
+       during it, no pslverr after it, every packet of the resetting end
+       whose end frame was acknowledged delivered, both ends'
+       DROP_TX_RESET and DROP_RX_RESET as described under Loss model and
+       complete 600 cycles after the ports open, no lost packet that neither
+       end counts, LANE_DISCONNECT 1 on every lane of the far end and 0 at the
        resetting end, packets accepted after the link is back delivered
        exactly once in order, full credit and clean counters after the window
    * - ``loss_far_reset``
@@ -527,9 +553,13 @@ Tests
        broadcast port
      - AXI ports (and the broadcast port with ``+BROADCAST``) closed during
        the reset, ID and the shadow register's reset value read back, no
-       lane disconnect, retry or CRC error, packets accepted after the ports
-       reopen and packets of the far end first sent after that delivered,
-       full credit and clean counters after the window
+       lane disconnect, retry or CRC error, at most the open packet and the
+       last three accepted lost per transmit VC and none before a packet
+       delivered whole, DROP_TX_RESET and DROP_RX_RESET of the resetting end
+       equal to its own and the far end's lost packets, DROP_CONTINUATION in
+       its range, no drop count at the far end, packets accepted after the
+       ports reopen and packets of the far end first sent after that
+       delivered, full credit and clean counters after the window
    * - ``loss_user_reset`` with ``+CONTINUATION``
      - LANES 1 and 4
      - a packet of four frames on VC 0, its source held after one frame (with
@@ -538,8 +568,9 @@ Tests
        the rest of the packet and one more packet
      - DROP_CONTINUATION at the receiver equal to the frames that arrive
        after the reset (3, then 2), the cut packet missing, the next packet
-       intact, DROP_TX_RESET zero at both ends and DROP_RX_RESET zero at the
-       sender, no link error, full credit after both rounds
+       intact, DROP_RX_RESET 1 at the receiver and zero at the sender,
+       DROP_TX_RESET zero at both ends, no link error, full credit after both
+       rounds
    * - ``qos_throughput``
      - LANES 4
      - VC 0 of A backlogged with 256-byte packets, then VC 0 both ways, then
@@ -767,11 +798,19 @@ when the link does not come up.
 
 Limits of the testbench
 -----------------------
-* The loss tests allow, and do not count, losses that the specification
-  leaves open: complete packets in the receive buffer of an end whose own
-  link domain is reset ("both buffers are emptied", with no counter named),
-  and packets in the transmit and receive buffers of an end whose user domain
-  is reset, for which no counter is named either.
+* The reset tests keep ranges where the specification leaves the outcome
+  open: ACKs taken in the last 24 cycles before a reset, frames accepted by
+  the resetting end in its last cycles, and frames accepted between the end
+  of a user-domain reset and the opening of its ports. The arrival of a row
+  at the far port is computed from the channel latency and skew, not
+  observed, and may be taken up to two cycles late. The specification does
+  not say which rows the far end decodes after the first of its lanes loses
+  lock, and the test applies the 24 cycles of the ACK rule to them. It also
+  does not say from which instant those 24 cycles count at the far end of a
+  reset, and the test counts them from the first loss of lock there.
+* A NACK also moves the window of the transmitter, and the reset tests take
+  only ACKs as acknowledgements. They run without injected errors, so a NACK
+  near a reset is not expected.
 * After a link-domain reset the AXI ports are checked closed only from the
   fourth user clock edge, and the sinks accept withdrawn beats from the reset
   until 140 link cycles after the ports open. The specification gives no

@@ -1191,7 +1191,8 @@ function automatic void sending_state(input int source_end, input realtime late_
   end
 endfunction
 
-// ACK words each end sends, and when the lanes of each end go quiet and lose lock
+// ACK and NACK words each end sends (both move the window of the far transmitter to the number
+// they carry), and when the lanes of each end go quiet and lose lock
 realtime watch_ack_time[ENDS][$];
 int watch_ack_seq[ENDS][$];
 realtime quiet_time[ENDS];
@@ -1203,7 +1204,7 @@ for (genvar e = 0; e < ENDS; e++) begin : gen_loss_watch
   always @(posedge link_clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (phy_tx_quiet[e][l] === 1'b0 && phy_pd[e][l] === 1'b0 && phy_tx_k[e][l] == 4'b0001 &&
-          phy_tx_data[e][l][7:0] == 8'h1C &&
+          (phy_tx_data[e][l][7:0] == 8'h1C || phy_tx_data[e][l][7:0] == 8'h5C) &&
           crc8(phy_tx_data[e][l]) == phy_tx_data[e][l][31:24]) begin
         watch_ack_time[e].push_back($realtime);
         watch_ack_seq[e].push_back(int'(phy_tx_data[e][l][13:8]));
