@@ -60,15 +60,17 @@ module ldg_link_tx
     output logic [    6:0] o_sent_words,
 
     // Transmit VC buffer read port
-    output logic                              o_txb_rd_en,
-    output vc_t                               o_txb_rd_vc,
-    input  logic                              i_txb_rd_last_ahead,
-    input  logic                              i_txb_rd_valid,
-    input  word_t [                LANES-1:0] i_txb_rd_data,
-    input  logic                              i_txb_rd_last,
-    input  logic  [$clog2(LANES * 4 + 1)-1:0] i_txb_rd_bytes,
-    input  logic                              i_txb_rd_user_error,
-    input  logic                              i_txb_rd_fail,
+    output logic                                                   o_txb_rd_en,
+    output vc_t                                                    o_txb_rd_vc,
+    input  logic                                                   i_txb_rd_last_ahead,
+    input  logic                                                   i_txb_rd_valid,
+    input  word_t [                LANES-1:0]                      i_txb_rd_data,
+    input  logic                                                   i_txb_rd_last,
+    input  logic  [$clog2(LANES * 4 + 1)-1:0]                      i_txb_rd_bytes,
+    input  logic                                                   i_txb_rd_user_error,
+    input  logic                                                   i_txb_rd_fail,
+    input  logic                                                   i_txb_rd_held_end,
+    output logic  [                  VCS-1:0][DROP_COUNT_BITS-1:0] o_txb_ends_acked,
 
     // Broadcast messages
     input  logic                          i_bc_msg_valid,
@@ -250,6 +252,14 @@ module ldg_link_tx
   logic [3:0] flight_end;
   logic [DROP_COUNT_BITS-1:0] drop_count;
   logic [DROP_COUNT_BITS-1:0] drop_count_r;
+
+  // Packet ends of the transmit buffer, retired as their frames are acknowledged
+  logic [RETRY_SLOTS-1:0] held_end_r;
+  logic s3_held_end_r;
+  seq_t acked_from_r;
+  logic [RETRY_SLOTS-1:0] retire_mask;
+  logic [VCS-1:0][DROP_COUNT_BITS-1:0] ends_acked;
+  logic [VCS-1:0][DROP_COUNT_BITS-1:0] ends_acked_r;
 
   ldg_link_tx_window u_window (
       .i_clk(i_clk),
@@ -566,6 +576,7 @@ module ldg_link_tx
       s3_last_bytes_m1_r <= p2_last_bytes_m1;
       s3_fail_r <= p2_fail;
       s3_user_error_r <= i_txb_rd_user_error;
+      s3_held_end_r <= i_txb_rd_held_end;
     end
   end
 
@@ -653,6 +664,7 @@ module ldg_link_tx
       sent_vc_r <= '0;
       sent_words_r <= '0;
       packet_end_r <= '0;
+      held_end_r <= '0;
       for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
         slot_info_r[slot] <= '0;
       end
@@ -681,6 +693,8 @@ module ldg_link_tx
         if (s3_r.row == '0 || s3_frame_end) begin
           packet_end_r[s3_seq[SLOT_BITS-1:0]] <= s3_frame_end && !s3_bcast &&
               (s3_end_kind != END_EOF);
+          held_end_r[s3_seq[SLOT_BITS-1:0]] <= s3_frame_end && (s3_r.source == SOURCE_TXB) &&
+              s3_held_end_r;
         end
         if (s3_r.row == '0) begin
           slot_info_r[s3_seq[SLOT_BITS-1:0]].vc <= s3_sof_vc;
@@ -758,6 +772,46 @@ module ldg_link_tx
   end
 
   assign o_drop_tx_reset = drop_count_r;
+
+  // Retire buffer packet ends as A passes their frames
+  // At a link-reset pulse every end in the window, and one at the return
+  // stage, retires too, because the count above has taken it. Ends still in
+  // the read pipeline are retired by the buffer itself.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      acked_from_r <= '0;
+    end else begin
+      acked_from_r <= oldest;
+    end
+  end
+
+  always_comb begin
+    logic [SLOT_BITS-1:0] distance;
+    seq_t span;
+    span = i_link_reset ? seq_t'(next - acked_from_r) : seq_t'(oldest - acked_from_r);
+    for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+      distance = SLOT_BITS'(unsigned'(slot)) - acked_from_r[SLOT_BITS-1:0];
+      retire_mask[slot] = held_end_r[slot] && (7'(distance) < 7'(span));
+    end
+    for (int vc = 0; vc < VCS; vc++) begin
+      ends_acked[vc] = DROP_COUNT_BITS'(i_link_reset && s3_keep && (s3_r.source == SOURCE_TXB) &&
+                                        s3_held_end_r && (s3_r.vc == vc_t'(vc)));
+      for (int slot = 0; slot < RETRY_SLOTS; slot++) begin
+        ends_acked[vc] = ends_acked[vc] +
+            DROP_COUNT_BITS'(retire_mask[slot] && (slot_info_r[slot].vc == vc_t'(vc)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ends_acked_r <= '0;
+    end else begin
+      ends_acked_r <= ends_acked;
+    end
+  end
+
+  assign o_txb_ends_acked = ends_acked_r;
 
   assign o_sent_valid = sent_valid_r;
   assign o_sent_bcast = sent_bcast_r;
@@ -846,6 +900,13 @@ module ldg_link_tx
   else $error("new frame would overwrite an unacknowledged slot");
 
   // The drop mask covers exactly the frames from A to N
+  // A retired end lies behind A, or in the window at a link-reset pulse
+  a_retire_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_t'(oldest - acked_from_r) <= seq_t'(RETRY_SLOTS) &&
+      (!i_link_reset || seq_t'(next - acked_from_r) <= seq_t'(RETRY_SLOTS)))
+  else $error("retired span from %0d to A %0d and N %0d", acked_from_r, oldest, next);
+
   a_window_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset) $countones(
       window_mask

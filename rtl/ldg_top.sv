@@ -183,6 +183,8 @@ module ldg_top
   logic txb_rd_user_error;
   logic txb_rd_corrected;
   logic txb_rd_fail;
+  logic txb_rd_held_end;
+  logic [VCS-1:0][DROP_COUNT_BITS-1:0] txb_ends_acked;
   logic [VCS-1:0] txb_drop_event;
 
   // Receive buffer link side
@@ -434,6 +436,8 @@ module ldg_top
       .i_txb_rd_bytes(txb_rd_bytes),
       .i_txb_rd_user_error(txb_rd_user_error),
       .i_txb_rd_fail(txb_rd_fail),
+      .i_txb_rd_held_end(txb_rd_held_end),
+      .o_txb_ends_acked(txb_ends_acked),
       .i_bc_msg_valid(bc_tx_msg_valid),
       .i_bc_msg_channel(bc_tx_msg_channel),
       .i_bc_msg_data(bc_tx_msg_data),
@@ -582,6 +586,8 @@ module ldg_top
       .o_rd_user_error(txb_rd_user_error),
       .o_rd_corrected(txb_rd_corrected),
       .o_rd_fail(txb_rd_fail),
+      .o_rd_held_end(txb_rd_held_end),
+      .i_ends_acked(txb_ends_acked),
       .o_drop_event(txb_drop_event)
   );
 
@@ -656,7 +662,8 @@ module ldg_top
     events.edac_correct = 2'(txb_rd_corrected) + 2'(rtb_rd_corrected);
     events.edac_fail = 2'(txb_rd_fail) + 2'(rtb_rd_fail);
     events.drop_tx_reset = DROP_COUNT_BITS'($countones(txb_drop_event)) + retry_drop_tx_reset;
-    events.drop_rx_reset = DROP_COUNT_BITS'($countones(rxb_drop_rx_reset)) + DROP_COUNT_BITS'(drop_rx_reset);
+    events.drop_rx_reset = DROP_COUNT_BITS'($countones(rxb_drop_rx_reset)) +
+        DROP_COUNT_BITS'(drop_rx_reset);
     events.drop_continuation = drop_continuation;
     events.babble_isolated[VCS-1:0] = babble_event;
     events.bcast_isolated = bc_babble_event;

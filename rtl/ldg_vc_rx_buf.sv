@@ -386,7 +386,8 @@ module ldg_vc_rx_buf
     assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
         link_settle_start && (ends_valid || link_seen_r) |->
         (ends_emptied[v] - ends_taken[v]) <= count_t'(REGION_ROWS + 8))
-    else $error("VC %0d took %0d more packet ends than it stored", v, ends_taken[v] - ends_emptied[v]);
+    else
+      $error("VC %0d took %0d more packet ends than it stored", v, ends_taken[v] - ends_emptied[v]);
   end
 
   // Row byte counts within a row

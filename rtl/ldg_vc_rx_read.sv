@@ -352,9 +352,9 @@ module ldg_vc_rx_read
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       fifo_push[v] = (deliver && (s2_r.vc == VC_INDEX_BITS'(v))) || (i_up && pending_end_r[v]);
-      fifo_in[v]   = (push_end || (i_up && pending_end_r[v])) ? end_beat : row_beat;
+      fifo_in[v] = (push_end || (i_up && pending_end_r[v])) ? end_beat : row_beat;
       fifo_in[v].reset_end = i_up && pending_end_r[v];
-      fifo_pop[v]  = o_rx_tvalid[v] && i_rx_tready[v];
+      fifo_pop[v] = o_rx_tvalid[v] && i_rx_tready[v];
     end
   end
 

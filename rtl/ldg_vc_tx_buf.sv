@@ -21,20 +21,22 @@ module ldg_vc_tx_buf
     input  logic [VCS-1:0]                           i_tx_tuser,
 
     // Framer
-    input  logic                                                     i_link_reset,
-    input  logic [                               5:0]                i_frame_rows,
-    output logic [                           VCS-1:0]                o_vc_ready,
-    input  logic                                                     i_rd_en,
-    input  vc_t                                                      i_rd_vc,
-    output logic                                                     o_rd_last_ahead,
-    output logic                                                     o_rd_valid,
-    output logic [                         LANES-1:0][WORD_BITS-1:0] o_rd_data,
-    output logic                                                     o_rd_last,
-    output logic [$clog2(LANES*BYTES_PER_WORD+1)-1:0]                o_rd_bytes,
-    output logic                                                     o_rd_user_error,
-    output logic                                                     o_rd_corrected,
-    output logic                                                     o_rd_fail,
-    output logic [                           VCS-1:0]                o_drop_event
+    input  logic                                                           i_link_reset,
+    input  logic [                               5:0]                      i_frame_rows,
+    output logic [                           VCS-1:0]                      o_vc_ready,
+    input  logic                                                           i_rd_en,
+    input  vc_t                                                            i_rd_vc,
+    output logic                                                           o_rd_last_ahead,
+    output logic                                                           o_rd_valid,
+    output logic [                         LANES-1:0][      WORD_BITS-1:0] o_rd_data,
+    output logic                                                           o_rd_last,
+    output logic [$clog2(LANES*BYTES_PER_WORD+1)-1:0]                      o_rd_bytes,
+    output logic                                                           o_rd_user_error,
+    output logic                                                           o_rd_corrected,
+    output logic                                                           o_rd_fail,
+    output logic                                                           o_rd_held_end,
+    input  logic [                           VCS-1:0][DROP_COUNT_BITS-1:0] i_ends_acked,
+    output logic [                           VCS-1:0]                      o_drop_event
 );
 
   localparam int REGION_ROWS = TX_FRAMES * unit_rows(LANES);
@@ -76,6 +78,7 @@ module ldg_vc_tx_buf
   logic [VCS-1:0][REGION_ROWS-1:0] last_flags;
   count_t [VCS-1:0] ends_held;
   logic ends_valid;
+  count_t [VCS-1:0] ends_unwritten;
 
   // RAM ports
   logic ram_wr_en;
@@ -160,6 +163,7 @@ module ldg_vc_tx_buf
       .o_last_flags     (last_flags),
       .o_ends_held      (ends_held),
       .o_ends_valid     (ends_valid),
+      .o_ends_unwritten (ends_unwritten),
       .o_ram_wr_en      (ram_wr_en),
       .o_ram_wr_addr    (ram_wr_addr),
       .o_ram_wr_words   (ram_wr_words),
@@ -272,6 +276,7 @@ module ldg_vc_tx_buf
       .i_last_flags    (last_flags),
       .i_ends_held     (ends_held),
       .i_ends_valid    (ends_valid),
+      .i_ends_unwritten(ends_unwritten),
       .o_retired       (link_retired),
       .i_link_reset    (i_link_reset),
       .i_frame_rows    (i_frame_rows),
@@ -286,6 +291,8 @@ module ldg_vc_tx_buf
       .o_rd_user_error (o_rd_user_error),
       .o_rd_corrected  (o_rd_corrected),
       .o_rd_fail       (o_rd_fail),
+      .o_rd_held_end   (o_rd_held_end),
+      .i_ends_acked    (i_ends_acked),
       .o_drop_event    (o_drop_event),
       .o_ram_rd_en     (ram_rd_en),
       .o_ram_rd_addr   (ram_rd_addr),

@@ -28,23 +28,26 @@ module ldg_vc_tx_read
     input  logic [VCS-1:0][REGION_ROWS-1:0] i_last_flags,
     input  logic [VCS-1:0][ COUNT_BITS-1:0] i_ends_held,
     input  logic                            i_ends_valid,
+    input  logic [VCS-1:0][ COUNT_BITS-1:0] i_ends_unwritten,
     output logic [VCS-1:0][ COUNT_BITS-1:0] o_retired,
 
     // Framer
-    input  logic                                     i_link_reset,
-    input  logic [               5:0]                i_frame_rows,
-    output logic [           VCS-1:0]                o_vc_ready,
-    input  logic                                     i_rd_en,
-    input  logic [ VC_INDEX_BITS-1:0]                i_rd_vc,
-    output logic                                     o_rd_last_ahead,
-    output logic                                     o_rd_valid,
-    output logic [         LANES-1:0][WORD_BITS-1:0] o_rd_data,
-    output logic                                     o_rd_last,
-    output logic [ROW_BYTES_BITS-1:0]                o_rd_bytes,
-    output logic                                     o_rd_user_error,
-    output logic                                     o_rd_corrected,
-    output logic                                     o_rd_fail,
-    output logic [           VCS-1:0]                o_drop_event,
+    input  logic                                           i_link_reset,
+    input  logic [               5:0]                      i_frame_rows,
+    output logic [           VCS-1:0]                      o_vc_ready,
+    input  logic                                           i_rd_en,
+    input  logic [ VC_INDEX_BITS-1:0]                      i_rd_vc,
+    output logic                                           o_rd_last_ahead,
+    output logic                                           o_rd_valid,
+    output logic [         LANES-1:0][      WORD_BITS-1:0] o_rd_data,
+    output logic                                           o_rd_last,
+    output logic [ROW_BYTES_BITS-1:0]                      o_rd_bytes,
+    output logic                                           o_rd_user_error,
+    output logic                                           o_rd_corrected,
+    output logic                                           o_rd_fail,
+    output logic                                           o_rd_held_end,
+    input  logic [           VCS-1:0][DROP_COUNT_BITS-1:0] i_ends_acked,
+    output logic [           VCS-1:0]                      o_drop_event,
 
     // RAM read, decoded and registered, back two cycles after the address
     output logic                                      o_ram_rd_en,
@@ -68,6 +71,7 @@ module ldg_vc_tx_read
   typedef struct packed {
     logic valid;
     logic cancel;
+    logic cut;
     logic [VC_INDEX_BITS-1:0] vc;
     logic last;
     logic orphan_end;
@@ -95,6 +99,8 @@ module ldg_vc_tx_read
   count_t [VCS-1:0] ends_retired_r;
   logic [VCS-1:0] end_counted_r;
   count_t [VCS-1:0] drops_left_r;
+  count_t [VCS-1:0] outstanding_r;
+  logic link_seen_r;
 
   // Per-VC views
   count_t [VCS-1:0] unread;
@@ -110,6 +116,8 @@ module ldg_vc_tx_read
   logic [VCS-1:0] reset_drop;
   logic [VCS-1:0] orphan_drop;
   logic [VCS-1:0] held_drop;
+  logic [VCS-1:0] held_return;
+  logic [VCS-1:0] cut_return;
   logic active;
   logic mark_orphans;
 
@@ -170,6 +178,7 @@ module ldg_vc_tx_read
   always_comb begin
     s1_nxt.valid = i_rd_en;
     s1_nxt.cancel = rewind && (i_rd_vc == s2_r.vc);
+    s1_nxt.cut = i_link_reset;
     s1_nxt.vc = i_rd_vc;
     s1_nxt.last = head_last[i_rd_vc];
     s1_nxt.orphan_end = head_orphan_end[i_rd_vc];
@@ -191,6 +200,7 @@ module ldg_vc_tx_read
   // Drop rows of a failed VC that were issued after the failed row
   always_ff @(posedge i_clk) begin
     s1_r.cancel <= s1_nxt.cancel;
+    s1_r.cut <= s1_nxt.cut || i_link_reset;
     s1_r.vc <= s1_nxt.vc;
     s1_r.last <= s1_nxt.last;
     s1_r.orphan_end <= s1_nxt.orphan_end;
@@ -198,6 +208,7 @@ module ldg_vc_tx_read
     s1_r.local_row <= s1_nxt.local_row;
     s1_r.packets <= s1_nxt.packets;
     s2_r.cancel <= s1_r.cancel || (rewind && (s1_r.vc == s2_r.vc));
+    s2_r.cut <= s1_r.cut || i_link_reset;
     s2_r.vc <= s1_r.vc;
     s2_r.last <= s1_r.last;
     s2_r.orphan_end <= s1_r.orphan_end;
@@ -216,6 +227,7 @@ module ldg_vc_tx_read
   assign o_rd_user_error = (i_dec_user && s2_r.last) || s2_r.orphan_end;
   assign o_rd_fail = s2_r.valid && !s2_r.cancel && i_dec_fail;
   assign o_rd_corrected = s2_r.valid && !s2_r.cancel && i_dec_corrected && !i_dec_fail;
+  assign o_rd_held_end = s2_r.last && !s2_r.orphan_end;
 
   // Scan committed rows for packet ends
   always_ff @(posedge i_clk) begin
@@ -306,19 +318,48 @@ module ldg_vc_tx_read
 
   assign o_drop_event = reset_drop | orphan_drop | held_drop;
 
-  // Count packet ends retired, returned or discarded
-  // Kept through this domain's reset like retired_r, and compared at the
-  // settle start with the ends the user side held when it re-based. A packet
-  // counted by a link-reset pulse is retired then, not again when the
-  // discard reaches its end, so that a later reset of this domain does not
-  // count it twice.
+  // Find packet ends that leave for the framer
+  // An end returned after a link-reset pulse is counted by the retry layer
+  // with the rows it abandoned, and retires here at once. Every other end
+  // waits in the retry layer until its frame is acknowledged.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      held_return[v] = return_here[v] && s2_r.last && !s2_r.orphan_end;
+      cut_return[v]  = held_return[v] && (s2_r.cut || i_link_reset);
+    end
+  end
+
+  // Count ends sent and not yet acknowledged
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      for (int v = 0; v < VCS; v++) begin
+        outstanding_r[v] <= outstanding_r[v] + count_t'(held_return[v] && !cut_return[v]) -
+            count_t'(i_ends_acked[v]);
+      end
+    end
+  end
+
+  // Count packet ends retired
+  // An end retires when its frame is acknowledged, when the retry layer counts
+  // it at a link-reset pulse, or when it is discarded after a failed row,
+  // whose packet ended with EEP. Kept through this domain's reset and
+  // compared at the settle start with the ends the user side held when it
+  // re-based. A packet counted by a link-reset pulse is retired then, not
+  // again when the discard reaches its end. The ends still unacknowledged at
+  // a settle start after a user-domain reset belong to the packets sent
+  // before it and are carried as a debt, so that their late ACKs retire none
+  // of the packets held after it.
   always_ff @(posedge i_clk) begin
     if (i_settle_start) begin
-      ends_retired_r <= '0;
+      for (int v = 0; v < VCS; v++) begin
+        ends_retired_r[v] <= '0 - outstanding_r[v];
+      end
     end else if (i_rst_n) begin
       for (int v = 0; v < VCS; v++) begin
-        ends_retired_r[v] <= ends_retired_r[v] +
-            count_t'(return_here[v] && s2_r.last && !s2_r.orphan_end) +
+        ends_retired_r[v] <= ends_retired_r[v] + count_t'(i_ends_acked[v]) +
+            count_t'(cut_return[v]) +
             count_t'(discard_step[v] && head_last_flag[v] && !end_counted_r[v]) +
             count_t'(reset_drop[v]);
       end
@@ -339,7 +380,21 @@ module ldg_vc_tx_read
     end
   end
 
-  // Load the packets lost to a reset of this domain
+  // Note an open session that a reset of the user domain may cut
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_seen_r <= 1'b0;
+    end else if (i_settle_start) begin
+      link_seen_r <= 1'b0;
+    end else if (i_open) begin
+      link_seen_r <= 1'b1;
+    end
+  end
+
+  // Load the packets lost to a reset
+  // After a reset of this domain, every packet held and not retired. After a
+  // reset of the user domain, the packets that had no row written, while the
+  // packet cut in the buffer counts when it is marked.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drops_left_r <= '0;
@@ -347,6 +402,8 @@ module ldg_vc_tx_read
       for (int v = 0; v < VCS; v++) begin
         if (i_settle_start && i_ends_valid) begin
           drops_left_r[v] <= i_ends_held[v] - ends_retired_r[v];
+        end else if (i_settle_start && link_seen_r) begin
+          drops_left_r[v] <= i_ends_unwritten[v];
         end else if (held_drop[v]) begin
           drops_left_r[v] <= drops_left_r[v] - 1'b1;
         end
@@ -403,6 +460,19 @@ module ldg_vc_tx_read
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !active)
         unread[v] <= count_t'(REGION_ROWS))
     else $error("VC %0d read past its committed rows", v);
+
+    // Ends wait for acknowledgment only within the retry window
+    a_outstanding_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        outstanding_r[v] <= count_t'(RETRY_SLOTS))
+    else $error("VC %0d has %0d ends sent and unacknowledged", v, outstanding_r[v]);
+
+    // Never more ends retired than held
+    a_drops_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_settle_start && i_ends_valid |->
+        (i_ends_held[v] - ends_retired_r[v]) <= count_t'(REGION_ROWS + 2 * RETRY_SLOTS + 4))
+    else $error("VC %0d retired %0d more ends than it held", v, ends_retired_r[v] - i_ends_held[v]);
 
     // Retired rows never pass the rows read
     a_retired_bound :

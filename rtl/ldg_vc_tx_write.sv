@@ -32,6 +32,7 @@ module ldg_vc_tx_write
     output logic [VCS-1:0][REGION_ROWS-1:0] o_last_flags,
     output logic [VCS-1:0][ COUNT_BITS-1:0] o_ends_held,
     output logic                            o_ends_valid,
+    output logic [VCS-1:0][ COUNT_BITS-1:0] o_ends_unwritten,
 
     // RAM write
     output logic                                      o_ram_wr_en,
@@ -77,6 +78,12 @@ module ldg_vc_tx_write
   logic [VCS-1:0][COUNT_BITS-1:0] ends_held;
   logic [VCS-1:0][COUNT_BITS-1:0] ends_held_r;
   logic ends_valid_r;
+
+  // Packets that a reset of this domain cuts before any row is written
+  logic [VCS-1:0][COUNT_BITS-1:0] starts_r;
+  logic [VCS-1:0] mid_written_r;
+  logic [VCS-1:0][COUNT_BITS-1:0] ends_unwritten_r;
+  logic rebase_r;
 
   // Arbitration
   logic [VCS-1:0] request;
@@ -272,6 +279,43 @@ module ldg_vc_tx_write
       end
     end
   end
+
+  // Count packets started at the ports and note a packet left open in the RAM
+  // Both are kept through this domain's reset and cleared by the re-base,
+  // like the written count.
+  always_ff @(posedge i_clk) begin
+    if (i_rebase) begin
+      starts_r <= '0;
+      mid_written_r <= '0;
+    end else if (i_rst_n) begin
+      for (int v = 0; v < VCS; v++) begin
+        starts_r[v] <= starts_r[v] +
+            COUNT_BITS'(accept[v] && !drop_until_last_r[v] && !port_open_r[v]);
+        if (wr_valid_r && (wr_vc_r == VC_INDEX_BITS'(v))) begin
+          mid_written_r[v] <= !wr_beat_r.last;
+        end
+      end
+    end
+  end
+
+  // Hold the packets with no row written at the first cycle of each re-base
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebase_r <= 1'b0;
+    end else begin
+      rebase_r <= i_rebase;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rebase && !rebase_r) begin
+      for (int v = 0; v < VCS; v++) begin
+        ends_unwritten_r[v] <= starts_r[v] - ends_written_r[v] - COUNT_BITS'(mid_written_r[v]);
+      end
+    end
+  end
+
+  assign o_ends_unwritten = ends_unwritten_r;
 
   // Gather every packet the buffer holds, from the RAM to the port
   // Ends in the write stage and the skid buffers are lost with the re-base,

@@ -168,6 +168,9 @@ module tb_retry #(
   logic [ROW_BYTES_BITS-1:0] txb_rd_bytes = '0;
   logic txb_rd_user_error = 1'b0;
   logic txb_rd_fail = 1'b0;
+  logic txb_rd_held_end = 1'b0;
+  logic txb_rd_held_counted = 1'b0;
+  logic [VCS-1:0][ldg_pkg::DROP_COUNT_BITS-1:0] txb_ends_acked;
 
   logic bc_msg_valid = 1'b0;
   logic [7:0] bc_msg_channel = '0;
@@ -289,6 +292,8 @@ module tb_retry #(
       .i_txb_rd_bytes(txb_rd_bytes),
       .i_txb_rd_user_error(txb_rd_user_error),
       .i_txb_rd_fail(txb_rd_fail),
+      .i_txb_rd_held_end(txb_rd_held_end),
+      .o_txb_ends_acked(txb_ends_acked),
       .i_bc_msg_valid(bc_msg_valid),
       .i_bc_msg_channel(bc_msg_channel),
       .i_bc_msg_data(bc_msg_data),
@@ -555,6 +560,11 @@ module tb_retry #(
   int rx_reset_drops = 0;
   int tx_reset_drops = 0;
   int ends_read = 0;
+
+  // Packet ends returned to the transmitter, and those it retired
+  int held_returned = 0;
+  int held_cut = 0;
+  int held_retired = 0;
   int last_read_id = 0;
   int last_read_row = 0;
   bit last_read_last = 1'b0;
@@ -1027,6 +1037,9 @@ module tb_retry #(
     if (!rst_n) begin
       // nothing
     end else if (link_reset) begin
+      // An end returning in the cycle of the pulse is retired by the buffer
+      if (txb_rd_held_counted) held_cut++;
+      txb_rd_held_counted <= 1'b0;
       reset_models();
       txb_rd_valid <= 1'b0;
       row_valid <= 1'b0;
@@ -1046,6 +1059,9 @@ module tb_retry #(
       txb_rd_bytes <= ROW_BYTES_BITS'(returning.row.bytes);
       txb_rd_user_error <= returning.row.user_error;
       txb_rd_fail <= returning.valid && !returning.cancel && returning.row.fail;
+      txb_rd_held_end <= returning.row.last;
+      txb_rd_held_counted <= returning.valid && !returning.cancel && returning.row.last;
+      if (returning.valid && !returning.cancel && returning.row.last) held_returned++;
       for (int lane = 0; lane < LANES; lane++) begin
         automatic word_t w = '0;
         for (int b = 0; b < 4; b++) begin
@@ -1377,6 +1393,7 @@ module tb_retry #(
       if (crc16_error) crc16_errors++;
       if (drop_continuation) continuation_drops++;
       tx_reset_drops += int'(drop_tx_reset);
+      for (int v = 0; v < VCS; v++) held_retired += int'(txb_ends_acked[v]);
       if (drop_rx_reset) rx_reset_drops++;
       if (seq_t'(u_link_tx.u_window.next_r - u_link_tx.u_window.oldest_r) == seq_t'(16)) begin
         window_full_seen = 1'b1;
@@ -1565,12 +1582,27 @@ module tb_retry #(
   // A first frame on a VC whose packet is still open
   // Run on an idle link at the end of the test, because the injected frames
   // take sequence numbers that the transmitter never used.
+  // Every packet end returned is retired once, at its ACK or at a link reset
+  task automatic check_ends_retired(string name);
+    wait_cycles(4);
+    if (held_retired != held_returned - held_cut) begin
+      fail($sformatf(
+           "%s: %0d packet ends retired, %0d returned and %0d cut at a link reset",
+           name,
+           held_retired,
+           held_returned,
+           held_cut
+           ));
+    end
+  endtask
+
   // Empty the link and hold back ACKs past base + span
   task automatic lost_count_setup(int span, output seq_t base);
     generate_on = 1'b0;
     wait_idle();
     wait_cycles(300);
     wait_idle();
+    check_ends_retired("idle link");
     base = seq_t'(highest_new + 1);
     ack_base = base;
     ack_pass_span = span;
@@ -1669,6 +1701,10 @@ module tb_retry #(
       $display("[%0d] ACK %0d passed for frames %0d to %0d", cycle, ack_passed, base,
                base + seq_t'(11));
       if (acked > span) fail("ACK passed beyond its span");
+      if (held_returned - held_cut - held_retired != 12 - acked) begin
+        fail($sformatf("%0d packet ends unacknowledged before the reset, expected %0d",
+                       held_returned - held_cut - held_retired, 12 - acked));
+      end
       lost_count_reset(12 - acked, $sformatf("12 one-frame packets, %0d acknowledged", acked));
     end
 
@@ -2023,6 +2059,9 @@ module tb_retry #(
       end
     end
     wait_cycles(200);
+    check_ends_retired("drained link");
+    $display("packet ends: %0d returned, %0d retired at their ACK or a reset, %0d cut",
+             held_returned, held_retired, held_cut);
 
     first_on_open_packet();
     reset_on_open_packet();

@@ -73,6 +73,8 @@ module tb_vc_tx_buf #(
   logic rd_user_error;
   logic rd_corrected;
   logic rd_fail;
+  logic rd_held_end;
+  logic [VCS-1:0][ldg_pkg::DROP_COUNT_BITS-1:0] ends_acked;
   logic [VCS-1:0] drop_event;
 
   ldg_vc_tx_buf #(
@@ -103,6 +105,8 @@ module tb_vc_tx_buf #(
       .o_rd_user_error(rd_user_error),
       .o_rd_corrected (rd_corrected),
       .o_rd_fail      (rd_fail),
+      .o_rd_held_end  (rd_held_end),
+      .i_ends_acked   (ends_acked),
       .o_drop_event   (drop_event)
   );
 
@@ -308,8 +312,10 @@ module tb_vc_tx_buf #(
         break;
       end
       if (head.id < skippable_below[vc]) begin
+        // Only a reset of the user domain loses a packet that later ones pass
         void'(expected[vc].pop_front());
         lost_packets++;
+        expected_drops++;
       end else begin
         foreach (expected[vc][i]) begin
           $display("  expected VC %0d id %0d length %0d first row %0d", vc, expected[vc][i].id,
@@ -374,6 +380,16 @@ module tb_vc_tx_buf #(
         if (!partial_open[row.vc]) begin
           partial_open[row.vc] = 1'b1;
           partial_first_row[row.vc] = row.row;
+        end
+
+        // The last row of a packet waits for its frame to be acknowledged
+        begin
+          automatic bit held = (row_after_packet(row.vc, row.row) == row.row + 1);
+          if (rd_held_end != held) begin
+            fail($sformatf("VC %0d row %0d: held end %0b, expected %0b", row.vc, row.row,
+                           rd_held_end, held));
+          end
+          if (held) unacked[row.vc]++;
         end
         if (rd_fail) begin
           // Rows issued after the failed one are dropped, as the framer does
@@ -479,6 +495,35 @@ module tb_vc_tx_buf #(
     end
   endfunction
 
+  // Acknowledge packet ends like the retry layer
+  // An end retires some random time after its row came back, and every end
+  // held there retires at a link-reset pulse, where the retry layer counts it.
+  // A strobe counts when the buffer samples it with its link domain out of
+  // reset.
+  // A reset of the link domain loses the ends still waiting.
+  int unacked[VCS];
+  int unacked_lost[VCS];
+  int acking[VCS];
+  int ack_percent;
+
+  always @(posedge link_clk) begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (link_rst_n) begin
+        unacked[vc] -= acking[vc];
+      end else begin
+        unacked_lost[vc] += unacked[vc];
+        unacked[vc] = 0;
+      end
+      acking[vc] = 0;
+      if (link_rst_n && unacked[vc] != 0) begin
+        if (link_reset) acking[vc] = unacked[vc];
+        else if ($urandom_range(99) < ack_percent) acking[vc] = $urandom_range(unacked[vc], 1);
+      end
+      if (acking[vc] > 31) acking[vc] = 31;
+      ends_acked[vc] <= 5'(acking[vc]);
+    end
+  end
+
   // Count drop events
   always @(posedge link_clk) begin
     if (link_rst_n) seen_drops += $countones(drop_event);
@@ -571,8 +616,10 @@ module tb_vc_tx_buf #(
         if (u_dut.user_written[vc] != u_dut.user_retired[vc]) busy = 1'b1;
       end
       if (!busy && flight.size() == 0) begin
+        // Packets still expected were lost to a reset of the user domain
         for (int vc = 0; vc < VCS; vc++) begin
           lost_packets += expected[vc].size();
+          expected_drops += expected[vc].size();
           expected[vc].delete();
         end
         break;
@@ -660,6 +707,7 @@ module tb_vc_tx_buf #(
     rd_vc = '0;
     framer_enable = 1'b1;
     framer_gap_percent = 10;
+    ack_percent = 5;
     source_gap_percent = 20;
     max_packet_bytes = ROW_BYTES * FRAME_ROWS * 3;
     for (int vc = 0; vc < VCS; vc++) begin
@@ -742,15 +790,19 @@ module tb_vc_tx_buf #(
         repeat (4 + $urandom_range(20)) @(posedge link_clk);
         link_rst_n <= 1'b1;
         @(posedge user_clk);
-        // Ports close and the buffer empties. Every accepted packet whose last
-        // row had not come back to the framer is dropped, the one still open at
-        // its port included.
+        // Ports close and the buffer empties. Every accepted packet whose end
+        // frame was not acknowledged is dropped: those whose last row had not
+        // come back to the framer, the one still open at its port included,
+        // and those sent and waiting for their ACK.
         wait_rebase(2000);
         allow_loss();
         for (int vc = 0; vc < VCS; vc++) begin
-          expected_drops += expected[vc].size();
+          expected_drops += expected[vc].size() + unacked_lost[vc];
           lost_packets += expected[vc].size();
-          if (trace) $display("%0t expect %0d drops on VC %0d", $time, expected[vc].size(), vc);
+          if (trace)
+            $display("%0t expect %0d drops on VC %0d, %0d of them sent", $time,
+                     expected[vc].size() + unacked_lost[vc], vc, unacked_lost[vc]);
+          unacked_lost[vc] = 0;
           expected[vc].delete();
           if (source_active[vc] && source_beat[vc] != 0 && !source_dropping[vc]) begin
             source_dropping[vc] = 1'b1;
