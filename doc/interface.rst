@@ -999,8 +999,9 @@ it, or at both ends where the rules below name it at both. A broadcast message
 is never counted.
 
 A transmit packet is safe from a link reset of either end once the frame that
-ends it (EOP or EEP) is acknowledged. A frame is acknowledged when an ACK that
-covers it has been taken by the transmitter of this end. An ACK whose row had
+ends it (EOP or EEP) is acknowledged. A frame is acknowledged when the
+transmitter of this end has moved A past it, by an ACK or by a NACK that names
+a later frame. An ACK whose row had
 reached every lane of the receive set at the PHY port 24 link cycles or more
 before the reset is taken. One that arrived later may or may not be. The far
 end can send an ACK in its last cycles before its lanes go quiet, and that ACK
@@ -1062,7 +1063,8 @@ the buffers re-base, so the statistics clear of a reset of the own link domain
 does not remove them. They reach the counters at up to one packet per VC and
 link cycle for each buffer, all within 600 link cycles after the ports open
 again. A second reset of the link domain before then loses the counts not yet
-made.
+made. Where the resets of the two domains overlap, the buffers are emptied as
+for a reset of the link domain, but the packets lost are not counted.
 
 Registers
 ---------
