@@ -1169,23 +1169,25 @@ function automatic void sending_state(input int source_end, input realtime late_
     if (open_vcs > open_high) open_high = open_vcs;
   end
 
-  // Every accepted packet whose end frame is not acknowledged counts, and may be lost
+  // Every accepted packet whose end frame is not acknowledged counts, delivered or not, and
+  // only those may be lost
+  map_end_frames(source_end);
   off_line = 0;
   due_low  = 0;
   due_high = 0;
   for (int v = 0; v < VCS; v++) begin
-    foreach (env.sb.expected[source_end][v][i]) begin
-      number = env.sb.expected[source_end][v][i].number;
-      if (!complete[v].exists(number)) off_line++;
-      if (!end_acked(source_end, v, number, ack_max)) due_low++;
-      if (!end_acked(source_end, v, number, ack_sure)) begin
+    foreach (env.sb.expected[source_end][v][i])
+    if (!complete[v].exists(env.sb.expected[source_end][v][i].number)) off_line++;
+    for (int n = env.sb.accepted[source_end][v] - 1; n >= 0; n--) begin
+      if (end_old(source_end, v, n)) break;
+      if (!end_acked(source_end, v, n, ack_max)) due_low++;
+      if (!end_acked(source_end, v, n, ack_sure)) begin
         due_high++;
-        env.sb.loss.mark(source_end, v, number);
-        $display("    end %s vc %0d packet %0d: end frame %s", end_name(source_end), v, number,
-                 pick(complete[v].exists(number), pick(end_acked(source_end, v, number, ack_max),
-                                                       "sent, acknowledged only by a late ACK",
-                                                       "sent, not acknowledged"),
-                      "not sent"));
+        env.sb.loss.mark(source_end, v, n);
+        $display("    end %s vc %0d packet %0d: end frame %s", end_name(source_end), v, n,
+                 pick(end_index[v].exists(n), pick(end_acked(source_end, v, n, ack_max),
+                                                  "sent, acknowledged only by a late ACK",
+                                                  "sent, not acknowledged"), "not sent"));
       end
     end
   end
@@ -1286,19 +1288,57 @@ function automatic bit frame_covered(input int tx_end, input int seq, input int 
   return (seq - ack + SEQ_COUNT) % SEQ_COUNT >= outstanding;
 endfunction
 
+// Frame that ended each packet on the line, by position in the frame list. Packets of a VC end
+// in order, so the k-th end frame of a VC ends its k-th packet. A replay of an end frame is
+// skipped by its number, and a 1- to 3-byte packet that was already delivered, whose number the
+// line does not show, is found as well.
+int end_index[TB_MAX_VCS][int];
+
+function automatic void map_end_frames(input int tx_end);
+  bit ended[SEQ_COUNT];
+  int count[TB_MAX_VCS];
+  int base[TB_MAX_VCS];
+  int number;
+  frame_record_t frame;
+  foreach (end_index[v]) end_index[v].delete();
+  foreach (count[v]) begin
+    count[v] = 0;
+    base[v]  = 0;
+  end
+  foreach (ended[q]) ended[q] = 1'b0;
+  foreach (env.link.frames[tx_end][i]) begin
+    frame = env.link.frames[tx_end][i];
+    if (frame.bcast) continue;
+    if (!frame.replay) ended[frame.seq] = 1'b0;
+    if (frame.broken || frame.end_kind < 2 || ended[frame.seq]) continue;
+    ended[frame.seq] = 1'b1;
+    number = frame_number(tx_end, frame);
+    if (number >= 0 && !(frame.first && frame.words == 1)) base[frame.vc] = number - count[frame.vc];
+    end_index[frame.vc][count[frame.vc]] = i;
+    count[frame.vc]++;
+  end
+
+  // Number the end frames from the last one whose packet the line names
+  for (int v = 0; v < VCS; v++) begin
+    int by_position[int];
+    by_position.delete();
+    foreach (end_index[v][k]) by_position[k+base[v]] = end_index[v][k];
+    end_index[v] = by_position;
+  end
+endfunction
+
+// Whether the frame that ends a packet left before the last 40 frames on the line
+function automatic bit end_old(input int tx_end, input int vc, input int number);
+  return end_index[vc].exists(number) &&
+      end_index[vc][number] < env.link.frames[tx_end].size() - 40;
+endfunction
+
 // Whether the frame that ends a packet is covered by an ACK. Frames older than the last 40 on
 // the line are outside any window and acknowledged.
 function automatic bit end_acked(input int tx_end, input int vc, input int number, input int ack);
-  frame_record_t frame;
-  int oldest_open;
-  oldest_open = env.link.frames[tx_end].size() - 40;
-  foreach (env.link.frames[tx_end][i]) begin
-    frame = env.link.frames[tx_end][i];
-    if (frame.bcast || frame.broken || frame.vc != vc || frame.end_kind < 2) continue;
-    if (frame_number(tx_end, frame) != number) continue;
-    if (i < oldest_open || frame_covered(tx_end, frame.seq, ack)) return 1'b1;
-  end
-  return 1'b0;
+  if (!end_index[vc].exists(number)) return 1'b0;
+  return end_old(tx_end, vc, number) ||
+      frame_covered(tx_end, env.link.frames[tx_end][end_index[vc][number]].seq, ack);
 endfunction
 
 // The far end's packets at its link restart: unacknowledged for certain, unacknowledged
@@ -1923,6 +1963,8 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     print_losses(END_A);
     print_losses(END_B);
     receive_losses(other, rx_low, rx_high, uncovered);
+    $display("  end %s: %0d to %0d lost packets of end %s held in its receive buffer",
+             end_name(reset_end), rx_low, rx_high, end_name(other));
     expect_range($sformatf("end %s DROP_RX_RESET", end_name(reset_end)),
                  c[reset_end].drop_rx_reset, rx_low, rx_high);
     expect_equal($sformatf("packets of end %s lost with no counter", end_name(other)), uncovered,
@@ -1934,6 +1976,8 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     continuation_range(reset_end, released, port_open_time[reset_end], continuation_low,
                        continuation_high);
     check_lost_suffix(reset_end);
+    $display("  end %s: %0d to %0d continuation frames of the emptied packets", end_name(reset_end),
+             continuation_low, continuation_high);
     expect_equal($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
                  c[reset_end].drop_tx_reset,
                  env.sb.loss.total_missing(reset_end) + env.sb.loss.total_error_ended(reset_end));
