@@ -7,9 +7,9 @@ they could show with a failing case. A second reading of the plan added the
 cases from row 17 on, a review of the first integrated build (its RTL,
 testbench, synthesis and timing) added the cases from row 23 on, and the
 top-level tests of the second integration added the cases from row 37 on, and
-those of the third the cases from row 42 on. The table keeps each fault, its
-severity, the change made to the design (or the reason for none) and the test
-or run that covers it. A row whose test has not been written yet says so.
+those of the third the cases from row 42 on. The reset tests of the fourth
+added row 45. The table keeps each fault, its severity, the change made to
+the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -432,3 +432,22 @@ or run that covers it. A row whose test has not been written yet says so.
        to run start. The transmitter also takes an interval below 40 as 40.
      - multi-lane unit tests (spacing after a switch, interval 16 taken as
        40); top_mlane_one_way_l4 and top_qos_reconfig_l3_v3
+   * - 45
+     - A reset lost packets that no counter named. A link reset of one end
+       emptied the complete packets in its receive buffer, and lost a
+       transmit packet whose end word had left the buffer but was still on
+       its way to the PHY port, or was not decoded at the far end because
+       the lanes with the least skew lost lock first. A user-domain reset
+       emptied the receive buffer without a count.
+     - high
+     - Every packet lost at a reset counts. A transmit packet counts at a
+       link reset of either end unless its end frame was acknowledged, a
+       receive packet counts when a reset empties any of its stored frames
+       before its last beat was taken, and a user-domain reset counts the
+       packets it cuts at its transmit ports.
+     - top_loss_link_reset_a_l1, top_loss_link_reset_b_l4,
+       top_loss_link_drops_a_l4, top_loss_link_drops_b_l1,
+       top_loss_link_late_a_l4, top_loss_far_reset_l1, top_loss_far_reset_l4,
+       top_loss_user_reset_a_l4, top_loss_user_reset_b_l1,
+       top_loss_continuation_a_l4 and top_loss_continuation_b_l1 (every
+       drop counter of both ends compared with the packets lost)
