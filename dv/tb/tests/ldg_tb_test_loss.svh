@@ -1976,6 +1976,13 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     continuation_range(reset_end, released, port_open_time[reset_end], continuation_low,
                        continuation_high);
     check_lost_suffix(reset_end);
+    foreach (env.link.frames[reset_end][i])
+    if (env.link.frames[reset_end][i].end_kind == 3)
+      $display("  end %s frame %0d: vc %0d ends with EEP at link cycle %0d, %0d after the ports opened",
+               end_name(reset_end), env.link.frames[reset_end][i].seq,
+               env.link.frames[reset_end][i].vc,
+               link_cycles(0, env.link.frames[reset_end][i].end_time),
+               link_cycles(port_open_time[reset_end], env.link.frames[reset_end][i].end_time));
     $display("  end %s: %0d to %0d continuation frames of the emptied packets", end_name(reset_end),
              continuation_low, continuation_high);
     expect_equal($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
