@@ -527,7 +527,7 @@ Tests
        within one row of the region), error end beats in place of the damaged
        rows, the packet after them intact, EDAC_FAIL equal to the damaged rows
    * - ``loss_link_reset``
-     - LANES 1 and 4
+     - LANES 1, 3 and 4
      - traffic both ways on every VC, the link domain of one end
        (``+RESET_END``) reset for 150 link cycles, a read of RETRY during the
        reset and of LINK_STATUS in the first user cycle after it;
@@ -546,7 +546,7 @@ Tests
        middle of a data frame
      - as ``loss_link_reset``
    * - ``loss_user_reset``
-     - LANES 1 and 4
+     - LANES 1, 3 and 4
      - traffic both ways, the user domain of one end reset for 20 user
        cycles, reads of ID and of a shadow register in the first user cycle
        after it; ``+BROADCAST`` adds broadcast traffic and checks the
