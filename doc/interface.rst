@@ -1001,13 +1001,13 @@ is never counted.
 A transmit packet is safe from a link reset of either end once the frame that
 ends it (EOP or EEP) is acknowledged. A frame is acknowledged when the
 transmitter of this end has moved A past it, by an ACK or by a NACK that names
-a later frame. An ACK whose row had
-reached every lane of the receive set at the PHY port 24 link cycles or more
-before the reset is taken. One that arrived later may or may not be. The far
-end can send an ACK in its last cycles before its lanes go quiet, and that ACK
-is lost when the receiving lanes lose signal before its row has been deskewed.
-Frames are acknowledged in order, so a packet that spans several frames counts
-once however many of its frames were acknowledged.
+a later frame. An ACK whose row had reached every lane of the receive set at
+the PHY port 24 link cycles or more before the reset is taken. One that
+arrived later may or may not be. The far end can send an ACK in its last
+cycles before its lanes go quiet, and that ACK is lost when the receiving
+lanes lose signal before its row has been deskewed. Frames are acknowledged
+in order, so a packet that spans several frames counts once however many of
+its frames were acknowledged.
 
 At a reset of this end's own link domain, every transmit packet accepted at a
 port whose end frame is not acknowledged counts once in DROP_TX_RESET. This
@@ -1064,7 +1064,7 @@ does not remove them. They reach the counters at up to one packet per VC and
 link cycle for each buffer, all within 600 link cycles after the ports open
 again. A second reset of the link domain before then loses the counts not yet
 made. Where the resets of the two domains overlap, the buffers are emptied as
-for a reset of the link domain, but the packets lost are not counted.
+for a reset of the link domain, and the packets lost are not all counted.
 
 Registers
 ---------
