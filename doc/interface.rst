@@ -1256,7 +1256,8 @@ cycle after the link domain's answer reaches the user domain.
      - DROP_RX_RESET
      - RC, link
      - 0
-     - receive packets ended with an error end by a reset or a first frame
+     - receive packets emptied or ended with an error end by a reset, or ended
+       by a first frame
    * - 0x1DC
      - DROP_CONTINUATION
      - RC, link
