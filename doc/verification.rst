@@ -128,7 +128,8 @@ after the ports reopen.
 The link-reset tests compare every count with the rules of the specification
 (Lost packets). Both ends count a packet whose end frame was not acknowledged,
 so the test first finds which ACKs each transmitter took. It records every ACK
-word at the sending PHY port and takes the ACK's row as complete at the far
+and NACK word at the sending PHY port (both move A) and takes the row as
+complete at the far
 port after the channel latency, the largest skew of the direction and two
 cycles for the channel model's register and byte rotation. At the resetting
 end an ACK whose row was complete 24 cycles before the reset was taken, and
@@ -166,6 +167,9 @@ Byte 3 of that word is not packet data when the packet has 1 to 3 bytes, so
 the number of such a frame is found from byte 0 among the packets still queued
 on its VC. A continuation frame of one word whose word is a partial last word
 carries zeros in its unused bytes, so it is given the packet open on its VC.
+The end frame of a packet is found by its order among the end frames of its
+VC, because the line does not show the number of a 1- to 3-byte packet that
+has already been delivered.
 
 The specification does not say which data rows of the resetting end the far
 end decodes once its first lane loses lock. The test applies the 24 cycles of
