@@ -1468,8 +1468,10 @@ endfunction
 // The far end's reasons apply to its own packets only; the resetting end's lost packets were
 // all unacknowledged
 int far_end_id;
+bit user_case;
 
 function automatic string loss_reason(input int source_end, input int v, input int n);
+  if (user_case) return "cut by the user-domain reset";
   if (source_end != far_end_id) return "not acknowledged";
   if (in_unacked[v].exists(n)) return "unacknowledged";
   if (in_partial[v].exists(n)) return "partly sent";
@@ -1630,6 +1632,23 @@ function automatic void receive_losses(input int source_end, output int low, out
   end
 endfunction
 
+// Frames on the line of the packets of one end that were lost
+function automatic void print_lost_frames(input int source_end);
+  frame_record_t frame;
+  int number;
+  foreach (env.link.frames[source_end][i]) begin
+    frame = env.link.frames[source_end][i];
+    if (frame.bcast || frame.words == 0) continue;
+    number = frame_number(source_end, frame);
+    if (number < 0 || !lost_packet(source_end, frame.vc, number)) continue;
+    $display("    end %s frame %0d: vc %0d packet %0d%s, %s, %0d words, SOF at %0d, end at %0d",
+             end_name(source_end), frame.seq, frame.vc, number, pick(frame.first, ", first", ""),
+             frame.end_kind == 1 ? "EOF" : frame.end_kind == 2 ? "EOP" :
+             frame.end_kind == 3 ? "EEP" : "no end", frame.words, link_cycles(0, frame.sof_time),
+             link_cycles(0, frame.end_time));
+  end
+endfunction
+
 // A user-domain reset may lose only the packet open at each transmit port and the three
 // packets accepted last before it
 int last_before_reset[ENDS][TB_MAX_VCS];
@@ -1728,6 +1747,7 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   bcast_check = $test$plusargs("BROADCAST");
   other = 1 - reset_end;
   far_end_id = other;
+  user_case = !link_domain;
   domain = link_domain ? "link" : "user";
   test_rng = new(env.cfg.seed, 32'h504);
   due_low = 0;
@@ -1851,6 +1871,7 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     // A beat can still move at the edge that samples the reset, so the source and sink drop
     // their packets only after it
     assert_user_reset(reset_end);
+    asserted = now();
     user_edge(reset_end);
     user_negedge(reset_end);
     mark_user_tx(reset_end);
@@ -1985,6 +2006,12 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
                link_cycles(port_open_time[reset_end], env.link.frames[reset_end][i].end_time));
     $display("  end %s: %0d to %0d continuation frames of the emptied packets", end_name(reset_end),
              continuation_low, continuation_high);
+    print_losses(END_A);
+    print_losses(END_B);
+    print_lost_frames(other);
+    $display("  user reset of end %s from link cycle %0d to %0d, ports open at %0d",
+             end_name(reset_end), link_cycles(0, asserted), link_cycles(0, released),
+             link_cycles(0, port_open_time[reset_end]));
     expect_equal($sformatf("end %s DROP_TX_RESET", end_name(reset_end)),
                  c[reset_end].drop_tx_reset,
                  env.sb.loss.total_missing(reset_end) + env.sb.loss.total_error_ended(reset_end));
