@@ -350,11 +350,12 @@ module ldg_vc_tx_read
   // again when the discard reaches its end. The ends still unacknowledged at
   // a settle start after a user-domain reset belong to the packets sent
   // before it and are carried as a debt, so that their late ACKs retire none
-  // of the packets held after it.
+  // of the packets held after it. An ACK in the settle cycle pays its part of
+  // the debt at once.
   always_ff @(posedge i_clk) begin
     if (i_settle_start) begin
       for (int v = 0; v < VCS; v++) begin
-        ends_retired_r[v] <= '0 - outstanding_r[v];
+        ends_retired_r[v] <= count_t'(i_ends_acked[v]) - outstanding_r[v];
       end
     end else if (i_rst_n) begin
       for (int v = 0; v < VCS; v++) begin
@@ -400,13 +401,9 @@ module ldg_vc_tx_read
       drops_left_r <= '0;
     end else begin
       for (int v = 0; v < VCS; v++) begin
-        if (i_settle_start && i_ends_valid) begin
-          drops_left_r[v] <= i_ends_held[v] - ends_retired_r[v];
-        end else if (i_settle_start && link_seen_r) begin
-          drops_left_r[v] <= i_ends_unwritten[v];
-        end else if (held_drop[v]) begin
-          drops_left_r[v] <= drops_left_r[v] - 1'b1;
-        end
+        drops_left_r[v] <= drops_left_r[v] - count_t'(held_drop[v]) +
+            ((i_settle_start && i_ends_valid) ? (i_ends_held[v] - ends_retired_r[v]) : '0) +
+            ((i_settle_start && !i_ends_valid && link_seen_r) ? i_ends_unwritten[v] : '0);
       end
     end
   end

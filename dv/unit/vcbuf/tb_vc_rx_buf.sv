@@ -353,6 +353,12 @@ module tb_vc_rx_buf #(
     end_frame(vc, 1'b1);
     rows_committed[vc]++;
     packet_open[vc] = 1'b0;
+    // An error end stored after the buffer emptied its packet's start is a
+    // packet of its own there
+    if (discard_continuation[vc]) begin
+      if (emptying_model[vc]) expected_rx_drops++;
+      else outstanding[vc]++;
+    end
   endtask
 
   // Pick VCs with credit for a full frame
@@ -794,6 +800,15 @@ module tb_vc_rx_buf #(
     end
   endtask
 
+  // Compare the drops counted so far once the last count has drained
+  task automatic check_drops(string phase);
+    repeat (700) @(posedge link_clk);
+    if (seen_rx_drops != expected_rx_drops) begin
+      fail($sformatf("%s: %0d packets counted in DROP_RX_RESET, expected %0d", phase, seen_rx_drops,
+                     expected_rx_drops));
+    end
+  endtask
+
   task automatic run_traffic(int cycles, int errors_per_thousand);
     sender_enable = 1'b1;
     for (int c = 0; c < cycles; c++) begin
@@ -935,6 +950,7 @@ module tb_vc_rx_buf #(
         end
         sender_pause = 1'b0;
         $display("link reset %0d: limits re-based with rows held", i);
+        check_drops($sformatf("link reset pulse %0d", i));
         drain(40000);
       end
     end
@@ -976,6 +992,7 @@ module tb_vc_rx_buf #(
             fail($sformatf("VC %0d not emptied once", vc));
         end
         $display("user reset %0d: buffers emptied, ports open again", i);
+        check_drops($sformatf("user reset %0d", i));
       end
       drain(40000);
       $display("user domain resets: %0d packets, %0d lost, credit back", delivered_packets,
@@ -1025,6 +1042,7 @@ module tb_vc_rx_buf #(
           for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
           $display("link reset %0d: ports open again, %0d packets emptied, %0d cut at their ports",
                    i, emptied, cut);
+          check_drops($sformatf("link reset %0d", i));
         end
       end
       drain(40000);

@@ -157,6 +157,7 @@ module tb_vc_tx_buf #(
   int error_packets;
   int expected_drops;
   int seen_drops;
+  int lost_by_vc[VCS];
   int corrected_rows;
   int failed_rows;
   int injected_correctable;
@@ -315,6 +316,7 @@ module tb_vc_tx_buf #(
         // Only a reset of the user domain loses a packet that later ones pass
         void'(expected[vc].pop_front());
         lost_packets++;
+        lost_by_vc[vc]++;
         expected_drops++;
       end else begin
         foreach (expected[vc][i]) begin
@@ -619,6 +621,7 @@ module tb_vc_tx_buf #(
         // Packets still expected were lost to a reset of the user domain
         for (int vc = 0; vc < VCS; vc++) begin
           lost_packets += expected[vc].size();
+          lost_by_vc[vc] += expected[vc].size();
           expected_drops += expected[vc].size();
           expected[vc].delete();
         end
@@ -634,6 +637,14 @@ module tb_vc_tx_buf #(
         end
         fail("packets not delivered");
       end
+    end
+  endtask
+
+  // Compare the drops counted so far once the last count has drained
+  task automatic check_drops(string phase);
+    repeat (700) @(posedge link_clk);
+    if (seen_drops != expected_drops) begin
+      fail($sformatf("%s: %0d drop events, expected %0d", phase, seen_drops, expected_drops));
     end
   endtask
 
@@ -751,6 +762,7 @@ module tb_vc_tx_buf #(
       end
       drain(20000);
       $display("link reset pulses: %0d packets, %0d cut", delivered_packets, lost_packets);
+      check_drops("link reset pulses");
     end
 
     if (mode == "user_reset" || mode == "all") begin
@@ -774,6 +786,35 @@ module tb_vc_tx_buf #(
       drain(20000);
       $display("user domain resets: %0d packets, %0d lost, %0d ended in error", delivered_packets,
                lost_packets, error_packets);
+      check_drops("user domain resets");
+
+      // Whole packets held in a full buffer are sent after the reset, and only
+      // the packet open at a port and up to three before it are lost
+      for (int i = 0; i < 2; i++) begin
+        automatic int delivered_before = delivered_packets;
+        framer_enable = 1'b0;
+        run_traffic(REGION_ROWS * VCS, 1'b0);
+        for (int vc = 0; vc < VCS; vc++) lost_by_vc[vc] = 0;
+        @(posedge user_clk);
+        user_rst_n <= 1'b0;
+        allow_loss();
+        repeat (4 + $urandom_range(20)) @(posedge user_clk);
+        user_rst_n <= 1'b1;
+        framer_enable = 1'b1;
+        wait_rebase(20000);
+        restart_rows();
+        wait_open(2000);
+        drain(20000);
+        for (int vc = 0; vc < VCS; vc++) begin
+          if (lost_by_vc[vc] > 4) begin
+            fail($sformatf("VC %0d lost %0d packets held at a user-domain reset", vc,
+                           lost_by_vc[vc]));
+          end
+        end
+        $display("user reset with full regions %0d: %0d packets sent after it", i,
+                 delivered_packets - delivered_before);
+        check_drops("user reset with full regions");
+      end
     end
 
     if (mode == "link_rst" || mode == "all") begin
@@ -812,6 +853,7 @@ module tb_vc_tx_buf #(
         wait_open(2000);
         $display("link reset %0d: ports open again, %0d packets dropped", i,
                  expected_drops - drops_before);
+        check_drops($sformatf("link reset %0d", i));
       end
       drain(20000);
       $display("link domain resets: %0d packets, %0d lost", delivered_packets, lost_packets);
