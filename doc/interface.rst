@@ -1026,7 +1026,10 @@ at its port, which ends with an error end beat when the port opens again. The
 receiver stores every accepted frame except those it drops as continuations
 (see Packet state at the receiver), and every frame that an ACK sent by this
 end covers has been stored. A frame accepted in the last cycles before the
-reset may be stored or not.
+reset may be stored or not. A packet that the receiver had already ended with
+an error end beat of its own (at a far-end reset or at a first frame, both
+counted in DROP_RX_RESET) counts a second time when the reset empties it
+before that beat is taken.
 
 At a reset of the far end's link domain a transmit packet counts once in
 DROP_TX_RESET in either of two cases:
