@@ -1026,10 +1026,7 @@ at its port, which ends with an error end beat when the port opens again. The
 receiver stores every accepted frame except those it drops as continuations
 (see Packet state at the receiver), and every frame that an ACK sent by this
 end covers has been stored. A frame accepted in the last cycles before the
-reset may be stored or not. A packet that the receiver had already ended with
-an error end beat of its own (at a far-end reset or at a first frame, both
-counted in DROP_RX_RESET) counts a second time when the reset empties it
-before that beat is taken.
+reset may be stored or not.
 
 At a reset of the far end's link domain a transmit packet counts once in
 DROP_TX_RESET in either of two cases:
@@ -1060,6 +1057,11 @@ VC until the first frame boundary after the reset ends, so a frame accepted
 after the reset ends and before the port opens may be delivered or emptied. A
 packet whose first frames were emptied counts once here, and each of its later
 frames counts in DROP_CONTINUATION.
+
+At a reset of either domain of this end, a packet that the receiver had
+already ended with an error end beat of its own (at a far-end reset or at a
+first frame, both counted in DROP_RX_RESET) counts a second time when the
+buffer is emptied before that beat is taken.
 
 The counts of a reset are made on the link side after the reset ends, while
 the buffers re-base, so the statistics clear of a reset of the own link domain
