@@ -967,9 +967,9 @@ Resets
        until the next commit.
    * - user domain alone
      - The link stays up. The receive buffers are emptied and their rows
-       freed. Whole packets in the transmit buffer are sent, and a partly
-       written one ends with an EEP frame. The buffers stay empty until the
-       user domain leaves reset. Registers return to their reset values, and
+       freed, and they stay empty until the user domain leaves reset. Whole
+       packets in the transmit buffer are sent, and a partly written one ends
+       with an EEP frame. Registers return to their reset values, and
        the link keeps its committed configuration until the next commit.
        Statistics live in the link domain and keep their counts.
    * - far end link domain
@@ -977,7 +977,7 @@ Resets
        buffer and credit restart. A partly received packet ends with an
        error end beat. Whole packets waiting in the transmit buffer are sent
        after the link is back, and complete packets in the receive buffer are
-       delivered.
+       delivered. Lost packets are counted as described under Lost packets.
 
 While either side of a buffer is in reset or being emptied after one, its AXI
 ports neither accept nor present a transfer (``tready`` and ``tvalid`` low).
