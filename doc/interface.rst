@@ -969,7 +969,8 @@ Resets
      - The link stays up. The receive buffers are emptied and their rows
        freed, and they stay empty until the user domain leaves reset. Whole
        packets in the transmit buffer are sent, and a partly written one ends
-       with an EEP frame. Registers return to their reset values, and
+       with an EEP frame. Lost packets are counted as described under Lost
+       packets. Registers return to their reset values, and
        the link keeps its committed configuration until the next commit.
        Statistics live in the link domain and keep their counts.
    * - far end link domain
