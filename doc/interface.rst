@@ -970,9 +970,9 @@ Resets
        freed, and they stay empty until the user domain leaves reset. Whole
        packets in the transmit buffer are sent, and a partly written one ends
        with an EEP frame. Lost packets are counted as described under Lost
-       packets. Registers return to their reset values, and
-       the link keeps its committed configuration until the next commit.
-       Statistics live in the link domain and keep their counts.
+       packets. Registers return to their reset values, and the link keeps
+       its committed configuration until the next commit. Statistics live in
+       the link domain and keep their counts.
    * - far end link domain
      - Seen as the link-reset flag in INIT words. Sequence numbers, retry
        buffer and credit restart. A partly received packet ends with an
