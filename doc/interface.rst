@@ -967,17 +967,18 @@ Resets
        until the next commit.
    * - user domain alone
      - The link stays up. The receive buffers are emptied and their rows
-       freed. Whole packets in the transmit buffer are sent, and a partly
-       written one ends with an EEP frame. The buffers stay empty until the
-       user domain leaves reset. Registers return to their reset values, and
-       the link keeps its committed configuration until the next commit.
-       Statistics live in the link domain and keep their counts.
+       freed, and they stay empty until the user domain leaves reset. Whole
+       packets in the transmit buffer are sent, and a partly written one ends
+       with an EEP frame. Lost packets are counted as described under Lost
+       packets. Registers return to their reset values, and the link keeps
+       its committed configuration until the next commit. Statistics live in
+       the link domain and keep their counts.
    * - far end link domain
      - Seen as the link-reset flag in INIT words. Sequence numbers, retry
        buffer and credit restart. A partly received packet ends with an
        error end beat. Whole packets waiting in the transmit buffer are sent
        after the link is back, and complete packets in the receive buffer are
-       delivered.
+       delivered. Lost packets are counted as described under Lost packets.
 
 While either side of a buffer is in reset or being emptied after one, its AXI
 ports neither accept nor present a transfer (``tready`` and ``tvalid`` low).
@@ -1057,6 +1058,11 @@ VC until the first frame boundary after the reset ends, so a frame accepted
 after the reset ends and before the port opens may be delivered or emptied. A
 packet whose first frames were emptied counts once here, and each of its later
 frames counts in DROP_CONTINUATION.
+
+At a reset of either domain of this end, a packet that the receiver had
+already ended with an error end beat of its own (at a far-end reset or at a
+first frame, both counted in DROP_RX_RESET) counts a second time when the
+buffer is emptied before that beat is taken.
 
 The counts of a reset are made on the link side after the reset ends, while
 the buffers re-base, so the statistics clear of a reset of the own link domain
