@@ -81,7 +81,7 @@ module tb_vc_rx_buf #(
   logic [VCS-1:0] rx_tuser;
   logic [1:0] edac_correct;
   logic [1:0] edac_fail;
-  logic drop_rx_reset;
+  logic [VCS-1:0] drop_rx_reset;
 
   ldg_vc_rx_buf #(
       .LANES(LANES),
@@ -165,6 +165,9 @@ module tb_vc_rx_buf #(
   int cut_packets;
   int expected_rx_drops;
   int seen_rx_drops;
+  int outstanding[VCS];
+  bit emptying_model[VCS];
+  bit count_drops;
   int lost_packets;
   int injected_correctable;
   int injected_uncorrectable;
@@ -324,7 +327,12 @@ module tb_vc_rx_buf #(
       if (keep) break;
     end
     // A first frame stored after the buffer was emptied opens the packet again
-    if (first == 0) discard_continuation[vc] = 1'b0;
+    // A packet stored while its VC is being emptied counts as dropped.
+    if (first == 0) begin
+      discard_continuation[vc] = 1'b0;
+      if (emptying_model[vc]) expected_rx_drops++;
+      else outstanding[vc]++;
+    end
     rows_committed[vc] += rows;
     packet_sent_rows[vc] += rows;
     if (packet_sent_rows[vc] == total_rows) begin
@@ -347,6 +355,12 @@ module tb_vc_rx_buf #(
     end_frame(vc, 1'b1);
     rows_committed[vc]++;
     packet_open[vc] = 1'b0;
+    // An error end stored after the buffer emptied its packet's start is a
+    // packet of its own there
+    if (discard_continuation[vc]) begin
+      if (emptying_model[vc]) expected_rx_drops++;
+      else outstanding[vc]++;
+    end
   endtask
 
   // Pick VCs with credit for a full frame
@@ -471,9 +485,9 @@ module tb_vc_rx_buf #(
     partial[vc].delete();
   endfunction
 
-  // Count error ends reported after link-domain resets
+  // Count packets dropped by resets
   always @(posedge link_clk) begin
-    if (link_rst_n && drop_rx_reset) seen_rx_drops++;
+    if (link_rst_n && count_drops) seen_rx_drops += $countones(drop_rx_reset);
   end
 
   always @(posedge user_clk) begin
@@ -494,6 +508,7 @@ module tb_vc_rx_buf #(
             );
           if (!rx_tlast[vc] && rx_tkeep[vc] != '1) fail("beat inside a packet not full");
           if (!rx_tlast[vc] && rx_tuser[vc]) fail("tuser before the last beat");
+          if (rx_tlast[vc]) outstanding[vc]--;
           if (rx_tlast[vc] && rx_tkeep[vc] == '0) begin
             if (!rx_tuser[vc]) fail("empty last beat without tuser");
             deliver(vc, END_CUT);
@@ -524,6 +539,7 @@ module tb_vc_rx_buf #(
         if (trace)
           $display("%0t emptied VC %0d open %0b id %0d", $time, vc, packet_open[vc], packet_id[vc]);
         emptied_count[vc]++;
+        emptying_model[vc] = 1'b0;
         if (packet_open[vc] && packet_sent_rows[vc] != 0) discard_continuation[vc] = 1'b1;
         skippable_below[vc] = next_id[vc];
         rows_committed[vc]  = 0;
@@ -786,6 +802,15 @@ module tb_vc_rx_buf #(
     end
   endtask
 
+  // Compare the drops counted so far once the last count has drained
+  task automatic check_drops(string phase);
+    repeat (700) @(posedge link_clk);
+    if (seen_rx_drops != expected_rx_drops) begin
+      fail($sformatf("%s: %0d packets counted in DROP_RX_RESET, expected %0d", phase, seen_rx_drops,
+                     expected_rx_drops));
+    end
+  endtask
+
   task automatic run_traffic(int cycles, int errors_per_thousand);
     sender_enable = 1'b1;
     for (int c = 0; c < cycles; c++) begin
@@ -833,6 +858,7 @@ module tb_vc_rx_buf #(
       sink_stalled[vc] = 1'b0;
     end
 
+    count_drops = 1'b1;
     repeat (6) @(posedge link_clk);
     link_rst_n = 1'b1;
     @(posedge user_clk);
@@ -926,6 +952,7 @@ module tb_vc_rx_buf #(
         end
         sender_pause = 1'b0;
         $display("link reset %0d: limits re-based with rows held", i);
+        check_drops($sformatf("link reset pulse %0d", i));
         drain(40000);
       end
     end
@@ -944,6 +971,14 @@ module tb_vc_rx_buf #(
         @(posedge user_clk);
         user_rst_n <= 1'b0;
         for (int vc = 0; vc < VCS; vc++) skippable_below[vc] = next_id[vc];
+        // Every packet stored and not taken in full is emptied, and so is
+        // every packet stored until the VC is re-based
+        #0;
+        for (int vc = 0; vc < VCS; vc++) begin
+          expected_rx_drops += outstanding[vc];
+          outstanding[vc] = 0;
+          emptying_model[vc] = 1'b1;
+        end
         repeat (4 + $urandom_range(
             40
         )) begin
@@ -959,6 +994,7 @@ module tb_vc_rx_buf #(
             fail($sformatf("VC %0d not emptied once", vc));
         end
         $display("user reset %0d: buffers emptied, ports open again", i);
+        check_drops($sformatf("user reset %0d", i));
       end
       drain(40000);
       $display("user domain resets: %0d packets, %0d lost, credit back", delivered_packets,
@@ -969,6 +1005,11 @@ module tb_vc_rx_buf #(
       // Reset of the link domain alone, between frames but inside packets
       for (int i = 0; i < 3; i++) begin
         run_traffic(600 + $urandom_range(600), 0);
+        // Hold complete packets in a stalled buffer for the first reset
+        if (i == 0) begin
+          for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
+          repeat (300) @(posedge user_clk);
+        end
         sender_pause = 1'b1;
         do @(posedge link_clk); while (send_busy);
         @(posedge link_clk);
@@ -986,14 +1027,24 @@ module tb_vc_rx_buf #(
         sender_pause = 1'b0;
         wait (!u_dut.user_open);
 
-        // Each packet partly taken at its port when it closed ends in error and counts
+        // Every packet stored and not taken in full counts
+        // The one partly taken at its port ends with an error end beat later,
+        // which closes a packet counted here.
         @(posedge user_clk);
         begin
           automatic int cut = 0;
-          for (int vc = 0; vc < VCS; vc++) if (partial[vc].size() != 0) cut++;
-          expected_rx_drops += cut;
+          automatic int emptied = 0;
+          for (int vc = 0; vc < VCS; vc++) begin
+            if (partial[vc].size() != 0) cut++;
+            emptied += outstanding[vc];
+            expected_rx_drops += outstanding[vc];
+            outstanding[vc] = (partial[vc].size() != 0) ? 1 : 0;
+          end
           wait_open(4000);
-          $display("link reset %0d: ports open again, %0d packets cut at their ports", i, cut);
+          for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
+          $display("link reset %0d: ports open again, %0d packets emptied, %0d cut at their ports",
+                   i, emptied, cut);
+          check_drops($sformatf("link reset %0d", i));
         end
       end
       drain(40000);
@@ -1004,7 +1055,10 @@ module tb_vc_rx_buf #(
     if (mode == "reset_overlap" || mode == "all") begin
       // Link domain reset while the user domain stays in reset
       // The user side keeps its read count through its own reset, so the
-      // emptied buffer must not credit those rows a second time.
+      // emptied buffer must not credit those rows a second time. The counts
+      // of packets lost are not specified for overlapping resets and are not
+      // checked here.
+      count_drops = 1'b0;
       for (int i = 0; i < 2; i++) begin
         run_traffic(600 + $urandom_range(600), 0);
         sender_pause = 1'b1;
@@ -1069,13 +1123,13 @@ module tb_vc_rx_buf #(
     end
     if (seen_rx_drops != expected_rx_drops) begin
       fail($sformatf(
-           "%0d error ends counted after link-domain resets, expected %0d",
+           "%0d packets counted in DROP_RX_RESET, expected %0d",
            seen_rx_drops,
            expected_rx_drops
            ));
     end
-    $display("%0d packets received, %0d cut, %0d lost to resets", delivered_packets, cut_packets,
-             lost_packets);
+    $display("%0d packets received, %0d cut, %0d lost to resets, %0d counted", delivered_packets,
+             cut_packets, lost_packets, seen_rx_drops);
     $display("TEST PASSED");
     $finish;
   end

@@ -73,6 +73,8 @@ module tb_vc_tx_buf #(
   logic rd_user_error;
   logic rd_corrected;
   logic rd_fail;
+  logic rd_held_end;
+  logic [VCS-1:0][ldg_pkg::DROP_COUNT_BITS-1:0] ends_acked;
   logic [VCS-1:0] drop_event;
 
   ldg_vc_tx_buf #(
@@ -103,6 +105,8 @@ module tb_vc_tx_buf #(
       .o_rd_user_error(rd_user_error),
       .o_rd_corrected (rd_corrected),
       .o_rd_fail      (rd_fail),
+      .o_rd_held_end  (rd_held_end),
+      .i_ends_acked   (ends_acked),
       .o_drop_event   (drop_event)
   );
 
@@ -153,6 +157,7 @@ module tb_vc_tx_buf #(
   int error_packets;
   int expected_drops;
   int seen_drops;
+  int lost_by_vc[VCS];
   int corrected_rows;
   int failed_rows;
   int injected_correctable;
@@ -308,8 +313,11 @@ module tb_vc_tx_buf #(
         break;
       end
       if (head.id < skippable_below[vc]) begin
+        // Only a reset of the user domain loses a packet that later ones pass
         void'(expected[vc].pop_front());
         lost_packets++;
+        lost_by_vc[vc]++;
+        expected_drops++;
       end else begin
         foreach (expected[vc][i]) begin
           $display("  expected VC %0d id %0d length %0d first row %0d", vc, expected[vc][i].id,
@@ -374,6 +382,16 @@ module tb_vc_tx_buf #(
         if (!partial_open[row.vc]) begin
           partial_open[row.vc] = 1'b1;
           partial_first_row[row.vc] = row.row;
+        end
+
+        // The last row of a packet waits for its frame to be acknowledged
+        begin
+          automatic bit held = (row_after_packet(row.vc, row.row) == row.row + 1);
+          if (rd_held_end != held) begin
+            fail($sformatf("VC %0d row %0d: held end %0b, expected %0b", row.vc, row.row,
+                           rd_held_end, held));
+          end
+          if (held) unacked[row.vc]++;
         end
         if (rd_fail) begin
           // Rows issued after the failed one are dropped, as the framer does
@@ -479,6 +497,35 @@ module tb_vc_tx_buf #(
     end
   endfunction
 
+  // Acknowledge packet ends like the retry layer
+  // An end retires some random time after its row came back, and every end
+  // held there retires at a link-reset pulse, where the retry layer counts it.
+  // A strobe counts when the buffer samples it with its link domain out of
+  // reset.
+  // A reset of the link domain loses the ends still waiting.
+  int unacked[VCS];
+  int unacked_lost[VCS];
+  int acking[VCS];
+  int ack_percent;
+
+  always @(posedge link_clk) begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (link_rst_n) begin
+        unacked[vc] -= acking[vc];
+      end else begin
+        unacked_lost[vc] += unacked[vc];
+        unacked[vc] = 0;
+      end
+      acking[vc] = 0;
+      if (link_rst_n && unacked[vc] != 0) begin
+        if (link_reset) acking[vc] = unacked[vc];
+        else if ($urandom_range(99) < ack_percent) acking[vc] = $urandom_range(unacked[vc], 1);
+      end
+      if (acking[vc] > 31) acking[vc] = 31;
+      ends_acked[vc] <= 5'(acking[vc]);
+    end
+  end
+
   // Count drop events
   always @(posedge link_clk) begin
     if (link_rst_n) seen_drops += $countones(drop_event);
@@ -571,8 +618,11 @@ module tb_vc_tx_buf #(
         if (u_dut.user_written[vc] != u_dut.user_retired[vc]) busy = 1'b1;
       end
       if (!busy && flight.size() == 0) begin
+        // Packets still expected were lost to a reset of the user domain
         for (int vc = 0; vc < VCS; vc++) begin
           lost_packets += expected[vc].size();
+          lost_by_vc[vc] += expected[vc].size();
+          expected_drops += expected[vc].size();
           expected[vc].delete();
         end
         break;
@@ -587,6 +637,14 @@ module tb_vc_tx_buf #(
         end
         fail("packets not delivered");
       end
+    end
+  endtask
+
+  // Compare the drops counted so far once the last count has drained
+  task automatic check_drops(string phase);
+    repeat (700) @(posedge link_clk);
+    if (seen_drops != expected_drops) begin
+      fail($sformatf("%s: %0d drop events, expected %0d", phase, seen_drops, expected_drops));
     end
   endtask
 
@@ -660,6 +718,7 @@ module tb_vc_tx_buf #(
     rd_vc = '0;
     framer_enable = 1'b1;
     framer_gap_percent = 10;
+    ack_percent = 5;
     source_gap_percent = 20;
     max_packet_bytes = ROW_BYTES * FRAME_ROWS * 3;
     for (int vc = 0; vc < VCS; vc++) begin
@@ -703,6 +762,7 @@ module tb_vc_tx_buf #(
       end
       drain(20000);
       $display("link reset pulses: %0d packets, %0d cut", delivered_packets, lost_packets);
+      check_drops("link reset pulses");
     end
 
     if (mode == "user_reset" || mode == "all") begin
@@ -726,6 +786,35 @@ module tb_vc_tx_buf #(
       drain(20000);
       $display("user domain resets: %0d packets, %0d lost, %0d ended in error", delivered_packets,
                lost_packets, error_packets);
+      check_drops("user domain resets");
+
+      // Whole packets held in a full buffer are sent after the reset, and only
+      // the packet open at a port and up to three before it are lost
+      for (int i = 0; i < 2; i++) begin
+        automatic int delivered_before = delivered_packets;
+        framer_enable = 1'b0;
+        run_traffic(REGION_ROWS * VCS, 1'b0);
+        for (int vc = 0; vc < VCS; vc++) lost_by_vc[vc] = 0;
+        @(posedge user_clk);
+        user_rst_n <= 1'b0;
+        allow_loss();
+        repeat (4 + $urandom_range(20)) @(posedge user_clk);
+        user_rst_n <= 1'b1;
+        framer_enable = 1'b1;
+        wait_rebase(20000);
+        restart_rows();
+        wait_open(2000);
+        drain(20000);
+        for (int vc = 0; vc < VCS; vc++) begin
+          if (lost_by_vc[vc] > 4) begin
+            fail($sformatf("VC %0d lost %0d packets held at a user-domain reset", vc,
+                           lost_by_vc[vc]));
+          end
+        end
+        $display("user reset with full regions %0d: %0d packets sent after it", i,
+                 delivered_packets - delivered_before);
+        check_drops("user reset with full regions");
+      end
     end
 
     if (mode == "link_rst" || mode == "all") begin
@@ -742,15 +831,19 @@ module tb_vc_tx_buf #(
         repeat (4 + $urandom_range(20)) @(posedge link_clk);
         link_rst_n <= 1'b1;
         @(posedge user_clk);
-        // Ports close and the buffer empties. Every accepted packet whose last
-        // row had not come back to the framer is dropped, the one still open at
-        // its port included.
+        // Ports close and the buffer empties. Every accepted packet whose end
+        // frame was not acknowledged is dropped: those whose last row had not
+        // come back to the framer, the one still open at its port included,
+        // and those sent and waiting for their ACK.
         wait_rebase(2000);
         allow_loss();
         for (int vc = 0; vc < VCS; vc++) begin
-          expected_drops += expected[vc].size();
+          expected_drops += expected[vc].size() + unacked_lost[vc];
           lost_packets += expected[vc].size();
-          if (trace) $display("%0t expect %0d drops on VC %0d", $time, expected[vc].size(), vc);
+          if (trace)
+            $display("%0t expect %0d drops on VC %0d, %0d of them sent", $time,
+                     expected[vc].size() + unacked_lost[vc], vc, unacked_lost[vc]);
+          unacked_lost[vc] = 0;
           expected[vc].delete();
           if (source_active[vc] && source_beat[vc] != 0 && !source_dropping[vc]) begin
             source_dropping[vc] = 1'b1;
@@ -760,6 +853,7 @@ module tb_vc_tx_buf #(
         wait_open(2000);
         $display("link reset %0d: ports open again, %0d packets dropped", i,
                  expected_drops - drops_before);
+        check_drops($sformatf("link reset %0d", i));
       end
       drain(20000);
       $display("link domain resets: %0d packets, %0d lost", delivered_packets, lost_packets);
