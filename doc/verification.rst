@@ -466,6 +466,41 @@ Tests
        tags), LANE_TABLE the same at both ends, each failed lane replaced by
        the lowest hot spare and back as a hot spare, and during the second
        failure B's commit refused and A's done or refused (rows 5 and 6)
+   * - ``mlane_rejoin``
+     - LANES 4 and 8 with ``+SKEW_SPREAD``
+     - random traffic both ways. Every lane in turn fails (stuck or losing
+       lock, alternately from A and from B), is dropped, comes back and
+       rejoins the active set. Then the highest lane is made a hot spare,
+       active lane 1 loses lock from B to A and the spare takes over, lane 1
+       comes back as a hot spare, and one commit from B makes every lane
+       active again
+     - in each rejoin, in the return of lane 1 and across each commit: no
+       link-down event at either end, RETRY, CRC8_ERR, CRC16_ERR and
+       LANE_DISCONNECT zero, no lane error on the lane that came back, no
+       automatic request refused, and the number of LSET accepts. In the
+       takeover at most one link-down event per end
+   * - ``mlane_limit_stall``
+     - LANES 8 with ``+SKEW_SPREAD``
+     - VC 0 backlogged both ways with 256-byte packets, lanes 0 and 1 active
+       and the others hot spares, then lane 1 made a hot spare (frame limit
+       from 64 to 32 words) and made active again, each by one commit at A
+     - stall of VC 0 at both RX ports against 156 link cycles, link up
+       throughout, no replay and no lane error
+   * - ``mlane_join_switch``
+     - LANES 4 and 8, with ``+JOIN_SKEW_LANE`` naming the highest lane
+     - the lower half of the lanes active and the rest hot spares, random
+       traffic both ways. In each trial the highest lane loses lock and
+       initializes again, and a lane-set switch is timed to start 1 to 20
+       rows after the regular ALIGN pair that is the joining lane's first or
+       second at the far end. The switch is a manual commit (a swap of an
+       active lane and a hot spare) or an automatic takeover after a loss of
+       lock, from either end. After each trial the joining lane is made
+       active by a commit and carries traffic, and then it is a hot spare
+       again
+     - every offset reached for every kind of switch, no lane error on the
+       joining lane, LANE_DISCONNECT one for each lane that lost lock, no
+       link-down event and no replay around a manual switch and while the
+       joining lane is active, at most two replays after a takeover
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are

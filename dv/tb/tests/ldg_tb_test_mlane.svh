@@ -307,7 +307,8 @@ endtask
 // Fail one lane direction and time the first beat sent after the failure
 task automatic mlane_fail_lane(input string what, input int direction, input int lane,
                                input bit stuck, input int limit, output longint takeover,
-                               output realtime fail_time, input bit poll_state = 1'b0);
+                               output realtime fail_time, input bit poll_state = 1'b0,
+                               input int lock_cycles = 300);
   int rx_end;
   rx_end = direction == AB ? END_B : END_A;
   for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
@@ -337,7 +338,7 @@ task automatic mlane_fail_lane(input string what, input int direction, input int
     end while (phy_rx_k[rx_end][lane] != 4'b0000 || phy_rx_lol[rx_end][lane]);
     u_link.stuck(direction, lane, 1'b1);
   end else begin
-    u_link.lose_lock(direction, lane, 300);
+    u_link.lose_lock(direction, lane, lock_cycles);
   end
   run_link(1);
   fail_time = now();
@@ -1486,4 +1487,898 @@ task automatic test_mlane_equal_masters();
   mlane_check_tables("lane 0 back as the spare", in_force, directions);
   mlane_run(2000);
   mlane_finish("equal master bits", start, 40);
+endtask
+
+// LSET rows and ALIGN pairs seen at the transmit ports
+localparam int MLANE_LSET_KIND_REQUEST = 1;
+localparam int MLANE_LSET_KIND_ACCEPT = 2;
+localparam int MLANE_LSET_KIND_REFUSE = 3;
+
+typedef struct {
+  realtime seen;
+  int sender;
+  int kind;
+  bit automatic_bit;
+  bit warm_up;
+  logic [7:0] tag;
+} mlane_lset_t;
+
+bit mlane_log_on = 1'b0;
+mlane_lset_t mlane_lsets[$];
+realtime mlane_pair_time[ENDS];
+realtime mlane_pair_before[ENDS];
+logic [3:0] mlane_pair_tag[ENDS];
+bit mlane_pair_new_tag[ENDS];
+int mlane_pairs[ENDS] = '{0, 0};
+
+// Log one LSET header per row, and note where each ALIGN pair starts
+always @(posedge link_clk) begin
+  logic [31:0] word;
+  bit lset_done;
+  bit align_done;
+  for (int e = 0; e < ENDS; e++) begin
+    lset_done  = 1'b0;
+    align_done = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (phy_tx_quiet[e][l] || phy_pd[e][l] || phy_tx_k[e][l] != 4'b0001) continue;
+      word = phy_tx_data[e][l];
+      if (crc8(word) != word[31:24]) continue;
+      if (word[7:0] == 8'h9C && mlane_log_on && !lset_done) begin
+        lset_done = 1'b1;
+        mlane_lsets.push_back('{$realtime, e, int'(word[9:8]), word[10], word[12], word[23:16]});
+      end
+      if (word[7:0] == 8'h3C && !word[23] && !align_done) begin
+        align_done = 1'b1;
+        mlane_pair_before[e] = mlane_pair_time[e];
+        mlane_pair_time[e] = $realtime;
+        mlane_pair_new_tag[e] = mlane_pairs[e] > 0 && word[19:16] != mlane_pair_tag[e];
+        mlane_pair_tag[e] = word[19:16];
+        mlane_pairs[e]++;
+      end
+    end
+  end
+end
+
+function automatic string mlane_lset_text(input mlane_lset_t lset);
+  string kind;
+  case (lset.kind)
+    MLANE_LSET_KIND_REQUEST: kind = "request";
+    MLANE_LSET_KIND_ACCEPT: kind = "accept";
+    MLANE_LSET_KIND_REFUSE: kind = "refuse";
+    default: kind = "invalid";
+  endcase
+  return $sformatf("%s %s%s%s tag %02x", end_name(lset.sender), pick(lset.automatic_bit,
+                   "automatic ", ""), pick(lset.warm_up, "warm-up ", ""), kind, lset.tag);
+endfunction
+
+// Print the LSET exchange of a phase, one line per run of equal rows
+function automatic void mlane_print_lsets();
+  int copies;
+  for (int i = 0; i < mlane_lsets.size(); i += copies) begin
+    copies = 1;
+    while (i + copies < mlane_lsets.size() && mlane_lsets[i+copies].sender == mlane_lsets[i].sender &&
+           mlane_lsets[i+copies].kind == mlane_lsets[i].kind &&
+           mlane_lsets[i+copies].tag == mlane_lsets[i].tag)
+      copies++;
+    $display("    LSET %s at link cycle %0d%s", mlane_lset_text(mlane_lsets[i]), link_cycles(
+             0, mlane_lsets[i].seen), pick(copies > 1, $sformatf(", %0d rows", copies), ""));
+  end
+endfunction
+
+// A refusal whose tag is that of an automatic request from the other end
+function automatic bit mlane_automatic_refused(output string text);
+  foreach (mlane_lsets[i]) begin
+    if (mlane_lsets[i].kind != MLANE_LSET_KIND_REFUSE) continue;
+    foreach (mlane_lsets[j]) begin
+      if (mlane_lsets[j].kind == MLANE_LSET_KIND_REQUEST && mlane_lsets[j].automatic_bit &&
+          mlane_lsets[j].sender != mlane_lsets[i].sender && mlane_lsets[j].tag == mlane_lsets[i].tag)
+      begin
+        text = $sformatf("%s at link cycle %0d answers %s", mlane_lset_text(mlane_lsets[i]),
+                         link_cycles(0, mlane_lsets[i].seen), mlane_lset_text(mlane_lsets[j]));
+        return 1'b1;
+      end
+    end
+  end
+  return 1'b0;
+endfunction
+
+// Answers of one kind with distinct tags, as repeats of a request get the same answer again
+function automatic int mlane_count_lsets(input int kind);
+  bit seen[ENDS][256];
+  int count;
+  count = 0;
+  foreach (mlane_lsets[i]) begin
+    if (mlane_lsets[i].kind != kind || seen[mlane_lsets[i].sender][mlane_lsets[i].tag]) continue;
+    seen[mlane_lsets[i].sender][mlane_lsets[i].tag] = 1'b1;
+    count++;
+  end
+  return count;
+endfunction
+
+// Link-down events, seen on o_irq with only the link-down status bit enabled
+localparam logic [31:0] MLANE_IRQ_LINK_DOWN = 32'h0000_0010;
+bit mlane_irq_on = 1'b0;
+int mlane_link_downs[ENDS] = '{0, 0};
+realtime mlane_link_down_at[ENDS];
+
+task automatic mlane_irq_watch(input int end_id);
+  while (mlane_irq_on) begin
+    if (irq[end_id] === 1'b1) begin
+      mlane_link_downs[end_id]++;
+      mlane_link_down_at[end_id] = now();
+      $display("  end %s: link down (IRQ_STATUS bit 4) seen at link cycle %0d", end_name(end_id),
+               link_cycles(0, now()));
+      apb_write(end_id, REG_IRQ_STATUS, MLANE_IRQ_LINK_DOWN);
+      run_link(4);
+    end else begin
+      run_link(1);
+    end
+  end
+endtask
+
+task automatic mlane_start_irq_watch();
+  for (int e = 0; e < ENDS; e++) begin
+    apb_write(e, REG_IRQ_STATUS, 32'hFF);
+    apb_write(e, REG_IRQ_ENABLE, MLANE_IRQ_LINK_DOWN);
+  end
+  mlane_irq_on = 1'b1;
+  fork
+    mlane_irq_watch(END_A);
+    mlane_irq_watch(END_B);
+  join_none
+endtask
+
+// Wait until LINK_STATUS shows the link up at both ends
+task automatic mlane_wait_up(input string what);
+  logic [31:0] status[ENDS];
+  realtime start;
+  start = now();
+  forever begin
+    for (int e = 0; e < ENDS; e++) apb_read(e, REG_LINK_STATUS, status[e]);
+    if (status[END_A][24] && status[END_B][24]) break;
+    if (link_cycles(start, now()) > MLANE_SETTLE_WAIT) begin
+      report_link_state();
+      fail($sformatf("%s: link not up at both ends within %0d link cycles", what, MLANE_SETTLE_WAIT));
+    end
+    run_link(16);
+  end
+endtask
+
+// Open a phase: link up at both ends, counters, link-down events and the LSET log cleared
+task automatic mlane_phase_begin(input string what);
+  mlane_wait_up(what);
+  clear_all_counters();
+  mlane_link_downs = '{0, 0};
+  mlane_lsets.delete();
+  mlane_log_on = 1'b1;
+endtask
+
+// Close a phase in which no fault was injected: the link stayed up at both ends, nothing was
+// replayed, and the lanes in `fresh` (back from a failure) counted no lane error
+task automatic mlane_phase_check(input string what, input logic [7:0] fresh, input int accepts_min,
+                                 input int accepts_max);
+  counters_t c;
+  int direction;
+  int reference;
+  string name;
+  string text;
+  int accepts;
+  mlane_log_on = 1'b0;
+  mlane_print_lsets();
+  for (int e = 0; e < ENDS; e++) begin
+    name = end_name(e);
+    if (mlane_link_downs[e] != 0)
+      env.mismatches.push_back($sformatf(
+                               "link down at end %s %0d times, last at link cycle %0d",
+                               name,
+                               mlane_link_downs[e],
+                               link_cycles(
+                                   0, mlane_link_down_at[e]
+                               )
+                               ));
+    direction = (e == END_B) ? AB : BA;
+    read_counters(e, c);
+    print_counters(e, c);
+    for (int l = 0; l < LANES; l++) begin
+      reference = fresh[l] ? 0 : lane_errors[direction][l] - lane_error_base[direction][l];
+      expect_equal($sformatf("end %s RX_ERROR[%0d]", name, l), c.rx_error[l], reference);
+      expect_equal($sformatf("end %s LANE_DISCONNECT[%0d]", name, l), c.lane_disconnect[l], 0);
+    end
+    expect_equal($sformatf("end %s RETRY", name), c.retry, 0);
+    expect_equal($sformatf("end %s CRC8_ERR", name), c.crc8, 0);
+    expect_equal($sformatf("end %s CRC16_ERR", name), c.crc16, 0);
+  end
+  if (mlane_automatic_refused(text)) env.mismatches.push_back({"automatic request refused: ", text});
+  accepts = mlane_count_lsets(MLANE_LSET_KIND_ACCEPT);
+  if (accepts < accepts_min || accepts > accepts_max)
+    env.mismatches.push_back($sformatf(
+                             "%0d LSET accepts, expected %0d to %0d", accepts, accepts_min, accepts_max
+                             ));
+  report_mismatches(what);
+  $display("  %s: link up throughout at both ends, no replay, no lane error", what);
+endtask
+
+// Loss of lock long enough that the lane is still down when the next phase opens
+localparam int MLANE_LOCK_HOLD = 3000;
+
+// Wait until LANE_STATE shows one lane ACTIVE
+task automatic mlane_wait_active(input int end_id, input int lane, input int max_cycles);
+  int states[TB_MAX_LANES];
+  realtime start;
+  start = now();
+  forever begin
+    lane_states(end_id, states);
+    if (states[lane] == LANE_STATE_ACTIVE) break;
+    if (link_cycles(start, now()) > max_cycles) begin
+      report_link_state();
+      fail($sformatf("lane %0d of %s not ACTIVE within %0d link cycles", lane, end_name(end_id),
+                     max_cycles));
+    end
+    run_link(8);
+  end
+endtask
+
+// Fail one active lane under traffic, wait for the drop, then let it come back and rejoin
+task automatic mlane_rejoin_round(input int lane, input int direction, input bit stuck);
+  logic [7:0] all;
+  logic [7:0] map;
+  longint takeover;
+  realtime fail_time;
+  string what;
+  all = 8'((1 << LANES) - 1);
+  map = all & ~(8'(1) << lane);
+  what = $sformatf("lane %0d %s %s", lane, pick(stuck, "stuck", "loses lock"), pick(
+                   direction == AB, "from A to B", "from B to A"));
+  $display("phase: %s with every lane active", what);
+  mlane_fail_lane(what, direction, lane, stuck, 0, takeover, fail_time, 1'b0, MLANE_LOCK_HOLD);
+  mlane_expect_maps($sformatf("lane %0d dropped", lane), map, map, MLANE_SETTLE_WAIT);
+  run_link(400);
+
+  // The rejoin starts with the link up at both ends
+  mlane_phase_begin(what);
+  if (stuck) begin
+    $display("  lane %0d released at link cycle %0d", lane, link_cycles(0, now()));
+    u_link.stuck(direction, lane, 1'b0);
+  end else if (link_cycles(fail_time, now()) >= MLANE_LOCK_HOLD) begin
+    fail($sformatf("%s: lock came back before the rejoin phase began", what));
+  end
+  mlane_expect_maps($sformatf("lane %0d rejoined", lane), all, all,
+                    MLANE_LOCK_HOLD + MLANE_REINIT_LIMIT + MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  mlane_phase_check($sformatf("rejoin of lane %0d", lane), map ^ all, 1, 2);
+endtask
+
+// Failed lanes rejoin with the link kept up, then a hot spare takes over and comes back
+task automatic test_mlane_rejoin();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  logic [7:0] all;
+  logic [7:0] active;
+  logic [7:0] map;
+  longint takeover;
+  realtime fail_time;
+  realtime start;
+  int spare;
+  all = 8'((1 << LANES) - 1);
+  spare = LANES - 1;
+  mlane_bring_up();
+  mlane_print_skew();
+  mlane_start_watch();
+  mlane_start_irq_watch();
+  start = now();
+  mlane_background_traffic(1100, 90);
+  mlane_run(2000);
+
+  // Every lane once, both directions, stuck and loss of lock
+  for (int round = 0; round < LANES; round++)
+    mlane_rejoin_round((3 * round + 1) % LANES, round % 2 == 0 ? AB : BA, (round / 2) % 2 == 0);
+
+  // Highest lane as hot spare
+  mlane_default_table(roles, directions);
+  roles[spare] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lane %0d made a hot spare", spare);
+  mlane_phase_begin("hot spare");
+  mlane_commit_expect("hot spare", END_A, MLANE_COMMIT_DONE);
+  active = all & ~(8'(1) << spare);
+  mlane_expect_maps("hot spare", active, active, MLANE_SETTLE_WAIT);
+  mlane_run(1000);
+  mlane_phase_check("hot spare made", '0, 1, 1);
+
+  // Active lane 1 loses lock from B to A and the spare takes over: the failure may take each
+  // end's link down once, and the switch must not take it down again
+  $display("phase: active lane 1 loses lock from B to A, lane %0d takes over", spare);
+  mlane_phase_begin("takeover");
+  mlane_fail_lane("takeover", BA, 1, 1'b0, MLANE_TAKEOVER_LIMIT, takeover, fail_time, 1'b0,
+                  MLANE_LOCK_HOLD);
+  map = all & ~8'b0010;
+  mlane_expect_maps("takeover", map, map, MLANE_SETTLE_WAIT);
+  mlane_log_on = 1'b0;
+  mlane_print_lsets();
+  for (int e = 0; e < ENDS; e++) begin
+    $display("  end %s: %0d link-down events during the takeover", end_name(e),
+             mlane_link_downs[e]);
+    if (mlane_link_downs[e] > 1)
+      env.mismatches.push_back($sformatf(
+                               "takeover: link down at end %s %0d times, at most once for the failure",
+                               end_name(
+                                   e
+                               ),
+                               mlane_link_downs[e]
+                               ));
+  end
+  report_mismatches("takeover");
+
+  // Lane 1 comes back as a hot spare, which needs no LSET
+  mlane_phase_begin("lane 1 back as a hot spare");
+  mlane_wait_active(END_A, 1, MLANE_LOCK_HOLD + MLANE_REINIT_LIMIT);
+  mlane_wait_active(END_B, 1, MLANE_LOCK_HOLD + MLANE_REINIT_LIMIT);
+  mlane_run(2000);
+  mlane_expect_maps("lane 1 a hot spare", map, map, MLANE_SETTLE_WAIT);
+  mlane_phase_check("lane 1 back as a hot spare", 8'b0010, 0, 0);
+
+  // Both spares made active again by one commit from B
+  mlane_default_table(roles, directions);
+  mlane_write_table(END_B, roles, directions);
+  $display("phase: every lane active again, committed at B");
+  mlane_phase_begin("every lane active");
+  mlane_commit_expect("every lane active", END_B, MLANE_COMMIT_DONE);
+  mlane_expect_maps("every lane active", all, all, MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  mlane_phase_check("every lane active", '0, 1, 1);
+  mlane_irq_on = 1'b0;
+  mlane_finish("rejoin", start, 40);
+endtask
+
+// Delivery gaps of VC 0 at each RX AXI port, and the first beat sent after a switch
+bit mlane_gap_on = 1'b0;
+realtime mlane_last_beat[ENDS];
+longint mlane_longest_gap[ENDS];
+realtime mlane_longest_gap_at[ENDS];
+realtime mlane_switch_at[ENDS];
+bit mlane_new_beat_armed[ENDS] = '{1'b0, 1'b0};
+realtime mlane_new_beat_at[ENDS];
+
+for (genvar e = 0; e < ENDS; e++) begin : gen_mlane_gap
+  always @(posedge user_clk[e]) begin
+    int unsigned tag;
+    if (rx_tvalid[e][0] === 1'b1 && rx_tready[e][0] === 1'b1) begin
+      if (mlane_gap_on && link_cycles(mlane_last_beat[e], $realtime) > mlane_longest_gap[e]) begin
+        mlane_longest_gap[e] = link_cycles(mlane_last_beat[e], $realtime);
+        mlane_longest_gap_at[e] = mlane_last_beat[e];
+      end
+      mlane_last_beat[e] = $realtime;
+      tag = int'(rx_tdata[e][0][31:0]);
+      if (mlane_new_beat_armed[e] && mlane_sent[1-e].exists(tag) &&
+          mlane_sent[1-e][tag] > mlane_switch_at[1-e]) begin
+        mlane_new_beat_armed[e] = 1'b0;
+        mlane_new_beat_at[e] = $realtime;
+      end
+    end
+  end
+end
+
+task automatic mlane_gap_start();
+  for (int e = 0; e < ENDS; e++) begin
+    mlane_longest_gap[e] = 0;
+    mlane_last_beat[e]   = now();
+  end
+  mlane_gap_on = 1'b1;
+endtask
+
+// Longest gap of either end since the start, printed per end
+task automatic mlane_gap_stop(input string what, output longint worst);
+  mlane_gap_on = 1'b0;
+  worst = 0;
+  for (int e = 0; e < ENDS; e++) begin
+    $display("  %s: longest gap of VC 0 at %s's RX port %0d link cycles, after the beat at link cycle %0d",
+             what, end_name(e), mlane_longest_gap[e], link_cycles(0, mlane_longest_gap_at[e]));
+    if (mlane_longest_gap[e] > worst) worst = mlane_longest_gap[e];
+  end
+endtask
+
+localparam int MLANE_STALL_LIMIT = 156;
+
+// Frame limit with a number of active lanes
+function automatic int mlane_limit_words(input int active_lanes);
+  int limit;
+  limit = 32 * active_lanes < FRAME_WORDS ? 32 * active_lanes : FRAME_WORDS;
+  return limit - limit % LANES;
+endfunction
+localparam int MLANE_GAP_WINDOW = 4000;
+
+// One committed change that moves the frame limit, timed from the commit to the first beat
+// sent after the switch, and its longest delivery gap less the longer baseline around it
+task automatic mlane_limit_change(input string what, input int roles[TB_MAX_LANES],
+                                  input logic [7:0] active, input longint baseline_before,
+                                  output longint baseline_after, output longint stall);
+  int directions[TB_MAX_LANES];
+  int unused[TB_MAX_LANES];
+  realtime commit_at;
+  realtime switch_seen[ENDS];
+  longint across;
+  mlane_default_table(unused, directions);
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: %s, committed at A", what);
+  for (int e = 0; e < ENDS; e++) begin
+    mlane_sent[e].delete();
+    mlane_switch_at[e] = 0;
+  end
+  mlane_track_on = 1'b1;
+  mlane_phase_begin(what);
+  mlane_gap_start();
+  commit_at = now();
+  fork
+    mlane_commit_expect(what, END_A, MLANE_COMMIT_DONE);
+
+    // Take each end's first ALIGN pair with a new tag as its switch
+    for (int e = 0; e < ENDS; e++) begin
+      automatic int end_id = e;
+      fork
+        begin
+          int pairs;
+          pairs = mlane_pairs[end_id];
+          while (!(mlane_pairs[end_id] != pairs && mlane_pair_new_tag[end_id]) &&
+                 link_cycles(commit_at, now()) < MLANE_COMMIT_WAIT) begin
+            pairs = mlane_pairs[end_id];
+            run_link(1);
+          end
+          switch_seen[end_id] = mlane_pair_time[end_id];
+          mlane_switch_at[end_id] = switch_seen[end_id];
+          mlane_new_beat_armed[1-end_id] = 1'b1;
+        end
+      join_none
+    end
+  join
+  mlane_expect_maps(what, active, active, MLANE_SETTLE_WAIT);
+  while ((mlane_new_beat_armed[END_A] || mlane_new_beat_armed[END_B]) &&
+         link_cycles(commit_at, now()) < MLANE_COMMIT_WAIT)
+    run_link(1);
+  for (int e = 0; e < ENDS; e++) begin
+    if (mlane_new_beat_armed[e] || mlane_switch_at[1-e] == 0) begin
+      mlane_new_beat_armed[e] = 1'b0;
+      fail($sformatf("%s: no beat at %s sent after %s's switch", what, end_name(e), end_name(1 - e)));
+    end
+    $display("  %s: %s switched at link cycle %0d, %0d after the commit, first beat sent after it at %s's RX port %0d link cycles after the commit",
+             what, end_name(1 - e), link_cycles(0, mlane_switch_at[1-e]), link_cycles(
+             commit_at, mlane_switch_at[1-e]), end_name(e), link_cycles(commit_at,
+                                                                         mlane_new_beat_at[e]));
+  end
+  mlane_run(MLANE_GAP_WINDOW);
+  mlane_track_on = 1'b0;
+  for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
+  mlane_gap_stop({what, ", across the change"}, across);
+  mlane_phase_check(what, '0, 1, 1);
+
+  // The baseline after the change, with the new lane set
+  mlane_gap_start();
+  mlane_run(MLANE_GAP_WINDOW);
+  mlane_gap_stop({what, ", after it"}, baseline_after);
+  stall = across - (baseline_before > baseline_after ? baseline_before : baseline_after);
+  $display("  %s: stall %0d link cycles (gap %0d across, baselines %0d before and %0d after), limit %0d",
+           what, stall, across, baseline_before, baseline_after, MLANE_STALL_LIMIT);
+  if (stall > MLANE_STALL_LIMIT)
+    env.mismatches.push_back($sformatf(
+                             "%s: VC 0 stalled %0d link cycles, limit %0d",
+                             what,
+                             stall,
+                             MLANE_STALL_LIMIT
+                             ));
+endtask
+
+// Stall of a backlogged VC across lane-set switches that change the frame limit
+task automatic test_mlane_limit_stall();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  longint baseline[3];
+  longint stall;
+  realtime start;
+  env.cfg.length_min = 256;
+  env.cfg.length_max = 256;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  mlane_bring_up();
+  mlane_print_skew();
+  mlane_open_vc0();
+  mlane_start_watch();
+  mlane_start_irq_watch();
+  start = now();
+  env.cfg.packets[END_A][0] = -1;
+  env.cfg.packets[END_B][0] = -1;
+  mlane_run(2000);
+
+  // Lanes 0 and 1 active and the rest hot spares, so the limit is that of two lanes
+  mlane_default_table(roles, directions);
+  for (int l = 2; l < LANES; l++) roles[l] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lanes 0 and 1 active, limit %0d words", mlane_limit_words(2));
+  mlane_commit_expect("two lanes", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("two lanes", 8'b0000_0011, 8'b0000_0011, MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  mlane_gap_start();
+  mlane_run(MLANE_GAP_WINDOW);
+  mlane_gap_stop("two lanes, no change", baseline[0]);
+
+  // Two lanes to one lowers the limit, and back raises it
+  roles[1] = MLANE_ROLE_HOT;
+  $display("frame limit %0d words with one lane", mlane_limit_words(1));
+  mlane_limit_change("lane 1 to hot spare", roles, 8'b0000_0001, baseline[0], baseline[1], stall);
+  roles[1] = MLANE_ROLE_ACTIVE;
+  mlane_limit_change("lane 1 active again", roles, 8'b0000_0011, baseline[1], baseline[2], stall);
+  report_mismatches("stall");
+  mlane_irq_on = 1'b0;
+  mlane_finish("limit stall", start, 0);
+endtask
+
+// The joining lane at one end of the skew range and every other lane at the other, so that it
+// trails the set from A to B and leads it from B to A
+for (genvar l = 0; l < LANES; l++) begin : gen_mlane_join_skew
+  initial begin
+    int lane;
+    if ($value$plusargs("JOIN_SKEW_LANE=%d", lane)) begin
+      u_link.gen_lane[l].u_a_to_b.set_skew(l == lane ? MAX_SKEW : 0);
+      u_link.gen_lane[l].u_b_to_a.set_skew(l == lane ? 0 : MAX_SKEW);
+    end
+  end
+end
+
+// Joining lane as seen at the transmit ports: when each end starts sending on it again after
+// a restart, and where the ALIGN pairs on it start
+int mlane_join_lane = -1;
+bit mlane_join_down[ENDS];
+bit mlane_join_up[ENDS];
+longint mlane_join_up_at[ENDS];
+longint mlane_join_pairs[ENDS][$];
+bit mlane_join_sending[ENDS] = '{1'b0, 1'b0};
+bit mlane_join_trace = 1'b0;
+
+always @(posedge link_clk) begin
+  logic [31:0] word;
+  bit init_word;
+  if (mlane_join_lane >= 0) begin
+    for (int e = 0; e < ENDS; e++) begin
+      word = phy_tx_data[e][mlane_join_lane];
+      init_word = phy_tx_k[e][mlane_join_lane] == 4'b0001 && word[7:0] == 8'hBC && word[9:8] != 2'b00;
+      if (phy_tx_quiet[e][mlane_join_lane] || phy_pd[e][mlane_join_lane] || init_word) begin
+        if (mlane_join_trace && mlane_join_sending[e])
+          $display("  lane %0d of %s stops sending at link cycle %0d", mlane_join_lane, end_name(e),
+                   link_cycles(0, $realtime));
+        mlane_join_sending[e] = 1'b0;
+        mlane_join_down[e] = 1'b1;
+      end else begin
+        if (mlane_join_trace && !mlane_join_sending[e])
+          $display("  lane %0d of %s sends again at link cycle %0d", mlane_join_lane, end_name(e),
+                   link_cycles(0, $realtime));
+        mlane_join_sending[e] = 1'b1;
+        if (mlane_join_down[e] && !mlane_join_up[e]) begin
+          mlane_join_up[e] = 1'b1;
+          mlane_join_up_at[e] = link_cycles(0, $realtime);
+        end
+      end
+      if (!phy_tx_quiet[e][mlane_join_lane] && phy_tx_k[e][mlane_join_lane] == 4'b0001 &&
+          word[7:0] == 8'h3C && !word[23] && mlane_join_up[e])
+        mlane_join_pairs[e].push_back(link_cycles(0, $realtime));
+    end
+  end
+end
+
+localparam int MLANE_PAIR_ROWS = ALIGN_INTERVAL + 2;
+localparam int MLANE_JOIN_VARIANTS = 4;
+
+// Sweep state: delays measured in earlier trials and the offsets reached
+longint mlane_up_delay[ENDS];
+longint mlane_trigger_delay[MLANE_JOIN_VARIANTS];
+bit mlane_reached[MLANE_JOIN_VARIANTS][3][64];
+
+function automatic string mlane_variant_text(input int variant);
+  return $sformatf("%s switch from %s", pick(variant < 2, "manual", "automatic"), pick(
+                   variant % 2 == 0, "A (lane trails at B)", "B (lane leads at A)"));
+endfunction
+
+function automatic longint mlane_cycle();
+  return link_cycles(0, now());
+endfunction
+
+task automatic mlane_wait_cycle(input longint cycle);
+  while (mlane_cycle() < cycle) run_link(1);
+endtask
+
+// The lowest lane of one role other than the joining lane
+function automatic int mlane_lowest(input int roles[TB_MAX_LANES], input int role);
+  for (int l = 0; l < LANES; l++) if (l != mlane_join_lane && roles[l] == role) return l;
+  return -1;
+endfunction
+
+// Counters since the last clear: lanes in `failed` disconnected once at each end, none other
+// did, lane errors only where the reference counts them, and replays up to a bound
+task automatic mlane_join_counters(input string what, input logic [7:0] failed, input int retry_max);
+  counters_t c;
+  int direction;
+  for (int e = 0; e < ENDS; e++) begin
+    direction = (e == END_B) ? AB : BA;
+    read_counters(e, c);
+    for (int l = 0; l < LANES; l++) begin
+      expect_equal($sformatf("%s: end %s RX_ERROR[%0d]", what, end_name(e), l), c.rx_error[l],
+                   failed[l] || l == mlane_join_lane ? 0 :
+                   lane_errors[direction][l] - lane_error_base[direction][l]);
+      expect_equal($sformatf("%s: end %s LANE_DISCONNECT[%0d]", what, end_name(e), l),
+                   c.lane_disconnect[l], failed[l] ? 1 : 0);
+    end
+    expect_range($sformatf("%s: end %s RETRY", what, end_name(e)), c.retry, 0, retry_max);
+    expect_range($sformatf("%s: end %s CRC16_ERR", what, end_name(e)), c.crc16, 0,
+                 retry_max > 0 ? 1 : 0);
+    expect_equal($sformatf("%s: end %s CRC8_ERR", what, end_name(e)), c.crc8, 0);
+  end
+  clear_all_counters();
+endtask
+
+// Link-down events since the last call, from IRQ_STATUS bit 4, which is cleared
+task automatic mlane_link_down_bits(output bit down[ENDS]);
+  logic [31:0] value;
+  for (int e = 0; e < ENDS; e++) begin
+    apb_read(e, REG_IRQ_STATUS, value);
+    down[e] = value[4];
+    apb_write(e, REG_IRQ_STATUS, MLANE_IRQ_LINK_DOWN);
+  end
+endtask
+
+int mlane_join_outcome;
+bit mlane_join_committed;
+string mlane_join_findings[$];
+
+// One trial: restart the joining lane so that a chosen ALIGN pair of the far end is its first or
+// second one, make a lane-set switch land a number of rows after that pair, then bring the
+// joining lane into the active set and check that it carries data cleanly
+task automatic mlane_join_trial(input int trial, input int variant, input int target_pair,
+                                input int offset, inout int roles[TB_MAX_LANES]);
+  int directions[TB_MAX_LANES];
+  int switched[TB_MAX_LANES];
+  int joined[TB_MAX_LANES];
+  int tx;
+  int rx;
+  int direction;
+  int arrival;
+  int leaving;
+  int spare;
+  int pair_index;
+  bit automatic_switch;
+  bit ambiguous;
+  bit down[ENDS];
+  longint lead;
+  longint last_pair;
+  longint first_pair;
+  longint lose_at;
+  longint trigger_at;
+  longint switch_at;
+  longint regular_at;
+  longint seen_offset;
+  int pairs;
+  string what;
+  logic [7:0] failed;
+  tx = variant % 2 == 0 ? END_A : END_B;
+  rx = 1 - tx;
+  direction = tx == END_A ? AB : BA;
+  automatic_switch = variant >= 2;
+  arrival = CHANNEL_LATENCY + u_link.skew[direction][mlane_join_lane];
+  mlane_default_table(switched, directions);
+  leaving = mlane_lowest(roles, MLANE_ROLE_ACTIVE);
+  spare = mlane_lowest(roles, MLANE_ROLE_HOT);
+  switched = roles;
+  switched[leaving] = MLANE_ROLE_HOT;
+  switched[spare] = MLANE_ROLE_ACTIVE;
+  what = $sformatf("trial %0d", trial);
+  if (!automatic_switch) mlane_write_table(tx, switched, directions);
+  clear_all_counters();
+  mlane_link_down_bits(down);
+
+  // Schedule the restart and the trigger from the regular pairs of the switching end
+  lead = mlane_up_delay[tx] > mlane_up_delay[rx] - arrival ? mlane_up_delay[tx] :
+      mlane_up_delay[rx] - arrival;
+  last_pair = link_cycles(0, mlane_pair_time[tx]);
+  first_pair = last_pair;
+  do begin
+    first_pair += MLANE_PAIR_ROWS;
+    lose_at = first_pair - MLANE_PAIR_ROWS / 2 - lead;
+    trigger_at = first_pair + MLANE_PAIR_ROWS * (target_pair - 1) + 2 + offset -
+        mlane_trigger_delay[variant];
+  end while (lose_at < mlane_cycle() + 8 || trigger_at < mlane_cycle() + 8);
+
+  // Restart the joining lane, and trigger the switch
+  for (int e = 0; e < ENDS; e++) begin
+    mlane_join_down[e] = 1'b0;
+    mlane_join_up[e] = 1'b0;
+    mlane_join_pairs[e].delete();
+  end
+  mlane_join_committed = 1'b0;
+  for (int step = 0; step < 2; step++) begin
+    if ((step == 0) == (lose_at <= trigger_at)) begin
+      mlane_wait_cycle(lose_at);
+      u_link.lose_lock(AB, mlane_join_lane, 100);
+    end else begin
+      mlane_wait_cycle(trigger_at);
+      pairs = mlane_pairs[tx];
+      if (automatic_switch) begin
+        u_link.lose_lock(direction, leaving, 100);
+      end else begin
+        fork
+          begin
+            longint unused;
+            mlane_commit(tx, mlane_join_outcome, unused);
+            mlane_join_committed = 1'b1;
+          end
+        join_none
+      end
+    end
+  end
+
+  // Find the switching pair and the place of the regular pair before it among the joining
+  // lane's pairs at the receiving end
+  while (!(mlane_pairs[tx] != pairs && mlane_pair_new_tag[tx])) begin
+    pairs = mlane_pairs[tx];
+    if (mlane_cycle() > trigger_at + MLANE_COMMIT_WAIT)
+      fail($sformatf("%s: no switching ALIGN pair from %s", what, end_name(tx)));
+    run_link(1);
+  end
+  switch_at = link_cycles(0, mlane_pair_time[tx]);
+  regular_at = link_cycles(0, mlane_pair_before[tx]);
+  seen_offset = switch_at - regular_at - 2;
+  mlane_trigger_delay[variant] = switch_at - trigger_at;
+  // Let both lanes settle
+  mlane_expect_maps(what, mlane_mask(switched, MLANE_ROLE_ACTIVE), mlane_mask(
+                    switched, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
+  while (!(mlane_join_up[END_A] && mlane_join_up[END_B])) begin
+    if (mlane_cycle() > lose_at + MLANE_REINIT_LIMIT)
+      fail($sformatf("%s: lane %0d not sending again at both ends", what, mlane_join_lane));
+    run_link(1);
+  end
+  pair_index = 0;
+  ambiguous = 1'b0;
+  foreach (mlane_join_pairs[tx][i]) begin
+    if (mlane_join_pairs[tx][i] > regular_at) continue;
+    if (mlane_join_pairs[tx][i] + arrival >= mlane_join_up_at[rx] - 3 &&
+        mlane_join_pairs[tx][i] + arrival <= mlane_join_up_at[rx] + 3)
+      ambiguous = 1'b1;
+    if (mlane_join_pairs[tx][i] + arrival > mlane_join_up_at[rx]) pair_index++;
+  end
+  for (int e = 0; e < ENDS; e++)
+    if (mlane_join_up[e]) mlane_up_delay[e] = mlane_join_up_at[e] - lose_at;
+  if (!ambiguous && pair_index > 0 && pair_index <= 2 && seen_offset > 0 && seen_offset < 64)
+    mlane_reached[variant][pair_index][seen_offset] = 1'b1;
+  $display("  %s: %s %0d rows after the regular pair, which is pair %0d%s of lane %0d at %s (aimed at %0d rows after pair %0d; restart at link cycle %0d, trigger %0d, switch %0d)",
+           what, mlane_variant_text(variant), seen_offset, pair_index, pick(ambiguous,
+           " or next", ""), mlane_join_lane, end_name(rx), offset, target_pair, lose_at,
+           trigger_at, switch_at);
+
+  run_link(150);
+  for (int e = 0; e < ENDS; e++) begin
+    mlane_wait_active(e, mlane_join_lane, MLANE_REINIT_LIMIT);
+    if (automatic_switch) mlane_wait_active(e, leaving, MLANE_REINIT_LIMIT);
+  end
+  while (!automatic_switch && !mlane_join_committed) run_link(8);
+  if (!automatic_switch && mlane_join_outcome != MLANE_COMMIT_DONE)
+    fail($sformatf("%s: commit at %s %s", what, end_name(tx), mlane_outcome_text(
+                   mlane_join_outcome)));
+  mlane_run(4 * MLANE_PAIR_ROWS);
+  mlane_link_down_bits(down);
+  for (int e = 0; e < ENDS; e++)
+    if (!automatic_switch && down[e])
+      env.mismatches.push_back($sformatf("%s: link down at %s", what, end_name(e)));
+  failed = 8'(1) << mlane_join_lane;
+  if (automatic_switch) failed |= 8'(1) << leaving;
+  mlane_touched |= failed;
+  mlane_join_counters(what, failed, automatic_switch ? 2 : 0);
+  roles = switched;
+
+  // The joining lane in the active set for a while, then back to hot spare
+  joined = roles;
+  joined[mlane_join_lane] = MLANE_ROLE_ACTIVE;
+  joined[mlane_lowest(roles, MLANE_ROLE_ACTIVE)] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, joined, directions);
+  mlane_commit_expect({what, ", joining lane active"}, END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps({what, ", joining lane active"}, mlane_mask(joined, MLANE_ROLE_ACTIVE),
+                    mlane_mask(joined, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
+  mlane_run(1500);
+  mlane_write_table(END_A, roles, directions);
+  mlane_commit_expect({what, ", joining lane hot again"}, END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps({what, ", joining lane hot again"}, mlane_mask(roles, MLANE_ROLE_ACTIVE),
+                    mlane_mask(roles, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
+  mlane_link_down_bits(down);
+  for (int e = 0; e < ENDS; e++)
+    if (down[e])
+      env.mismatches.push_back($sformatf("%s, joining lane active: link down at %s", what,
+                                         end_name(e)));
+  mlane_join_counters({what, ", joining lane active"}, '0, 0);
+  foreach (env.mismatches[i]) begin
+    $display("  MISMATCH %s", env.mismatches[i]);
+    mlane_join_findings.push_back(env.mismatches[i]);
+  end
+  env.mismatches.delete();
+endtask
+
+// Lane-set switches that land 1 to 20 rows after a regular ALIGN pair while a lane joins
+task automatic test_mlane_join_switch();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int offsets;
+  int tries;
+  int trial;
+  int attempts;
+  int missing;
+  realtime start;
+  string text;
+  if (!$value$plusargs("OFFSETS=%d", offsets)) offsets = 20;
+  if (!$value$plusargs("TRIES=%d", tries)) tries = 3;
+  if (!$value$plusargs("JOIN_SKEW_LANE=%d", mlane_join_lane))
+    fail("mlane_join_switch needs +JOIN_SKEW_LANE");
+  mlane_join_trace = $test$plusargs("LANE_TRACE");
+  mlane_bring_up();
+  mlane_print_skew();
+  start = now();
+  mlane_background_traffic(1100, 90);
+  mlane_run(2000);
+
+  // The lower half active and the rest hot spares, the joining lane among them
+  mlane_default_table(roles, directions);
+  for (int l = LANES / 2; l < LANES; l++) roles[l] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lanes 0 to %0d active, the others hot spares, lane %0d joins", LANES / 2 - 1,
+           mlane_join_lane);
+  mlane_commit_expect("half active", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("half active", mlane_mask(roles, MLANE_ROLE_ACTIVE), mlane_mask(
+                    roles, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
+  mlane_run(1000);
+
+  // Delays from a restart of the joining lane until each end sends on it again
+  for (int e = 0; e < ENDS; e++) begin
+    mlane_join_down[e] = 1'b0;
+    mlane_join_up[e]   = 1'b0;
+  end
+  trial = int'(mlane_cycle());
+  u_link.lose_lock(AB, mlane_join_lane, 100);
+  for (int e = 0; e < ENDS; e++) mlane_wait_active(e, mlane_join_lane, MLANE_REINIT_LIMIT);
+  for (int e = 0; e < ENDS; e++) begin
+    mlane_up_delay[e] = mlane_join_up_at[e] - trial;
+    $display("  lane %0d restarted: %s sends on it again after %0d link cycles", mlane_join_lane,
+             end_name(e), mlane_up_delay[e]);
+  end
+  mlane_run(1000);
+  clear_all_counters();
+
+  // Sweep the offset for each kind of switch, the trailing case at the first and second pair
+  mlane_trigger_delay = '{250, 250, 70, 70};
+  trial = 0;
+  for (int variant = 0; variant < MLANE_JOIN_VARIANTS; variant++) begin
+    $display("phase: %s", mlane_variant_text(variant));
+    for (int target_pair = 1; target_pair <= (variant % 2 == 0 ? 2 : 1); target_pair++) begin
+      for (int offset = 1; offset <= offsets; offset++) begin
+        attempts = 0;
+        while (!mlane_reached[variant][target_pair][offset] && attempts < tries) begin
+          trial++;
+          attempts++;
+          mlane_join_trial(trial, variant, target_pair, offset, roles);
+        end
+      end
+    end
+  end
+
+  // Every offset must have been reached
+  missing = 0;
+  for (int variant = 0; variant < MLANE_JOIN_VARIANTS; variant++) begin
+    for (int target_pair = 1; target_pair <= (variant % 2 == 0 ? 2 : 1); target_pair++) begin
+      text = "";
+      for (int offset = 1; offset <= offsets; offset++)
+        if (!mlane_reached[variant][target_pair][offset]) begin
+          text = {text, $sformatf(" %0d", offset)};
+          missing++;
+        end
+      $display("  %s at pair %0d of the joining lane: %s", mlane_variant_text(variant),
+               target_pair, pick(text == "", "every offset reached", {"not reached:", text}));
+    end
+  end
+  $display("  %0d trials, %0d mismatches", trial, mlane_join_findings.size());
+  if (mlane_join_findings.size() > 0)
+    fail($sformatf("%0d mismatches in %0d trials, the first: %s", mlane_join_findings.size(), trial,
+                   mlane_join_findings[0]));
+  if (missing > 0) fail($sformatf("%0d offsets not reached in %0d trials", missing, trial));
+  mlane_finish("switch while a lane joins", start, 2 * trial);
 endtask
