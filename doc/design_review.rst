@@ -420,7 +420,8 @@ or run that covers it. A row whose test has not been written yet says so.
        frames taken before it have left. With the link down the queue can't
        drain, so those frames keep their limit, as replays do.
      - lane-set unit tests (every switch that changes the limit);
-       top_mlane_degrade_l4
+       top_mlane_degrade_l4; top_mlane_limit_stall_l8 (stall of the held
+       switch from two lanes to one and back at LANES=8)
    * - 44
      - A switching ALIGN pair sent right after a regular pair restarted the
        interval, so the next pair came two rows late. A word repeated by
@@ -432,3 +433,30 @@ or run that covers it. A row whose test has not been written yet says so.
        to run start. The transmitter also takes an interval below 40 as 40.
      - multi-lane unit tests (spacing after a switch, interval 16 taken as
        40); top_mlane_one_way_l4 and top_qos_reconfig_l3_v3
+   * - 45
+     - An automatic request that rejoins a lane was accepted before the lane
+       was deskewed at the accepting end, so that end's link went down for
+       tens of cycles and the held switch of a frame-limit change went at
+       once. Two automatic rejoin requests with the same tag could also be
+       refused.
+     - high
+     - An automatic request that adds a lane and removes none is held, with
+       no answer, until the lane is deskewed at the accepting end, or until
+       that end has an active lane down or 2,343 cycles have passed. An
+       automatic request is never refused.
+     - laneset unit tests; top_mlane_rejoin_l4 and top_mlane_rejoin_l8 (no
+       link-down event at either end, no replay and no refusal in each
+       rejoin); top_mlane_degrade_l4
+   * - 46
+     - A switching ALIGN pair sent a few rows after a regular pair leaves
+       two marks less than twice the deskew range apart. A lane that came up
+       between them could be taken in at the wrong one. With a lane 16 words
+       behind the set at LANES=4, manual switches 13 and 16 rows after the
+       lane's first pair gave a lane error on every other lane and took the
+       link down.
+     - high
+     - A joining lane is taken in only at a mark whose ALIGN tag equals the
+       tag of the marks the set releases.
+     - multi-lane unit tests; top_mlane_join_switch_l4 and
+       top_mlane_join_switch_l8 (manual and automatic switches 1 to 20 rows
+       after the joining lane's first or second pair)

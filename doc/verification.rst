@@ -468,17 +468,21 @@ Tests
        failure B's commit refused and A's done or refused (rows 5 and 6)
    * - ``mlane_rejoin``
      - LANES 4 and 8 with ``+SKEW_SPREAD``
-     - random traffic both ways. Every lane in turn fails (stuck or losing
-       lock, alternately from A and from B), is dropped, comes back and
+     - random traffic both ways. Every lane in turn fails (stuck, or losing
+       lock, alternately from A and from B), is dropped, and is held down
+       until the link is up again at both ends. It is then released and
        rejoins the active set. Then the highest lane is made a hot spare,
        active lane 1 loses lock from B to A and the spare takes over, lane 1
-       comes back as a hot spare, and one commit from B makes every lane
-       active again
+       is released and comes back as a hot spare, and one commit from B
+       makes every lane active again
      - in each rejoin, in the return of lane 1 and across each commit: no
-       link-down event at either end, RETRY, CRC8_ERR, CRC16_ERR and
-       LANE_DISCONNECT zero, no lane error on the lane that came back, no
-       automatic request refused, and the number of LSET accepts. In the
-       takeover at most one link-down event per end
+       link-down event at either end, CRC8_ERR, CRC16_ERR and LANE_DISCONNECT
+       zero, no lane error on the lane that came back, no automatic request
+       refused other than the loser of a collision, the number of LSET
+       accepts, and RETRY zero, or at most one in a rejoin, which is an
+       automatic switch and is followed by a replay from the oldest
+       unacknowledged frame. In the takeover at most one link-down event per
+       end
    * - ``mlane_limit_stall``
      - LANES 8 with ``+SKEW_SPREAD``
      - VC 0 backlogged both ways with 256-byte packets, lanes 0 and 1 active
@@ -495,12 +499,13 @@ Tests
        second at the far end. The switch is a manual commit (a swap of an
        active lane and a hot spare) or an automatic takeover after a loss of
        lock, from either end. After each trial the joining lane is made
-       active by a commit and carries traffic, and then it is a hot spare
-       again
+       active by a commit and carries traffic for ten ALIGN intervals, and
+       then it is a hot spare again
      - every offset reached for every kind of switch, no lane error on the
        joining lane, LANE_DISCONNECT one for each lane that lost lock, no
        link-down event and no replay around a manual switch and while the
-       joining lane is active, at most two replays after a takeover
+       joining lane is active, at most four replays per end after a takeover
+       (the specification gives no count)
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -694,6 +699,35 @@ is the gap across the change less the longer of those two. The test fails
 when a reservation or lane-set change stalls a VC by more than 156 link
 cycles.
 
+``mlane_limit_stall`` measures a lane-set switch that changes the frame limit
+and is therefore held until the frames taken before it have left. Its window
+opens at the COMMIT write and closes 4,000 cycles after both ends show the new
+maps, and the stall is the longest gap of VC 0 in that window less the longer
+of its gaps over 4,000 cycles before and after the change. The test also
+prints, for each end, the cycle of its switching ALIGN pair and the time from
+the COMMIT write to the first beat at the far RX port whose first word was sent
+after that pair. That time contains the LSET round trip, during which the VC
+still delivers on the old lane set, so it is not a stall.
+With the seed of the test list, ``top_mlane_limit_stall_l8`` (run by ``make
+test``) measures a stall of 31 link cycles for the change from two lanes to one
+(a gap of 69 against baselines of 33 and 38) and 2 for the change back.
+
+``mlane_rejoin`` enables only the link-down bit of IRQ_STATUS and watches
+``o_irq``, clearing the bit each time it rises, so that a drop of the link-up
+state of any length is seen. A LINK_STATUS poll every 64 cycles would miss a
+short one. ``mlane_join_switch`` reads and clears the same bit after each step
+of a trial. It gives the joining lane 16 words of skew from A to B and none
+from B to A, and every other lane the reverse, so the lane trails the set at B
+and leads it at A. The offset of a switch is the number of rows between the
+end of the regular pair and the start of the switching pair at the transmit
+port (0 is a run of four ALIGN rows). Each trial restarts the joining lane so
+that it comes up at both ends (seen as the first word each end sends on it
+again) half an ALIGN interval before the chosen regular pair reaches the far
+end, and it fires the trigger (the COMMIT write or the loss of lock) from the
+delays measured in the trial before. The offset and pair that a trial actually
+reached are what counts, and a pair that reaches the far end within three
+cycles of the lane coming up is not counted.
+
 A priority change is not held to that target, because the scheduling rules
 themselves make a low-priority VC wait after it until every VC of at least its
 priority has spent a bucket of up to two frames. A frame-level model of those
@@ -850,6 +884,22 @@ Limits of the testbench
   ALIGN pair is out.
 * ``mlane_throughput`` at LANES 8 gives 69.6% of the line rate, held by
   credit rather than by the retry window. The test list gives the reason.
+* The link-down watch of ``mlane_rejoin`` sees IRQ_STATUS bit 4, so two
+  drops of the link closer together than one APB write count as one. A test
+  that only needs to know whether the link dropped is not affected.
+* The channel model regains lock as soon as the far end's transmitter starts
+  again, so ``mlane_rejoin`` holds a lane that lost lock down by freezing its
+  receive port one cycle after the loss, until the test releases it.
+* ``mlane_join_switch`` takes the first word that an end sends on the joining
+  lane again as the cycle in which the lane comes up at that end. The lane
+  state inside the receiver is not seen, so a pair that reaches the far end
+  within three cycles of that is not counted as reached.
+* The stall of a switch held for a frame-limit change is measured at LANES 8,
+  from two active lanes to one and back. Other limit changes are covered by
+  the lane-set unit tests and by the frame-limit rule of the link monitor, not
+  by a stall measurement.
+* ``mlane_one_way`` is written for LANES 3 and up. At LANES 2 its last commit
+  is refused, as Commits step 6 requires, because both lanes are one-way.
 * The wait allowed after a priority change in ``qos_live`` is a bound from
   the scheduling rules, not a prediction. At LANES 4 it allows vc 0 1,213
   link cycles, so it catches a VC that starves but not one that waits a few

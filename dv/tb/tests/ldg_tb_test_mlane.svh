@@ -308,7 +308,7 @@ endtask
 task automatic mlane_fail_lane(input string what, input int direction, input int lane,
                                input bit stuck, input int limit, output longint takeover,
                                output realtime fail_time, input bit poll_state = 1'b0,
-                               input int lock_cycles = 300);
+                               input bit hold_down = 1'b0);
   int rx_end;
   rx_end = direction == AB ? END_B : END_A;
   for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
@@ -338,10 +338,13 @@ task automatic mlane_fail_lane(input string what, input int direction, input int
     end while (phy_rx_k[rx_end][lane] != 4'b0000 || phy_rx_lol[rx_end][lane]);
     u_link.stuck(direction, lane, 1'b1);
   end else begin
-    u_link.lose_lock(direction, lane, lock_cycles);
+    u_link.lose_lock(direction, lane, 300);
   end
   run_link(1);
   fail_time = now();
+
+  // Keep a lane that lost lock from coming back until the test releases it
+  if (hold_down && !stuck) u_link.stuck(direction, lane, 1'b1);
   mlane_fail_time = fail_time;
   mlane_touched[lane] = 1'b1;
   mlane_resume_seen[rx_end] = 1'b0;
@@ -1565,10 +1568,18 @@ function automatic void mlane_print_lsets();
   end
 endfunction
 
-// A refusal whose tag is that of an automatic request from the other end
+// A refusal whose tag is that of an automatic request from the other end, other than the loser
+// of a collision with an automatic request that the refusing end sent before
 function automatic bit mlane_automatic_refused(output string text);
+  bit collided;
   foreach (mlane_lsets[i]) begin
     if (mlane_lsets[i].kind != MLANE_LSET_KIND_REFUSE) continue;
+    collided = 1'b0;
+    for (int j = 0; j < i; j++)
+    if (mlane_lsets[j].kind == MLANE_LSET_KIND_REQUEST && mlane_lsets[j].automatic_bit &&
+        mlane_lsets[j].sender == mlane_lsets[i].sender)
+      collided = 1'b1;
+    if (collided) continue;
     foreach (mlane_lsets[j]) begin
       if (mlane_lsets[j].kind == MLANE_LSET_KIND_REQUEST && mlane_lsets[j].automatic_bit &&
           mlane_lsets[j].sender != mlane_lsets[i].sender && mlane_lsets[j].tag == mlane_lsets[i].tag)
@@ -1656,7 +1667,7 @@ endtask
 // Close a phase in which no fault was injected: the link stayed up at both ends, nothing was
 // replayed, and the lanes in `fresh` (back from a failure) counted no lane error
 task automatic mlane_phase_check(input string what, input logic [7:0] fresh, input int accepts_min,
-                                 input int accepts_max);
+                                 input int accepts_max, input int retry_max = 0);
   counters_t c;
   int direction;
   int reference;
@@ -1684,7 +1695,7 @@ task automatic mlane_phase_check(input string what, input logic [7:0] fresh, inp
       expect_equal($sformatf("end %s RX_ERROR[%0d]", name, l), c.rx_error[l], reference);
       expect_equal($sformatf("end %s LANE_DISCONNECT[%0d]", name, l), c.lane_disconnect[l], 0);
     end
-    expect_equal($sformatf("end %s RETRY", name), c.retry, 0);
+    expect_range($sformatf("end %s RETRY", name), c.retry, 0, retry_max);
     expect_equal($sformatf("end %s CRC8_ERR", name), c.crc8, 0);
     expect_equal($sformatf("end %s CRC16_ERR", name), c.crc16, 0);
   end
@@ -1695,11 +1706,9 @@ task automatic mlane_phase_check(input string what, input logic [7:0] fresh, inp
                              "%0d LSET accepts, expected %0d to %0d", accepts, accepts_min, accepts_max
                              ));
   report_mismatches(what);
-  $display("  %s: link up throughout at both ends, no replay, no lane error", what);
+  $display("  %s: link up throughout at both ends, at most %0d replays, no lane error", what,
+           retry_max);
 endtask
-
-// Loss of lock long enough that the lane is still down when the next phase opens
-localparam int MLANE_LOCK_HOLD = 3000;
 
 // Wait until LANE_STATE shows one lane ACTIVE
 task automatic mlane_wait_active(input int end_id, input int lane, input int max_cycles);
@@ -1730,22 +1739,19 @@ task automatic mlane_rejoin_round(input int lane, input int direction, input bit
   what = $sformatf("lane %0d %s %s", lane, pick(stuck, "stuck", "loses lock"), pick(
                    direction == AB, "from A to B", "from B to A"));
   $display("phase: %s with every lane active", what);
-  mlane_fail_lane(what, direction, lane, stuck, 0, takeover, fail_time, 1'b0, MLANE_LOCK_HOLD);
+  mlane_fail_lane(what, direction, lane, stuck, 0, takeover, fail_time, 1'b0, 1'b1);
   mlane_expect_maps($sformatf("lane %0d dropped", lane), map, map, MLANE_SETTLE_WAIT);
   run_link(400);
 
   // The rejoin starts with the link up at both ends
   mlane_phase_begin(what);
-  if (stuck) begin
-    $display("  lane %0d released at link cycle %0d", lane, link_cycles(0, now()));
-    u_link.stuck(direction, lane, 1'b0);
-  end else if (link_cycles(fail_time, now()) >= MLANE_LOCK_HOLD) begin
-    fail($sformatf("%s: lock came back before the rejoin phase began", what));
-  end
+  $display("  lane %0d released at link cycle %0d", lane, link_cycles(0, now()));
+  u_link.stuck(direction, lane, 1'b0);
   mlane_expect_maps($sformatf("lane %0d rejoined", lane), all, all,
-                    MLANE_LOCK_HOLD + MLANE_REINIT_LIMIT + MLANE_SETTLE_WAIT);
+                    MLANE_REINIT_LIMIT + MLANE_SETTLE_WAIT);
   mlane_run(2000);
-  mlane_phase_check($sformatf("rejoin of lane %0d", lane), map ^ all, 1, 2);
+  // The transmitter replays from the oldest unacknowledged frame after an automatic switch
+  mlane_phase_check($sformatf("rejoin of lane %0d", lane), map ^ all, 1, 2, 1);
 endtask
 
 // Failed lanes rejoin with the link kept up, then a hot spare takes over and comes back
@@ -1789,8 +1795,7 @@ task automatic test_mlane_rejoin();
   // end's link down once, and the switch must not take it down again
   $display("phase: active lane 1 loses lock from B to A, lane %0d takes over", spare);
   mlane_phase_begin("takeover");
-  mlane_fail_lane("takeover", BA, 1, 1'b0, MLANE_TAKEOVER_LIMIT, takeover, fail_time, 1'b0,
-                  MLANE_LOCK_HOLD);
+  mlane_fail_lane("takeover", BA, 1, 1'b0, MLANE_TAKEOVER_LIMIT, takeover, fail_time, 1'b0, 1'b1);
   map = all & ~8'b0010;
   mlane_expect_maps("takeover", map, map, MLANE_SETTLE_WAIT);
   mlane_log_on = 1'b0;
@@ -1811,8 +1816,10 @@ task automatic test_mlane_rejoin();
 
   // Lane 1 comes back as a hot spare, which needs no LSET
   mlane_phase_begin("lane 1 back as a hot spare");
-  mlane_wait_active(END_A, 1, MLANE_LOCK_HOLD + MLANE_REINIT_LIMIT);
-  mlane_wait_active(END_B, 1, MLANE_LOCK_HOLD + MLANE_REINIT_LIMIT);
+  u_link.stuck(BA, 1, 1'b0);
+  run_link(200);
+  mlane_wait_active(END_A, 1, MLANE_REINIT_LIMIT);
+  mlane_wait_active(END_B, 1, MLANE_REINIT_LIMIT);
   mlane_run(2000);
   mlane_expect_maps("lane 1 a hot spare", map, map, MLANE_SETTLE_WAIT);
   mlane_phase_check("lane 1 back as a hot spare", 8'b0010, 0, 0);
@@ -2068,6 +2075,7 @@ localparam int MLANE_JOIN_VARIANTS = 4;
 // Sweep state: delays measured in earlier trials and the offsets reached
 longint mlane_up_delay[ENDS];
 longint mlane_trigger_delay[MLANE_JOIN_VARIANTS];
+bit mlane_trigger_seen[MLANE_JOIN_VARIANTS];
 bit mlane_reached[MLANE_JOIN_VARIANTS][3][64];
 
 function automatic string mlane_variant_text(input int variant);
@@ -2153,6 +2161,8 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   longint regular_at;
   longint seen_offset;
   int pairs;
+  int outcome;
+  longint cycles_taken;
   string what;
   logic [7:0] failed;
   tx = variant % 2 == 0 ? END_A : END_B;
@@ -2222,7 +2232,10 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   switch_at = link_cycles(0, mlane_pair_time[tx]);
   regular_at = link_cycles(0, mlane_pair_before[tx]);
   seen_offset = switch_at - regular_at - 2;
-  mlane_trigger_delay[variant] = switch_at - trigger_at;
+  if (mlane_trigger_seen[variant]) mlane_trigger_delay[variant] =
+      (3 * mlane_trigger_delay[variant] + switch_at - trigger_at + 2) / 4;
+  else mlane_trigger_delay[variant] = switch_at - trigger_at;
+  mlane_trigger_seen[variant] = 1'b1;
   // Let both lanes settle
   mlane_expect_maps(what, mlane_mask(switched, MLANE_ROLE_ACTIVE), mlane_mask(
                     switched, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
@@ -2266,7 +2279,9 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   failed = 8'(1) << mlane_join_lane;
   if (automatic_switch) failed |= 8'(1) << leaving;
   mlane_touched |= failed;
-  mlane_join_counters(what, failed, automatic_switch ? 2 : 0);
+  // A takeover costs each end the replays of the failure's recovery and the replay after the
+  // automatic switch. The specification gives no count, so four only catches a run of them.
+  mlane_join_counters(what, failed, automatic_switch ? 4 : 0);
   roles = switched;
 
   // The joining lane in the active set for a while, then back to hot spare
@@ -2274,10 +2289,15 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   joined[mlane_join_lane] = MLANE_ROLE_ACTIVE;
   joined[mlane_lowest(roles, MLANE_ROLE_ACTIVE)] = MLANE_ROLE_HOT;
   mlane_write_table(END_A, joined, directions);
-  mlane_commit_expect({what, ", joining lane active"}, END_A, MLANE_COMMIT_DONE);
-  mlane_expect_maps({what, ", joining lane active"}, mlane_mask(joined, MLANE_ROLE_ACTIVE),
-                    mlane_mask(joined, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
-  mlane_run(1500);
+  mlane_commit(END_A, outcome, cycles_taken);
+  if (outcome == MLANE_COMMIT_DONE) begin
+    mlane_expect_maps({what, ", joining lane active"}, mlane_mask(joined, MLANE_ROLE_ACTIVE),
+                      mlane_mask(joined, MLANE_ROLE_ACTIVE), MLANE_SETTLE_WAIT);
+  end else begin
+    env.mismatches.push_back($sformatf("%s: the commit that makes lane %0d active %s", what,
+                                       mlane_join_lane, mlane_outcome_text(outcome)));
+  end
+  mlane_run(10 * MLANE_PAIR_ROWS);
   mlane_write_table(END_A, roles, directions);
   mlane_commit_expect({what, ", joining lane hot again"}, END_A, MLANE_COMMIT_DONE);
   mlane_expect_maps({what, ", joining lane hot again"}, mlane_mask(roles, MLANE_ROLE_ACTIVE),
@@ -2307,7 +2327,7 @@ task automatic test_mlane_join_switch();
   realtime start;
   string text;
   if (!$value$plusargs("OFFSETS=%d", offsets)) offsets = 20;
-  if (!$value$plusargs("TRIES=%d", tries)) tries = 3;
+  if (!$value$plusargs("TRIES=%d", tries)) tries = 6;
   if (!$value$plusargs("JOIN_SKEW_LANE=%d", mlane_join_lane))
     fail("mlane_join_switch needs +JOIN_SKEW_LANE");
   mlane_join_trace = $test$plusargs("LANE_TRACE");
