@@ -457,6 +457,7 @@ or run that covers it. A row whose test has not been written yet says so.
      - high
      - A joining lane is taken in only at a mark whose ALIGN tag equals the
        tag of the marks the set releases.
-     - multi-lane unit tests; top_mlane_join_switch_l4 and
-       top_mlane_join_switch_l8 (manual and automatic switches 1 to 20 rows
-       after the joining lane's first or second pair)
+     - multi-lane unit tests; top_mlane_join_manual_l4,
+       top_mlane_join_takeover_l4, top_mlane_join_manual_l8 and
+       top_mlane_join_takeover_l8 (manual switches and takeovers 1 to 20
+       rows after the joining lane's first or second pair)

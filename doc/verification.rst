@@ -420,7 +420,8 @@ Tests
      - random traffic both ways, lanes 3, 1 and 0 stuck one after another
        until one lane is left, then all released
      - each failed lane dropped at both ends, all four active again once
-       released, nothing lost
+       released with no link-down event at either end while they rejoin,
+       nothing lost
    * - ``mlane_cold_spare``
      - LANES 4
      - highest lane made a cold spare from A, promoted by one commit, then the
@@ -491,16 +492,18 @@ Tests
      - stall of VC 0 at both RX ports against 156 link cycles, link up
        throughout, no replay and no lane error
    * - ``mlane_join_switch``
-     - LANES 4 and 8, with ``+JOIN_SKEW_LANE`` naming the highest lane
+     - LANES 4 and 8, with ``+JOIN_SKEW_LANE`` naming the highest lane, and
+       manual switches and takeovers as separate tests (``+VARIANTS``)
      - the lower half of the lanes active and the rest hot spares, random
        traffic both ways. In each trial the highest lane loses lock and
        initializes again, and a lane-set switch is timed to start 1 to 20
        rows after the regular ALIGN pair that is the joining lane's first or
        second at the far end. The switch is a manual commit (a swap of an
        active lane and a hot spare) or an automatic takeover after a loss of
-       lock, from either end. After each trial the joining lane is made
-       active by a commit and carries traffic for ten ALIGN intervals, and
-       then it is a hot spare again
+       lock, from either end. After a trial that reaches an offset not
+       reached before, the joining lane is made active by a commit and
+       carries traffic for ten ALIGN intervals, and then it is a hot spare
+       again
      - every offset reached for every kind of switch, no lane error on the
        joining lane, LANE_DISCONNECT one for each lane that lost lock, no
        link-down event and no replay around a manual switch and while the

@@ -45,6 +45,55 @@ bit mlane_back_done;
 bit mlane_back_ok;
 realtime mlane_back_time;
 
+// Link-down events, seen on o_irq with only the link-down status bit enabled
+localparam logic [31:0] MLANE_IRQ_LINK_DOWN = 32'h0000_0010;
+bit mlane_irq_on = 1'b0;
+int mlane_link_downs[ENDS] = '{0, 0};
+realtime mlane_link_down_at[ENDS];
+
+task automatic mlane_irq_watch(input int end_id);
+  while (mlane_irq_on) begin
+    if (irq[end_id] === 1'b1) begin
+      mlane_link_downs[end_id]++;
+      mlane_link_down_at[end_id] = now();
+      $display("  end %s: link down (IRQ_STATUS bit 4) seen at link cycle %0d", end_name(end_id),
+               link_cycles(0, now()));
+      apb_write(end_id, REG_IRQ_STATUS, MLANE_IRQ_LINK_DOWN);
+      run_link(4);
+    end else begin
+      run_link(1);
+    end
+  end
+endtask
+
+task automatic mlane_start_irq_watch();
+  for (int e = 0; e < ENDS; e++) begin
+    apb_write(e, REG_IRQ_STATUS, 32'hFF);
+    apb_write(e, REG_IRQ_ENABLE, MLANE_IRQ_LINK_DOWN);
+  end
+  mlane_irq_on = 1'b1;
+  fork
+    mlane_irq_watch(END_A);
+    mlane_irq_watch(END_B);
+  join_none
+endtask
+
+// Wait until LINK_STATUS shows the link up at both ends
+task automatic mlane_wait_up(input string what);
+  logic [31:0] status[ENDS];
+  realtime start;
+  start = now();
+  forever begin
+    for (int e = 0; e < ENDS; e++) apb_read(e, REG_LINK_STATUS, status[e]);
+    if (status[END_A][24] && status[END_B][24]) break;
+    if (link_cycles(start, now()) > MLANE_SETTLE_WAIT) begin
+      report_link_state();
+      fail($sformatf("%s: link not up at both ends within %0d link cycles", what, MLANE_SETTLE_WAIT));
+    end
+    run_link(16);
+  end
+endtask
+
 // Note every data word sent on a lane that is not quiet
 always @(posedge link_clk) begin
   if (mlane_track_on) begin
@@ -757,6 +806,7 @@ task automatic test_mlane_degrade();
   mlane_bring_up();
   mlane_print_skew();
   mlane_start_watch();
+  mlane_start_irq_watch();
   start = now();
   mlane_background_traffic(1100, 90);
   mlane_run(3000);
@@ -771,12 +821,19 @@ task automatic test_mlane_degrade();
     mlane_run(4000);
   end
 
-  // Release every lane: the set is below its committed size, so all rejoin
+  // Release every lane: the set is below its committed size, so all rejoin with the link up
   $display("phase: every lane released");
+  mlane_wait_up("before the rejoins");
+  mlane_link_downs = '{0, 0};
   foreach (order[i]) u_link.stuck(direction[i], order[i], 1'b0);
   mlane_expect_maps("all lanes back", 8'((1 << LANES) - 1), 8'((1 << LANES) - 1),
                     MLANE_REINIT_LIMIT + MLANE_SETTLE_WAIT);
   mlane_run(4000);
+  for (int e = 0; e < ENDS; e++)
+    expect_equal($sformatf("link-down events at %s during the rejoins", end_name(e)),
+                 mlane_link_downs[e], 0);
+  report_mismatches("rejoins");
+  mlane_irq_on = 1'b0;
   mlane_finish("degrade", start, 60);
 endtask
 
@@ -1606,55 +1663,6 @@ function automatic int mlane_count_lsets(input int kind);
   return count;
 endfunction
 
-// Link-down events, seen on o_irq with only the link-down status bit enabled
-localparam logic [31:0] MLANE_IRQ_LINK_DOWN = 32'h0000_0010;
-bit mlane_irq_on = 1'b0;
-int mlane_link_downs[ENDS] = '{0, 0};
-realtime mlane_link_down_at[ENDS];
-
-task automatic mlane_irq_watch(input int end_id);
-  while (mlane_irq_on) begin
-    if (irq[end_id] === 1'b1) begin
-      mlane_link_downs[end_id]++;
-      mlane_link_down_at[end_id] = now();
-      $display("  end %s: link down (IRQ_STATUS bit 4) seen at link cycle %0d", end_name(end_id),
-               link_cycles(0, now()));
-      apb_write(end_id, REG_IRQ_STATUS, MLANE_IRQ_LINK_DOWN);
-      run_link(4);
-    end else begin
-      run_link(1);
-    end
-  end
-endtask
-
-task automatic mlane_start_irq_watch();
-  for (int e = 0; e < ENDS; e++) begin
-    apb_write(e, REG_IRQ_STATUS, 32'hFF);
-    apb_write(e, REG_IRQ_ENABLE, MLANE_IRQ_LINK_DOWN);
-  end
-  mlane_irq_on = 1'b1;
-  fork
-    mlane_irq_watch(END_A);
-    mlane_irq_watch(END_B);
-  join_none
-endtask
-
-// Wait until LINK_STATUS shows the link up at both ends
-task automatic mlane_wait_up(input string what);
-  logic [31:0] status[ENDS];
-  realtime start;
-  start = now();
-  forever begin
-    for (int e = 0; e < ENDS; e++) apb_read(e, REG_LINK_STATUS, status[e]);
-    if (status[END_A][24] && status[END_B][24]) break;
-    if (link_cycles(start, now()) > MLANE_SETTLE_WAIT) begin
-      report_link_state();
-      fail($sformatf("%s: link not up at both ends within %0d link cycles", what, MLANE_SETTLE_WAIT));
-    end
-    run_link(16);
-  end
-endtask
-
 // Open a phase: link up at both ends, counters, link-down events and the LSET log cleared
 task automatic mlane_phase_begin(input string what);
   mlane_wait_up(what);
@@ -2162,6 +2170,7 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   longint seen_offset;
   int pairs;
   int outcome;
+  bit reached_new;
   longint cycles_taken;
   string what;
   logic [7:0] failed;
@@ -2255,8 +2264,9 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   end
   for (int e = 0; e < ENDS; e++)
     if (mlane_join_up[e]) mlane_up_delay[e] = mlane_join_up_at[e] - lose_at;
-  if (!ambiguous && pair_index > 0 && pair_index <= 2 && seen_offset > 0 && seen_offset < 64)
-    mlane_reached[variant][pair_index][seen_offset] = 1'b1;
+  reached_new = !ambiguous && pair_index > 0 && pair_index <= 2 && seen_offset > 0 &&
+      seen_offset < 64 && !mlane_reached[variant][pair_index][seen_offset];
+  if (reached_new) mlane_reached[variant][pair_index][seen_offset] = 1'b1;
   $display("  %s: %s %0d rows after the regular pair, which is pair %0d%s of lane %0d at %s (aimed at %0d rows after pair %0d; restart at link cycle %0d, trigger %0d, switch %0d)",
            what, mlane_variant_text(variant), seen_offset, pair_index, pick(ambiguous,
            " or next", ""), mlane_join_lane, end_name(rx), offset, target_pair, lose_at,
@@ -2284,7 +2294,16 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   mlane_join_counters(what, failed, automatic_switch ? 4 : 0);
   roles = switched;
 
-  // The joining lane in the active set for a while, then back to hot spare
+  // After a switch at an offset not reached before, the joining lane in the active set for a
+  // while, then back to hot spare
+  if (!reached_new) begin
+    foreach (env.mismatches[i]) begin
+      $display("  MISMATCH %s", env.mismatches[i]);
+      mlane_join_findings.push_back(env.mismatches[i]);
+    end
+    env.mismatches.delete();
+    return;
+  end
   joined = roles;
   joined[mlane_join_lane] = MLANE_ROLE_ACTIVE;
   joined[mlane_lowest(roles, MLANE_ROLE_ACTIVE)] = MLANE_ROLE_HOT;
@@ -2322,12 +2341,14 @@ task automatic test_mlane_join_switch();
   int offsets;
   int tries;
   int trial;
+  logic [3:0] variants;
   int attempts;
   int missing;
   realtime start;
   string text;
   if (!$value$plusargs("OFFSETS=%d", offsets)) offsets = 20;
-  if (!$value$plusargs("TRIES=%d", tries)) tries = 6;
+  if (!$value$plusargs("TRIES=%d", tries)) tries = 10;
+  if (!$value$plusargs("VARIANTS=%h", variants)) variants = 4'hF;
   if (!$value$plusargs("JOIN_SKEW_LANE=%d", mlane_join_lane))
     fail("mlane_join_switch needs +JOIN_SKEW_LANE");
   mlane_join_trace = $test$plusargs("LANE_TRACE");
@@ -2368,6 +2389,7 @@ task automatic test_mlane_join_switch();
   mlane_trigger_delay = '{250, 250, 70, 70};
   trial = 0;
   for (int variant = 0; variant < MLANE_JOIN_VARIANTS; variant++) begin
+    if (!variants[variant]) continue;
     $display("phase: %s", mlane_variant_text(variant));
     for (int target_pair = 1; target_pair <= (variant % 2 == 0 ? 2 : 1); target_pair++) begin
       for (int offset = 1; offset <= offsets; offset++) begin
@@ -2384,6 +2406,7 @@ task automatic test_mlane_join_switch();
   // Every offset must have been reached
   missing = 0;
   for (int variant = 0; variant < MLANE_JOIN_VARIANTS; variant++) begin
+    if (!variants[variant]) continue;
     for (int target_pair = 1; target_pair <= (variant % 2 == 0 ? 2 : 1); target_pair++) begin
       text = "";
       for (int offset = 1; offset <= offsets; offset++)
