@@ -480,9 +480,9 @@ bits in the ALIGN words) equals the tag of the marks that the set releases. A
 switching pair carries a tag that differs from the pair before it, so a lane
 that comes up between a regular pair and a switching pair sent a few rows later
 is not taken in at the wrong one of the two. It keeps its mark and joins at the
-switching pair or a later pair. Without a running set the lowest lane with a
-mark is the reference, and a mark whose ALIGN words were all damaged is judged
-by its position alone. The set waits up to 18 words
+switching pair or a later pair. Without a running set, a lane is taken in only
+if its tag equals the tag of every lower lane with a mark. A mark whose ALIGN
+words were all damaged carries no tag and is judged by its position alone. The set waits up to 18 words
 for the mark of a joining lane, but only for a lane that has already shown a
 mark since it came up, so a lane that trails the set can take until its second
 ALIGN pair to join. Rows of the set are delayed by the words waited, and the delay drains by
@@ -825,7 +825,8 @@ the same answer. The table in a request is written from the sender's side, and
 the receiver applies its mirror image (a lane outbound at one end is inbound at
 the other).
 
-An automatic request is never refused. One that takes an active lane out of
+An automatic request is refused only when it loses a collision (below), never
+because of its lanes. One that takes an active lane out of
 the set, such as a failed lane replaced by a hot spare, is accepted at once. One
 that takes no active lane out and makes active a lane that the far end receives
 on but has not yet deskewed (a lane that rejoins, or a one-way lane restored
@@ -968,8 +969,10 @@ warms up lanes, a lane is not rejoined, so that the warm-up set is not taken
 over. The committing end rejoins no lane until its commit is done or refused,
 and the far end rejoins none while the table in force is a warm-up table. The
 request that rejoins a lane is held at the far end until the lane is deskewed
-there (see Lane sets). A replay waits until a pending switch is done, and after
-an automatic switch the transmitter replays from A.
+there (see Lane sets). A replay waits until a pending switch is done, unless
+the pending request is this end's automatic request that takes no lane out of
+the active set, because such a request can stay held at the far end while every
+lane in use works. After an automatic switch the transmitter replays from A.
 
 An automatic request that would leave an end no active lane to send on is not
 sent. The lane layer restarts the failed lane instead.
