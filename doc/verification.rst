@@ -896,10 +896,10 @@ Limits of the testbench
 * ``mlane_join_switch`` takes the first word that an end sends on the joining
   lane again as the cycle in which the lane comes up at that end. The lane
   state inside the receiver is not seen, so a pair that reaches the far end
-  within three cycles of that is not counted as reached. Its trigger lands
-  within about five rows of its aim, and it gives each offset ten tries, so
-  three of its four tests in the list miss one or two offsets and are known
-  issues of the testbench. No trial of them found a mismatch.
+  within three cycles of that is not counted as reached. A manual switch
+  lands within about five rows of its aim, and each offset gets ten tries, so
+  the two manual tests in the list miss a few offsets and are known issues of
+  the testbench. No trial of them found a mismatch.
 * The stall of a switch held for a frame-limit change is measured at LANES 8,
   from two active lanes to one and back. Other limit changes are covered by
   the lane-set unit tests and by the frame-limit rule of the link monitor, not

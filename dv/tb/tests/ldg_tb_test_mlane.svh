@@ -2392,9 +2392,11 @@ task automatic test_mlane_join_switch();
     if (!variants[variant]) continue;
     $display("phase: %s", mlane_variant_text(variant));
     for (int target_pair = 1; target_pair <= (variant % 2 == 0 ? 2 : 1); target_pair++) begin
-      for (int offset = 1; offset <= offsets; offset++) begin
+      // Aim two rows past the last offset as well, so that it also gets the near misses
+      for (int offset = 1; offset <= offsets + 2; offset++) begin
         attempts = 0;
-        while (!mlane_reached[variant][target_pair][offset] && attempts < tries) begin
+        while (!mlane_reached[variant][target_pair][offset] &&
+               attempts < (offset > offsets ? 2 : tries)) begin
           trial++;
           attempts++;
           mlane_join_trial(trial, variant, target_pair, offset, roles);
