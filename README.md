@@ -37,15 +37,16 @@ The specification of everything seen at the ports and registers is
   interval of at least 40 rows (smaller settings are taken as 40), per-lane
   deskew of 16 words of skew plus a word slipped by clock correction on each
   lane (18 words) released on ALIGN pairs, lanes that join a running set from
-  ahead or behind, control words taken from every slot, and a row former at
-  line rate.
+  ahead or behind at a mark that carries the ALIGN tag of the set's release,
+  control words taken from every slot, and a row former at line rate.
 - Lane sets: roles (active, hot spare, cold spare, off) and directions agreed
   with the far end by the LSET handshake, with repeats, collisions settled by
   the master bit or, with equal master bits, by table and tag, automatic
-  requests on a lane failure, a LANE_TABLE register with the table in force,
-  one-commit promotion of a cold spare or change of direction through a
-  warm-up step, and a switch that lowers the frame limit held until the frames
-  taken before it have left.
+  requests on a lane failure, automatic requests that add a lane held until
+  the lane is deskewed at the accepting end, a LANE_TABLE register with the
+  table in force, one-commit promotion of a cold spare or change of direction
+  through a warm-up step, and a switch that lowers the frame limit held until
+  the frames taken before it have left.
 - Retry layer: frames of up to 256 bytes with CRC-16 computed in a word stage
   and a combine stage, control words with CRC-8, 6-bit sequence numbers, a
   16-frame retry buffer in one-port SRAM with SECDED, cumulative ACK, NACK with
@@ -62,8 +63,8 @@ The specification of everything seen at the ports and registers is
   domain.
 - Broadcast channel whose crossing FIFOs re-base after a reset of either
   domain, APB4 registers with shadow commit and outputs driven from flops,
-  saturating statistics, drop counts for every packet a reset of either end
-  loses that the specification names a counter for, and a level interrupt.
+  saturating statistics, a drop count for every packet that a reset of
+  either domain at either end loses, and a level interrupt.
 
 ## Build and test
 
@@ -100,6 +101,7 @@ least an hour.
 | `make model` | the Murphi models of the retry protocol and the lane-set handshake (outside CI) |
 | `make synth` | synthesis with the OpenROAD flow (`syn/`), `SYNTH_PARAMS=LANES=8,VCS=8` for the largest build (outside CI) |
 | `make timing` | OpenSTA on the synthesized netlist: cells per unit, worst slack and top paths per clock (outside CI) |
+| `make gls` | the netlist test: two synthesized LANES=1, VCS=1 netlists back to back in Icarus, started from unknown values, checking every control output known after reset and a packet exchange (outside CI, `GLS_NETLIST` picks the netlist) |
 
 The top-level testbench is built once for each of nine parameter sets that
 sweep LANES from 1 to 8, VCS from 1 to 8 and both buffer depths across their
