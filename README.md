@@ -184,32 +184,31 @@ each unit, each clock's worst slack and its top paths. The reset ports are left
 out of timing, because their nets are buffered only in layout. The aim is 25%
 of each period as slack.
 
-Both builds were synthesized and timed on this revision.
+Both builds were synthesized and timed on this revision's RTL.
 
 | build | cells | area, SRAM macros included | link clock, 12.8 ns | user clock, 10.4 ns |
 |---|---|---|---|---|
-| default | 117,437 | 4.79 mm2 | 4.80 ns slack (37.5%) | 2.65 ns slack (25.5%) |
-| LANES=8, VCS=8 | 229,212 | 9.19 mm2 | 4.27 ns slack (33.4%) | 2.65 ns slack (25.5%) |
+| default | 123,911 | 4.88 mm2 | 4.36 ns slack (34.0%) | 2.65 ns slack (25.5%) |
+| LANES=8, VCS=8 | 251,217 | 9.40 mm2 | 3.48 ns slack (27.2%) | 2.65 ns slack (25.5%) |
 
 The worst user-clock path of both builds is the read access of the receive
 buffer's two-port SRAM macro (7.41 ns at the slow corner) into the register
-ahead of its decoder. The worst link-clock path of the default build is the
-transmit buffer's SRAM read into its decoder, and at LANES=8 the transmit
-buffer's read state into the framer's drop count of a link reset. The
-scheduler's pick is formed from eligibility terms registered a cycle ahead,
-and no path into it is among the ten worst of either build.
+ahead of its decoder. The worst link-clock path of both builds runs from the
+transmit buffer's read state into the framer's drop count of a link reset. The scheduler's pick is formed from
+eligibility terms registered a cycle ahead, and no path into it is among the
+ten worst of either build.
 
 Cells of each unit in the default build, submodules included
 (`make timing`):
 
 | unit | cells | unit | cells |
 |---|---|---|---|
-| `ldg_mlane_rx` | 26,628 | `ldg_link_tx` | 16,961 |
-| `ldg_mgmt` | 16,319 | `ldg_vc_tx_buf` | 14,494 |
-| `ldg_vc_rx_buf` | 12,839 | `ldg_link_rx` | 9,533 |
-| `ldg_sched` | 5,310 | `ldg_mlane_tx` | 5,228 |
-| `ldg_lane`, four | 4,430 | `ldg_lane_set` | 2,494 |
-| `ldg_bcast` | 1,706 | `ldg_retry_buf` | 1,433 |
+| `ldg_mlane_rx` | 26,578 | `ldg_link_tx` | 17,923 |
+| `ldg_vc_tx_buf` | 17,025 | `ldg_mgmt` | 16,255 |
+| `ldg_vc_rx_buf` | 15,922 | `ldg_link_rx` | 9,614 |
+| `ldg_mlane_tx` | 5,272 | `ldg_sched` | 5,095 |
+| `ldg_lane`, four | 4,430 | `ldg_lane_set` | 2,605 |
+| `ldg_bcast` | 1,706 | `ldg_retry_buf` | 1,409 |
 
 The transmit gearbox is 3,942 cells and the receive row former, its gearbox
 included, 7,331, against 16,605 and 32,345 for the flop-array gearboxes they
