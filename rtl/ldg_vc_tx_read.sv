@@ -393,9 +393,10 @@ module ldg_vc_tx_read
   end
 
   // Load the packets lost to a reset
-  // After a reset of this domain, every packet held and not retired. After a
-  // reset of the user domain, the packets that had no row written, while the
-  // packet cut in the buffer counts when it is marked.
+  // After a reset of this domain, every packet held and not retired, at the
+  // settle start. After a reset of the user domain, the packets that had no
+  // row written and the packet cut in the buffer, when the orphans are
+  // marked, so that none waits for the flush to send the EEP frames.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drops_left_r <= '0;
@@ -403,7 +404,7 @@ module ldg_vc_tx_read
       for (int v = 0; v < VCS; v++) begin
         drops_left_r[v] <= drops_left_r[v] - count_t'(held_drop[v]) +
             ((i_settle_start && i_ends_valid) ? (i_ends_held[v] - ends_retired_r[v]) : '0) +
-            ((i_settle_start && !i_ends_valid && link_seen_r) ? i_ends_unwritten[v] : '0);
+            ((mark_orphans && !i_ends_valid && link_seen_r) ? i_ends_unwritten[v] : '0);
       end
     end
   end

@@ -298,7 +298,7 @@ module ldg_vc_tx_write
     end
   end
 
-  // Hold the packets with no row written at the first cycle of each re-base
+  // Hold the packets with no row written, in reset and at each re-base
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rebase_r <= 1'b0;
@@ -307,8 +307,10 @@ module ldg_vc_tx_write
     end
   end
 
+  // The counts are frozen in this domain's reset, so the value taken there
+  // holds through the flush, where the link side reads it.
   always_ff @(posedge i_clk) begin
-    if (i_rebase && !rebase_r) begin
+    if (!i_rst_n || (i_rebase && !rebase_r)) begin
       for (int v = 0; v < VCS; v++) begin
         ends_unwritten_r[v] <= starts_r[v] - ends_written_r[v] - COUNT_BITS'(mid_written_r[v]);
       end
