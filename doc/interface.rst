@@ -1085,9 +1085,11 @@ least one frame was stored and whose last beat had not been taken at the port
 before the reset, and every packet with a frame stored while the buffer is kept
 empty. The buffer is kept empty while the user domain is in reset and on each
 VC until the first frame boundary after the reset ends, so a frame accepted
-after the reset ends and before the port opens may be delivered or emptied. A
-packet whose first frames were emptied counts once here, and each of its later
-frames counts in DROP_CONTINUATION.
+after the reset ends and before the port opens may be delivered or emptied.
+The boundary is taken between the rows that have reached the buffer, so a
+first frame still being received there is dropped, and its packet counts here
+too. A packet whose first frames were emptied counts once here, and each of
+its later frames counts in DROP_CONTINUATION.
 
 At a reset of either domain of this end, a packet that the receiver had
 already ended with an error end beat of its own (at a far-end reset or at a

@@ -357,9 +357,13 @@ module ldg_link_rx
     end
 
     // Stop storing a VC emptied by a user-domain reset
+    // A first frame cut here had no row in the buffer when it was emptied, so
+    // its packet is counted now. A continuation's packet was counted with its
+    // stored rows.
     for (int vc = 0; vc < VCS; vc++) begin
       if (i_emptied[vc]) begin
         if (state == FRAME_STORE && current_store && current_vc == vc_t'(vc)) begin
+          drop_rx_reset = !open[vc];
           if (current_written) begin
             op = '0;
             op.rewind = 1'b1;

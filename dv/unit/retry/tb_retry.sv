@@ -558,6 +558,7 @@ module tb_retry #(
   int crc16_errors = 0;
   int continuation_drops = 0;
   int rx_reset_drops = 0;
+  int rx_rows_written[VCS] = '{default: 0};
   int tx_reset_drops = 0;
   int ends_read = 0;
 
@@ -1333,6 +1334,7 @@ module tb_retry #(
         r.bytes = int'(wr_bytes);
         r.error = wr_error;
         rx_pending[vc].push_back(r);
+        rx_rows_written[vc]++;
         if (measure_armed && measure_replay_seen) measure_done();
       end
       if ((free_valid || bc_valid) && measure_armed && measure_replay_seen) measure_done();
@@ -1852,6 +1854,51 @@ module tb_retry #(
     $display("[%0d] open packet ended with an error end beat, next packet delivered whole", cycle);
   endtask
 
+  // A first frame still arriving when its VC is emptied
+  // The buffer empties a VC between the rows it has been given, so a first
+  // frame whose rows are still in the receiver is dropped, and its packet
+  // counts once in DROP_RX_RESET.
+  task automatic first_frame_emptied();
+    int vc;
+    int cut_id;
+    int drops_before;
+    int delivered_before;
+    int continuations_before;
+    int rows_before;
+
+    vc = 0;
+    cut_id = next_id;
+    next_id++;
+    $display("[%0d] VC %0d emptied while a first frame arrives", cycle, vc);
+
+    // Start from sequence number 0 at both ends
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    link_reset_pulse();
+    drops_before = rx_reset_drops;
+    delivered_before = delivered;
+    continuations_before = continuation_drops;
+    rows_before = rx_rows_written[vc];
+
+    // Empty the VC as soon as the receiver stores the frame (state 1 is FRAME_STORE)
+    inject_frame(vc, seq_t'(0), 1'b1, 2'b10, cut_id, 0, limit_rows * ROW_BYTES);
+    `WAIT_WHILE(!(u_link_rx.state_r == 2'd1 && u_link_rx.current_store_r &&
+                  int'(u_link_rx.current_vc_r) == vc), 5000, "injected first frame not stored")
+    if (rx_rows_written[vc] != rows_before) fail("frame row written before the VC was emptied");
+    emptied[vc] = 1'b1;
+    @(negedge clk);
+    emptied = '0;
+
+    // The frame is dropped and its packet counted
+    wait_cycles(fwd_latency + 4 * limit_rows + 40);
+    if (rx_reset_drops != drops_before + 1) begin
+      fail($sformatf("DROP_RX_RESET moved by %0d, expected 1", rx_reset_drops - drops_before));
+    end
+    if (delivered != delivered_before) fail("packet of the emptied frame delivered");
+    if (rx_committed[vc].size() != 0) fail("rows of the emptied frame committed");
+    if (continuation_drops != continuations_before) fail("DROP_CONTINUATION moved");
+    $display("[%0d] first frame dropped at the emptying, its packet counted once", cycle);
+  endtask
+
   initial begin
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -2066,6 +2113,7 @@ module tb_retry #(
 
     first_on_open_packet();
     reset_on_open_packet();
+    first_frame_emptied();
 
     $display("packets delivered %0d (%0d with an error end), broadcasts %0d", delivered,
              delivered_error, bc_delivered);
