@@ -242,18 +242,19 @@ The Murphi models (`make model`, outside CI) are described in
 |---|---|
 | CI takes 19 minutes on 8 cores, against the ten-minute aim | the nine top-level builds and their line and user coverage dominate. The two device instances are generated twice in each top-level build, because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed on this revision (see Build and test) |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
-| a reset of an end's own link domain can lose packets without a count | complete packets in its receive buffer, and a transmit packet whose last row left the buffer in the few cycles before the reset with its end word not yet at the PHY port. The specification names no counter for these, so the loss tests allow them and accept the resetting end's own DROP_TX_RESET one below their count |
-| packets in both buffers of an end whose user domain is reset are lost without a named counter | the specification names none, and the loss tests allow them |
-| at a far-end link reset with skew, the specification does not say whether rows that reached only some lanes of the receive set are decoded | the loss tests take the far end's DROP_TX_RESET and its open VCs as a range over the ACKs and frames sent in the last skew spread plus 8 cycles before the lanes went quiet |
+| `top_mlane_hot_spare_l4_s1003`, `top_mlane_hot_spare_l4_s1005`, `top_mlane_hot_spare_l3_s2002` and `top_mlane_hot_spare_l5_s2004` fail (xfail) | at these seeds the takeover after loss of lock or a stuck lane takes 313 to 334 link cycles against the 312 of the target. The listed seed of `top_mlane_hot_spare_l4` gives 308 and 301. Not traced |
+| `top_mlane_fail_change_l4_s1002` fails (xfail) | the retry layer's assertion `a_ack_window` fires at end B (ACK 54 outside the window 55 to 61) while A swaps two lanes and another lane fails |
+| `top_mlane_one_way_l8_s2001` fails (xfail) | while a commit warms a one-way lane back up to both directions, end B starts a new recovery about every 17 link cycles with no lane or CRC error, and A's RETRY reaches 19 to 21 at LANES=8 (9 to 17 at LANES=4, within the bound of `top_mlane_one_way_l4`). The word that B rejects has not been found |
+| `top_mlane_join_manual_l4` and `top_mlane_join_manual_l8` fail (xfail) | the testbench aims a manual switch at a row offset after the joining lane's ALIGN pair and lands within about 5 rows of it, so ten tries miss some offsets (12 at LANES=4, 6, 14, 17, 18 and 20 at LANES=8). No trial found an error |
+| the specification does not say from which instant the 24 cycles of the ACK rule count at the far end of a link reset, nor which data rows the far end decodes after its first lane loses lock | the loss tests count them from the far end's first loss of lock and apply them to data rows too, so the far end's DROP_TX_RESET and its open VCs are ranges over that window |
+| drop counts at resets that overlap are not all made | when both domains of one end are reset at overlapping times, or a second link reset comes while the counts of the first are still being made, some lost packets are not counted. A packet that the receiver had already ended with a counted error end counts again if a reset empties it before that beat is taken. The specification states these limits (Lost packets), and no test provokes them |
 | RETRY is checked against a range in every test, never an exact value | the link monitor does not model replays |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
 | after a lane-set switch made while the link is down, frames taken before it leave with the frame limit they were taken with, up to 64 words on one lane | they are already numbered and in the retry buffer. The retry recovery time of such a frame is not measured. The link monitor allows the old limit until a new frame has ended at the new limit, and does not check that a switch made with the link up holds new frames until its switching ALIGN pair is out |
-| an automatic lane-set request can be accepted before the joining lane is deskewed at the accepting end | the link then goes down briefly and the transmit queue waits for the lane to deskew. Seen in `top_mlane_degrade_l4`, which passes |
-| a switching ALIGN pair sent a few rows after a regular pair leaves two deskew marks closer than twice the 18-word deskew range | a lane joining at exactly that pair could lock onto the wrong mark. Found by reasoning, not tested. Lanes already in the set are not affected |
-| no top-level test measures the stall of a lane-set switch held for a change of the frame limit | estimated at about 110 link cycles at LANES=8 from two lanes to one, against 156 |
 | the stall target for a live change names lane-set and reservation changes, and priority changes are measured the same way | `top_qos_live_l4` holds a change of reservations and priorities in one commit to 156 cycles. Its priority-only steps are held to the wait the scheduling rules allow instead, a looser bound |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
-| the lane-set models leave out a lane failure during a commit, and the transmit queue | a model with both did not finish its liveness check within five minutes, so `make model` checks a commit model and a failure model (see doc/model.rst); the unit tests cover the combination. The hold of a switch that changes the frame limit is covered by the lane-set unit tests only |
-| the retry model takes 199 to 231 s of its five minutes on a loaded host | it takes about two minutes on a lightly loaded host |
-| `make pnr` has not been run | the default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
+| the lane-set models leave out a lane failure during a commit, and the transmit queue, and the rejoin model is cut to one failing lane, no repair and one row in flight | a model with both did not finish its liveness check within five minutes, so `make model` checks a commit model, a failure model and a rejoin model (see doc/model.rst); the unit tests cover the combination. The hold of a switch that changes the frame limit is covered by the lane-set unit tests only |
+| `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes |
+| the RTL is not simulated from unknown values | Icarus cannot read it (`inside` and constant functions that fill arrays), and Verilator has two states. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values instead |
+| `make pnr` has not passed | PNR_STATUS |
