@@ -100,14 +100,20 @@ module ldg_link_tx_window
       seq_t'(next_r - oldest_r) <= seq_t'(RETRY_SLOTS))
   else $error("more than %0d frames outstanding", RETRY_SLOTS);
 
-  // ACKs and fresh NACKs carry the receiver's number, which never leaves the window
+  // Ignore an ACK outside the window
+  // A stuck lane repeats its last word until two ALIGN positions pass without a pair,
+  // so an old ACK can still arrive after a newer one has moved A past it.
+  logic ack_outside;
+  assign ack_outside = i_rx_ack.valid && !in_window(i_rx_ack.seq, oldest_r, next_r);
+
   a_ack_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
-      i_rx_ack.valid |-> in_window(
-      i_rx_ack.seq, oldest_r, next_r
+      ack_outside && !nack_acts |=> $stable(
+      oldest_r
   ))
-  else $error("ACK %0d outside the window %0d to %0d", i_rx_ack.seq, oldest_r, next_r);
+  else $error("ACK outside the window moved A");
 
+  // Fresh NACKs carry the receiver's number, which never leaves the window
   a_nack_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
       i_rx_nack.valid && (i_rx_nack.recovery != last_recovery_r) |->
