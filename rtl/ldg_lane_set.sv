@@ -870,7 +870,12 @@ module ldg_lane_set
       synced_nxt  = 1'b0;
       rx_keep_nxt = (synced_r ? '0 : rx_keep_r) | o_rx_set;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (is_powered(switch_role[lane]) || !is_powered(role_out_r[lane])) begin
+        // Keep a one-way active lane active until the far end has switched
+        // A hot spare runs both ways, so taking the new role now would wake the
+        // quiet direction and restart the lane while the far end still uses it.
+        if ((is_powered(switch_role[lane]) || !is_powered(role_out_r[lane])) &&
+            !((role_out_r[lane] == ROLE_ACTIVE) && (dir_out_r[lane] != DIR_BOTH) &&
+              (switch_role[lane] == ROLE_HOT))) begin
           role_out_nxt[lane] = switch_role[lane];
         end
         if ((switch_live[lane] == dir_out_r[lane]) ||
@@ -1093,7 +1098,8 @@ module ldg_lane_set
   assign o_table_dir        = dir_r;
   assign o_tx_map_next      = hold_r ? i_tx_map : role_is(role_r, ROLE_ACTIVE) & sending(dir_r);
   assign o_hot_map          = role_is(role_out_r, ROLE_HOT) & i_lane_active;
-  assign o_rx_set           = (powered(role_r) & receiving(dir_r)) | rx_keep_r;
+  assign o_rx_set           = ((powered(role_r) & receiving(dir_r)) | rx_keep_r) &
+      receiving(o_lane_dir);
   assign o_switch_now       = switch_now_r;
   assign o_tag              = hold_r ? hold_tag_r : set_tag_r[ALIGN_TAG_BITS-1:0];
   assign o_commit_done      = commit_done_r && !i_commit;
@@ -1120,6 +1126,19 @@ module ldg_lane_set
 
 `ifndef SYNTHESIS
   // Assertions
+  map_t one_way_out;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      one_way_out[lane] = o_lane_dir[lane] != DIR_BOTH;
+    end
+  end
+
+  // A quiet direction wakes only once the far end's ALIGN rows name the new set
+  a_wake_after_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !synced_nxt |=> (($past(one_way_out) & ~one_way_out) == '0))
+  else $error("lane direction woke before the far end switched");
+
   a_commit_answer_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit_done && o_commit_refused));
 
