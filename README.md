@@ -243,8 +243,7 @@ The Murphi models (`make model`, outside CI) are described in
 | CI takes 19 minutes on 8 cores, against the ten-minute aim | the nine top-level builds and their line and user coverage dominate. The two device instances are generated twice in each top-level build, because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed on this revision (see Build and test) |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | `top_mlane_hot_spare_l4_s1003`, `top_mlane_hot_spare_l4_s1005`, `top_mlane_hot_spare_l3_s2002` and `top_mlane_hot_spare_l5_s2004` fail (xfail) | at these seeds the takeover after loss of lock or a stuck lane takes 313 to 334 link cycles against the 312 of the target. The listed seed of `top_mlane_hot_spare_l4` gives 308 and 301. Not traced |
-| `top_mlane_fail_change_l4_s1002` fails (xfail) | the retry layer's assertion `a_ack_window` fires at end B (ACK 54 outside the window 55 to 61) while A swaps two lanes and another lane fails |
-| `top_mlane_one_way_l8_s2001` fails (xfail) | while a commit warms a one-way lane back up to both directions, end B starts a new recovery about every 17 link cycles with no lane or CRC error, and A's RETRY reaches 19 to 21 at LANES=8 (9 to 17 at LANES=4, within the bound of `top_mlane_one_way_l4`). The word that B rejects has not been found |
+| a stuck lane repeats its last word until it is disconnected, and a repeated ACK or NACK can be taken again | found by reasoning, not tested. An old ACK that a stuck lane repeats is ignored while it lies behind the retry window, but if A moves on by 48 frames or more before the lane is disconnected (two ALIGN intervals, so with short frames and a long ALIGN_INTERVAL) the ACK falls inside the window again and would acknowledge frames the far end may not have received. A repeated NACK with an older recovery number would cause a needless replay |
 | `top_mlane_join_manual_l4` and `top_mlane_join_manual_l8` fail (xfail) | the testbench aims a manual switch at a row offset after the joining lane's ALIGN pair and lands within about 5 rows of it, so ten tries miss some offsets (12 at LANES=4, 6, 14, 17, 18 and 20 at LANES=8). No trial found an error |
 | the specification does not say from which instant the 24 cycles of the ACK rule count at the far end of a link reset, nor which data rows the far end decodes after its first lane loses lock | the loss tests count them from the far end's first loss of lock and apply them to data rows too, so the far end's DROP_TX_RESET and its open VCs are ranges over that window |
 | drop counts at resets that overlap are not all made | when both domains of one end are reset at overlapping times, or a second link reset comes while the counts of the first are still being made, some lost packets are not counted. A packet that the receiver had already ended with a counted error end counts again if a reset empties it before that beat is taken. The specification states these limits (Lost packets), and no test provokes them |
