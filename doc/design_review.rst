@@ -480,3 +480,29 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        top_mlane_join_takeover_l4, top_mlane_join_manual_l8 and
        top_mlane_join_takeover_l8 (manual switches and takeovers 1 to 20
        rows after the joining lane's first or second pair)
+   * - 48
+     - A commit that widens a one-way active lane back to both directions
+       gave the lane its hot-spare role at the accepting end's switch, and a
+       hot spare runs both ways. The quiet direction woke and restarted the
+       lane while the far end still sent rows on it, so every row at the
+       receiver had a missing word and each frame raised a new recovery
+       (RETRY 21 at LANES=8 with no fault on the line).
+     - medium
+     - A one-way active lane that becomes a hot spare keeps its role and
+       direction until the far end's ALIGN rows name the new set, and the
+       receive set leaves out a lane whose receiver is still off.
+     - laneset unit tests (assertion a_wake_after_switch);
+       top_mlane_one_way_l4 and top_mlane_one_way_l8_s2001
+   * - 49
+     - A stuck lane repeats its last word until it is disconnected at its
+       second missing ALIGN pair. An old ACK repeated this way is ignored
+       while it lies behind the retry window, but if A moves on by 48 frames
+       or more before the disconnect (short frames and a long
+       ALIGN_INTERVAL), it lies inside the window again and would
+       acknowledge frames the far end may not have received.
+     - high
+     - None yet. Found by reasoning and not demonstrated. The retry
+       layer's assertion a_ack_window checks that an ACK outside the window
+       leaves A alone, which top_mlane_fail_change_l4_s1002 exercises with
+       a stuck lane.
+     - none (listed in Known issues)
