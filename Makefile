@@ -17,7 +17,7 @@ SYNTH_WORK ?= $(BUILD)/syn$(if $(SYNTH_PARAMS),_$(subst $(comma),_,$(subst =,,$(
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
 	WORK_HOME=$(abspath $(SYNTH_WORK)) SYNTH_PARAMS=$(SYNTH_PARAMS)
 
-.PHONY: lint test elab coverage formal mutants model synth timing clean
+.PHONY: lint test elab coverage formal mutants model synth timing pnr clean
 
 # Each build is checked on its own job
 lint:
@@ -49,6 +49,16 @@ synth:
 
 timing:
 	python3 scripts/timing.py $(SYNTH_WORK) "$(SYNTH_PARAMS)"
+
+# Layout at the reduced size, outside CI
+PNR_PARAMS ?= LANES=1,VCS=1
+PNR_WORK ?= $(BUILD)/pnr_$(subst $(comma),_,$(subst =,,$(PNR_PARAMS)))
+PNR_STAGE ?= finish
+
+pnr:
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
+		WORK_HOME=$(abspath $(PNR_WORK)) SYNTH_PARAMS=$(PNR_PARAMS) NUM_CORES=$(JOBS) $(PNR_STAGE)
+	python3 scripts/pnr_check.py $(PNR_WORK)
 
 clean:
 	rm -rf $(BUILD)

@@ -32,7 +32,13 @@ export ADDITIONAL_TYP_LIBS = $(foreach m,$(MACROS),$(SRAM)/lib/$(m)_typ_1p20V_25
 
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
-export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# Layout
 export CORE_UTILIZATION = 35
+export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.6
 export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(SYN_DIR)/pdn.tcl
+export POST_PDN_TCL = $(SYN_DIR)/pdn_check.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
