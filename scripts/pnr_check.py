@@ -53,7 +53,7 @@ def route_violations(drc_path, route_log):
     for line in read_lines(drc_path):
         if line.startswith("violation type:"):
             markers += 1
-        elif line.strip() and not re.match(r"^\s+(srcs|bbox|congestion information)", line):
+        elif line.strip() and not re.match(r"^\s+(srcs|bbox|comment|congestion information)", line):
             fail(f"unparsed line in {drc_path}: {line!r}")
     counts = [int(m.group(1)) for line in read_lines(route_log) for m in [VIOLATIONS_LINE.search(line)] if m]
     if not counts:

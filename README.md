@@ -100,6 +100,7 @@ least an hour.
 | `make model` | the Murphi models of the retry protocol and the lane-set handshake (outside CI) |
 | `make synth` | synthesis with the OpenROAD flow (`syn/`), `SYNTH_PARAMS=LANES=8,VCS=8` for the largest build (outside CI) |
 | `make timing` | OpenSTA on the synthesized netlist: cells per unit, worst slack and top paths per clock (outside CI) |
+| `make pnr` | layout of the LANES=1, VCS=1 build with the OpenROAD flow, then a check of routing, router DRC and slack (outside CI) |
 
 The top-level testbench is built once for each of nine parameter sets that
 sweep LANES from 1 to 8, VCS from 1 to 8 and both buffer depths across their
