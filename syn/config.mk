@@ -38,6 +38,11 @@ export CORE_UTILIZATION = 35
 export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.6
 export MACRO_PLACE_HALO = 20 20
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* -exclude left:0-470 -exclude left:2000-2262 \
+                        -exclude right:0-470 -exclude right:2000-2262
+ifeq ($(SYNTH_PARAMS),LANES=1$(comma)VCS=1)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+endif
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 export POST_PDN_TCL = $(SYN_DIR)/pdn_check.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
