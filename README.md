@@ -214,6 +214,40 @@ The transmit gearbox is 3,942 cells and the receive row former, its gearbox
 included, 7,331, against 16,605 and 32,345 for the flop-array gearboxes they
 replaced.
 
+### Layout
+
+`make pnr` lays out the whole top level with the OpenROAD flow for IHP SG13G2,
+from the same `syn/config.mk` and `syn/constraints.sdc` as `make synth`. The
+default build synthesizes to 117,437 cells, past the 40,000 at which the
+layout may be done at a reduced size, so `make pnr` lays out LANES=1, VCS=1
+(`PNR_PARAMS`), the smallest build of the whole top level. It synthesizes to
+49,173 cells and still holds the five SRAM macros of the buffers. One run
+takes a few hours on 8 cores.
+
+The die is sized for 35% core utilization, macros included. The macros are
+placed by `syn/macro_place.tcl` in a row along the bottom edge and a row
+along the top, with a 20 um halo and their pins facing the core, and the
+I/O pins are kept to the left and right edges beside the rows. Each macro
+brings all its signal pins out on one edge, and the flow's own macro placer
+faced two of them at each other across one halo channel, where global
+routing could not escape their pins. The power grid
+(`syn/pdn.tcl`) is the platform's ring, Metal1 rails and TopMetal1 and
+TopMetal2 stripes, with Metal5 stripes over each macro that join its VDD!,
+VDDARRAY! and VSS! straps on Metal4 to the TopMetal1 stripes. The flow stops
+after the grid is built if a supply shape is left unconnected
+(`syn/pdn_check.tcl`). Hold is repaired with a margin of 0.2 ns.
+
+After the flow's final report, `syn/final_report.tcl` writes the worst setup
+and hold slack of each clock at each corner from the flow's own timing, with
+OpenRCX parasitics, and counts the signal nets that carry no wire.
+`scripts/pnr_check.py` then fails the target unless every net is routed, the
+router's DRC report lists no violation, and all eight slacks are zero or more
+at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners. The SRAM
+macros have no -40 C library, so their fast corner is at -55 C. Antenna
+violations are reported by the flow and not checked. The routed netlist is
+`results/ihp-sg13g2/ldg/base/6_final.v` under the work folder
+(`build/pnr_LANES1_VCS1`).
+
 ### Proofs, coverage and mutants
 
 `make formal` proves the round-robin arbiter, the retry window and the
