@@ -73,17 +73,16 @@ def design_area(log_path):
 
 
 def run_time(log_dir):
-    """Wall time of every stage log, in minutes."""
+    """Wall time of the stage logs, the last figure of each, in minutes."""
     total = 0.0
     logs = sorted(glob.glob(os.path.join(log_dir, "*.log")))
     if not logs:
         fail(f"no stage logs in {log_dir}")
     for path in logs:
-        for line in read_lines(path):
-            match = ELAPSED_LINE.match(line)
-            if match:
-                hours, minutes, seconds = match.groups()
-                total += int(hours or 0) * 60 + int(minutes) + float(seconds) / 60
+        matches = [m for m in map(ELAPSED_LINE.match, read_lines(path)) if m]
+        if matches:
+            hours, minutes, seconds = matches[-1].groups()
+            total += int(hours or 0) * 60 + int(minutes) + float(seconds) / 60
     return total
 
 
