@@ -221,8 +221,9 @@ from the same `syn/config.mk` and `syn/constraints.sdc` as `make synth`. The
 default build synthesizes to 117,437 cells, past the 40,000 at which the
 layout may be done at a reduced size, so `make pnr` lays out LANES=1, VCS=1
 (`PNR_PARAMS`), the smallest build of the whole top level. It synthesizes to
-49,173 cells and still holds the five SRAM macros of the buffers. One run
-takes a few hours on 8 cores.
+49,173 cells and still holds the five SRAM macros of the buffers. In
+`make pnr` on 8 cores shared with other jobs, the stages from synthesis to
+global routing took 51 minutes.
 
 The die is sized for 35% core utilization, macros included. The macros are
 placed by `syn/macro_place.tcl` in a row along the bottom edge and a row
@@ -290,4 +291,4 @@ The Murphi models (`make model`, outside CI) are described in
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
 | the lane-set models leave out a lane failure during a commit, and the transmit queue | a model with both did not finish its liveness check within five minutes, so `make model` checks a commit model and a failure model (see doc/model.rst); the unit tests cover the combination. The hold of a switch that changes the frame limit is covered by the lane-set unit tests only |
 | the retry model takes 199 to 231 s of its five minutes on a loaded host | it takes about two minutes on a lightly loaded host |
-| `make pnr` has not been run | the default build is past 40,000 cells, so layout will need reduced sizes or unit-by-unit runs |
+| `make pnr` has not yet completed on this revision, so the routed figures (router DRC, unrouted nets, slack with OpenRCX parasitics) are not measured | its run reached detailed routing. Global routing left no overflow on 59,005 nets, and the flow's timing after global routing gave 0.009 ns of worst setup slack and 0.200 ns of worst hold slack (margin 0.2 ns) over both corners, with no antenna violation. The margin is thin. In an OpenSTA run on the placed design, before clock tree synthesis, every failing setup path started at a reset port: `i_link_rst_n` reaches the scheduler and the lane through the commit valid of `ldg_cdc_bundle`, and `i_user_rst_n` reaches `o_rx_tkeep`, `o_rx_tuser`, `o_bc_rx_valid` and `o_tx_tready` through combinational gating |
