@@ -17,7 +17,7 @@ SYNTH_WORK ?= $(BUILD)/syn$(if $(SYNTH_PARAMS),_$(subst $(comma),_,$(subst =,,$(
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
 	WORK_HOME=$(abspath $(SYNTH_WORK)) SYNTH_PARAMS=$(SYNTH_PARAMS)
 
-.PHONY: lint test elab coverage formal mutants model synth timing gls clean
+.PHONY: lint test elab coverage formal mutants model synth timing gls pnr clean
 
 # Each build is checked on its own job
 lint:
@@ -68,6 +68,17 @@ gls:
 		$(STDCELL_VERILOG)/sg13g2_stdcell.v $(STDCELL_VERILOG)/sg13g2_udp.v 2> $(GLS_WORK)/compile.log; \
 		status=$$?; grep -v 'ifnone with an edge-sensitive path' $(GLS_WORK)/compile.log; exit $$status
 	vvp -n $(GLS_WORK)/sim
+
+# Layout at the reduced size, outside CI
+PNR_PARAMS ?= LANES=1,VCS=1
+PNR_WORK ?= $(BUILD)/pnr_$(subst $(comma),_,$(subst =,,$(PNR_PARAMS)))
+PNR_STAGE ?= finish
+
+pnr:
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/config.mk \
+		WORK_HOME=$(abspath $(PNR_WORK)) SYNTH_PARAMS=$(PNR_PARAMS) NUM_CORES=$(JOBS) $(PNR_STAGE)
+	python3 scripts/pnr_check.py $(PNR_WORK)
+	$(MAKE) gls GLS_NETLIST=$(PNR_WORK)/results/ihp-sg13g2/ldg/base/6_final.v
 
 clean:
 	rm -rf $(BUILD)

@@ -101,6 +101,7 @@ least an hour.
 | `make model` | the Murphi models of the retry protocol and the lane-set handshake (outside CI) |
 | `make synth` | synthesis with the OpenROAD flow (`syn/`), `SYNTH_PARAMS=LANES=8,VCS=8` for the largest build (outside CI) |
 | `make timing` | OpenSTA on the synthesized netlist: cells per unit, worst slack and top paths per clock (outside CI) |
+| `make pnr` | layout of the LANES=1, VCS=1 build with the OpenROAD flow, then a check of routing, router DRC and slack (outside CI) |
 | `make gls` | the netlist test: two synthesized LANES=1, VCS=1 netlists back to back in Icarus, started from unknown values, checking every control output known after reset and a packet exchange (outside CI, `GLS_NETLIST` picks the netlist) |
 
 The top-level testbench is built once for each of nine parameter sets that
@@ -214,6 +215,42 @@ The transmit gearbox is 3,942 cells and the receive row former, its gearbox
 included, 7,331, against 16,605 and 32,345 for the flop-array gearboxes they
 replaced.
 
+### Layout
+
+`make pnr` lays out the whole top level with the OpenROAD flow for IHP SG13G2,
+from the same `syn/config.mk` and `syn/constraints.sdc` as `make synth`. The
+default build synthesizes to 123,911 cells, past the 40,000 at which the
+layout may be done at a reduced size, so `make pnr` lays out LANES=1, VCS=1
+(`PNR_PARAMS`), the smallest build of the whole top level. It synthesized to
+49,169 cells on the RTL of the layout run and still holds the five SRAM
+macros of the buffers. In
+`make pnr` on 8 cores shared with other jobs, the stages from synthesis to
+global routing took 51 minutes.
+
+The die is sized for 35% core utilization, macros included. The macros are
+placed by `syn/macro_place.tcl` in a row along the bottom edge and a row
+along the top, with a 20 um halo and their pins facing the core, and the
+I/O pins are kept to the left and right edges beside the rows. Each macro
+brings all its signal pins out on one edge, and the flow's own macro placer
+faced two of them at each other across one halo channel, where global
+routing could not escape their pins. The power grid
+(`syn/pdn.tcl`) is the platform's ring, Metal1 rails and TopMetal1 and
+TopMetal2 stripes, with Metal5 stripes over each macro that join its VDD!,
+VDDARRAY! and VSS! straps on Metal4 to the TopMetal1 stripes. The flow stops
+after the grid is built if a supply shape is left unconnected
+(`syn/pdn_check.tcl`). Hold is repaired with a margin of 0.2 ns.
+
+After the flow's final report, `syn/final_report.tcl` writes the worst setup
+and hold slack of each clock at each corner from the flow's own timing, with
+OpenRCX parasitics, and counts the signal nets that carry no wire.
+`scripts/pnr_check.py` then fails the target unless every net is routed, the
+router's DRC report lists no violation, and all eight slacks are zero or more
+at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners. The SRAM
+macros have no -40 C library, so their fast corner is at -55 C. Antenna
+violations are reported by the flow and not checked. The routed netlist is
+`results/ihp-sg13g2/ldg/base/6_final.v` under the work folder
+(`build/pnr_LANES1_VCS1`), and the target ends with `make gls` on it.
+
 ### Proofs, coverage and mutants
 
 `make formal` proves the round-robin arbiter, the retry window and the
@@ -256,4 +293,4 @@ The Murphi models (`make model`, outside CI) are described in
 | the lane-set models leave out a lane failure during a commit, and the transmit queue, and the rejoin model is cut to one failing lane, no repair and one row in flight | a model with both did not finish its liveness check within five minutes, so `make model` checks a commit model, a failure model and a rejoin model (see doc/model.rst); the unit tests cover the combination. The hold of a switch that changes the frame limit is covered by the lane-set unit tests only |
 | `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes |
 | the RTL is not simulated from unknown values | Icarus cannot read it (`inside` and constant functions that fill arrays), and Verilator has two states. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values instead |
-| `make pnr` has not passed | PNR_STATUS |
+| `make pnr` has not passed | the layout run of the LANES=1, VCS=1 build, on the RTL before this revision's changes to the reset drop counts and the lane sets, was still in detailed routing when this revision was made, so the routed figures (router DRC, unrouted nets, slack with OpenRCX parasitics) and the netlist test of the routed netlist are not measured. A first attempt failed in global routing, with congestion between two receive-buffer macros that the flow's placer had put pin edge to pin edge, and the macros are now placed by `syn/macro_place.tcl`. In the second run global routing left no overflow on 59,005 nets, and the flow's timing after global routing gave 0.009 ns of worst setup slack and 0.200 ns of worst hold slack (margin 0.2 ns) over both corners, with no antenna violation. The setup margin is thin. In an OpenSTA run on the placed design, before clock tree synthesis, every failing setup path started at a reset port: `i_link_rst_n` reaches the scheduler and the lanes through the commit valid of `ldg_cdc_bundle`, and `i_user_rst_n` reaches `o_rx_tkeep`, `o_rx_tuser`, `o_bc_rx_valid` and `o_tx_tready` through combinational gating that closes the ports in reset |
