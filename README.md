@@ -189,7 +189,7 @@ Both builds were synthesized and timed on this revision's RTL.
 
 | build | cells | area, SRAM macros included | link clock, 12.8 ns | user clock, 10.4 ns |
 |---|---|---|---|---|
-| default | 123,911 | 4.88 mm2 | 4.36 ns slack (34.0%) | 2.65 ns slack (25.5%) |
+| default | 123,811 | 4.88 mm2 | 4.24 ns slack (33.1%) | 2.65 ns slack (25.5%) |
 | LANES=8, VCS=8 | 251,217 | 9.40 mm2 | 3.48 ns slack (27.2%) | 2.65 ns slack (25.5%) |
 
 The worst user-clock path of both builds is the read access of the receive
@@ -204,11 +204,11 @@ Cells of each unit in the default build, submodules included
 
 | unit | cells | unit | cells |
 |---|---|---|---|
-| `ldg_mlane_rx` | 26,578 | `ldg_link_tx` | 17,923 |
-| `ldg_vc_tx_buf` | 17,025 | `ldg_mgmt` | 16,255 |
-| `ldg_vc_rx_buf` | 15,922 | `ldg_link_rx` | 9,614 |
+| `ldg_mlane_rx` | 26,572 | `ldg_link_tx` | 17,899 |
+| `ldg_vc_tx_buf` | 16,990 | `ldg_mgmt` | 16,255 |
+| `ldg_vc_rx_buf` | 15,922 | `ldg_link_rx` | 9,584 |
 | `ldg_mlane_tx` | 5,272 | `ldg_sched` | 5,095 |
-| `ldg_lane`, four | 4,430 | `ldg_lane_set` | 2,605 |
+| `ldg_lane`, four | 4,430 | `ldg_lane_set` | 2,600 |
 | `ldg_bcast` | 1,706 | `ldg_retry_buf` | 1,409 |
 
 The transmit gearbox is 3,942 cells and the receive row former, its gearbox
@@ -219,7 +219,7 @@ replaced.
 
 `make pnr` lays out the whole top level with the OpenROAD flow for IHP SG13G2,
 from the same `syn/config.mk` and `syn/constraints.sdc` as `make synth`. The
-default build synthesizes to 123,911 cells, past the 40,000 at which the
+default build synthesizes to 123,811 cells, past the 40,000 at which the
 layout may be done at a reduced size, so `make pnr` lays out LANES=1, VCS=1
 (`PNR_PARAMS`), the smallest build of the whole top level. It synthesized to
 49,169 cells on the RTL of the layout run and still holds the five SRAM
@@ -293,4 +293,4 @@ The Murphi models (`make model`, outside CI) are described in
 | the lane-set models leave out a lane failure during a commit, and the transmit queue, and the rejoin model is cut to one failing lane, no repair and one row in flight | a model with both did not finish its liveness check within five minutes, so `make model` checks a commit model, a failure model and a rejoin model (see doc/model.rst); the unit tests cover the combination. The hold of a switch that changes the frame limit is covered by the lane-set unit tests only |
 | `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes |
 | the RTL is not simulated from unknown values | Icarus cannot read it (`inside` and constant functions that fill arrays), and Verilator has two states. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values instead |
-| `make pnr` has not passed | the layout run of the LANES=1, VCS=1 build, on the RTL before this revision's changes to the reset drop counts and the lane sets, was still in detailed routing when this revision was made, so the routed figures (router DRC, unrouted nets, slack with OpenRCX parasitics) and the netlist test of the routed netlist are not measured. A first attempt failed in global routing, with congestion between two receive-buffer macros that the flow's placer had put pin edge to pin edge, and the macros are now placed by `syn/macro_place.tcl`. In the second run global routing left no overflow on 59,005 nets, and the flow's timing after global routing gave 0.009 ns of worst setup slack and 0.200 ns of worst hold slack (margin 0.2 ns) over both corners, with no antenna violation. The setup margin is thin. In an OpenSTA run on the placed design, before clock tree synthesis, every failing setup path started at a reset port: `i_link_rst_n` reaches the scheduler and the lanes through the commit valid of `ldg_cdc_bundle`, and `i_user_rst_n` reaches `o_rx_tkeep`, `o_rx_tuser`, `o_bc_rx_valid` and `o_tx_tready` through combinational gating that closes the ports in reset |
+| `make pnr` has not passed | the layout run of the LANES=1, VCS=1 build, on the RTL before this revision's changes to the reset drop counts and the lane sets, did not finish, so the routed figures (router DRC, unrouted nets, slack with OpenRCX parasitics) and the netlist test of the routed netlist are not measured. It was stopped in the first iteration of detailed routing to free the machine for the final test run, because it could not finish before this revision was landed. A first attempt failed in global routing, with congestion between two receive-buffer macros that the flow's placer had put pin edge to pin edge, and the macros are now placed by `syn/macro_place.tcl`. In the second run global routing left no overflow on 59,005 nets, and the flow's timing after global routing gave 0.009 ns of worst setup slack and 0.200 ns of worst hold slack (margin 0.2 ns) over both corners, with no antenna violation. The setup margin is thin. In an OpenSTA run on the placed design, before clock tree synthesis, every failing setup path started at a reset port: `i_link_rst_n` reaches the scheduler and the lanes through the commit valid of `ldg_cdc_bundle`, and `i_user_rst_n` reaches `o_rx_tkeep`, `o_rx_tuser`, `o_bc_rx_valid` and `o_tx_tready` through combinational gating that closes the ports in reset |
