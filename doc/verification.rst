@@ -1202,17 +1202,18 @@ the counters but not the unknowns.
    * - Run
      - Result
    * - ``make gls`` on the synthesized netlist of ``make synth
-       SYNTH_PARAMS=LANES=1,VCS=1`` (49,169 cells)
+       SYNTH_PARAMS=LANES=1,VCS=1`` of this revision (51,071 cells)
      - PASS, 1,868 link cycles. All 48 packets arrive intact and in order,
        the registers and counters read as expected, and every control output
        is known from the fourth edge of its reset.
    * - ``make gls`` on the netlist after clock-tree synthesis, written by
-       OpenROAD from the layout database (``4_cts.odb``)
+       OpenROAD from the layout database (``4_cts.odb``) of the RTL before
+       this revision's reset drop counts and lane-set changes
      - PASS, 1,868 link cycles
    * - the same testbench on the RTL in Verilator
      - PASS, 1,868 link cycles
    * - ``make gls`` on the routed netlist
-     - not yet run
+     - not run, as the layout has not finished
 
 The cell models have no delays, so a clock tree only changes the order of
 events within one time step. The netlist with its clock tree ran cycle for
