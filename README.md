@@ -190,7 +190,7 @@ Both builds were synthesized and timed on this revision's RTL.
 | build | cells | area, SRAM macros included | link clock, 12.8 ns | user clock, 10.4 ns |
 |---|---|---|---|---|
 | default | 123,811 | 4.88 mm2 | 4.24 ns slack (33.1%) | 2.65 ns slack (25.5%) |
-| LANES=8, VCS=8 | 251,217 | 9.40 mm2 | 3.48 ns slack (27.2%) | 2.65 ns slack (25.5%) |
+| LANES=8, VCS=8 | 250,501 | 9.39 mm2 | 3.37 ns slack (26.3%) | 2.65 ns slack (25.5%) |
 
 The worst user-clock path of both builds is the read access of the receive
 buffer's two-port SRAM macro (7.41 ns at the slow corner) into the register
