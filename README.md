@@ -82,13 +82,16 @@ the tests at a lower priority. On fewer cores they run after the tests,
 because beside them the proofs starve and reach their time-out. Builds and
 tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
-below 1 GB. On this machine's 8 cores `.ci/run` on a clean clone took 18.9
-minutes (7,254 CPU seconds): tests 15.7 minutes, with lint, elaboration and
-proofs (4.7 minutes) beside them, coverage 15 s and mutants 3.0 minutes. A
-run of the same code with a synthesis of the LANES=8 build beside it took 23.3
-minutes. Both are above the ten-minute aim (see Known issues). A 2-core
-machine has not been timed on this revision. At 7,254 CPU seconds it needs at
-least an hour.
+below 1 GB. On this machine's 8 cores `.ci/run` on a clean clone of this
+revision's code took 31.2 minutes while a layout run (for its first 16
+minutes) and three syntheses shared the machine: tests 28.3 minutes (7,291
+CPU seconds), with lint, elaboration and the proofs beside them (the slowest
+proof took 18.6 of its 20 minutes), coverage 14 s and mutants 2.7 minutes.
+The previous revision took 18.9 minutes on the unloaded machine. Both are
+above the ten-minute aim (see Known issues). Pinned to 3 cores of the loaded
+machine, a run of an earlier state of this revision took 77 minutes. A
+2-core machine has not been timed; at about 7,300 CPU seconds it needs more
+than an hour.
 
 | target | what it does |
 |---|---|
@@ -149,9 +152,9 @@ Of the 5,514 s the runner counts 480 s for conversion, 4,243 s for
 compilation and 782 s for test runs, over the 168 tests of the list at that
 time. The nine top-level builds took 2,823 CPU s and the 71 unit builds 1,900
 CPU s. The longest runs were `top_recovery_time_l4` (146 s) and
-`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 172
-tests, the runner counted 511 s for conversion, 4,637 s for compilation and
-838 s for test runs.
+`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 194
+tests, the runner counted 540 s for conversion, 4,908 s for compilation and
+1,843 s for test runs.
 
 ## Measured results
 
@@ -167,8 +170,9 @@ missed unless the test is listed under Known issues. All of them run in
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 376 at LANES=1, 385 at LANES=4 | `top_reinit_l1`, `top_mlane_hot_spare_l4` |
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `top_mlane_throughput_l4` |
 | same with both directions backlogged | 90% | 91.0% each way | `top_mlane_throughput_both_l4` |
-| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 301 | `top_mlane_hot_spare_l4` |
-| stall of a backlogged VC across live changes, more than without the change, LANES=4 | 156 link cycles | 69 (reservations), 18 (reservations and priorities in one commit), 6 (lane sets) | `top_qos_live_l4` |
+| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 301 (313 to 334 at four swept seeds, see Known issues) | `top_mlane_hot_spare_l4` |
+| stall of a backlogged VC across live changes, more than without the change, LANES=4 | 156 link cycles | 69 (reservations), 18 (reservations and priorities in one commit), 5 (lane sets) | `top_qos_live_l4` |
+| stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 31 | `top_mlane_limit_stall_l8` |
 | payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.6% | `top_mlane_throughput_l8` (known issue) |
 | one-row frames, 16-byte packets, LANES=4 | none | 0.115 frames per link cycle (11.5% of the line rate), bound by the 16-frame retry window | `top_qos_throughput_l4` |
 
@@ -256,13 +260,14 @@ violations are reported by the flow and not checked. The routed netlist is
 `make formal` proves the round-robin arbiter, the retry window and the
 transmit credit unbounded, and the asynchronous FIFO with unrelated clocks and
 resets of either side bounded at 24 steps. [doc/verification.rst](doc/verification.rst)
-lists each property and its assumptions. The last clean-clone run took 282 s
-for the proofs, beside the tests.
+lists each property and its assumptions. The last clean-clone run took 1,119 s
+for the proofs beside the tests on the loaded machine, and the run before it
+282 s on the unloaded one.
 
 `make coverage` counts each line and branch of the RTL once for its module,
 covered when any instance in any build reached it, and leaves out the
-behavioural SRAM models. The clean-clone run reached 98.9% of the lines (3,291
-of 3,329) and 98.6% of the branches (3,881 of 3,938). The test plan's cases are
+behavioural SRAM models. The clean-clone run reached 99.3% of the lines (3,477
+of 3,503) and 99.0% of the branches (4,098 of 4,141). The test plan's cases are
 covergroups in `dv/tb/ldg_tb_cover.sv`, sampled at the ports of both devices
 and in the testbench's models, and the run hit all 129 of their bins.
 
@@ -277,7 +282,7 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| CI takes 19 minutes on 8 cores, against the ten-minute aim | the nine top-level builds and their line and user coverage dominate. The two device instances are generated twice in each top-level build, because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed on this revision (see Build and test) |
+| CI takes 19 minutes on the unloaded 8 cores and 31 minutes on the loaded ones, against the ten-minute aim | the nine top-level builds and their line and user coverage dominate. The two device instances are generated twice in each top-level build, because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed on this revision (see Build and test) |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | `top_mlane_hot_spare_l4_s1003`, `top_mlane_hot_spare_l4_s1005`, `top_mlane_hot_spare_l3_s2002` and `top_mlane_hot_spare_l5_s2004` fail (xfail) | at these seeds the takeover after loss of lock or a stuck lane takes 313 to 334 link cycles against the 312 of the target. The listed seed of `top_mlane_hot_spare_l4` gives 308 and 301. Not traced |
 | a stuck lane repeats its last word until it is disconnected, and a repeated ACK or NACK can be taken again | found by reasoning, not tested. An old ACK that a stuck lane repeats is ignored while it lies behind the retry window, but if A moves on by 48 frames or more before the lane is disconnected (two ALIGN intervals, so with short frames and a long ALIGN_INTERVAL) the ACK falls inside the window again and would acknowledge frames the far end may not have received. A repeated NACK with an older recovery number would cause a needless replay |
