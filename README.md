@@ -283,6 +283,7 @@ The Murphi models (`make model`, outside CI) are described in
 | item | reason |
 |---|---|
 | CI takes 19 minutes on the unloaded 8 cores and 31 minutes on the loaded ones, against the ten-minute aim | the nine top-level builds and their line and user coverage dominate. The two device instances are generated twice in each top-level build, because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed on this revision (see Build and test) |
+| the retry-window proof took 1,119 s of its 1,200 s time-out in the last clean-clone run | the machine was loaded by a layout run and three syntheses; the run before it took 282 s for all proofs. On a slower or busier machine the proof could reach its time-out, which fails CI |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | `top_mlane_hot_spare_l4_s1003`, `top_mlane_hot_spare_l4_s1005`, `top_mlane_hot_spare_l3_s2002` and `top_mlane_hot_spare_l5_s2004` fail (xfail) | at these seeds the takeover after loss of lock or a stuck lane takes 313 to 334 link cycles against the 312 of the target. The listed seed of `top_mlane_hot_spare_l4` gives 308 and 301. Not traced |
 | a stuck lane repeats its last word until it is disconnected, and a repeated ACK or NACK can be taken again | found by reasoning, not tested. An old ACK that a stuck lane repeats is ignored while it lies behind the retry window, but if A moves on by 48 frames or more before the lane is disconnected (two ALIGN intervals, so with short frames and a long ALIGN_INTERVAL) the ACK falls inside the window again and would acknowledge frames the far end may not have received. A repeated NACK with an older recovery number would cause a needless replay |
