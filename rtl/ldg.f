@@ -7,6 +7,12 @@ rtl/ldg_cdc_count.sv
 rtl/ldg_crc16_row.sv
 rtl/ldg_lane.sv
 rtl/ldg_lane_set.sv
+rtl/ldg_lane_set_commit.sv
+rtl/ldg_lane_set_lset_rx.sv
+rtl/ldg_lane_set_lset_tx.sv
+rtl/ldg_lane_set_policy.sv
+rtl/ldg_lane_set_switch.sv
+rtl/ldg_lane_set_table.sv
 rtl/ldg_link_rx.sv
 rtl/ldg_link_rx_queue.sv
 rtl/ldg_link_rx_request.sv
