@@ -8,6 +8,9 @@ rtl/ldg_crc16_row.sv
 rtl/ldg_lane.sv
 rtl/ldg_lane_set.sv
 rtl/ldg_link_rx.sv
+rtl/ldg_link_rx_check.sv
+rtl/ldg_link_rx_seq.sv
+rtl/ldg_link_rx_store.sv
 rtl/ldg_link_rx_queue.sv
 rtl/ldg_link_rx_request.sv
 rtl/ldg_link_tx.sv

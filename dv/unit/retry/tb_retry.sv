@@ -1235,7 +1235,7 @@ module tb_retry #(
           $display(
               "[%0d] row to link_rx: SOF %0d seq %0d count %0d END %0d damaged %0d E %0d rec %0d",
               cycle, item.sof_valid, item.sof[21:16], item.count, item.end_valid, item.damaged,
-              u_link_rx.expected_r, u_link_rx.recovering_r);
+              u_link_rx.u_seq.expected_r, u_link_rx.u_seq.recovering_r);
         end
         if (item.measure && measure_enable) begin
           measure_armed = 1'b1;
@@ -1313,9 +1313,11 @@ module tb_retry #(
       else if (random_range(0, 63) == 0) rev_latency += random_range(-1, 1);
     end
 
-    if (verbose && (link_reset || u_link_rx.reset_pending_r != 0 || u_link_rx.reset_rewind_r != 0)) begin
-      $display("[%0d] reset state: open %b pending %b rewind %b fill %0d", cycle, u_link_rx.open_r,
-               u_link_rx.reset_pending_r, u_link_rx.reset_rewind_r, u_link_rx.queue_fill);
+    if (verbose && (link_reset || u_link_rx.u_store.reset_pending_r != 0 ||
+                    u_link_rx.u_store.reset_rewind_r != 0)) begin
+      $display("[%0d] reset state: open %b pending %b rewind %b fill %0d", cycle,
+               u_link_rx.u_store.open_r, u_link_rx.u_store.reset_pending_r,
+               u_link_rx.u_store.reset_rewind_r, u_link_rx.u_store.queue_fill);
     end
 
     // Receive buffer model
@@ -1420,7 +1422,7 @@ module tb_retry #(
       waited++;
       if (waited > 60000) fail("traffic did not drain");
       busy = bc_queue.size() != 0 || u_link_tx.u_window.next_r != u_link_tx.u_window.oldest_r ||
-          u_link_tx.new_busy_r || u_link_rx.recovering_r;
+          u_link_tx.new_busy_r || u_link_rx.u_seq.recovering_r;
       for (int v = 0; v < VCS; v++) begin
         if (txb_queue[v].size() != 0) busy = 1'b1;
       end
@@ -1429,7 +1431,7 @@ module tb_retry #(
 
   task automatic wait_quiet(int limit);
     int waited = 0;
-    while ((u_link_rx.recovering_r || u_link_tx.replay_active_r) && waited < limit) begin
+    while ((u_link_rx.u_seq.recovering_r || u_link_tx.replay_active_r) && waited < limit) begin
       @(negedge clk);
       waited++;
     end
@@ -1454,19 +1456,20 @@ module tb_retry #(
     int nacks_before;
     $display("[%0d] recovery numbers: R1 acted, damage between frames, R3 acted", cycle);
     wait_quiet(3000);
-    start = u_link_rx.recovery_r;
+    start = u_link_rx.u_seq.recovery_r;
     forward_fault(FWD_DAMAGE_PAYLOAD, "R1 damaged payload row");
-    if (u_link_rx.recovery_r != start + recovery_t'(1)) fail("R1 was not exactly one recovery");
+    if (u_link_rx.u_seq.recovery_r != start + recovery_t'(1))
+      fail("R1 was not exactly one recovery");
     retries_before = retries;
     nacks_before   = nacks_sent;
     forward_fault(FWD_DAMAGE_IDLE, "damaged word between frames");
-    if (u_link_rx.recovery_r != start + recovery_t'(1))
+    if (u_link_rx.u_seq.recovery_r != start + recovery_t'(1))
       fail("damage between frames raised a recovery");
     if (nacks_sent != nacks_before || retries != retries_before) begin
       fail("damage between frames caused a NACK or a replay");
     end
     forward_fault(FWD_DAMAGE_PAYLOAD, "R3 damaged payload row");
-    if (u_link_rx.recovery_r != start + recovery_t'(2)) fail("R3 did not follow R1 directly");
+    if (u_link_rx.u_seq.recovery_r != start + recovery_t'(2)) fail("R3 did not follow R1 directly");
   endtask
 
   task automatic rtb_fault();
@@ -1830,7 +1833,7 @@ module tb_retry #(
     expected[vc].push_back(entry);
     inject_frame(vc, seq_t'(0), 1'b1, 2'b01, cut_id, 0, limit_rows * ROW_BYTES);
     wait_cycles(fwd_latency + 4 * limit_rows + 40);
-    if (!u_link_rx.buffer_open_r[vc]) fail("injected first frame did not open a packet");
+    if (!u_link_rx.u_store.buffer_open_r[vc]) fail("injected first frame did not open a packet");
 
     // Reset: the open packet ends with an error end beat and counts once
     drops_before  = rx_reset_drops;
@@ -1881,8 +1884,9 @@ module tb_retry #(
 
     // Empty the VC as soon as the receiver stores the frame (state 1 is FRAME_STORE)
     inject_frame(vc, seq_t'(0), 1'b1, 2'b10, cut_id, 0, limit_rows * ROW_BYTES);
-    `WAIT_WHILE(!(u_link_rx.state_r == 2'd1 && u_link_rx.current_store_r &&
-                  int'(u_link_rx.current_vc_r) == vc), 5000, "injected first frame not stored")
+    `WAIT_WHILE(!(u_link_rx.u_seq.state_r == 2'd1 && u_link_rx.u_store.current_store_r &&
+                  int'(u_link_rx.u_store.current_vc_r) == vc), 5000,
+                "injected first frame not stored")
     if (rx_rows_written[vc] != rows_before) fail("frame row written before the VC was emptied");
     emptied[vc] = 1'b1;
     @(negedge clk);
@@ -1963,13 +1967,13 @@ module tb_retry #(
     $display("[%0d] forward blackout after damage: RECOVERY_TIMEOUT", cycle);
     measure_enable = 1'b0;
     begin
-      automatic recovery_t start = u_link_rx.recovery_r;
+      automatic recovery_t start = u_link_rx.u_seq.recovery_r;
       fwd_command = FWD_DAMAGE_PAYLOAD;
       while (fwd_command != FWD_NONE) @(negedge clk);
       fwd_blackout_until = cycle + 2 * RECOVERY_TIMEOUT + 100;
       wait_cycles(2 * RECOVERY_TIMEOUT + 400);
       wait_quiet(5000);
-      if (recovery_t'(u_link_rx.recovery_r - start) < recovery_t'(2)) begin
+      if (recovery_t'(u_link_rx.u_seq.recovery_r - start) < recovery_t'(2)) begin
         fail("RECOVERY_TIMEOUT started no new recovery");
       end
     end
@@ -2025,15 +2029,15 @@ module tb_retry #(
         tries++;
         if (tries > 20000) fail("no frame found for the early NACK");
         if (u_link_tx.new_busy_r && u_link_tx.new_row_r == 6'd5 && !u_link_tx.replay_active_r &&
-            !u_link_rx.recovering_r && u_link_tx.pending_r == '0 &&
-            u_link_rx.expected_r == seq_t'(u_link_tx.u_window.next_r - seq_t'(1)) &&
-            u_link_tx.u_window.oldest_r == u_link_rx.expected_r &&
+            !u_link_rx.u_seq.recovering_r && u_link_tx.pending_r == '0 &&
+            u_link_rx.u_seq.expected_r == seq_t'(u_link_tx.u_window.next_r - seq_t'(1)) &&
+            u_link_tx.u_window.oldest_r == u_link_rx.u_seq.expected_r &&
             u_link_tx.new_limit_r > 6'd6) begin
           break;
         end
       end
-      early_nack_seq = u_link_rx.expected_r;
-      early_nack_recovery = u_link_rx.recovery_r + recovery_t'(8);
+      early_nack_seq = u_link_rx.u_seq.expected_r;
+      early_nack_recovery = u_link_rx.u_seq.recovery_r + recovery_t'(8);
       early_nack = 1'b1;
       generate_on = 1'b1;
       wait_cycles(600);
