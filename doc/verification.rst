@@ -1082,13 +1082,40 @@ one-expression immediate assertions, which is the form Yosys reads.
        accepts a transfer while its side is in reset
      - both sides in reset together at power-up
      - bounded, 24 steps of the solver's global clock
+   * - ``ldg_link_rx_seq``, 4 lanes, with ``ldg_link_rx_request``
+     - a frame is handed on only at its own END, at most once after its
+       SOF, and only when it carries the number after the last frame handed
+       on since the link reset. A frame is taken for storing only with that
+       number, and its rows, drops and cuts fall inside it. ACK and NACK
+       carry the count of frames handed on, so they never cover a frame that
+       was not handed on
+     - none on the rows, which carry any sequence number, SOF check, CRC-16
+       result, damage, length and END kind, with link resets in any cycle.
+       ACK and NACK are taken only while requested
+     - unbounded (``abc pdr``)
 
-The arbiter's grant properties, the retry window size, the credit bound and
-the FIFO's closed ports in reset are also concurrent assertions in the RTL,
-so they are checked in every simulation. The arbiter's waiting bound, the
-window's progress and stale-NACK properties, and the FIFO's order are
-checked only by these proofs and, for the FIFO, by the scoreboard of its unit
-test with random clock ratios and resets.
+The receiver proof drives the sequence unit with any stream of checked rows.
+A frame is handed on when the unit accepts it at its END (``o_accept``).
+The store unit then commits or frees its rows, or the unit sends a broadcast
+frame's message on. The harness keeps its own count of the frames handed on since the
+last reset and the number of the last SOF, and checks the unit's events and
+the ACK and NACK numbers of the request unit against them. Rows that arrive
+while the store unit ends the open packets of a link reset do not reach the
+unit, as in the receiver. Sequence numbers are 6 bits, so a frame sent 64
+numbers before the expected one carries the expected number and is accepted.
+The 16-frame retry window keeps such a frame off the link, and the proof does
+not cover it. The unit's own assertions of these properties
+(``a_next_in_sequence``, ``a_handed_once`` and ``a_acknowledged_handed``) are
+one-expression concurrent assertions, so the proof reads and proves them too.
+Run alone by ``scripts/formal.sh``, which ``make formal`` calls for each
+proof, it took 4 s on the loaded machine.
+
+The arbiter's grant properties, the retry window size, the credit bound, the
+FIFO's closed ports in reset and the receiver's sequence properties are also
+concurrent assertions in the RTL, so they are checked in every simulation. The
+arbiter's waiting bound, the window's progress and stale-NACK properties, and
+the FIFO's order are checked only by these proofs and, for the FIFO, by the
+scoreboard of its unit test with random clock ratios and resets.
 
 Netlist test
 ------------

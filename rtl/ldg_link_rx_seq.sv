@@ -290,4 +290,54 @@ module ldg_link_rx_seq
   assign o_recovery_start = recovery_start;
   assign o_recovery = recovery_r;
 
+`ifndef SYNTHESIS
+  // Count the frames handed on since the link reset, and track the frame being received
+  seq_t handed_next_r;
+  seq_t frame_seq_r;
+  logic frame_pending_r;
+  logic frame_sof;
+  logic frame_end;
+  seq_t frame_seq;
+  logic frame_pending;
+
+  assign frame_sof = process_row && !i_link_reset && i_sof_valid;
+  assign frame_end = process_row && !i_link_reset && i_end_valid;
+  assign frame_seq = frame_sof ? i_sof_seq : frame_seq_r;
+  assign frame_pending = frame_sof || frame_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      handed_next_r <= '0;
+      frame_seq_r <= '0;
+      frame_pending_r <= 1'b0;
+    end else begin
+      if (accept) begin
+        handed_next_r <= handed_next_r + seq_t'(1);
+      end
+      frame_seq_r <= frame_seq;
+      frame_pending_r <= frame_pending && !frame_end;
+    end
+  end
+
+  // Every frame handed on is the next in sequence
+  a_next_in_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !accept || frame_seq == handed_next_r)
+  else $error("frame %0d handed on where %0d was next", frame_seq, handed_next_r);
+
+  // A frame is handed on once, at the END after its own SOF
+  a_handed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !accept || (frame_pending && frame_end))
+  else $error("frame handed on without a SOF and END of its own");
+
+  // ACK and NACK cover exactly the frames handed on
+  a_acknowledged_handed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expected == handed_next_r)
+  else $error("ACK and NACK carry %0d after %0d frames handed on", o_expected, handed_next_r);
+
+  // At most one event ends a frame in a cycle
+  a_one_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept && drop))
+  else $error("frame accepted and dropped together");
+`endif
+
 endmodule
