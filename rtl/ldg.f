@@ -14,6 +14,9 @@ rtl/ldg_lane_set_policy.sv
 rtl/ldg_lane_set_switch.sv
 rtl/ldg_lane_set_table.sv
 rtl/ldg_link_rx.sv
+rtl/ldg_link_rx_check.sv
+rtl/ldg_link_rx_seq.sv
+rtl/ldg_link_rx_store.sv
 rtl/ldg_link_rx_queue.sv
 rtl/ldg_link_rx_request.sv
 rtl/ldg_link_tx.sv
