@@ -60,7 +60,7 @@ def write_table(rows):
     notes = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            notes = [t for t in handle if t.startswith(("# Waived", "# Survived", "#   "))]
+            notes = [t for t in handle if t.startswith(("# Waived", "# Survived", "# Moved", "#   "))]
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults applied to a copy, never to the product.\n")
         handle.write("# Written by scripts/mutants.py draw; enabled=yes rows run in CI.\n")
