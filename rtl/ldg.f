@@ -10,9 +10,13 @@ rtl/ldg_lane_set.sv
 rtl/ldg_link_rx.sv
 rtl/ldg_link_rx_queue.sv
 rtl/ldg_link_rx_request.sv
+rtl/ldg_link_tx_pkg.sv
 rtl/ldg_link_tx.sv
 rtl/ldg_link_tx_credit.sv
+rtl/ldg_link_tx_issue.sv
+rtl/ldg_link_tx_loss.sv
 rtl/ldg_link_tx_out.sv
+rtl/ldg_link_tx_return.sv
 rtl/ldg_link_tx_window.sv
 rtl/ldg_mgmt.sv
 rtl/ldg_mgmt_link.sv

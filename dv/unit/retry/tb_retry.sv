@@ -1380,11 +1380,11 @@ module tb_retry #(
       end
     end
 
-    if (verbose && u_link_tx.s3_r.valid) begin
+    if (verbose && u_link_tx.u_return.s3_r.valid) begin
       $display(
           "[%0d] s3 source %0d seq %0d row %0d end %0d keep %0d send %0d trigger %0d number %0d",
-          cycle, u_link_tx.s3_r.source, u_link_tx.s3_seq, u_link_tx.s3_r.row,
-          u_link_tx.s3_frame_end, u_link_tx.s3_keep, u_link_tx.s3_r.send, u_link_tx.trigger,
+          cycle, u_link_tx.u_return.s3_r.source, u_link_tx.u_return.s3_seq, u_link_tx.u_return.s3_r.row,
+          u_link_tx.u_return.s3_frame_end, u_link_tx.u_return.s3_keep, u_link_tx.u_return.s3_r.send, u_link_tx.trigger,
           u_link_tx.number);
     end
 
@@ -1420,7 +1420,7 @@ module tb_retry #(
       waited++;
       if (waited > 60000) fail("traffic did not drain");
       busy = bc_queue.size() != 0 || u_link_tx.u_window.next_r != u_link_tx.u_window.oldest_r ||
-          u_link_tx.new_busy_r || u_link_rx.recovering_r;
+          u_link_tx.u_issue.new_busy_r || u_link_rx.recovering_r;
       for (int v = 0; v < VCS; v++) begin
         if (txb_queue[v].size() != 0) busy = 1'b1;
       end
@@ -1429,7 +1429,7 @@ module tb_retry #(
 
   task automatic wait_quiet(int limit);
     int waited = 0;
-    while ((u_link_rx.recovering_r || u_link_tx.replay_active_r) && waited < limit) begin
+    while ((u_link_rx.recovering_r || u_link_tx.u_issue.replay_active_r) && waited < limit) begin
       @(negedge clk);
       waited++;
     end
@@ -1483,7 +1483,7 @@ module tb_retry #(
       if (!in_frame && records[highest_new].valid && records[highest_new].complete &&
           !records[highest_new].sof[15] && records[highest_new].words >= 2 &&
           (records[highest_new].kind == 2'b01 || tries > 5000) &&
-          !u_link_tx.replay_active_r && fwd_queue.size() > 4) begin
+          !u_link_tx.u_issue.replay_active_r && fwd_queue.size() > 4) begin
         seq = highest_new;
         break;
       end
@@ -2024,11 +2024,11 @@ module tb_retry #(
         @(negedge clk);
         tries++;
         if (tries > 20000) fail("no frame found for the early NACK");
-        if (u_link_tx.new_busy_r && u_link_tx.new_row_r == 6'd5 && !u_link_tx.replay_active_r &&
-            !u_link_rx.recovering_r && u_link_tx.pending_r == '0 &&
+        if (u_link_tx.u_issue.new_busy_r && u_link_tx.u_issue.new_row_r == 6'd5 && !u_link_tx.u_issue.replay_active_r &&
+            !u_link_rx.recovering_r && u_link_tx.u_issue.pending_r == '0 &&
             u_link_rx.expected_r == seq_t'(u_link_tx.u_window.next_r - seq_t'(1)) &&
             u_link_tx.u_window.oldest_r == u_link_rx.expected_r &&
-            u_link_tx.new_limit_r > 6'd6) begin
+            u_link_tx.u_issue.new_limit_r > 6'd6) begin
           break;
         end
       end
