@@ -1067,7 +1067,7 @@ one-expression immediate assertions, which is the form Yosys reads.
        ACK_TIMEOUT + 1 cycles after its last change
      - ACK and NACK numbers inside the window, a frame numbered only into a
        free slot, ACK_TIMEOUT fixed at 0 to 15
-     - unbounded (``abc pdr``)
+     - unbounded (k-induction, depth 20)
    * - ``ldg_link_tx_credit``, 2 VCs
      - credit never goes negative or past the receive region, and a VC whose
        credit flag is set has room for a frame of the frame limit
@@ -1082,6 +1082,19 @@ one-expression immediate assertions, which is the form Yosys reads.
        accepts a transfer while its side is in reset
      - both sides in reset together at power-up
      - bounded, 24 steps of the solver's global clock
+
+The retry-window proof runs k-induction in ``smtbmc`` with yices. Its
+harness keeps its own copy of the last recovery number to tell a fresh NACK
+from a stale one, and induction has to know that this copy equals the unit's
+register, so the harness asserts that equality as well. The equality is proved
+together with the four properties and is not assumed anywhere, so the
+properties and assumptions in the table are exactly those that ``abc pdr``
+proved before, and none is weaker. Induction closes at depth 17, because a
+window without progress can run ACK_TIMEOUT + 1 cycles, up to 16, before the
+timeout property is decided. The proof uses depth 20 to leave a margin. It
+takes 5 s at a load average of about 30 on 8 cores, where ``abc pdr`` took
+191 s on the same machine at a lower load (``scripts/formal.sh``, as
+``make formal`` runs it).
 
 The arbiter's grant properties, the retry window size, the credit bound and
 the FIFO's closed ports in reset are also concurrent assertions in the RTL,

@@ -1,9 +1,10 @@
 # Retry window: size, forward progress, stale NACKs and the ACK timeout
 [options]
 mode prove
+depth 20
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --top ldg_link_tx_window_fv ldg_pkg.sv ldg_link_tx_window.sv ldg_link_tx_window_fv.sv

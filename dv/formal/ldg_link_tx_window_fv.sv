@@ -103,6 +103,9 @@ module ldg_link_tx_window_fv
 
   always_comb begin
     if (started_r && i_rst_n && !was_reset_r && !in_reset) begin
+      // The harness and the unit hold the same last recovery number
+      a_recovery_copy : assert (last_recovery_r == u_dut.last_recovery_r);
+
       // Never more than the retry buffer outstanding
       a_window : assert (seq_t'(next - oldest) <= seq_t'(RETRY_SLOTS));
 
