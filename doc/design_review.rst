@@ -506,3 +506,18 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        leaves A alone, which top_mlane_fail_change_l4_s1002 exercises with
        a stuck lane.
      - none (listed in Known issues)
+   * - 50
+     - A second reset of the link domain after the transmit buffer's link
+       side had settled from the first, and before the ports opened again,
+       counted the first reset's packets again. The user side keeps the
+       packet ends of its last open session until the ports open, so the
+       second settle start loaded them once more, against a retired count
+       that had been re-based in between. With short packets this added up
+       to the whole buffer (147 counts where 29 packets were lost at
+       LANES=1).
+     - medium
+     - The link side takes the ends of a re-base at one settle start only,
+       and takes them again only after the ports have opened.
+     - vc_tx_rst2_l4_v4 and vc_tx_rst2_l1_v1 (second link-domain reset
+       after the ports opened, between the settle start and the opening,
+       and before the settle start)

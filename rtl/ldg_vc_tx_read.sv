@@ -99,6 +99,8 @@ module ldg_vc_tx_read
   count_t [VCS-1:0] ends_retired_r;
   logic [VCS-1:0] end_counted_r;
   count_t [VCS-1:0] drops_left_r;
+  logic ends_taken_r;
+  logic take_ends;
   count_t [VCS-1:0] outstanding_r;
   logic link_seen_r;
 
@@ -392,6 +394,22 @@ module ldg_vc_tx_read
     end
   end
 
+  // Take the ends held at a re-base once
+  // The user side keeps its ends from the last re-base of an open session
+  // until the ports open again, so a second reset of this domain before then
+  // would find the same ends again. Kept through this domain's reset, and
+  // first read at the settle start after power-up, where the user side,
+  // reset too, has no ends to give.
+  assign take_ends = i_settle_start && i_ends_valid && !ends_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_settle_start) begin
+      ends_taken_r <= 1'b1;
+    end else if (i_open) begin
+      ends_taken_r <= 1'b0;
+    end
+  end
+
   // Load the packets lost to a reset
   // After a reset of this domain, every packet held and not retired, at the
   // settle start. After a reset of the user domain, the packets that had no
@@ -403,7 +421,7 @@ module ldg_vc_tx_read
     end else begin
       for (int v = 0; v < VCS; v++) begin
         drops_left_r[v] <= drops_left_r[v] - count_t'(held_drop[v]) +
-            ((i_settle_start && i_ends_valid) ? (i_ends_held[v] - ends_retired_r[v]) : '0) +
+            (take_ends ? (i_ends_held[v] - ends_retired_r[v]) : '0) +
             ((mark_orphans && !i_ends_valid && link_seen_r) ? i_ends_unwritten[v] : '0);
       end
     end
@@ -468,7 +486,7 @@ module ldg_vc_tx_read
     // Never more ends retired than held
     a_drops_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_settle_start && i_ends_valid |->
+        take_ends |->
         (i_ends_held[v] - ends_retired_r[v]) <= count_t'(REGION_ROWS + 2 * RETRY_SLOTS + 4))
     else $error("VC %0d retired %0d more ends than it held", v, ends_retired_r[v] - i_ends_held[v]);
 

@@ -174,13 +174,14 @@ module tb_vc_tx_buf #(
   int source_beat[VCS];
   bit source_active[VCS];
   bit source_dropping[VCS];
+  bit short_packets;
 
   function automatic void new_packet(int vc);
     int kind;
     kind = $urandom_range(9);
     source_id[vc] = next_id[vc];
     next_id[vc]++;
-    if (kind < 3) source_length[vc] = $urandom_range(ROW_BYTES, 1);
+    if (short_packets || kind < 3) source_length[vc] = $urandom_range(ROW_BYTES, 1);
     else if (kind < 5) source_length[vc] = ROW_BYTES * $urandom_range(FRAME_ROWS + 1, 1);
     else source_length[vc] = $urandom_range(max_packet_bytes, 1);
     source_user[vc]   = ($urandom_range(15) == 0);
@@ -459,10 +460,10 @@ module tb_vc_tx_buf #(
         end
       end else if (idle_wait > 0) begin
         idle_wait--;
-      end else if (framer_enable && vc_ready != '0) begin
+      end else if (framer_enable && (vc_ready & window_open()) != '0) begin
         int pick;
         pick = $urandom_range(VCS - 1);
-        while (!vc_ready[pick]) pick = (pick + 1) % VCS;
+        while (!(vc_ready[pick] && window_open_vc(pick))) pick = (pick + 1) % VCS;
         in_frame = 1'b1;
         frame_vc = pick;
         frame_count = 0;
@@ -524,6 +525,31 @@ module tb_vc_tx_buf #(
       if (acking[vc] > 31) acking[vc] = 31;
       ends_acked[vc] <= 5'(acking[vc]);
     end
+  end
+
+  // Hold new frames of a VC whose packet ends fill the retry window
+  // Only tests of many short packets turn this on. The others stay well
+  // inside the window and keep their random sequence.
+  bit window_model;
+
+  function automatic bit window_open_vc(int vc);
+    int ends;
+    if (!window_model) return 1'b1;
+    ends = unacked[vc];
+    foreach (flight[i]) if (flight[i].vc == vc) ends++;
+    return ends < ldg_pkg::RETRY_SLOTS;
+  endfunction
+
+  function automatic logic [VCS-1:0] window_open();
+    for (int vc = 0; vc < VCS; vc++) window_open[vc] = window_open_vc(vc);
+  endfunction
+
+  always @(posedge link_clk) begin
+    if ($test$plusargs("debug_settle") && u_dut.u_read.i_settle_start)
+      $display("%0t settle start: ends_valid %0b held %0d retired %0d drops_left %0d outstanding %0d rst %0b",
+               $time, u_dut.u_read.i_ends_valid, u_dut.u_read.i_ends_held[0],
+               u_dut.u_read.ends_retired_r[0], u_dut.u_read.drops_left_r[0],
+               u_dut.u_read.outstanding_r[0], link_rst_n);
   end
 
   // Count drop events
@@ -694,6 +720,51 @@ module tb_vc_tx_buf #(
     fail("no re-base after reset");
   endtask
 
+  // Take the packets a reset of the link domain loses, once the buffer re-bases
+  // Every accepted packet whose end frame was not acknowledged: those whose
+  // last row had not come back to the framer, the one still open at its port
+  // included, and those sent and waiting for their ACK.
+  function automatic int take_link_losses();
+    int losses;
+    losses = 0;
+    for (int vc = 0; vc < VCS; vc++) begin
+      losses += expected[vc].size() + unacked_lost[vc];
+      lost_packets += expected[vc].size();
+      if (trace)
+        $display("%0t expect %0d drops on VC %0d, %0d of them sent", $time,
+                 expected[vc].size() + unacked_lost[vc], vc, unacked_lost[vc]);
+      unacked_lost[vc] = 0;
+      expected[vc].delete();
+      if (source_active[vc] && source_beat[vc] != 0 && !source_dropping[vc]) begin
+        source_dropping[vc] = 1'b1;
+      end
+    end
+    return losses;
+  endfunction
+
+  // Reset the link domain for a few cycles and wait for the re-base
+  // The drop events counted up to the reset are sampled between the edge that
+  // asserts it and the first edge the buffer sees it at.
+  task automatic reset_link_domain(output int seen_at_reset);
+    @(posedge link_clk);
+    link_rst_n <= 1'b0;
+    @(negedge link_clk);
+    seen_at_reset = seen_drops;
+    repeat (4 + $urandom_range(20)) @(posedge link_clk);
+    link_rst_n <= 1'b1;
+    @(posedge user_clk);
+    wait_rebase(2000);
+    allow_loss();
+  endtask
+
+  // True while the buffer still has counts of a reset to make
+  function automatic bit counts_pending();
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (u_dut.u_read.drops_left_r[vc] != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   string mode;
   int seed;
   bit trace;
@@ -714,6 +785,8 @@ module tb_vc_tx_buf #(
     tx_tuser = '0;
     link_reset = 1'b0;
     link_reset_request = 1'b0;
+    window_model = 1'b0;
+    short_packets = 1'b0;
     frame_rows = 6'(FRAME_ROWS);
     rd_vc = '0;
     framer_enable = 1'b1;
@@ -857,6 +930,73 @@ module tb_vc_tx_buf #(
       end
       drain(20000);
       $display("link domain resets: %0d packets, %0d lost", delivered_packets, lost_packets);
+    end
+
+    if (mode == "link_rst_twice") begin
+      // A second reset of the link domain while the counts of the first are
+      // made, after the ports opened again, before they opened, and before
+      // the counts started. Short packets fill the regions, so the counts
+      // take many cycles.
+      window_model  = 1'b1;
+      short_packets = 1'b1;
+      for (int i = 0; i < 6; i++) begin
+        automatic int when = i % 3;
+        automatic int first_losses;
+        automatic int second_losses;
+        automatic int seen_at_first;
+        automatic int seen_at_second;
+        automatic int made_of_first;
+        automatic int made_after;
+        automatic int expected_after;
+        framer_enable = 1'b0;
+        run_traffic(REGION_ROWS * VCS * 2, 1'b0);
+        framer_enable = 1'b1;
+        run_traffic(5 + $urandom_range(10), 1'b0);
+
+        reset_link_domain(seen_at_first);
+        first_losses = take_link_losses();
+        restart_rows();
+        if (when == 0) begin
+          wait_open(2000);
+          repeat (10 + $urandom_range(20)) @(posedge user_clk);
+          if (!counts_pending()) fail("counts of the first reset all made before the second");
+        end else if (when == 1) begin
+          // The counts start when the link side settles, a few cycles before the ports open
+          for (int c = 0; c < 2000 && !counts_pending(); c++) @(posedge link_clk);
+          repeat ($urandom_range(3)) @(posedge link_clk);
+          if (u_dut.user_open) fail("ports open before the second reset");
+          if (!counts_pending()) fail("counts of the first reset all made before the second");
+        end else begin
+          if (counts_pending()) fail("counts of the first reset started before the second");
+        end
+
+        reset_link_domain(seen_at_second);
+        made_of_first = seen_at_second - seen_at_first;
+        second_losses = take_link_losses();
+        restart_rows();
+        wait_open(2000);
+        repeat (700 + first_losses) @(posedge link_clk);
+        made_after = seen_drops - seen_at_second;
+
+        // Counts not made before the second reset are lost, and the counts
+        // of the first are made once in full when they had not started
+        expected_after = (when == 2) ? first_losses + second_losses : second_losses;
+        $display("second link reset %0s: first lost %0d, %0d counted before the second, second lost %0d, %0d counted after it",
+                 when == 0 ? "after the ports opened" :
+                 when == 1 ? "before the ports opened" : "before the counts started",
+                 first_losses, made_of_first, second_losses, made_after);
+        if (made_of_first > first_losses) fail("more counts of the first reset than it lost");
+        if (made_after != expected_after) begin
+          fail($sformatf("%0d counts after the second reset, expected %0d", made_after,
+                         expected_after));
+        end
+        expected_drops += made_of_first + made_after;
+      end
+      short_packets = 1'b0;
+      drain(20000);
+      window_model = 1'b0;
+      $display("second link domain resets: %0d packets, %0d lost", delivered_packets,
+               lost_packets);
     end
 
     if (seen_drops != expected_drops) begin
