@@ -1100,9 +1100,21 @@ The counts of a reset are made on the link side after the reset ends, while
 the buffers re-base, so the statistics clear of a reset of the own link domain
 does not remove them. They reach the counters at up to one packet per VC and
 link cycle for each buffer, all within 600 link cycles after the ports open
-again. A second reset of the link domain before then loses the counts not yet
-made. Where the resets of the two domains overlap, the buffers are emptied as
-for a reset of the link domain, and the packets lost are not all counted.
+again.
+
+A second reset of the link domain can begin before the counts of the first
+are all made. The transmit buffer keeps the DROP_TX_RESET counts not yet made
+through the second reset and makes them after it, together with those of the
+second reset, so every packet lost to either reset counts once. The counts of
+the first reset that were made before the second began are cleared with the
+other statistics. After the second reset, DROP_TX_RESET therefore reaches the
+packets lost to the second reset plus those of the first not yet counted when
+the second began, and each carried count adds one link cycle per VC to the
+600. The receive buffer does not keep its counts, and the DROP_RX_RESET
+counts not yet made when the second reset begins are lost.
+
+Where the resets of the two domains overlap, the buffers are emptied as for a
+reset of the link domain, and the packets lost are not all counted.
 
 Registers
 ---------

@@ -99,6 +99,7 @@ module ldg_vc_tx_read
   count_t [VCS-1:0] ends_retired_r;
   logic [VCS-1:0] end_counted_r;
   count_t [VCS-1:0] drops_left_r;
+  logic settled_r;
   logic ends_taken_r;
   logic take_ends;
   count_t [VCS-1:0] outstanding_r;
@@ -308,13 +309,16 @@ module ldg_vc_tx_read
 
   // Count drops
   // Packets lost to a reset of this domain are counted one per cycle from
-  // drops_left_r, in cycles with no other drop on the VC.
+  // drops_left_r, in cycles with no other drop on the VC. They wait while the
+  // domain is in reset and until it settles again, because the counters
+  // clear in that time.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       reset_drop[v] = i_link_reset && !rewind_here[v] &&
           (issue_here[v] ? !head_last[v] : sending_r[v]);
       orphan_drop[v] = mark_orphans && scan_open_r[v] && !discarding_r[v];
-      held_drop[v] = (drops_left_r[v] != '0) && !reset_drop[v] && !orphan_drop[v];
+      held_drop[v] = i_rst_n && settled_r && (drops_left_r[v] != '0) && !reset_drop[v] &&
+          !orphan_drop[v];
     end
   end
 
@@ -394,6 +398,15 @@ module ldg_vc_tx_read
     end
   end
 
+  // Note that the link side has settled since this domain's reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= 1'b0;
+    end else if (i_settle_start) begin
+      settled_r <= 1'b1;
+    end
+  end
+
   // Take the ends held at a re-base once
   // The user side keeps its ends from the last re-base of an open session
   // until the ports open again, so a second reset of this domain before then
@@ -415,11 +428,17 @@ module ldg_vc_tx_read
   // settle start. After a reset of the user domain, the packets that had no
   // row written and the packet cut in the buffer, when the orphans are
   // marked, so that none waits for the flush to send the EEP frames.
+  // Counts not yet made are kept through a reset of this domain and made
+  // after it with those of that reset. At power-up they are unknown until
+  // the first settle start, which clears them because the user side, reset
+  // too, has no ends to give. A settle start without ends after a reset of
+  // this domain is that case, or one where the resets of both domains
+  // overlapped.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drops_left_r <= '0;
-    end else begin
-      for (int v = 0; v < VCS; v++) begin
+    for (int v = 0; v < VCS; v++) begin
+      if (i_settle_start && !settled_r && !i_ends_valid) begin
+        drops_left_r[v] <= '0;
+      end else begin
         drops_left_r[v] <= drops_left_r[v] - count_t'(held_drop[v]) +
             (take_ends ? (i_ends_held[v] - ends_retired_r[v]) : '0) +
             ((mark_orphans && !i_ends_valid && link_seen_r) ? i_ends_unwritten[v] : '0);

@@ -544,14 +544,6 @@ module tb_vc_tx_buf #(
     for (int vc = 0; vc < VCS; vc++) window_open[vc] = window_open_vc(vc);
   endfunction
 
-  always @(posedge link_clk) begin
-    if ($test$plusargs("debug_settle") && u_dut.u_read.i_settle_start)
-      $display("%0t settle start: ends_valid %0b held %0d retired %0d drops_left %0d outstanding %0d rst %0b",
-               $time, u_dut.u_read.i_ends_valid, u_dut.u_read.i_ends_held[0],
-               u_dut.u_read.ends_retired_r[0], u_dut.u_read.drops_left_r[0],
-               u_dut.u_read.outstanding_r[0], link_rst_n);
-  end
-
   // Count drop events
   always @(posedge link_clk) begin
     if (link_rst_n) seen_drops += $countones(drop_event);
@@ -978,9 +970,8 @@ module tb_vc_tx_buf #(
         repeat (700 + first_losses) @(posedge link_clk);
         made_after = seen_drops - seen_at_second;
 
-        // Counts not made before the second reset are lost, and the counts
-        // of the first are made once in full when they had not started
-        expected_after = (when == 2) ? first_losses + second_losses : second_losses;
+        // Counts not made before the second reset are made after it
+        expected_after = second_losses + first_losses - made_of_first;
         $display("second link reset %0s: first lost %0d, %0d counted before the second, second lost %0d, %0d counted after it",
                  when == 0 ? "after the ports opened" :
                  when == 1 ? "before the ports opened" : "before the counts started",
