@@ -1093,8 +1093,8 @@ proved before, and none is weaker. Induction closes at depth 17, because a
 window without progress can run ACK_TIMEOUT + 1 cycles, up to 16, before the
 timeout property is decided. The proof uses depth 20 to leave a margin. It
 takes 5 s at a load average of about 30 on 8 cores, where ``abc pdr`` took
-191 s on the same machine at a lower load (``scripts/formal.sh``, as
-``make formal`` runs it).
+191 s on the same machine while its load rose from idle to about 20
+(``scripts/formal.sh``, as ``make formal`` runs it).
 
 The arbiter's grant properties, the retry window size, the credit bound and
 the FIFO's closed ports in reset are also concurrent assertions in the RTL,
