@@ -1110,8 +1110,11 @@ the first reset that were made before the second began are cleared with the
 other statistics. After the second reset, DROP_TX_RESET therefore reaches the
 packets lost to the second reset plus those of the first not yet counted when
 the second began, and each carried count adds one link cycle per VC to the
-600. The receive buffer does not keep its counts, and the DROP_RX_RESET
-counts not yet made when the second reset begins are lost.
+600. Counts of a reset of the user domain are kept the same way through a
+reset of the link domain that begins after the ports have opened again, and
+are lost if it begins before then. The receive buffer does not keep its
+counts, and the DROP_RX_RESET counts not yet made when a reset of the link
+domain begins are lost.
 
 Where the resets of the two domains overlap, the buffers are emptied as for a
 reset of the link domain, and the packets lost are not all counted.
