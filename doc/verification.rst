@@ -1082,10 +1082,61 @@ one-expression immediate assertions, which is the form Yosys reads.
        accepts a transfer while its side is in reset
      - both sides in reset together at power-up
      - bounded, 24 steps of the solver's global clock
+   * - ``ldg_sched_babble``, LANES 1 with 3 VCs and LANES 4 with 4 VCs
+     - an isolated channel never starts a frame that takes it past its
+       reservation, an eligible VC that is not isolated is passed over by
+       at most VCS - 1 frames of VCs with its own key and never by a VC with
+       a worse key, and a pick is made whenever a channel that is not
+       isolated is eligible
+     - a pick taken only while valid, a frame ended only after it started,
+       fewer than 7 frames of a channel open, at most ``FRAME_WORDS`` words
+       in a frame (3 in a broadcast frame), settings and isolation clears
+       that may change in any cycle
+     - unbounded (k-induction, depth 3)
+
+The scheduler proof states its two properties as the specification's rules
+(see Babbling isolation and Frame scheduler in the interface specification):
+
+* Reservation. From the cycle in which a channel's isolation is counted, the
+  harness keeps a margin: ``RESERVATION * LANES`` for every cycle after that
+  one, less ``256 * FRAME_WORDS`` (768 for broadcast) for every frame the
+  channel starts, with the words the frame did not carry returned when it
+  ends. Frames open at the isolation end first and are left out. While the
+  channel stays isolated the margin never falls below zero. A frame counts in
+  full while it is open, so this is stronger than the rule ``256 * W <= G``,
+  which counts the words of the started frames.
+* Waiting bound. A pick is formed in the cycle before it can be taken. A pass
+  is the take of another VC whose pick was formed while the watched VC was
+  ready, had credit and an open slot, and was not isolated then or in the
+  cycle after. Passes are counted in a row until the watched VC is taken, is
+  not eligible when a pick is formed, or a VC that was ready, had credit and
+  an open slot had a better key (positive bucket first, then ``PRIORITY``).
+  At most VCS - 1 passes are counted, and no pass goes to a VC with a worse
+  key. A broadcast frame is not a pass, because broadcast always goes first.
+
+The induction holds with invariants that the harness also asserts: the
+scheduler's cover flags and keys agree with its bucket and open frames, the
+bucket less the frames started since the isolation never passes the margin,
+and each counted pass moved the round-robin pointer nearer the watched VC.
+The buckets keep their full width, 25 bits. Each channel's bucket depends only
+on its own settings and frames and on the shared drain at a change of
+shares, so more VCs add only to the round-robin, where the pointer argument is
+the same at any count. Three VCs give a watched VC two competitors, and four
+VCs is the default build. ``LANES`` sets the gain and ``FRAME_WORDS`` (32 at
+LANES 1, 64 at LANES 4). The cover task, at LANES 8 with 3 VCs, reaches a
+broadcast frame started under isolation and a VC passed over twice, within 8
+steps. A VC needs more than 20 cycles to earn back a frame after its
+isolation, which is past a depth that runs in time, and runs the same bucket
+logic with a larger charge. Three deliberate faults, each applied to a copy of
+``ldg_sched`` (an isolated channel allowed to start a frame with a balance of
+zero, the round-robin pointer not moved for a pick formed in the cycle of a
+take, and keys without the bucket sign), each gave a counterexample.
 
 The arbiter's grant properties, the retry window size, the credit bound and
 the FIFO's closed ports in reset are also concurrent assertions in the RTL,
-so they are checked in every simulation. The arbiter's waiting bound, the
+so they are checked in every simulation. So are the scheduler's reservation
+and waiting bound (``a_reservation_kept`` and ``a_wait_bound`` in
+``ldg_sched``), which the sched unit tests and every top-level test check. The arbiter's waiting bound, the
 window's progress and stale-NACK properties, and the FIFO's order are
 checked only by these proofs and, for the FIFO, by the scoreboard of its unit
 test with random clock ratios and resets.

@@ -406,6 +406,48 @@ module ldg_sched
     else $error("picked VC beaten by VC %0d", v);
   end
 
+  // Count the frames of other VCs taken while a VC waits with the best key
+  // A pick is formed a cycle before its take. Round-robin lets at most VCS - 1
+  // frames of VCs with an equal key pass an eligible VC, and a VC with a
+  // better key ends the count.
+  logic [VCS-1:0] waiting_r;
+  logic [VCS-1:0] outranked_r;
+  int             passed_r    [VCS];
+
+  for (genvar v = 0; v < VCS; v++) begin : g_wait_check
+    logic outranked;
+
+    always_comb begin
+      outranked = 1'b0;
+      for (int u = 0; u < VCS; u++) begin
+        if (u != v && eligible_vc[u] && vc_key[u] > vc_key[v]) begin
+          outranked = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        waiting_r[v] <= 1'b0;
+        outranked_r[v] <= 1'b0;
+        passed_r[v] <= 0;
+      end else begin
+        waiting_r[v]   <= eligible_vc[v] && !i_link_reset;
+        outranked_r[v] <= outranked;
+        if (!waiting_r[v] || (i_pick_take && !pick_bcast_r && (pick_vc_r == vc_t'(v) || outranked_r[v]))) begin
+          passed_r[v] <= 0;
+        end else if (i_pick_take && !pick_bcast_r) begin
+          passed_r[v] <= passed_r[v] + 1;
+        end
+      end
+    end
+
+    // An eligible VC is passed by at most VCS - 1 frames of equal key
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r[v] < VCS)
+    else $error("VC %0d passed over %0d times", v, passed_r[v]);
+  end
+
   // Sent frames fit the frame size
   a_sent_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
