@@ -74,6 +74,7 @@ module ldg_vc_rx_buf
   logic user_up;
   logic user_rebase;
   logic user_rebase_r;
+  logic user_rebase_start;
   logic link_ack;
   logic link_open;
   logic link_flush;
@@ -117,14 +118,15 @@ module ldg_vc_rx_buf
 
   // Sessions
   ldg_vc_session_user u_session_user (
-      .i_clk       (i_user_clk),
-      .i_rst_n     (i_user_rst_n),
-      .i_link_rst_n(i_link_rst_n),
-      .i_ack       (link_ack),
-      .o_req       (user_req),
-      .o_open      (user_open),
-      .o_up        (user_up),
-      .o_rebase    (user_rebase)
+      .i_clk         (i_user_clk),
+      .i_rst_n       (i_user_rst_n),
+      .i_link_rst_n  (i_link_rst_n),
+      .i_ack         (link_ack),
+      .o_req         (user_req),
+      .o_open        (user_open),
+      .o_up          (user_up),
+      .o_rebase      (user_rebase),
+      .o_rebase_start(user_rebase_start)
   );
 
   ldg_vc_session_link u_session_link (
@@ -301,6 +303,7 @@ module ldg_vc_rx_buf
       .i_open             (user_open),
       .i_up               (user_up),
       .i_rebase           (user_rebase),
+      .i_rebase_start     (user_rebase_start),
       .i_visible          (user_visible),
       .o_retired          (user_retired),
       .o_ends_taken       (ends_taken),

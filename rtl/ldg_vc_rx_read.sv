@@ -18,6 +18,7 @@ module ldg_vc_rx_read
     input logic i_open,
     input logic i_up,
     input logic i_rebase,
+    input logic i_rebase_start,
 
     // Crossing counts and state read by the link side
     input  logic [VCS-1:0][COUNT_BITS-1:0] i_visible,
@@ -87,7 +88,6 @@ module ldg_vc_rx_read
   // Packet ends taken at the ports, for the counts of a re-base
   count_t [VCS-1:0] ends_taken_r;
   count_t [VCS-1:0] ends_taken_held_r;
-  logic rebase_r;
   logic session_open_r;
   logic ends_valid_r;
 
@@ -307,21 +307,13 @@ module ldg_vc_rx_read
   // holds the count for the link side to read at its settle start. The error
   // end made after a reset closes a packet already counted, so it is left out.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rebase_r <= 1'b0;
-    end else begin
-      rebase_r <= i_rebase;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     for (int v = 0; v < VCS; v++) begin
       if (i_rebase) begin
         ends_taken_r[v] <= '0;
       end else if (i_rst_n && fifo_pop[v] && fifo_out[v].last && !fifo_out[v].reset_end) begin
         ends_taken_r[v] <= ends_taken_r[v] + 1'b1;
       end
-      if (i_rebase && !rebase_r) begin
+      if (i_rebase_start) begin
         ends_taken_held_r[v] <= ends_taken_r[v];
       end
     end

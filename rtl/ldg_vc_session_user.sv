@@ -10,7 +10,8 @@ module ldg_vc_session_user #(
     output logic o_req,
     output logic o_open,
     output logic o_up,
-    output logic o_rebase
+    output logic o_rebase,
+    output logic o_rebase_start
 );
 
   localparam int LOW_BITS = $clog2(LOW_CYCLES + 1);
@@ -27,6 +28,7 @@ module ldg_vc_session_user #(
   logic [LOW_BITS-1:0] low_count_r;
   logic low_done;
   logic req_r;
+  logic rebase_r;
   logic ack;
   logic link_in_reset;
 
@@ -111,6 +113,17 @@ module ldg_vc_session_user #(
   // reset of one domain, and the ports open only after the link side has
   // re-based too and acknowledged.
   assign o_rebase = (state_r == USER_DOWN) && !ack;
+
+  // Mark the first cycle of each re-base
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebase_r <= 1'b0;
+    end else begin
+      rebase_r <= o_rebase;
+    end
+  end
+
+  assign o_rebase_start = o_rebase && !rebase_r;
 
 `ifndef SYNTHESIS
   // Ports open only while requesting

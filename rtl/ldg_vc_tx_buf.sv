@@ -61,6 +61,7 @@ module ldg_vc_tx_buf
   logic user_open;
   logic user_rebase;
   logic user_rebase_r;
+  logic user_rebase_start;
   logic link_ack;
   logic link_open;
   logic link_flush;
@@ -103,14 +104,15 @@ module ldg_vc_tx_buf
   // The up state and the user-back strobe are used by the receive buffer only.
   /* verilator lint_off PINCONNECTEMPTY */
   ldg_vc_session_user u_session_user (
-      .i_clk       (i_user_clk),
-      .i_rst_n     (i_user_rst_n),
-      .i_link_rst_n(i_link_rst_n),
-      .i_ack       (link_ack),
-      .o_req       (user_req),
-      .o_open      (user_open),
-      .o_up        (),
-      .o_rebase    (user_rebase)
+      .i_clk         (i_user_clk),
+      .i_rst_n       (i_user_rst_n),
+      .i_link_rst_n  (i_link_rst_n),
+      .i_ack         (link_ack),
+      .o_req         (user_req),
+      .o_open        (user_open),
+      .o_up          (),
+      .o_rebase      (user_rebase),
+      .o_rebase_start(user_rebase_start)
   );
 
   ldg_vc_session_link u_session_link (
@@ -152,6 +154,7 @@ module ldg_vc_tx_buf
       .i_rst_n          (i_user_rst_n),
       .i_open           (user_open),
       .i_rebase         (user_rebase),
+      .i_rebase_start   (user_rebase_start),
       .i_tx_tvalid      (i_tx_tvalid),
       .o_tx_tready      (o_tx_tready),
       .i_tx_tdata       (i_tx_tdata),

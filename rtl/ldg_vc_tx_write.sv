@@ -17,6 +17,7 @@ module ldg_vc_tx_write
     // Session
     input logic i_open,
     input logic i_rebase,
+    input logic i_rebase_start,
 
     // AXI4-Stream ports
     input  logic [VCS-1:0]                           i_tx_tvalid,
@@ -83,7 +84,6 @@ module ldg_vc_tx_write
   logic [VCS-1:0][COUNT_BITS-1:0] starts_r;
   logic [VCS-1:0] mid_written_r;
   logic [VCS-1:0][COUNT_BITS-1:0] ends_unwritten_r;
-  logic rebase_r;
 
   // Arbitration
   logic [VCS-1:0] request;
@@ -299,18 +299,10 @@ module ldg_vc_tx_write
   end
 
   // Hold the packets with no row written, in reset and at each re-base
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rebase_r <= 1'b0;
-    end else begin
-      rebase_r <= i_rebase;
-    end
-  end
-
   // The counts are frozen in this domain's reset, so the value taken there
   // holds through the flush, where the link side reads it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (i_rebase && !rebase_r)) begin
+    if (!i_rst_n || i_rebase_start) begin
       for (int v = 0; v < VCS; v++) begin
         ends_unwritten_r[v] <= starts_r[v] - ends_written_r[v] - COUNT_BITS'(mid_written_r[v]);
       end
