@@ -1117,15 +1117,18 @@ The scheduler proof states its two properties as the specification's rules
 The induction holds with invariants that the harness also asserts: the
 scheduler's cover flags and keys agree with its bucket and open frames, the
 bucket less the frames started since the isolation never passes the margin,
-and each counted pass moved the round-robin pointer nearer the watched VC.
-The buckets keep their full width, 25 bits. Each channel's bucket depends only
-on its own settings and frames and on the shared drain at a change of
-shares, so more VCs add only to the round-robin, where the pointer argument is
-the same at any count. Three VCs give a watched VC two competitors, and four
-VCs is the default build. ``LANES`` sets the gain and ``FRAME_WORDS`` (32 at
-LANES 1, 64 at LANES 4). The cover task, at LANES 8 with 3 VCs, reaches a
-broadcast frame started under isolation and a VC passed over twice, within 8
-steps. A VC needs more than 20 cycles to earn back a frame after its
+and each counted pass moved the round-robin pointer nearer the watched VC. The
+buckets keep their full width, 25 bits. Each channel's bucket depends only on
+its own settings and frames and on the shared drain at a change of shares, so
+more VCs add only to the round-robin, where the pointer argument is the same
+at any count. Three VCs give a watched VC two competitors, and four VCs is the
+default build. ``LANES`` sets the gain and ``FRAME_WORDS`` (32 at LANES 1, 64
+at LANES 4). The same harness was also proved once at LANES 3 with 3 VCs
+(``FRAME_WORDS`` 63), which ``make formal`` does not repeat. At LANES 8 with 8
+VCs the solver had not finished the induction step after 15 minutes, and that
+size was stopped and is not claimed. The cover task, at LANES 8 with 3 VCs,
+reaches a broadcast frame started under isolation and a VC passed over twice,
+within 8 steps. A VC needs more than 20 cycles to earn back a frame after its
 isolation, which is past a depth that runs in time, and runs the same bucket
 logic with a larger charge. Three deliberate faults, each applied to a copy of
 ``ldg_sched`` (an isolated channel allowed to start a frame with a balance of
@@ -1136,10 +1139,11 @@ The arbiter's grant properties, the retry window size, the credit bound and
 the FIFO's closed ports in reset are also concurrent assertions in the RTL,
 so they are checked in every simulation. So are the scheduler's reservation
 and waiting bound (``a_reservation_kept`` and ``a_wait_bound`` in
-``ldg_sched``), which the sched unit tests and every top-level test check. The arbiter's waiting bound, the
-window's progress and stale-NACK properties, and the FIFO's order are
-checked only by these proofs and, for the FIFO, by the scoreboard of its unit
-test with random clock ratios and resets.
+``ldg_sched``), which the sched unit tests and every top-level test check.
+The arbiter's waiting bound, the window's progress and stale-NACK
+properties, and the FIFO's order are checked only by these proofs and, for
+the FIFO, by the scoreboard of its unit test with random clock ratios and
+resets.
 
 Netlist test
 ------------
