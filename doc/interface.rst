@@ -1096,6 +1096,11 @@ already ended with an error end beat of its own (at a far-end reset or at a
 first frame, both counted in DROP_RX_RESET) counts a second time when the
 buffer is emptied before that beat is taken.
 
+A packet that the receive buffer has ended with an error end beat at an
+uncorrectable row is counted by that row in EDAC_FAIL and never in
+DROP_RX_RESET, even when a reset of either domain empties the buffer before
+the error end beat is taken.
+
 The counts of a reset are made on the link side after the reset ends, while
 the buffers re-base, so the statistics clear of a reset of the own link domain
 does not remove them. They reach the counters at up to one packet per VC and

@@ -342,11 +342,12 @@ module ldg_vc_rx_buf
   end
 
   // Count the packets emptied by a reset
-  // Packets stored minus packet ends taken at the port, per VC, plus each
-  // packet stored while the VC is being emptied. The user side holds its count
-  // from its re-base until the port opens, which is after the settle start,
-  // and vouches for it after a link-domain reset. After a user-domain reset
-  // this side does, having been open since the last settle start.
+  // Packets stored minus packet ends taken at the port or ended at an
+  // uncorrectable row, per VC, plus each packet stored while the VC is being
+  // emptied. The user side holds its count from its re-base until the port
+  // opens, which is after the settle start, and vouches for it after a
+  // link-domain reset. After a user-domain reset this side does, having been
+  // open since the last settle start.
   always_ff @(posedge i_link_clk) begin
     if (!i_link_rst_n) begin
       drops_left_r <= '0;

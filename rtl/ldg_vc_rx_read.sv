@@ -67,7 +67,7 @@ module ldg_vc_rx_read
     logic [ROW_BYTES_BITS-1:0] bytes;
     logic last;
     logic user;
-    logic reset_end;
+    logic end_counted;
   } beat_t;
 
   typedef struct packed {
@@ -88,6 +88,8 @@ module ldg_vc_rx_read
   // Packet ends taken at the ports, for the counts of a re-base
   count_t [VCS-1:0] ends_taken_r;
   count_t [VCS-1:0] ends_taken_held_r;
+  logic [VCS-1:0] end_taken;
+  logic [VCS-1:0] end_made;
   logic session_open_r;
   logic ends_valid_r;
 
@@ -212,12 +214,12 @@ module ldg_vc_rx_read
     row_beat.bytes = i_dec_bytes;
     row_beat.last = i_dec_last;
     row_beat.user = i_dec_error && i_dec_last;
-    row_beat.reset_end = 1'b0;
+    row_beat.end_counted = 1'b0;
     end_beat.data = i_dec_words;
     end_beat.bytes = '0;
     end_beat.last = 1'b1;
     end_beat.user = 1'b1;
-    end_beat.reset_end = 1'b0;
+    end_beat.end_counted = 1'b1;
   end
 
   // Register the error counts
@@ -302,16 +304,26 @@ module ldg_vc_rx_read
     end
   end
 
-  // Count packet ends taken at the ports
+  // Count packet ends taken at the ports and error ends made here
   // Kept through this domain's reset and cleared by the re-base, which first
-  // holds the count for the link side to read at its settle start. The error
-  // end made after a reset closes a packet already counted, so it is left out.
+  // holds the count for the link side to read at its settle start. An error
+  // end for an uncorrectable row counts when it is made, because its packet
+  // is counted in EDAC_FAIL and must not count again when a reset empties the
+  // beat. The error end made after a reset closes a packet already counted.
+  // Neither counts when it is taken.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      end_taken[v] = fifo_pop[v] && fifo_out[v].last && !fifo_out[v].end_counted;
+      end_made[v]  = push_end && (s2_r.vc == VC_INDEX_BITS'(v));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int v = 0; v < VCS; v++) begin
       if (i_rebase) begin
         ends_taken_r[v] <= '0;
-      end else if (i_rst_n && fifo_pop[v] && fifo_out[v].last && !fifo_out[v].reset_end) begin
-        ends_taken_r[v] <= ends_taken_r[v] + 1'b1;
+      end else if (i_rst_n) begin
+        ends_taken_r[v] <= ends_taken_r[v] + count_t'(end_taken[v]) + count_t'(end_made[v]);
       end
       if (i_rebase_start) begin
         ends_taken_held_r[v] <= ends_taken_r[v];
@@ -344,9 +356,8 @@ module ldg_vc_rx_read
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       fifo_push[v] = (deliver && (s2_r.vc == VC_INDEX_BITS'(v))) || (i_up && pending_end_r[v]);
-      fifo_in[v] = (push_end || (i_up && pending_end_r[v])) ? end_beat : row_beat;
-      fifo_in[v].reset_end = i_up && pending_end_r[v];
-      fifo_pop[v] = o_rx_tvalid[v] && i_rx_tready[v];
+      fifo_in[v]   = (push_end || (i_up && pending_end_r[v])) ? end_beat : row_beat;
+      fifo_pop[v]  = o_rx_tvalid[v] && i_rx_tready[v];
     end
   end
 

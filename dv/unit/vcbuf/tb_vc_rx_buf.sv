@@ -770,6 +770,114 @@ module tb_vc_rx_buf #(
     drain(40000);
   endtask
 
+  // Damage a packet while the user stalls, then reset before its error end is taken
+  // The error end counts in EDAC_FAIL when it is made, so the reset must not
+  // count that packet in DROP_RX_RESET.
+  task automatic edac_then_reset(bit user_domain);
+    int vc;
+    int base_read;
+    int base_committed;
+    int popped_base;
+    int damaged_row;
+    int waited;
+    bit found;
+    packet_t damaged;
+
+    // Fill the output FIFO with one packet, then store the packet to damage and one more
+    drain(40000);
+    vc = $urandom_range(VCS - 1);
+    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
+    base_read = rows_read(vc);
+    base_committed = rows_committed[vc];
+    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
+    forced_length[vc].push_back(3 * ROW_BYTES + $urandom_range(ROW_BYTES, 1));
+    forced_length[vc].push_back(ROW_BYTES + $urandom_range(ROW_BYTES, 1));
+    only_vc = vc;
+    sender_enable = 1'b1;
+    waited = 0;
+    while (rows_committed[vc] < base_committed + OUTPUT_FIFO_BEATS + 6 || rows_read(
+        vc
+    ) != base_read + OUTPUT_FIFO_BEATS) begin
+      @(posedge link_clk);
+      waited++;
+      if (waited > 20000) fail($sformatf("VC %0d did not store the damage case packets", vc));
+    end
+    sender_enable = 1'b0;
+    only_vc = -1;
+    found = 1'b0;
+    foreach (expected[vc][i]) begin
+      if (!found && i + 2 < expected[vc].size() && expected[vc][i].first_row == base_committed) begin
+        damaged = expected[vc][i+1];
+        found   = 1'b1;
+      end
+    end
+    if (!found) fail($sformatf("VC %0d damage case packets not in the model", vc));
+
+    // Damage the second row of the middle packet
+    damaged_row = damaged.first_row + 1;
+    damage_row(vc, damaged_row, $urandom_range(LANES));
+    if (!cut_packet(vc, damaged_row)) fail("damage case could not cut its packet");
+
+    // Take a few beats of the first packet so that the damaged row is read, then stall
+    popped_base = popped_rows[vc];
+    sink_stalled[vc] = 1'b0;
+    while (popped_rows[vc] < popped_base + 2) @(posedge user_clk);
+    sink_stalled[vc] = 1'b1;
+    repeat (200) @(posedge user_clk);
+    if (rows_read(vc) <= damaged_row) fail($sformatf("VC %0d damaged row not read", vc));
+    if (seen_fail != injected_uncorrectable) begin
+      fail($sformatf(
+           "%0d rows counted uncorrectable, %0d injected", seen_fail, injected_uncorrectable));
+    end
+    found = 1'b0;
+    foreach (expected[vc][i]) if (expected[vc][i].id == damaged.id) found = 1'b1;
+    if (!found) fail($sformatf("VC %0d error end taken before the reset", vc));
+
+    // Reset one domain with the error end still in the output FIFO
+    if (user_domain) begin
+      @(posedge user_clk);
+      user_rst_n <= 1'b0;
+      for (int v = 0; v < VCS; v++) skippable_below[v] = next_id[v];
+      #0;
+      for (int v = 0; v < VCS; v++) begin
+        expected_rx_drops += outstanding[v] - ((v == vc) ? 1 : 0);
+        outstanding[v] = 0;
+        emptying_model[v] = 1'b1;
+      end
+      repeat (4 + $urandom_range(40)) @(posedge user_clk);
+      user_rst_n <= 1'b1;
+      wait_open(4000);
+    end else begin
+      sender_pause = 1'b1;
+      do @(posedge link_clk); while (send_busy);
+      @(posedge link_clk);
+      credit_check_hold = 40;
+      link_rst_n <= 1'b0;
+      for (int v = 0; v < VCS; v++) begin
+        skippable_below[v] = next_id[v];
+        packet_open[v] = 1'b0;
+        rows_sent[v] = '0;
+        rows_committed[v] = 0;
+        injected_rows[v].delete();
+      end
+      repeat (4 + $urandom_range(20)) @(posedge link_clk);
+      link_rst_n <= 1'b1;
+      sender_pause = 1'b0;
+      wait (!u_dut.user_open);
+      @(posedge user_clk);
+      for (int v = 0; v < VCS; v++) begin
+        expected_rx_drops += outstanding[v] - ((v == vc) ? 1 : 0);
+        outstanding[v] = (partial[v].size() != 0) ? 1 : 0;
+      end
+      wait_open(4000);
+    end
+    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b0;
+    $display("uncorrectable row then %s reset: VC %0d packet %0d cut at row %0d",
+             user_domain ? "user domain" : "link domain", vc, damaged.id, damaged_row);
+    check_drops($sformatf("uncorrectable row then %s reset", user_domain ? "user" : "link"));
+    drain(40000);
+  endtask
+
   // Wait until every packet has come out and all credit is back
   task automatic drain(int limit);
     int waited;
@@ -1050,6 +1158,13 @@ module tb_vc_rx_buf #(
       drain(40000);
       $display("link domain resets: %0d packets, %0d cut, %0d lost", delivered_packets,
                cut_packets, lost_packets);
+    end
+
+    if (mode == "edac_reset" || mode == "all") begin
+      // Uncorrectable row while the user stalls, then a reset of either domain
+      for (int i = 0; i < 4; i++) edac_then_reset(i[0]);
+      $display("uncorrectable rows then resets: %0d packets counted in DROP_RX_RESET",
+               seen_rx_drops);
     end
 
     if (mode == "reset_overlap" || mode == "all") begin
