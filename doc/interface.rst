@@ -526,8 +526,19 @@ buffer before the replay starts, so it is not lost.
 
 When frames are outstanding and A has not moved for ``ACK_TIMEOUT`` cycles,
 the transmitter sends again every frame from A, starting at the next frame
-boundary. An automatic lane-set switch does the same. Each replay, by NACK or by
-timeout, counts once in RETRY.
+boundary. The count of those cycles starts again when A moves and when a
+replay starts. An automatic lane-set switch also replays every frame from A.
+
+RETRY counts at the transmitting end, once for every replay that its
+transmitter starts, whatever the cause: a NACK acted on, the ACK timeout or an
+automatic lane-set switch. A NACK that is ignored, because its recovery number
+equals the last one received or its number lies outside the window, starts no
+replay and is not counted. A NACK acted on while an earlier replay is still
+waiting to start (for the rest of a cut frame, or for a pending lane-set
+switch) joins that replay, which counts once. A NACK acted on after a replay
+has started abandons it and starts a new one, which counts again. With no
+frame outstanding there is nothing to send again, so a switch then starts no
+replay. The receiver that sends a NACK counts nothing in RETRY.
 
 A replayed frame is the same frame again: the same SOF, the same payload rows
 and the same end kind. A row of the retry buffer with an uncorrectable error
@@ -1039,6 +1050,13 @@ cycles before its lanes go quiet, and that ACK is lost when the receiving
 lanes lose signal before its row has been deskewed. Frames are acknowledged
 in order, so a packet that spans several frames counts once however many of
 its frames were acknowledged.
+
+At a reset of the far end's link domain, the 24 cycles count back from the
+first link cycle in which ``i_phy_rx_lol`` is asserted on a lane of this end's
+receive set. From that cycle on this end decodes no further row from the far
+end, so an ACK or a data row whose words had not all reached the PHY port by
+then is not taken, and one completed within the 24 cycles before it may or may
+not be.
 
 At a reset of this end's own link domain, every transmit packet accepted at a
 port whose end frame is not acknowledged counts once in DROP_TX_RESET. This
