@@ -1131,9 +1131,11 @@ function automatic void mark_sent_before(input int source_end, input realtime li
 endfunction
 
 // Packets of one end that a link reset of that end loses unless acknowledged, and the VCs
-// the far end holds open. Rows sent from late_from on may not be decoded at the far end, so
-// the open VCs are a range over where decoding stopped.
+// the far end holds open. Rows sent from late_from on may not be decoded at the far end, and
+// none is decoded after decode_end, its first loss of lock, so the open VCs are a range over
+// where decoding stopped.
 function automatic void sending_state(input int source_end, input realtime late_from,
+                                      input realtime decode_end,
                                       input int ack_sure, input int ack_max,
                                       output int off_line, output int due_low,
                                       output int due_high, output int open_low,
@@ -1148,7 +1150,11 @@ function automatic void sending_state(input int source_end, input realtime late_
   foreach (env.link.frames[source_end][i]) begin
     frame = env.link.frames[source_end][i];
     if (frame.bcast || frame.broken || frame.end_kind < 1) continue;
-    if (frame.end_time >= late_from) cutoffs.push_back(frame.end_time + LINK_PERIOD / 2);
+
+    // The far end decodes no row after its first lane loses lock
+    if (frame.end_time >= late_from &&
+        frame.end_time + row_first_delay(source_end) < decode_end)
+      cutoffs.push_back(frame.end_time + LINK_PERIOD / 2);
     if (frame.end_kind >= 2) complete[frame.vc][frame_number(source_end, frame)] = 1'b1;
   end
 
@@ -1232,6 +1238,61 @@ function automatic void watch_quiet();
   quiet_seen = '{default: 1'b0};
   lol_seen = '{default: 1'b0};
 endfunction
+
+// Destroy every ACK an end sends in its last cycles before a link reset, so that the far end
+// takes exactly the ACKs sent before the hold and none falls in the 24 undecided cycles
+localparam int ACK_HOLD_CYCLES = 64;
+
+bit ack_hold[ENDS];
+int ack_hold_hits[ENDS][TB_MAX_LANES];
+realtime ack_held[ENDS][$];
+
+for (genvar e = 0; e < ENDS; e++) begin : gen_ack_hold
+  always @(posedge link_clk) begin
+    int direction;
+    direction = e == END_A ? AB : BA;
+    if (ack_hold[e]) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (u_link.hits[direction][l] != ack_hold_hits[e][l]) begin
+          ack_hold_hits[e][l] = u_link.hits[direction][l];
+          ack_held[e].push_back(u_link.hit_time[direction][l]);
+        end
+        if (u_link.fault_idle[direction][l]) u_link.silent_byte(direction, l, 2, KIND_ACK);
+      end
+    end
+  end
+end
+
+task automatic start_ack_hold(input int sender);
+  int direction;
+  direction = sender == END_A ? AB : BA;
+  for (int l = 0; l < LANES; l++) ack_hold_hits[sender][l] = u_link.hits[direction][l];
+  ack_held[sender].delete();
+  ack_hold[sender] = 1'b1;
+endtask
+
+// End the hold and forget the destroyed ACKs, which the far end never took
+task automatic stop_ack_hold(input int sender);
+  int direction;
+  direction = sender == END_A ? AB : BA;
+  ack_hold[sender] = 1'b0;
+  for (int l = 0; l < LANES; l++) u_link.cancel(direction, l);
+  run_link(3);
+  for (int l = 0; l < LANES; l++)
+  if (u_link.hits[direction][l] != ack_hold_hits[sender][l])
+    ack_held[sender].push_back(u_link.hit_time[direction][l]);
+  foreach (ack_held[sender][k]) begin
+    for (int i = 0; i < watch_ack_time[sender].size(); i++) begin
+      if (watch_ack_time[sender][i] > ack_held[sender][k] - LINK_PERIOD / 2 &&
+          watch_ack_time[sender][i] < ack_held[sender][k] + LINK_PERIOD / 2) begin
+        watch_ack_time[sender].delete(i);
+        watch_ack_seq[sender].delete(i);
+        break;
+      end
+    end
+  end
+  $display("  %0d ACKs of end %s destroyed while held", ack_held[sender].size(), end_name(sender));
+endtask
 
 // An ACK whose row was complete at the taking end's PHY port this many cycles before that end's
 // reset, or before its first lane lost lock at a reset of the far end, has been taken
@@ -1744,6 +1805,7 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   counters_t early[ENDS];
   expected_t expected[ENDS];
   string domain;
+  bit hold;
   bcast_check = $test$plusargs("BROADCAST");
   other = 1 - reset_end;
   far_end_id = other;
@@ -1771,6 +1833,11 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
   // A shadow value that a user-domain reset must clear
   if (!link_domain) apb_write(reset_end, 12'h030, 32'd99);
   run_link(2500 + test_rng.below(1500));
+  hold = link_domain && !$test$plusargs("NO_ACK_HOLD");
+  if (hold) begin
+    start_ack_hold(reset_end);
+    run_link(ACK_HOLD_CYCLES);
+  end
   if (mid_frame) begin
     waited = 0;
     while (!(env.link.in_frame[reset_end] && env.link.in_frame[other] &&
@@ -1819,6 +1886,7 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
       fail($sformatf(
            "end %s kept sending 3000 link cycles after the far end reset", end_name(other)));
     $display("  end %s quiet after %0d link cycles", end_name(other), waited);
+    if (hold) stop_ack_hold(reset_end);
     if (!quiet_seen[reset_end] || !lol_seen[other])
       fail($sformatf("no quiet lane seen at end %s or no loss of lock at end %s after the reset",
                      end_name(reset_end), end_name(other)));
@@ -1834,6 +1902,7 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
              own_ack_max);
     sending_state(reset_end,
                   lol_first[other] - ACK_TAKEN_CYCLES * LINK_PERIOD - row_complete_delay(reset_end),
+                  lol_first[other],
                   own_ack_sure, own_ack_max, off_line, own_low, own_high, open_low, open_high);
     $display("  end %s: %0d accepted packets not sent to their end word, %0d to %0d not acknowledged, %0d to %0d VCs open at end %s",
              end_name(reset_end), off_line, own_low, own_high, open_low, open_high,
@@ -1990,6 +2059,11 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
                  c[reset_end].drop_rx_reset, rx_low, rx_high);
     expect_equal($sformatf("packets of end %s lost with no counter", end_name(other)), uncovered,
                  0);
+    if (hold && due_low != due_high)
+      env.mismatches.push_back($sformatf(
+                               "end %s: an ACK of end %s escaped the hold, so its DROP_TX_RESET is %0d to %0d, not one value",
+                               end_name(other), end_name(reset_end), due_low + lost_beyond(other),
+                               due_high + lost_beyond(other)));
     expect_range($sformatf("end %s DROP_TX_RESET", end_name(other)), c[other].drop_tx_reset,
                  due_low + lost_beyond(other), due_high + lost_beyond(other));
   end else begin
@@ -2193,4 +2267,262 @@ endtask
 // The far end resets its link domain while both ends are in mid-frame
 task automatic test_loss_far_reset();
   loss_reset_case(1'b1, END_A, 1'b1, 1'b1);
+endtask
+
+// User-domain reset of an end whose stalled sink holds a packet, then the counts settle
+task automatic user_reset_stalled(input int reset_end);
+  $display("  user-domain reset of end %s at link cycle %0d, its sink stalled", end_name(reset_end),
+           link_cycle);
+  sink_withdraw_ok[reset_end] = 1'b1;
+  assert_user_reset(reset_end);
+  user_edge(reset_end);
+  user_negedge(reset_end);
+  sink_restart[reset_end] = 1'b1;
+  repeat (19) user_edge(reset_end);
+  user_rst_n[reset_end] <= 1'b1;
+  user_negedge(reset_end);
+  sink_restart[reset_end] = 1'b0;
+  run_link(RESET_COUNT_CYCLES + 200);
+  sink_withdraw_ok[reset_end] = 1'b0;
+endtask
+
+// A packet that B has already ended with an error end beat, emptied by a user-domain reset of B
+// before that beat is taken: an uncorrectable row, then an open packet cut by a link reset of A
+task automatic test_loss_error_end();
+  int number;
+  int target;
+  int frame_bytes;
+  int waited;
+  int lengths[$];
+  bit ok;
+  bit presented;
+  longint cycles_taken;
+  realtime start;
+  realtime asserted;
+  counters_t c[ENDS];
+  test_rng = new(env.cfg.seed, 32'h506);
+  bring_up();
+  env.sb.loss = new(LANES);
+  start = now();
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  env.cfg.length_min = 4 * BEAT_BYTES;
+  env.cfg.length_max = 8 * BEAT_BYTES;
+  set_traffic(END_A, 4);
+  wait_delivered("layout packets");
+  run_link(200);
+  learn_layout(END_B, RAM_RX, END_A, 0, 3, ok);
+  if (!ok) fail("can't find the code of a delivered word in B's RX buffer RAM");
+  port_check = 1'b1;
+
+  // Case 1: uncorrectable first row, error end beat waiting at the stalled sink
+  $display("phase: uncorrectable first row of a packet on vc 0 of B, sink stalled, then a user-domain reset of B");
+  clear_all_counters();
+  env.cfg.ready_percent = 0;
+  run_link(50);
+  lengths = '{3 * 4 * FRAME_WORDS - 6};
+  target = env.sb.accepted[END_A][0];
+  fork
+    send_stalled(lengths, number);
+    damage_on_write(target, 0, 1'b0, 400, ok);
+  join
+  if (!ok) fail("the first row of the stalled packet was not found in B's RX buffer RAM");
+  env.sb.loss.mark(END_A, 0, number);
+  run_link(1500);
+  presented = rx_tvalid[END_B][0] && rx_tlast[END_B][0] && rx_tuser[END_B][0] &&
+      rx_tkeep[END_B][0] == '0;
+  $display("  error end beat of packet %0d %s at the stalled sink", number,
+           pick(presented, "presented", "not presented"));
+  if (!presented)
+    env.mismatches.push_back("no error end beat presented at B's stalled sink after the damaged row");
+  loss_counters(END_B, c[END_B]);
+  expect_equal("end B EDAC_FAIL before the reset", c[END_B].edac_fail, 1);
+  expect_equal("end B DROP_RX_RESET before the reset", c[END_B].drop_rx_reset, 0);
+  user_reset_stalled(END_B);
+  for (int e = 0; e < ENDS; e++) loss_counters(e, c[e]);
+  expect_equal("end B EDAC_FAIL", c[END_B].edac_fail, 1);
+  expect_equal("end B DROP_RX_RESET", c[END_B].drop_rx_reset, 1);
+  expect_equal("end B DROP_CONTINUATION", c[END_B].drop_continuation, 0);
+  expect_equal("end A DROP_TX_RESET", c[END_A].drop_tx_reset, 0);
+  expect_equal("end B DROP_TX_RESET", c[END_B].drop_tx_reset, 0);
+  expect_equal("end A DROP_RX_RESET", c[END_A].drop_rx_reset, 0);
+  report_mismatches("error end of an uncorrectable row emptied by a user-domain reset");
+  env.cfg.ready_percent = 100;
+  run_link(500);
+
+  // Case 2: a packet open at B when A's link domain resets
+  $display("phase: packet open on vc 0 of B when A's link domain resets, sink stalled, then a user-domain reset of B");
+  clear_all_counters();
+  frame_bytes = 4 * env.link.frame_limit[END_A];
+  env.cfg.length_min = 4 * frame_bytes - 1;
+  env.cfg.length_max = env.cfg.length_min;
+  env.cfg.ready_percent = 0;
+  number = env.sb.accepted[END_A][0];
+  env.cfg.packets[END_A][0] = number + 2;
+  waited = 0;
+  while (source_beats(END_A, number) < 2 * frame_bytes / BEAT_BYTES + 1 && waited < 20000) begin
+    user_negedge(END_A);
+    waited++;
+  end
+  if (waited >= 20000) fail("the source did not reach the cut point of its packet");
+  env.cfg.pause[END_A] = 1'b1;
+  waited = 0;
+  while (eof_frames_sent(END_A, number) < 2 && waited < 5000) begin
+    run_link(1);
+    waited++;
+  end
+  if (waited >= 5000) fail($sformatf("end A sent fewer than two frames of packet %0d", number));
+  run_link(CHANNEL_LATENCY + MAX_SKEW + 200);
+  env.sb.loss.mark(END_A, 0, number);
+
+  $display("  link-domain reset of end A at link cycle %0d, two frames of packet %0d stored at B",
+           link_cycle, number);
+  enable_checks(1'b0);
+  watch_quiet();
+  assert_link_reset(END_A);
+  asserted = now();
+  waited = 0;
+  while (env.link.quiet_now[END_B] != 8'((1 << LANES) - 1) && waited < 3000) begin
+    run_link(1);
+    waited++;
+  end
+  if (waited >= 3000) fail("end B kept sending 3000 link cycles after the reset of end A");
+  env.link.reset(END_A);
+  env.link.reset(END_B);
+  while (link_cycles(asserted, now()) < 150) run_link(1);
+  link_rst_n[END_A] <= 1'b1;
+  wait_link_up(20000, cycles_taken);
+  run_link(RESET_COUNT_CYCLES + 200);
+  enable_checks(1'b1);
+  presented = rx_tvalid[END_B][0];
+  $display("  packet %0d %s at B's stalled sink", number, pick(presented, "presented",
+                                                                "not presented"));
+  loss_counters(END_B, c[END_B]);
+  expect_equal("end B DROP_RX_RESET after the reset of A", c[END_B].drop_rx_reset, 1);
+  user_reset_stalled(END_B);
+  loss_counters(END_B, c[END_B]);
+  expect_equal("end B DROP_RX_RESET after its user-domain reset", c[END_B].drop_rx_reset, 1);
+  expect_equal("end B DROP_CONTINUATION", c[END_B].drop_continuation, 0);
+  expect_equal("end B DROP_TX_RESET", c[END_B].drop_tx_reset, 0);
+  expect_equal("end B EDAC_FAIL", c[END_B].edac_fail, 0);
+  env.cfg.ready_percent = 100;
+  env.cfg.pause[END_A] = 1'b0;
+  wait_delivered("packets after the resets");
+  run_link(500);
+  loss_counters(END_A, c[END_A]);
+  expect_equal("end A DROP_TX_RESET", c[END_A].drop_tx_reset, 1);
+  expect_equal("end A DROP_RX_RESET", c[END_A].drop_rx_reset, 0);
+  expect_equal("packets of end A missing", env.sb.loss.total_missing(END_A), 2);
+  expect_equal("packets of end A ended in error", env.sb.loss.total_error_ended(END_A), 0);
+  report_mismatches("error end of a far-end reset emptied by a user-domain reset");
+  port_check = 1'b0;
+  finish_traffic("error ends emptied by a reset", start);
+  clear_all_counters();
+  run_link(200);
+  check_both(clean_expectation(), clean_expectation());
+endtask
+
+// Reset the link domain of one end for 150 cycles. When the link was up, wait for the far end's
+// lanes to go quiet.
+task automatic link_reset_once(input int reset_end, input bit link_was_up);
+  int waited;
+  realtime asserted;
+  watch_quiet();
+  assert_link_reset(reset_end);
+  asserted = now();
+  waited = 0;
+  while (link_was_up && env.link.quiet_now[1-reset_end] != 8'((1 << LANES) - 1) &&
+         waited < 3000) begin
+    run_link(1);
+    waited++;
+  end
+  if (waited >= 3000) fail("the far end kept sending 3000 link cycles after the reset");
+  env.link.reset(END_A);
+  env.link.reset(END_B);
+  while (link_cycles(asserted, now()) < 150) run_link(1);
+  link_rst_n[reset_end] <= 1'b1;
+endtask
+
+// Two link resets of A close together, the second while the counts of the first are due.
+// Both sinks stall with one-frame packets, so every packet that the resets lose is a whole
+// packet held in A's buffers, and each must be counted once at A.
+task automatic test_loss_double_reset();
+  int gap;
+  int lost[ENDS];
+  logic [31:0] tx_before;
+  logic [31:0] rx_before;
+  longint cycles_taken;
+  realtime start;
+  realtime released;
+  counters_t c[ENDS];
+  if (!$value$plusargs("RESET_GAP=%d", gap)) gap = 8;
+  test_rng = new(env.cfg.seed, 32'h507);
+  bring_up();
+  env.sb.loss = new(LANES);
+  clear_all_counters();
+  start = now();
+  env.cfg.length_min = 1;
+  env.cfg.length_max = 4 * FRAME_WORDS;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 0;
+  set_traffic(END_A, -1);
+  set_traffic(END_B, -1);
+  port_check = 1'b1;
+
+  // Fill both buffers at both ends, then let the last frames be acknowledged
+  $display("phase: both sinks stalled until the buffers fill");
+  run_link(8000);
+  env.cfg.pause[END_A] = 1'b1;
+  env.cfg.pause[END_B] = 1'b1;
+  run_link(1500);
+  for (int e = 0; e < ENDS; e++)
+  for (int v = 0; v < VCS; v++)
+  foreach (env.sb.expected[e][v][i]) env.sb.loss.mark(e, v, env.sb.expected[e][v][i].number);
+
+  $display("phase: link-domain reset of A at link cycle %0d, a second one %0d link cycles after it ends",
+           link_cycle, gap);
+  enable_checks(1'b0);
+  sink_withdraw_ok[END_A] = 1'b1;
+  link_reset_once(END_A, 1'b1);
+  released = now();
+
+  // With time to spare, show what the first reset had counted when the second comes
+  if (gap >= 100) begin
+    apb_read(END_A, REG_DROP_TX_RESET, tx_before);
+    apb_read(END_A, REG_DROP_RX_RESET, rx_before);
+  end
+  while (link_cycles(released, now()) < gap) run_link(1);
+  if (gap >= 100)
+    $display("  end A before the second reset: DROP_TX_RESET %0d, DROP_RX_RESET %0d", tx_before,
+             rx_before);
+  link_reset_once(END_A, 1'b0);
+  wait_link_up(20000, cycles_taken);
+  run_link(RESET_COUNT_CYCLES + 1000);
+  sink_withdraw_ok[END_A] = 1'b0;
+  enable_checks(1'b1);
+  for (int e = 0; e < ENDS; e++) loss_counters(e, c[e]);
+
+  // Release everything, then compare the counts with the packets that never arrived
+  env.cfg.ready_percent = 100;
+  env.cfg.pause[END_A] = 1'b0;
+  env.cfg.pause[END_B] = 1'b0;
+  port_check = 1'b0;
+
+  // Packets sent after the resets show the lost ones as missing
+  run_link(3000);
+  finish_traffic("two link resets of A", start);
+  for (int e = 0; e < ENDS; e++) begin
+    lost[e] = env.sb.loss.total_missing(e) + env.sb.loss.total_error_ended(e);
+    $display("  packets of end %s lost: %0d", end_name(e), lost[e]);
+  end
+  if (lost[END_A] == 0 || lost[END_B] == 0)
+    env.mismatches.push_back("the resets lost no packet of one end, so the case was not reached");
+  expect_equal("end A DROP_TX_RESET", c[END_A].drop_tx_reset, lost[END_A]);
+  expect_equal("end A DROP_RX_RESET", c[END_A].drop_rx_reset, lost[END_B]);
+  expect_equal("end B DROP_TX_RESET", c[END_B].drop_tx_reset, 0);
+  expect_equal("end B DROP_RX_RESET", c[END_B].drop_rx_reset, 0);
+  report_mismatches("counts of two link resets close together");
+  clear_all_counters();
+  run_link(200);
+  check_both(clean_expectation(), clean_expectation());
 endtask
