@@ -1,4 +1,197 @@
-// Retry tests: damaged words, bursts, the NACK itself, sequence wrap and recovery time
+// Retry tests: damaged words, bursts, the NACK itself, ACK timeout, sequence wrap and recovery time
+
+// Replay reference. Each fault names the frames whose span on the sender's line holds a
+// damaged word. A receiver that is not in recovery enters it at the first damaged frame, and
+// its sender answers with one replay. Within the NACK round trip the receiver is surely still
+// in recovery, and a later fault there starts a new one only through a damaged SOF. Later
+// than that the specification does not say when the recovery ends, so a fault within
+// RECOVERY_SPAN cycles of the last one on the same direction gives a range.
+localparam int RECOVERY_SPAN = 1000;
+
+typedef struct {
+  int direction;
+  int lane;
+  int fault;
+  word_kind_e kind;
+  int amount;
+  realtime sent;
+  int first;
+  int extra;
+} fault_note_t;
+
+fault_note_t fault_notes[$];
+int replay_low[ENDS];
+int replay_high[ENDS];
+int replay_unsure;
+realtime recovery_sure[2];
+realtime recovery_maybe[2];
+int errors_before[2][TB_MAX_LANES];
+
+function automatic void reset_replays();
+  fault_notes.delete();
+  replay_low = '{0, 0};
+  replay_high = '{0, 0};
+  replay_unsure = 0;
+  recovery_sure = '{0.0, 0.0};
+  recovery_maybe = '{0.0, 0.0};
+endfunction
+
+// Take the lane-error reference counts of a direction before a fault is armed
+function automatic void take_error_base(input int direction);
+  for (int l = 0; l < LANES; l++) errors_before[direction][l] = lane_errors[direction][l];
+endfunction
+
+// Record the fault that a lane model has just fired. The channel starts a burst at the byte
+// where the receiver's word begins, so on a lane whose receive port is rotated it also damages
+// the end of the word sent before the target. The lane-error reference counts one word more
+// than that when the word after the burst was damaged too (a late disparity error or a
+// missing pair).
+task automatic note_fault(input int direction, input int lane, input int fault, input int amount);
+  fault_note_t note;
+  note = '{direction, lane, fault, u_link.hit_kind[direction][lane], amount,
+           u_link.hit_time[direction][lane], 0, -1};
+  if (fault == INJECT_BURST && u_link.rotation[direction][lane] != 0) note.first = -1;
+  run_link(amount + 8);
+  if (fault == INJECT_BURST)
+    note.extra = lane_errors[direction][lane] - errors_before[direction][lane] - amount +
+        note.first;
+  fault_notes.push_back(note);
+endtask
+
+// Frame of the sender whose span, SOF to END, holds the word sent on a lane at a time. Returns
+// -1 between frames, and -2 at LANES above 1 when the word shares its row with the SOF or END
+// and the lane order would decide. Sets sof when the word is the frame's SOF and replay when
+// the frame is a replay.
+function automatic int frame_at(input int sender, input realtime sent, output bit sof,
+                                output bit replay);
+  frame_record_t frame;
+  realtime half;
+  half = LINK_PERIOD / 2;
+  sof = 1'b0;
+  replay = 1'b0;
+  if (env.link.in_frame[sender] && sent > env.link.current[sender].sof_time - half) begin
+    sof = sent < env.link.current[sender].sof_time + half;
+    replay = env.link.current[sender].replay;
+    if (LANES > 1 && sof) return -2;
+    return env.link.current[sender].id;
+  end
+  for (int i = env.link.frames[sender].size() - 1; i >= 0; i--) begin
+    frame = env.link.frames[sender][i];
+    if (frame.end_time < sent - half) break;
+    if (sent < frame.sof_time - half) continue;
+    sof = sent < frame.sof_time + half;
+    replay = frame.replay;
+    if (LANES > 1 && (sof || sent > frame.end_time - half)) return -2;
+    return frame.id;
+  end
+  return -1;
+endfunction
+
+function automatic bit holds(input int values[$], input int value);
+  foreach (values[i]) if (values[i] == value) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Turn the noted faults, in the order they hit, into the replays each end must start
+function automatic void predict_replays();
+  foreach (fault_notes[i]) begin
+    fault_note_t note;
+    int sender;
+    int words;
+    int id;
+    int low;
+    int high;
+    int sure[$];
+    int maybe[$];
+    bit sof;
+    bit replay;
+    bit restart;
+    string state;
+    note = fault_notes[i];
+    sender = note.direction == AB ? END_A : END_B;
+
+    // A silent byte in a control word with a CRC-8 only drops that word, and one in an ALIGN
+    // word leaves its K28.1 code, so deskew still takes the word out of the stream
+    words = 0;
+    if (note.fault == INJECT_BURST) words = note.amount;
+    else if (note.kind inside {KIND_SOF, KIND_DATA, KIND_END, KIND_IDLE}) words = 1;
+
+    // The word after a burst was damaged when the reference counted it, and may have been when
+    // no count was taken
+    if (note.fault == INJECT_BURST && note.extra > 0) words++;
+    restart = 1'b0;
+    for (int w = note.first; w <= words; w++) begin
+      if (w == words && (note.fault != INJECT_BURST || note.extra >= 0)) break;
+      id = frame_at(sender, note.sent + w * LINK_PERIOD, sof, replay);
+      if (id == -1) continue;
+
+      // In recovery a replayed frame may be frame E, and a damaged one starts a new recovery
+      if (sof || replay || id == -2) restart = 1'b1;
+      if (id == -2) id = -1000 - w;
+      if (w < words && id >= 0) begin
+        if (!holds(sure, id)) sure.push_back(id);
+      end else if (!holds(sure, id) && !holds(maybe, id)) begin
+        maybe.push_back(id);
+      end
+    end
+
+    // Replays from the state of the receiver
+    low = 0;
+    high = 0;
+    if (sure.size() + maybe.size() == 0) begin
+      state = "no frame damaged";
+    end else if (note.sent < recovery_sure[note.direction]) begin
+      state = "receiver in recovery";
+      high = restart;
+    end else if (note.sent < recovery_maybe[note.direction]) begin
+      state = "receiver may be in recovery";
+      high = sure.size() + maybe.size();
+    end else begin
+      state = "receiver not in recovery";
+      low  = sure.size() > 0;
+      high = sure.size() + maybe.size();
+    end
+    if (sure.size() + maybe.size() > 0) begin
+      if (note.sent >= recovery_sure[note.direction] && sure.size() > 0)
+        recovery_sure[note.direction] = note.sent + 2 * CHANNEL_LATENCY * LINK_PERIOD;
+      recovery_maybe[note.direction] = note.sent + RECOVERY_SPAN * LINK_PERIOD;
+    end
+    replay_low[sender] += low;
+    replay_high[sender] += high;
+    if (low != high) replay_unsure++;
+    $display("  %s (%0d) on %s, %s lane %0d, sent at link cycle %0d: %0d frames damaged, %0d more possible, %s, %0d to %0d replays by %s",
+             inject_name(note.fault), note.amount, note.kind.name(),
+             note.direction == AB ? "A to B" : "B to A", note.lane, link_cycles(0, note.sent),
+             sure.size(), maybe.size(), state, low, high, end_name(sender));
+  end
+  fault_notes.delete();
+endfunction
+
+// Put the predicted replays into the expectations and say whether they are exact
+function automatic void expect_replays(inout expected_t expected_a, inout expected_t expected_b);
+  predict_replays();
+  expected_a.retry_min = replay_low[END_A];
+  expected_a.retry_max = replay_high[END_A];
+  expected_b.retry_min = replay_low[END_B];
+  expected_b.retry_max = replay_high[END_B];
+  $display("  replays predicted: A %0d to %0d, B %0d to %0d%s", replay_low[END_A],
+           replay_high[END_A], replay_low[END_B], replay_high[END_B],
+           pick(replay_unsure == 0, ", exact", $sformatf(", %0d faults not exact", replay_unsure)));
+endfunction
+
+// A replay delayed by a lost NACK must not meet a second recovery, so lengthen RECOVERY_TIMEOUT
+// to 1,024 cycles (NACK_REPEAT stays 32)
+task automatic raise_recovery_timeout();
+  steps.commit_both(12'h028, {4'd0, 12'd1024, 8'd0, 8'd32});
+  $display("RECOVERY_TIMEOUT set to 1024 at both ends");
+endtask
+
+// Note the NACK faults that reached their word on each lane
+task automatic note_nack_faults(input int direction, input int fault, input int amount);
+  for (int l = 0; l < LANES; l++)
+  if (u_link.damage_seen[direction][l] && u_link.hit_kind[direction][l] == KIND_NACK)
+    note_fault(direction, l, fault, amount);
+endtask
 
 // Damage the NACK that end B's receiver sends next, on every lane of the row
 task automatic arm_nack_faults(input int direction, input int fault, input int amount);
@@ -45,6 +238,7 @@ task automatic test_single_errors();
   int crc8_hits;
   int crc16_hits;
   int lane;
+  int amount;
   bit hit;
   test_rng = new(env.cfg.seed, 32'h401);
   env.cfg.length_min = 1;
@@ -53,6 +247,7 @@ task automatic test_single_errors();
   env.cfg.ready_percent = 90;
   bring_up();
   raise_error_threshold();
+  raise_recovery_timeout();
   start = now();
   set_traffic(END_A, -1);
   set_traffic(END_B, -1);
@@ -62,28 +257,38 @@ task automatic test_single_errors();
     int fault;
     fault = pass == 0 ? INJECT_BURST : INJECT_SILENT;
     $display("phase: one %s on each word kind, A to B", inject_name(fault));
+    reset_replays();
     crc8_hits  = 0;
     crc16_hits = 0;
     foreach (kinds[i]) begin
       lane = test_rng.below(LANES);
       if (kinds[i] == KIND_NACK) begin
         // Provoke a NACK from A with a code violation in a frame from B
-        arm_nack_faults(AB, fault, fault == INJECT_BURST ? 1 : silent_byte_for(KIND_NACK));
+        amount = fault == INJECT_BURST ? 1 : silent_byte_for(KIND_NACK);
+        take_error_base(AB);
+        take_error_base(BA);
+        arm_nack_faults(AB, fault, amount);
         inject_or_fail(BA, lane, INJECT_BURST, KIND_DATA, 0, 1, damage_time);
+        note_fault(BA, lane, INJECT_BURST, 1);
         wait_nack_damage(AB, hit);
         if (!hit) fail("no NACK from end A after a damaged frame");
+        note_nack_faults(AB, fault, amount);
         $display("  %s on the NACK row sent by A", inject_name(fault));
         if (fault == INJECT_SILENT) crc8_hits += LANES;
       end else if (kinds[i] == KIND_IDLE) begin
         // A busy link sends no IDLE, so let A's transmit buffers drain first
         env.cfg.pause[END_A] = 1'b1;
         run_link(400);
-        inject_or_fail(AB, lane, fault, kinds[i], 0, fault == INJECT_BURST ? 1 : silent_byte_for(
-                       kinds[i]), damage_time);
+        amount = fault == INJECT_BURST ? 1 : silent_byte_for(kinds[i]);
+        take_error_base(AB);
+        inject_or_fail(AB, lane, fault, kinds[i], 0, amount, damage_time);
+        note_fault(AB, lane, fault, amount);
         env.cfg.pause[END_A] = 1'b0;
       end else begin
-        inject_or_fail(AB, lane, fault, kinds[i], 0, fault == INJECT_BURST ? 1 : silent_byte_for(
-                       kinds[i]), damage_time);
+        amount = fault == INJECT_BURST ? 1 : silent_byte_for(kinds[i]);
+        take_error_base(AB);
+        inject_or_fail(AB, lane, fault, kinds[i], 0, amount, damage_time);
+        note_fault(AB, lane, fault, amount);
         if (fault == INJECT_SILENT && kinds[i] inside {KIND_SOF, KIND_ACK, KIND_FCT}) crc8_hits++;
         if (fault == INJECT_SILENT && kinds[i] inside {KIND_DATA, KIND_END}) crc16_hits++;
       end
@@ -94,10 +299,7 @@ task automatic test_single_errors();
     run_link(1500);
     expected_a = clean_expectation();
     expected_b = clean_expectation();
-    expected_a.retry_min = 3;
-    expected_a.retry_max = 3 + $size(kinds);
-    expected_b.retry_min = 1;
-    expected_b.retry_max = 1 + $size(kinds);
+    expect_replays(expected_a, expected_b);
     if (pass == 0) begin
       expected_a.check_crc8 = 1'b0;
       expected_b.check_crc8 = 1'b0;
@@ -170,32 +372,40 @@ task automatic test_nack_hit();
   env.cfg.ready_percent = 90;
   bring_up();
   raise_error_threshold();
+  raise_recovery_timeout();
   start = now();
   set_traffic(END_A, -1);
   set_traffic(END_B, -1);
   run_link(2000);
+  reset_replays();
   for (int i = 0; i < cases; i++) begin
     int length;
+    int lane;
     length = test_rng.range(1, 4);
+    lane = test_rng.below(LANES);
     $display("phase: NACK hit %0d, burst of %0d on the NACK%s", i, length, pick(
              i >= cases / 2, " and its first repeat", ""));
+    take_error_base(AB);
+    take_error_base(BA);
     arm_nack_faults(BA, INJECT_BURST, length);
-    inject_or_fail(AB, test_rng.below(LANES), INJECT_BURST, KIND_DATA, 0, 1, damage_time);
+    inject_or_fail(AB, lane, INJECT_BURST, KIND_DATA, 0, 1, damage_time);
+    note_fault(AB, lane, INJECT_BURST, 1);
     wait_nack_damage(BA, hit);
     if (!hit) fail("no NACK from end B after a damaged frame");
+    note_nack_faults(BA, INJECT_BURST, length);
     if (i >= cases / 2) begin
+      take_error_base(BA);
       arm_nack_faults(BA, INJECT_BURST, 1);
       wait_nack_damage(BA, hit);
       if (!hit) fail("no repeated NACK from end B");
+      note_nack_faults(BA, INJECT_BURST, 1);
     end
     run_link(2500);
   end
   finish_traffic("NACK hit", start);
   expected_a = clean_expectation();
   expected_b = clean_expectation();
-  expected_a.retry_min = cases;
-  expected_a.retry_max = 4 * cases;
-  expected_b.retry_max = 4 * cases;
+  expect_replays(expected_a, expected_b);
   expected_a.check_crc8 = 1'b0;
   expected_b.check_crc8 = 1'b0;
   check_both(expected_a, expected_b);
@@ -456,5 +666,247 @@ task automatic test_recovery_time();
   expected_a.retry_max = 2 * injections;
   expected_b.crc16 = silent_hits;
   expected_b.check_crc8 = 1'b0;
+  check_both(expected_a, expected_b);
+endtask
+
+// Bursts of each length from one to four words inside full frames, both ways
+task automatic test_burst_lengths();
+  realtime start;
+  realtime damage_time;
+  expected_t expected_a;
+  expected_t expected_b;
+  test_rng = new(env.cfg.seed, 32'h40A);
+
+  // Packets of two full frames keep every burst and the word after it inside one frame
+  env.cfg.length_min = 8 * FRAME_WORDS;
+  env.cfg.length_max = 8 * FRAME_WORDS;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  bring_up();
+  raise_error_threshold();
+  raise_recovery_timeout();
+  start = now();
+  set_traffic(END_A, -1);
+  set_traffic(END_B, -1);
+  run_link(2000);
+  reset_replays();
+  for (int round = 0; round < 2; round++) begin
+    for (int length = 1; length <= 4; length++) begin
+      for (int direction = AB; direction <= BA; direction++) begin
+        int lane;
+        lane = test_rng.below(LANES);
+        $display("phase: burst of %0d from payload word 2, %s", length,
+                 direction == AB ? "A to B" : "B to A");
+        take_error_base(direction);
+        inject_or_fail(direction, lane, INJECT_BURST, KIND_DATA, 2, length, damage_time);
+        note_fault(direction, lane, INJECT_BURST, length);
+        run_link(1500);
+      end
+    end
+  end
+  expected_a = clean_expectation();
+  expected_b = clean_expectation();
+  expect_replays(expected_a, expected_b);
+  expected_a.check_crc8 = 1'b0;
+  expected_b.check_crc8 = 1'b0;
+  finish_traffic("burst lengths", start);
+  $display("  frames replayed on the line: %0d by A, %0d by B", env.link.replayed_frames[END_A],
+           env.link.replayed_frames[END_B]);
+  check_both(expected_a, expected_b);
+endtask
+
+// ACK timeout: every ACK from B destroyed until A must have replayed once, in several rounds
+task automatic test_ack_timeout();
+  int rounds;
+  int hits_seen[TB_MAX_LANES];
+  int acks_damaged;
+  int replayed_before;
+  realtime start;
+  realtime hold_start;
+  expected_t expected_a;
+  expected_t expected_b;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
+  test_rng = new(env.cfg.seed, 32'h40B);
+  env.cfg.length_min = 4 * FRAME_WORDS;
+  env.cfg.length_max = 16 * FRAME_WORDS;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  bring_up();
+  start = now();
+  set_traffic(END_A, -1);
+  set_traffic(END_B, -1);
+  run_link(2000);
+  acks_damaged = 0;
+  for (int round = 0; round < rounds; round++) begin
+    // Destroy B's ACKs from here. The last one let through reaches A within the channel
+    // latency, and A's count runs from when it moves. The hold adds 150 cycles for A's
+    // receive path and the next frame boundary, which the specification does not give, and
+    // ends long before a second ACK_TIMEOUT could pass.
+    $display("phase: ACK timeout %0d, every ACK from B destroyed for %0d cycles", round,
+             CHANNEL_LATENCY + ACK_TIMEOUT + 150);
+    replayed_before = env.link.replayed_frames[END_A];
+    for (int l = 0; l < LANES; l++) hits_seen[l] = u_link.hits[BA][l];
+    hold_start = now();
+    while (link_cycles(hold_start, now()) < CHANNEL_LATENCY + ACK_TIMEOUT + 150) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (u_link.hits[BA][l] != hits_seen[l]) begin
+          acks_damaged += u_link.hits[BA][l] - hits_seen[l];
+          hits_seen[l] = u_link.hits[BA][l];
+          env.link.kill_ack(END_B, u_link.hit_time[BA][l]);
+        end
+        if (u_link.fault_idle[BA][l]) u_link.silent_byte(BA, l, 2, KIND_ACK);
+      end
+      run_link(1);
+    end
+    for (int l = 0; l < LANES; l++) u_link.cancel(BA, l);
+    run_link(3);
+    for (int l = 0; l < LANES; l++) begin
+      if (u_link.hits[BA][l] != hits_seen[l]) begin
+        acks_damaged += u_link.hits[BA][l] - hits_seen[l];
+        env.link.kill_ack(END_B, u_link.hit_time[BA][l]);
+      end
+    end
+
+    // The monitor shows that the expected replay went out
+    if (env.link.replayed_frames[END_A] == replayed_before)
+      fail($sformatf("no frame replayed by A while its ACKs were held in round %0d", round));
+    $display("  %0d frames replayed by A, %0d frames outstanding at most",
+             env.link.replayed_frames[END_A] - replayed_before, env.link.max_outstanding[END_A]);
+    run_link(2500);
+  end
+  finish_traffic("ACK timeout", start);
+  $display("  %0d ACKs destroyed", acks_damaged);
+  expected_a = clean_expectation();
+  expected_b = clean_expectation();
+  expected_a.crc8 = acks_damaged;
+  expected_a.retry_min = rounds;
+  expected_a.retry_max = rounds;
+  check_both(expected_a, expected_b);
+endtask
+
+// Lane-set constants as in LANE_CFG and COMMIT_STATUS, and the wait for both ends' maps
+localparam int TAKEOVER_ROLE_HOT = 1;
+localparam int TAKEOVER_COMMIT_DONE = 2;
+localparam int TAKEOVER_SETTLE_WAIT = 8000;
+
+// Stuck-lane takeover with frames outstanding at one end only. The sender's frames have all
+// crossed and its ACKs are held, so no frame is damaged and the switch alone makes it replay.
+task automatic takeover_case(input int sender, input int lane, input logic [7:0] map_after);
+  int direction;
+  int replayed_before;
+  realtime start;
+  counters_t c[ENDS];
+  direction = sender == END_A ? BA : AB;
+  $display("phase: end %s holds unacknowledged frames, lane %0d stuck from %s to %s",
+           end_name(sender), lane, end_name(1 - sender), end_name(sender));
+  clear_all_counters();
+  env.cfg.pause[sender] = 1'b0;
+  env.cfg.packets[sender][0] = -1;
+  run_link(2000);
+  start_ack_hold(1 - sender);
+  run_link(100);
+  env.cfg.pause[sender] = 1'b1;
+  run_link(400);
+  replayed_before = env.link.replayed_frames[sender];
+  if (env.link.in_frame[sender]) fail($sformatf("end %s still sending after its pause", end_name(
+                                                sender)));
+
+  // The stuck lane fails at the sender's receiver, and the hot spare takes over
+  u_link.stuck(direction, lane, 1'b1);
+  start = now();
+  while (env.link.replayed_frames[sender] == replayed_before && link_cycles(start, now()) < 5000)
+    run_link(1);
+  if (env.link.replayed_frames[sender] == replayed_before)
+    fail($sformatf("end %s replayed nothing within 5000 link cycles of the stuck lane", end_name(
+                   sender)));
+  $display("  end %s replays from link cycle %0d, %0d after the lane stuck", end_name(sender),
+           link_cycle, link_cycles(start, now()));
+  stop_ack_hold(1 - sender);
+  mlane_expect_maps("takeover", map_after, map_after, TAKEOVER_SETTLE_WAIT);
+  run_link(1000);
+  for (int e = 0; e < ENDS; e++) loss_counters(e, c[e]);
+  expect_equal($sformatf("end %s RETRY after its takeover", end_name(sender)), c[sender].retry, 1);
+  expect_equal($sformatf("end %s RETRY after the takeover of %s", end_name(1 - sender), end_name(
+               sender)), c[1-sender].retry, 0);
+  expect_equal("end A CRC16_ERR", c[END_A].crc16, 0);
+  expect_equal("end B CRC16_ERR", c[END_B].crc16, 0);
+
+  // The lane comes back as a hot spare
+  u_link.stuck(direction, lane, 1'b0);
+  run_link(3000);
+  mlane_expect_maps("stuck lane back", map_after, map_after, TAKEOVER_SETTLE_WAIT);
+  env.cfg.pause[sender] = 1'b0;
+  env.cfg.packets[sender][0] = env.sb.accepted[sender][0];
+  run_link(2000);
+endtask
+
+// A hot spare takes over a stuck lane from each side in turn
+task automatic test_takeover_retry();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  realtime start;
+  logic [7:0] all;
+  all = 8'((1 << LANES) - 1);
+  env.cfg.length_min = 256;
+  env.cfg.length_max = 256;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  mlane_bring_up();
+
+  // ACK_TIMEOUT of 4,000 cycles keeps the held ACKs from causing a replay of their own
+  commit_both(12'h024, {4'd0, 12'd4000, 8'd0, 8'd8});
+  mlane_default_table(roles, directions);
+  roles[LANES-1] = TAKEOVER_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  $display("phase: lane %0d made a hot spare", LANES - 1);
+  mlane_commit_expect("hot spare", END_A, TAKEOVER_COMMIT_DONE);
+  mlane_expect_maps("hot spare", all & ~(8'(1) << (LANES - 1)), all & ~(8'(1) << (LANES - 1)),
+                    TAKEOVER_SETTLE_WAIT);
+  start = now();
+  takeover_case(END_A, 0, all & ~8'b0001);
+  takeover_case(END_B, 1, all & ~8'b0010);
+  report_mismatches("RETRY after a takeover");
+  finish_traffic("takeovers", start);
+endtask
+
+// A damaged word in a frame that the receiver drops while in recovery starts no new recovery.
+// Frame E is damaged at payload word 12, and the frame after it at payload word 1 to 8.
+task automatic test_recovery_hits();
+  realtime start;
+  realtime damage_time;
+  expected_t expected_a;
+  expected_t expected_b;
+  test_rng = new(env.cfg.seed, 32'h40C);
+  env.cfg.length_min = 8 * FRAME_WORDS;
+  env.cfg.length_max = 8 * FRAME_WORDS;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  bring_up();
+  raise_error_threshold();
+  raise_recovery_timeout();
+  start = now();
+  set_traffic(END_A, -1);
+  set_traffic(END_B, -1);
+  run_link(2000);
+  reset_replays();
+  for (int word = 1; word <= 8; word++) begin
+    for (int direction = AB; direction <= BA; direction++) begin
+      $display("phase: frame E damaged at payload word 12, the next frame at word %0d, %s", word,
+               direction == AB ? "A to B" : "B to A");
+      take_error_base(direction);
+      inject_or_fail(direction, 0, INJECT_BURST, KIND_DATA, 12, 1, damage_time);
+      note_fault(direction, 0, INJECT_BURST, 1);
+      take_error_base(direction);
+      inject_or_fail(direction, 0, INJECT_BURST, KIND_DATA, word, 1, damage_time);
+      note_fault(direction, 0, INJECT_BURST, 1);
+      run_link(1500);
+    end
+  end
+  expected_a = clean_expectation();
+  expected_b = clean_expectation();
+  expect_replays(expected_a, expected_b);
+  expected_a.check_crc8 = 1'b0;
+  expected_b.check_crc8 = 1'b0;
+  finish_traffic("damage in recovery", start);
   check_both(expected_a, expected_b);
 endtask
