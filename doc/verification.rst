@@ -94,6 +94,64 @@ the loss tests, an error end beat on a packet sent without
 once. A message that is missing counts as dropped, and the dropped count must
 equal BCAST_DROP of the receiving end.
 
+Replay model
+~~~~~~~~~~~~
+
+The directed retry tests (``single_errors``, ``burst_lengths``, ``nack_hit``,
+``recovery_hits`` and ``ack_timeout``) predict RETRY at both ends from the
+faults they inject, never from the replays the monitor sees. For each fault
+the channel model gives the lane and the link cycle at which the damaged word
+was sent. The frames the sender had on the line name every damaged word that
+lies between a SOF and its END, control and ALIGN words between the rows of a
+frame included.
+
+A burst of n words damages the n words sent from that cycle. The channel
+model starts a burst at the byte where the receiver's word begins, so on a
+lane whose receive port is rotated the end of the word sent before the
+target is damaged as well. The word after the burst is damaged too (a late
+disparity error or a missing-pair error) when the lane-error reference
+counted more lane errors than that. A silent byte damages a frame only in its
+SOF, payload or END words, or in an IDLE word inside it. In a control word
+with a CRC-8 it drops that word, and in an ALIGN word it leaves the K28.1
+code, so deskew still takes the word out of the stream.
+
+The model then follows the receiver of each direction. A receiver that is not
+in recovery enters it at the first damaged frame, and the sender starts one
+replay. Until the NACK round trip (twice the channel latency) has passed, the
+receiver is surely still in recovery, and a further fault starts a new one
+only through a damaged SOF or a damaged replay of frame E, which gives a
+range of zero to one replay. After that the specification does not say when
+the recovery ends, so a fault within 1,000 cycles of the last one on the same
+direction gives a range. The directed tests space their faults 1,500 cycles
+or more apart, and they commit RECOVERY_TIMEOUT 1,024 at both ends, so that a
+replay delayed by a lost NACK and its repeat cannot meet a second recovery. A
+lost ACK or FCT is repaired by the next one because the traffic keeps
+flowing.
+
+The test prints each fault with the frames it damaged and its replays, and
+RETRY at each end must lie in the sum of the ranges. The sum is one value
+unless a fault reached two frames (a burst over an END and the next SOF, for
+example), which gives one or two replays, because whether the second NACK
+joins the replay of the first depends on the cycle in which it arrives.
+
+``recovery_hits`` places a second damaged word in a later frame while the
+receiver is surely in recovery, at payload word 1 to 8, to check that only a
+damaged SOF or frame E starts a new recovery there.
+
+``takeover_retry`` makes one end hold unacknowledged frames with nothing on
+the line (its ACKs from the far end destroyed, its sources paused) while a
+lane into that end sticks, so that no frame is damaged and the automatic
+switch alone makes it replay. That end must count one replay and the other,
+with no frame outstanding, none.
+
+``ack_timeout`` destroys every ACK from B for ``ACK_TIMEOUT`` plus 190 cycles
+in each round. The last ACK let through reaches A within the channel latency,
+and the count runs from A's last move. The extra 150 cycles cover A's receive
+path and the wait for the next frame boundary, which the specification does
+not give. The hold ends long before a second ``ACK_TIMEOUT`` could pass, and
+the replayed frames bring a new ACK, so every round is one replay at A and
+none at B. The monitor checks that a replay went out in each round.
+
 Loss model
 ~~~~~~~~~~
 
@@ -134,9 +192,13 @@ port after the channel latency, the largest skew of the direction and two
 cycles for the channel model's register and byte rotation. At the resetting
 end an ACK whose row was complete 24 cycles before the reset was taken, and
 one that arrived later may or may not have been. At the far end the same
-24 cycles are counted back from the first loss of lock on its lanes. Every
-DROP_TX_RESET is then a range over the ACKs in that window, and a single value
-when none falls in it.
+24 cycles are counted back from the first loss of lock on its lanes, as the
+specification states. The resetting end's DROP_TX_RESET is a range over the
+ACKs in that window. For the far end the test destroys every ACK that the
+resetting end sends in its last 64 cycles before the reset (a silent byte,
+so the far end drops it), which leaves no ACK in the far end's window, and
+the far end's DROP_TX_RESET is compared with one value. The test fails if an
+ACK escapes the hold.
 
 The resetting end must count in DROP_TX_RESET every accepted packet whose end
 frame was not acknowledged (the open packet at its port included). Only those
@@ -171,11 +233,30 @@ The end frame of a packet is found by its order among the end frames of its
 VC, because the line does not show the number of a 1- to 3-byte packet that
 has already been delivered.
 
-The specification does not say which data rows of the resetting end the far
-end decodes once its first lane loses lock. The test applies the 24 cycles of
-the ACK rule to them too, so the VCs that the far end holds open are a range
-over the point at which decoding stopped. The far end's DROP_RX_RESET must
-equal the error ends at its own sinks and lie in that range.
+The far end decodes no row after its first lane loses lock, and a data row
+completed within the 24 cycles before that may or may not be decoded. The VCs
+that the far end holds open are therefore a range over the frames that ended
+in those cycles. The far end's DROP_RX_RESET must equal the error ends at its
+own sinks and lie in that range.
+
+``loss_error_end`` stalls B's sink on a packet that B has already ended with
+an error end beat and then resets B's user domain before the beat is taken.
+In the first case the beat replaces an uncorrectable first row, and B must
+count EDAC_FAIL 1 and, for the emptied packet, DROP_RX_RESET 1. In the second
+case two frames of a four-frame packet are stored at B when A's link domain
+is reset, which ends the packet with an error end beat and counts
+DROP_RX_RESET 1 at B. The user-domain reset that empties it must leave
+DROP_RX_RESET at 1, and A counts the packet once in DROP_TX_RESET.
+
+``loss_double_reset`` resets A's link domain twice, the second time 8, 40, 150
+or 400 link cycles after the first reset ends (``+RESET_GAP``), while the
+counts of the first are due. Both sinks are stalled first with one-frame
+packets until every buffer is full and every frame on the line acknowledged,
+so every packet lost is a whole packet held in A's transmit or receive
+buffer. A's DROP_TX_RESET must equal A's lost
+packets and its DROP_RX_RESET B's lost packets, and B counts nothing. With a
+gap of 100 cycles or more the test also prints the two counters read before
+the second reset.
 
 At a user-domain reset the resetting end must count in DROP_TX_RESET exactly
 the packets of its own that are lost. Only the packet open at each transmit
@@ -245,9 +326,10 @@ Statistics
 ~~~~~~~~~~
 
 Tests that place many damaged words within one error window (``single_errors``,
-``nack_hit`` and ``recovery_time``) commit ERROR_THRESHOLD 255 at both ends
-first, because the default threshold would disconnect the lane after a few of
-them. ``bursts`` and ``reinit`` keep the default threshold.
+``burst_lengths``, ``nack_hit`` and ``recovery_time``) commit ERROR_THRESHOLD
+255 at both ends first, because the default threshold would disconnect the
+lane after a few of them. ``bursts`` and ``reinit`` keep the default
+threshold.
 
 At the end of a test, and between phases where a test says so, all counters of
 both ends are read over APB. ``RX_ERROR`` of each lane must equal the count of
@@ -281,10 +363,15 @@ there against what the test caused, as the table shows.
        end, which loses lock once on each)
      - one for each lane that the test disconnects, zero on the others
    * - RETRY
-     - ``single_errors``, ``nack_hit``, ``seq_wrap``, ``recovery_time``,
-       ``qos_stats``, ``loss_edac_correct``
-     - a range per test, from the faults that must each cause one replay up to
-       a bound set by the test. No test predicts it exactly.
+     - ``single_errors``, ``burst_lengths``, ``nack_hit``, ``recovery_hits``,
+       ``ack_timeout``, ``takeover_retry``, ``seq_wrap``, ``recovery_time``,
+       ``bursts``, ``qos_stats``, ``loss_edac_correct``
+     - at both ends from the replay model in ``single_errors``,
+       ``burst_lengths``, ``nack_hit``, ``recovery_hits`` and
+       ``ack_timeout``, exactly unless a fault reached two frames (see Replay
+       model), and 1 and 0 after each takeover in ``takeover_retry``. The random and timing tests
+       (``seq_wrap``, ``recovery_time``, ``bursts``, ``qos_stats``) keep a
+       range.
    * - CRC8_ERR
      - ``single_errors`` (SOF, ACK, FCT and NACK words), ``seq_wrap`` (every
        destroyed ACK), ``qos_stats`` (an ACK and an FCT)
@@ -298,13 +385,15 @@ there against what the test caused, as the table shows.
      - the rows damaged at each end, exactly
    * - EDAC_FAIL
      - ``loss_edac_fail``, ``loss_rx_stall`` and ``loss_rx_stall`` with
-       ``+SIDEBAND``
+       ``+SIDEBAND``, ``loss_error_end``
      - the rows damaged at each end, exactly
    * - DROP_TX_RESET
-     - ``loss_link_reset`` and ``loss_far_reset`` (both ends), and
-       ``loss_user_reset`` (the resetting end)
-     - the packets whose end frame was not acknowledged, a range only over
-       the ACKs of the last 24 cycles, and at a user-domain reset the lost
+     - ``loss_link_reset`` and ``loss_far_reset`` (both ends),
+       ``loss_user_reset`` (the resetting end), ``loss_error_end`` and
+       ``loss_double_reset``
+     - the packets whose end frame was not acknowledged, at the resetting end
+       a range only over the ACKs of its last 24 cycles and at the far end
+       exactly. At a user-domain reset and in the directed cases the lost
        packets exactly (see Loss model)
    * - DROP_RX_RESET
      - ``loss_link_reset`` and ``loss_far_reset`` (both ends), and
@@ -313,7 +402,10 @@ there against what the test caused, as the table shows.
      - at the far end of a link reset the error end beats at its sinks,
        exactly. At the resetting end the lost packets of the far end that it
        held (a range over the frames of its last cycles), and at a user-domain
-       reset those lost packets exactly
+       reset those lost packets exactly. A packet already ended with an error
+       end beat and then emptied counts once (``loss_error_end``), and so does
+       each packet lost by two link resets close together
+       (``loss_double_reset``)
    * - DROP_CONTINUATION
      - ``loss_user_reset`` with and without ``+CONTINUATION``, and
        ``loss_edac_fail`` (frames that follow an EEP replay)
@@ -378,9 +470,10 @@ Tests
      - one damaged word on each of SOF, payload, END, ACK, FCT, ALIGN, IDLE and
        NACK, first as a code violation and then as a silent byte error (A's
        sources pause before the IDLE hit, because a busy link sends no IDLE)
-     - RX_ERROR equal to the reference, RETRY at least 3 at A, CRC16_ERR zero
-       for code violations, and for silent bytes CRC8_ERR equal to the SOF,
-       ACK, FCT and NACK hits and CRC16_ERR to the payload and END hits
+     - RX_ERROR equal to the reference, RETRY at both ends from the replay
+       model, CRC16_ERR zero for code violations, and for silent bytes
+       CRC8_ERR equal to the SOF, ACK, FCT and NACK hits and CRC16_ERR to the
+       payload and END hits
    * - ``bursts``
      - LANES 1
      - bursts of 2 to 4 words at random places on every lane direction, at
@@ -390,7 +483,8 @@ Tests
      - LANES 1
      - a damaged payload word, then a burst on the NACK it causes, and in half
        the cases on the first NACK repeat too
-     - RETRY at A at least the number of cases, no LANE_DISCONNECT
+     - RETRY at both ends from the replay model (a burst on B's NACK inside
+       one of B's frames makes B replay too), no LANE_DISCONNECT
    * - ``seq_wrap``
      - LANES 1
      - A to B only, multi-frame packets, every ACK from B destroyed by a
@@ -399,6 +493,32 @@ Tests
        eight sequence wraps
      - 16 frames outstanding reached and never exceeded, CRC8_ERR at A equal
        to the ACKs destroyed, RETRY at A between one and three per held round
+   * - ``burst_lengths``
+     - LANES 1
+     - packets of two full frames both ways, bursts of 1, 2, 3 and 4 words
+       from payload word 2, each way, twice
+     - RETRY at both ends from the replay model, CRC16_ERR zero, no
+       LANE_DISCONNECT
+   * - ``ack_timeout``
+     - LANES 1
+     - traffic both ways, every ACK from B destroyed by a silent byte for
+       ``ACK_TIMEOUT`` plus 190 cycles, three rounds
+     - a replay by A seen on the line in each round, RETRY 3 at A and 0 at
+       B, CRC8_ERR at A equal to the ACKs destroyed
+   * - ``recovery_hits``
+     - LANES 1
+     - packets of two full frames both ways, frame E damaged at payload word
+       12 and the next frame with that word at payload word 1 to 8, each way
+     - RETRY at both ends from the replay model (a damaged word in a frame
+       other than E, and not its SOF, starts no new recovery)
+   * - ``takeover_retry``
+     - LANES 4
+     - ACK_TIMEOUT 4,000 at both ends, the highest lane a hot spare, VC 0
+       traffic from one end, then its ACKs destroyed and its sources paused,
+       lane 0 stuck into it, then the same from B with lane 1
+     - a replay seen on the line after each takeover, RETRY 1 at the end with
+       frames outstanding and 0 at the other, maps as the takeover gives,
+       CRC16_ERR zero
    * - ``reinit``
      - LANES 1
      - loss of lock for 40 cycles on lane 0, then 40 damaged words on lane 0
@@ -576,8 +696,9 @@ Tests
    * - ``loss_link_reset``
      - LANES 1, 3 and 4
      - traffic both ways on every VC, the link domain of one end
-       (``+RESET_END``) reset for 150 link cycles, a read of RETRY during the
-       reset and of LINK_STATUS in the first user cycle after it;
+       (``+RESET_END``) reset for 150 link cycles, with every ACK it sends
+       in its last 64 cycles before the reset destroyed, a read of RETRY
+       during the reset and of LINK_STATUS in the first user cycle after it;
        ``+BROADCAST`` adds broadcast traffic
      - AXI ports closed during the reset, pslverr and zero for the read
        during it, no pslverr after it, every packet of the resetting end
@@ -592,6 +713,11 @@ Tests
      - as ``loss_link_reset`` at end A, started while both ends are in the
        middle of a data frame
      - as ``loss_link_reset``
+   * - ``loss_link_reset`` with ``+NO_ACK_HOLD``
+     - LANES 4
+     - as ``loss_link_reset`` without destroying ACKs
+     - as ``loss_link_reset``, with the far end's DROP_TX_RESET a range over
+       the ACKs of its 24 undecided cycles
    * - ``loss_user_reset``
      - LANES 1, 3 and 4
      - traffic both ways, the user domain of one end reset for 20 user
@@ -618,6 +744,23 @@ Tests
        intact, DROP_RX_RESET 1 at the receiver and zero at the sender,
        DROP_TX_RESET zero at both ends, no link error, full credit after both
        rounds
+   * - ``loss_error_end``
+     - LANES 1 and 4
+     - B's sink stalled. An uncorrectable first row of a three-frame packet,
+       then two frames of a four-frame packet stored at B and A's link domain
+       reset, each followed by a user-domain reset of B before the error end
+       beat is taken
+     - error end beat presented at the stalled sink, EDAC_FAIL 1 and
+       DROP_RX_RESET 1 at B in the first case, DROP_RX_RESET 1 at B after the
+       link reset of A and still 1 after the user-domain reset in the second,
+       DROP_TX_RESET 1 at A, both packets missing and the next delivered
+   * - ``loss_double_reset``
+     - LANES 4
+     - both sinks stalled with packets of one frame at most until every
+       buffer is full, then two link-domain resets of A, the second 8, 40,
+       150 or 400 link cycles after the first ends (``+RESET_GAP``)
+     - A's DROP_TX_RESET and DROP_RX_RESET equal to the lost packets of A and
+       of B, nothing counted at B, packets after the resets delivered
    * - ``qos_throughput``
      - LANES 4
      - VC 0 of A backlogged with 256-byte packets, then VC 0 both ways, then
@@ -947,11 +1090,11 @@ Limits of the testbench
   the resetting end in its last cycles, and frames accepted between the end
   of a user-domain reset and the opening of its ports. The arrival of a row
   at the far port is computed from the channel latency and skew, not
-  observed, and may be taken up to two cycles late. The specification does
-  not say which rows the far end decodes after the first of its lanes loses
-  lock, and the test applies the 24 cycles of the ACK rule to them. It also
-  does not say from which instant those 24 cycles count at the far end of a
-  reset, and the test counts them from the first loss of lock there.
+  observed, and may be taken up to two cycles late. At the far end of a
+  reset the 24 cycles count back from the first loss of lock, after which no
+  row is decoded. The link-reset tests destroy the ACKs of the resetting
+  end's last 64 cycles, so that the far end's DROP_TX_RESET is one value, and
+  only ``top_loss_link_window_a_l4`` keeps ACKs in the undecided cycles.
 * A NACK also moves the window of the transmitter, and the reset tests take
   only ACKs as acknowledgements. They run without injected errors, so a NACK
   near a reset is not expected.
@@ -1032,10 +1175,14 @@ Limits of the testbench
 * DROP_RX_RESET at an end whose user domain is reset is printed and not
   compared, because the specification names no counter for the packets that
   the reset empties from the receive buffer.
-* RETRY is compared with a range in every test. The link monitor does not
-  model the replays, and the specification does not say whether the replay
-  after an automatic lane-set switch counts in RETRY, so the loss tests do not
-  compare it in the reset window.
+* RETRY is predicted by the replay model in the directed retry tests and by
+  ``takeover_retry``, and kept as a range in the random and timing tests.
+  The model takes a recovery to last at least the NACK round trip and gives a
+  range for a fault up to 1,000 cycles after that, and for one that reaches
+  two frames. The loss tests do not compare RETRY in the reset window.
+* A burst on a lane whose receive port is rotated damages the end of the word
+  sent before its target as well, so ``single_errors`` and ``recovery_time``
+  damage two words there where they name one.
 
 Formal proofs
 -------------
