@@ -2341,7 +2341,8 @@ task automatic test_loss_error_end();
   user_reset_stalled(END_B);
   for (int e = 0; e < ENDS; e++) loss_counters(e, c[e]);
   expect_equal("end B EDAC_FAIL", c[END_B].edac_fail, 1);
-  expect_equal("end B DROP_RX_RESET", c[END_B].drop_rx_reset, 1);
+  // The packet's one count is its uncorrectable row in EDAC_FAIL
+  expect_equal("end B DROP_RX_RESET", c[END_B].drop_rx_reset, 0);
   expect_equal("end B DROP_CONTINUATION", c[END_B].drop_continuation, 0);
   expect_equal("end A DROP_TX_RESET", c[END_A].drop_tx_reset, 0);
   expect_equal("end B DROP_TX_RESET", c[END_B].drop_tx_reset, 0);
