@@ -39,7 +39,9 @@ module ldg_tb_link_channel
     ACTION_SILENT,
     ACTION_LOSE_LOCK,
     ACTION_STUCK,
-    ACTION_CANCEL
+    ACTION_CANCEL,
+    ACTION_FREEZE,
+    ACTION_ROTATION
   } action_e;
 
   typedef struct {
@@ -68,6 +70,10 @@ module ldg_tb_link_channel
   bit fault_idle[2][LANES];
   int rotation[2][LANES];
   int skew[2][LANES];
+  bit frozen[2][LANES];
+  logic [WORD_BITS-1:0] frozen_data[2][LANES];
+  logic [WORD_BYTES-1:0] frozen_k[2][LANES];
+  realtime frozen_time[2][LANES];
 
   // Replace the seed, at time zero only
   function automatic void set_seed(input int unsigned value);
@@ -133,6 +139,17 @@ module ldg_tb_link_channel
 
   task automatic stuck(input int direction, input int lane, input bit on);
     post(direction, lane, '{ACTION_STUCK, int'(on), 0, KIND_ANY, 0, '0, '0});
+  endtask
+
+  // Stick a lane on the first word at its receive port that matches, such as one ACK word
+  task automatic freeze_on(input int direction, input int lane, input logic [WORD_BITS-1:0] mask,
+                           input logic [WORD_BITS-1:0] value, input logic [WORD_BYTES-1:0] k);
+    post(direction, lane, '{ACTION_FREEZE, 0, int'(k), KIND_ANY, 0, mask, value});
+  endtask
+
+  // Fix the byte rotation a lane takes at its next lock (-1 draws it again)
+  task automatic set_rotation(input int direction, input int lane, input int bytes);
+    post(direction, lane, '{ACTION_ROTATION, bytes, 0, KIND_ANY, 0, '0, '0});
   endtask
 
   // Each lane direction is gen_lane[i].u_a_to_b or gen_lane[i].u_b_to_a. A test
@@ -202,6 +219,10 @@ module ldg_tb_link_channel
                                requests[A_TO_B][lane].data_index);
           ACTION_LOSE_LOCK: u_a_to_b.lose_lock(requests[A_TO_B][lane].count);
           ACTION_CANCEL: u_a_to_b.cancel_fault();
+          ACTION_FREEZE:
+          u_a_to_b.freeze_on(requests[A_TO_B][lane].mask, requests[A_TO_B][lane].value,
+                             4'(requests[A_TO_B][lane].bits));
+          ACTION_ROTATION: u_a_to_b.set_rotation(requests[A_TO_B][lane].count);
           default: u_a_to_b.stuck(requests[A_TO_B][lane].count != 0);
         endcase
       end
@@ -220,6 +241,10 @@ module ldg_tb_link_channel
                                requests[B_TO_A][lane].data_index);
           ACTION_LOSE_LOCK: u_b_to_a.lose_lock(requests[B_TO_A][lane].count);
           ACTION_CANCEL: u_b_to_a.cancel_fault();
+          ACTION_FREEZE:
+          u_b_to_a.freeze_on(requests[B_TO_A][lane].mask, requests[B_TO_A][lane].value,
+                             4'(requests[B_TO_A][lane].bits));
+          ACTION_ROTATION: u_b_to_a.set_rotation(requests[B_TO_A][lane].count);
           default: u_b_to_a.stuck(requests[B_TO_A][lane].count != 0);
         endcase
       end
@@ -252,6 +277,14 @@ module ldg_tb_link_channel
       fault_idle[B_TO_A][lane] = u_b_to_a.fault_idle() && !request_valid[B_TO_A][lane];
       rotation[A_TO_B][lane] = u_a_to_b.rotation;
       rotation[B_TO_A][lane] = u_b_to_a.rotation;
+      frozen[A_TO_B][lane] = u_a_to_b.frozen;
+      frozen[B_TO_A][lane] = u_b_to_a.frozen;
+      frozen_data[A_TO_B][lane] = u_a_to_b.frozen_data;
+      frozen_data[B_TO_A][lane] = u_b_to_a.frozen_data;
+      frozen_k[A_TO_B][lane] = u_a_to_b.frozen_k;
+      frozen_k[B_TO_A][lane] = u_b_to_a.frozen_k;
+      frozen_time[A_TO_B][lane] = u_a_to_b.frozen_time;
+      frozen_time[B_TO_A][lane] = u_b_to_a.frozen_time;
     end
   end
 

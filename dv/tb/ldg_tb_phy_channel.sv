@@ -105,6 +105,17 @@ module ldg_tb_phy_channel
   bit locked = 1'b0;
   int lock_wait;
   bit stuck_on = 1'b0;
+  int fixed_rotation = -1;
+
+  // Freeze armed on a presented word, and the word it froze on
+  bit freeze_armed = 1'b0;
+  logic [WORD_BITS-1:0] freeze_mask;
+  logic [WORD_BITS-1:0] freeze_value;
+  logic [WORD_BYTES-1:0] freeze_k;
+  bit frozen = 1'b0;
+  logic [WORD_BITS-1:0] frozen_data;
+  logic [WORD_BYTES-1:0] frozen_k;
+  realtime frozen_time;
   rx_word_t rx_previous = '0;
   rx_word_t rx_current = '0;
   logic [WORD_BITS-1:0] out_data = '0;
@@ -211,6 +222,24 @@ module ldg_tb_phy_channel
 
   function automatic void stuck(input bit on);
     stuck_on = on;
+    if (!on) freeze_armed = 1'b0;
+  endfunction
+
+  // Stick the port on the first presented word whose masked bits and K flags match
+  function automatic void freeze_on(input logic [WORD_BITS-1:0] mask,
+                                    input logic [WORD_BITS-1:0] value,
+                                    input logic [WORD_BYTES-1:0] k);
+    freeze_mask = mask;
+    freeze_value = value & mask;
+    freeze_k = k;
+    frozen = 1'b0;
+    freeze_armed = 1'b1;
+  endfunction
+
+  // Take this byte rotation at every later lock, or a random one for -1
+  function automatic void set_rotation(input int bytes);
+    if (bytes < -1 || bytes >= WORD_BYTES) $error("%m: rotation %0d outside -1..3", bytes);
+    else fixed_rotation = bytes;
   endfunction
 
   // Wait until the damaged word has reached the receive port
@@ -453,6 +482,7 @@ module ldg_tb_phy_channel
       end else begin
         locked = 1'b1;
         rotation = draw_below(WORD_BYTES);
+        if (fixed_rotation >= 0) rotation = fixed_rotation;
         rx_rd_known = 1'b0;
         stats.locks_acquired++;
       end
@@ -487,6 +517,16 @@ module ldg_tb_phy_channel
       out_k = k;
       out_cv = cv;
       out_lol = 1'b0;
+
+      // Freeze from this word on, so the port repeats it with its K flags
+      if (freeze_armed && cv == '0 && k == freeze_k && (data & freeze_mask) == freeze_value) begin
+        freeze_armed = 1'b0;
+        stuck_on = 1'b1;
+        frozen = 1'b1;
+        frozen_data = data;
+        frozen_k = k;
+        frozen_time = $realtime;
+      end
     end
   endfunction
 
