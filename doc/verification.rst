@@ -543,6 +543,39 @@ Tests
        link-down event and no replay around a manual switch and while the
        joining lane is active, at most four replays per end after a takeover
        (the specification gives no count)
+   * - ``mlane_takeover``
+     - LANES 3, 4, 5 and 8
+     - VC 0 backlogged both ways with 256-byte packets, the highest lane a
+       hot spare. For ALIGN_INTERVAL 40, 64 and 255 in turn (committed at
+       both ends at once), and for loss of lock and for a stuck lane, one
+       active lane fails at each of 19 aimed instants: its SOF, a data word
+       in the middle of a frame and its END word, the rows 0, 1, 2, 3, a
+       quarter, a half and three quarters of the interval and the last two
+       rows before the next ALIGN pair, the LSET request of a manual swap at
+       A leaving A and reaching B and the answer leaving B and reaching A, and
+       a replay (its first SOF, the middle of its first frame and its second
+       frame) after a burst on another lane. The failing lane and direction
+       change from trial to trial, and the failed lane comes back as the
+       spare before the next trial
+     - takeover of every trial against 312 link cycles, with the worst per
+       interval and failure kind printed, the failed lane replaced by the
+       spare at both ends and back as the spare, LANE_DISCONNECT one at each
+       end on the failed lane and zero elsewhere, RX_ERROR of every other lane
+       as the reference, a swap commit done or refused, nothing lost. RETRY
+       is printed and not compared, because the specification gives no count
+   * - ``mlane_stuck_ack``
+     - LANES 4, one test with ``+STUCK_WORD=ACK`` and one with ``NACK``
+     - ALIGN_INTERVAL 255, every lane active, 1- to 4-byte packets on every VC
+       both ways so that every frame is one row. Lane 0 from B to A freezes on
+       an ACK (or NACK) word, a data word from A to B is damaged every 100
+       cycles until the lane is dropped, and the frame that the repeated word
+       would acknowledge when it next falls inside A's window is damaged from
+       A to B
+     - the port repeats a good ACK (or NACK) word with its K flags, lane 0
+       dropped at both ends, packets delivered on the three remaining lanes,
+       lane 0 back in the active set, LANE_DISCONNECT one on lane 0 at each
+       end, RX_ERROR of every other lane as the reference, no drop counted,
+       every packet delivered once and in order
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -714,6 +747,46 @@ first word was last sent by the far end no earlier than 40 cycles before the
 failure. Such a word reached the receiving port after the failure, so the
 beat carries data that had to cross the failed link. Only VC 0 sends, with
 256-byte packets, so every frame uses every active lane.
+
+``mlane_takeover`` aims each failure at a word of the failing lane. Before
+each trial it times, on every lane of the failing direction, the first word of
+an ALIGN pair from the transmit port to the receiving port, because a lane
+that has locked again may have another byte rotation. It then fails the lane
+in the cycle in which the aimed word reaches the receiving port. A stuck lane
+freezes on that word, whatever its kind, and loss of lock starts after it.
+Clock correction can move a lane's delay by one word after the timing, so a
+failure can land one word off its aim. Every trial
+prints the kind of word that was at the port, the takeover time, and the
+cycles after the failure of each LSET word and each end's switching ALIGN
+pair, as seen at the transmit ports. Before each trial the test rearms the
+reference lane checks and clears the counters, so that the lane errors of every
+lane other than the failed one are compared in every trial.
+
+``mlane_stuck_ack`` fixes the byte rotation of the stuck lane at 0 from the
+start, because a port that repeats a rotated word would show the receiver a
+mix of two sent words. The channel model then freezes the lane at the first
+ACK (or NACK) word presented at A's port, and the test checks for 64 cycles
+that the port repeats that word with K flags ``0001``, no code violation and
+no loss of lock. The stuck lane is lane 0. B places its ACKs in slot 0 of a
+row, so the stuck lane replaces every one of them (and a stuck lane above
+slot 0 would outrank them, because of two ACKs in one row only the higher
+slot is used). A's window would then wait for the lane to be dropped. The
+test therefore arms a burst on a data word from A to B on lane 1 every 100
+cycles while the lane is stuck, with ERROR_THRESHOLD raised to 255, so that
+B's NACKs, which fill whole rows, can move A on. The stuck word names the number X,
+and it falls inside A's window again when A next sends frame X - 1. The test
+damages that frame on the line, so that a design that takes the repeated
+word loses the frame and the scoreboard, the credit model or the watchdog
+fails the test. For a NACK the test first damages a SOF from A to B, so that
+B starts a new recovery and the stuck NACK carries a recovery number that
+differs from the last one. The test prints how many new frames A sent
+while the lane was stuck and whether the damaged frame was sent before the
+lane was dropped. When it was not, the repeated word never fell inside the
+window, and the run shows only that the lane was dropped and nothing was
+lost. That is the case at both listed seeds. B's ACKs do not reach A while
+the lane is stuck, so A sends few data words and the bursts that would draw NACKs
+seldom fire (A sent 20 new frames in the 601 cycles of the ACK case and none
+in the NACK case), and the lane is dropped about 600 cycles after it froze.
 
 The lane-set tests read LINK_STATUS at both ends every 64 cycles and fail when
 the transmit map of one end and the receive map of the other differ for more

@@ -303,6 +303,7 @@ module ldg_tb_top
   );
 
   // Reference lane-error counts, indexed [direction][lane]
+  int align_interval = ALIGN_INTERVAL;
   bit check_enable[2][LANES];
   int lane_errors[2][LANES];
   bit lane_lol_seen[2][LANES];
@@ -313,7 +314,7 @@ module ldg_tb_top
         .i_clk(link_clk),
         .i_enable(check_enable[AB][l]),
         .i_deskewed_with_others(LANES > 1),
-        .i_align_interval(ALIGN_INTERVAL),
+        .i_align_interval(align_interval),
         .i_rotation(u_link.gen_lane[l].u_a_to_b.rotation),
         .i_rx_data(phy_rx_data[END_B][l]),
         .i_rx_k(phy_rx_k[END_B][l]),
@@ -325,7 +326,7 @@ module ldg_tb_top
         .i_clk(link_clk),
         .i_enable(check_enable[BA][l]),
         .i_deskewed_with_others(LANES > 1),
-        .i_align_interval(ALIGN_INTERVAL),
+        .i_align_interval(align_interval),
         .i_rotation(u_link.gen_lane[l].u_b_to_a.rotation),
         .i_rx_data(phy_rx_data[END_A][l]),
         .i_rx_k(phy_rx_k[END_A][l]),
@@ -816,6 +817,8 @@ module ldg_tb_top
   `LDG_TB_TEST(mlane_rejoin)
   `LDG_TB_TEST(mlane_limit_stall)
   `LDG_TB_TEST(mlane_join_switch)
+  `LDG_TB_TEST(mlane_takeover)
+  `LDG_TB_TEST(mlane_stuck_ack)
   `LDG_TB_TEST(loss_edac_correct)
   `LDG_TB_TEST(loss_edac_fail)
   `LDG_TB_TEST(loss_rx_stall)

@@ -36,6 +36,7 @@ realtime mlane_fail_time;
 bit mlane_resume_armed[ENDS];
 bit mlane_resume_seen[ENDS];
 realtime mlane_resume_time[ENDS];
+realtime mlane_resume_sent[ENDS];
 
 // Lanes a test has failed, left out of the RX_ERROR comparison
 logic [7:0] mlane_touched = '0;
@@ -118,6 +119,7 @@ for (genvar e = 0; e < ENDS; e++) begin : gen_mlane_resume
               mlane_sent[1-e][tag] >= mlane_fail_time - CHANNEL_LATENCY * LINK_PERIOD) begin
             mlane_resume_seen[e] = 1'b1;
             mlane_resume_time[e] = $realtime;
+            mlane_resume_sent[e] = mlane_sent[1-e][tag];
           end
         end
       end
@@ -2426,4 +2428,742 @@ task automatic test_mlane_join_switch();
                    mlane_join_findings[0]));
   if (missing > 0) fail($sformatf("%0d offsets not reached in %0d trials", missing, trial));
   mlane_finish("switch while a lane joins", start, 2 * trial);
+endtask
+
+localparam int MLANE_FAIL_LOCK = 0;
+localparam int MLANE_FAIL_STUCK = 1;
+localparam int MLANE_AIM_FRAME = 0;
+localparam int MLANE_AIM_ALIGN = 1;
+localparam int MLANE_AIM_LSET = 2;
+localparam int MLANE_AIM_REPLAY = 3;
+localparam int MLANE_AIM_GROUPS = 4;
+localparam int MLANE_ALIGN_AIMS = 9;
+localparam int MLANE_LOCK_CYCLES = 300;
+
+
+// Received words realigned to the sender's word boundary, as the far end's word alignment
+// takes them, updated at every falling edge
+logic [31:0] mlane_rx_word[ENDS][LANES];
+logic [3:0] mlane_rx_k[ENDS][LANES];
+logic [31:0] mlane_rx_last_data[ENDS][LANES];
+logic [3:0] mlane_rx_last_k[ENDS][LANES];
+
+always @(negedge link_clk) begin
+  int shift;
+  logic [63:0] data_pair;
+  logic [7:0] k_pair;
+  for (int e = 0; e < ENDS; e++) begin
+    for (int l = 0; l < LANES; l++) begin
+      shift = (4 - u_link.rotation[e == END_B ? AB : BA][l]) % 4;
+      data_pair = {phy_rx_data[e][l], mlane_rx_last_data[e][l]} >> (8 * shift);
+      k_pair = {phy_rx_k[e][l], mlane_rx_last_k[e][l]} >> shift;
+      mlane_rx_word[e][l] = shift == 0 ? phy_rx_data[e][l] : data_pair[31:0];
+      mlane_rx_k[e][l] = shift == 0 ? phy_rx_k[e][l] : k_pair[3:0];
+      mlane_rx_last_data[e][l] = phy_rx_data[e][l];
+      mlane_rx_last_k[e][l] = phy_rx_k[e][l];
+    end
+  end
+end
+
+// Switching ALIGN pairs of each end after the watch is armed
+bit mlane_switch_watch = 1'b0;
+longint mlane_switch_seen[ENDS][$];
+int mlane_switch_pairs[ENDS];
+
+always @(posedge link_clk) begin
+  if (mlane_switch_watch) begin
+    for (int e = 0; e < ENDS; e++) begin
+      if (mlane_pairs[e] != mlane_switch_pairs[e]) begin
+        mlane_switch_pairs[e] = mlane_pairs[e];
+        if (mlane_pair_new_tag[e])
+          mlane_switch_seen[e].push_back(link_cycles(0, mlane_pair_time[e]));
+      end
+    end
+  end
+end
+
+task automatic mlane_arm_switch_watch();
+  for (int e = 0; e < ENDS; e++) begin
+    mlane_switch_seen[e].delete();
+    mlane_switch_pairs[e] = mlane_pairs[e];
+  end
+  mlane_switch_watch = 1'b1;
+endtask
+
+// Cycles from a word leaving a lane to its first cycle at the far port, indexed [direction][lane]
+int mlane_arrival[2][LANES];
+
+// Time the first word of an ALIGN pair on every lane, in one direction or both. A new lock
+// draws a new byte rotation, which moves the arrival of a realigned word by a cycle, so a
+// test measures again after a lane has come back.
+task automatic mlane_measure_arrival(input int only = -1, input bit verbose = 1'b1);
+  int tx;
+  int rx;
+  int pairs;
+  int left;
+  longint sent;
+  bit done[LANES];
+  string text;
+  for (int d = 0; d < 2; d++) begin
+    if (only >= 0 && d != only) continue;
+    tx = d == AB ? END_A : END_B;
+    rx = 1 - tx;
+    pairs = mlane_pairs[tx];
+    while (mlane_pairs[tx] == pairs) run_link(1);
+    sent = link_cycles(0, mlane_pair_time[tx]);
+    left = LANES;
+    for (int l = 0; l < LANES; l++) done[l] = 1'b0;
+    while (left > 0 && mlane_cycle() < sent + CHANNEL_LATENCY + MAX_SKEW + 16) begin
+      @(negedge link_clk);
+      #1ps;
+      for (int l = 0; l < LANES; l++) begin
+        if (!done[l] && mlane_rx_k[rx][l] == 4'b0001 && mlane_rx_word[rx][l][7:0] == CODE_ALIGN) begin
+          mlane_arrival[d][l] = int'(mlane_cycle() - sent);
+          done[l] = 1'b1;
+          left--;
+        end
+      end
+    end
+    text = "";
+    for (int l = 0; l < LANES; l++) begin
+      if (!done[l]) fail($sformatf("no ALIGN word on lane %0d at %s", l, end_name(rx)));
+      text = {text, $sformatf(" %0d", mlane_arrival[d][l])};
+    end
+    if (verbose)
+      $display("  arrival %s in link cycles, lane 0 first:%s", d == AB ? "A to B" : "B to A",
+               text);
+  end
+endtask
+
+// Copy the table in force into LANE_CFG at both ends, so that a commit of other settings keeps it
+task automatic mlane_keep_table();
+  logic [31:0] value;
+  for (int e = 0; e < ENDS; e++) begin
+    apb_read(e, MLANE_REG_LANE_TABLE, value);
+    for (int l = 0; l < LANES; l++)
+      apb_write(e, REG_LANE_CFG + 12'(4 * l), 32'(value[4*l+:4]));
+  end
+endtask
+
+// Commit a new ALIGN_INTERVAL at both ends in the same cycles, A the master
+task automatic mlane_set_interval(input int interval);
+  int outcome[ENDS];
+  longint cycles_taken[ENDS];
+  mlane_keep_table();
+  for (int e = 0; e < ENDS; e++)
+    apb_write(e, REG_LINK_CFG, {16'h0000, 8'(interval), 7'd0, 1'(e == END_A)});
+  fork
+    mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
+    mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
+  join
+  align_interval = interval;
+  for (int e = 0; e < ENDS; e++)
+    if (outcome[e] != MLANE_COMMIT_DONE)
+      fail($sformatf("ALIGN_INTERVAL %0d: commit at %s %s", interval, end_name(e),
+                     mlane_outcome_text(outcome[e])));
+  $display("phase: ALIGN_INTERVAL %0d at both ends", interval);
+  mlane_run(3 * (interval + 2) + 200);
+endtask
+
+function automatic string mlane_aim_text(input int group, input int position, input int interval);
+  int period;
+  period = interval + 2;
+  case (group)
+    MLANE_AIM_FRAME:
+    return pick(position == 0, "SOF", pick(position == 1, "mid-frame data word", "END word"));
+    MLANE_AIM_ALIGN: return $sformatf("row %0d of %0d after an ALIGN pair", mlane_align_aim(
+        position, interval), period);
+    MLANE_AIM_LSET: begin
+      case (position)
+        0: return "manual request leaving A";
+        1: return "manual request reaching B";
+        2: return "answer leaving B";
+        default: return "answer reaching A";
+      endcase
+    end
+    default:
+    return pick(position == 0, "replayed SOF", pick(position == 1, "middle of a replayed frame",
+                                                     "second replayed frame"));
+  endcase
+endfunction
+
+// Rows after the first row of a regular pair: the pair itself, just after it, across the
+// interval, and the two rows before the next pair
+function automatic int mlane_align_aim(input int position, input int interval);
+  int period;
+  period = interval + 2;
+  case (position)
+    0, 1, 2, 3: return position;
+    4: return period / 4;
+    5: return period / 2;
+    6: return 3 * period / 4;
+    7: return period - 2;
+    default: return period - 1;
+  endcase
+endfunction
+
+function automatic int mlane_aims(input int group);
+  case (group)
+    MLANE_AIM_FRAME: return 3;
+    MLANE_AIM_ALIGN: return MLANE_ALIGN_AIMS;
+    MLANE_AIM_LSET: return 4;
+    default: return 3;
+  endcase
+endfunction
+
+// Wait for a word kind on one lane at a transmit port and return the cycle the channel takes it
+task automatic mlane_wait_sent(input int tx, input int lane, input logic [7:0] code,
+                               output longint sent);
+  realtime start;
+  start = now();
+  forever begin
+    run_link(1);
+    #1ps;
+    if (phy_tx_k[tx][lane] == 4'b0001 && phy_tx_data[tx][lane][7:0] == code &&
+        !phy_tx_quiet[tx][lane] && !phy_pd[tx][lane])
+      break;
+    if (link_cycles(start, now()) > 5000)
+      fail($sformatf("no %02x word on lane %0d of %s within 5000 link cycles", code, lane,
+                     end_name(tx)));
+  end
+  sent = mlane_cycle() + 1;
+endtask
+
+// Wait for an LSET header of one end, requests or answers, logged since the trial began
+task automatic mlane_wait_lset(input int sender, input bit answer, output longint seen);
+  realtime start;
+  start = now();
+  forever begin
+    foreach (mlane_lsets[i]) begin
+      if (mlane_lsets[i].sender == sender &&
+          (answer ? mlane_lsets[i].kind != MLANE_LSET_KIND_REQUEST :
+                    mlane_lsets[i].kind == MLANE_LSET_KIND_REQUEST && !mlane_lsets[i].automatic_bit)) begin
+        seen = link_cycles(0, mlane_lsets[i].seen);
+        return;
+      end
+    end
+    if (link_cycles(start, now()) > MLANE_COMMIT_WAIT)
+      fail($sformatf("no LSET %s from %s within %0d link cycles", pick(answer, "answer", "request"),
+                     end_name(sender), MLANE_COMMIT_WAIT));
+    run_link(1);
+  end
+endtask
+
+int mlane_swap_outcome;
+bit mlane_swap_done;
+string mlane_takeover_findings[$];
+
+// One failure: aim it, time the takeover, wait for the failed lane to come back as the hot
+// spare, and check the counters of the trial
+task automatic mlane_takeover_trial(input int trial, input int kind, input int interval,
+                                    input int group, input int position,
+                                    inout int roles[TB_MAX_LANES], output longint takeover);
+  int directions[TB_MAX_LANES];
+  int swapped[TB_MAX_LANES];
+  int active[$];
+  int lane;
+  int spare;
+  int other;
+  int direction;
+  int tx;
+  int rx;
+  int replays;
+  int period;
+  bit hit;
+  longint aim;
+  longint sent;
+  longint fail_cycle;
+  realtime fail_time;
+  realtime damage_time;
+  realtime hit_time;
+  logic [31:0] word;
+  logic [3:0] word_k;
+  word_kind_e word_kind;
+  logic [7:0] all;
+  string what;
+  string text;
+  counters_t c;
+  int reference;
+  all = 8'((1 << LANES) - 1);
+  period = interval + 2;
+  mlane_default_table(swapped, directions);
+  for (int l = 0; l < LANES; l++) if (roles[l] == MLANE_ROLE_ACTIVE) active.push_back(l);
+  spare = mlane_lowest_role(roles, MLANE_ROLE_HOT);
+  lane = active[(trial / 2) % active.size()];
+  direction = trial % 2 == 0 ? AB : BA;
+  tx = direction == AB ? END_A : END_B;
+  rx = 1 - tx;
+  other = active[0] == lane ? active[1] : active[0];
+  what = $sformatf("trial %0d", trial);
+
+  // Start counting afresh, the lane checks included
+  mlane_wait_up(what);
+  enable_checks(1'b0);
+  run_link(1);
+  enable_checks(1'b1);
+  clear_all_counters();
+  mlane_lsets.delete();
+  mlane_log_on = 1'b1;
+  for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
+  mlane_track_on = 1'b1;
+  mlane_measure_arrival(direction, 1'b0);
+
+  // Aim the failure at a word of the failing lane as it reaches the port
+  case (group)
+    MLANE_AIM_FRAME: begin
+      mlane_wait_sent(tx, lane, position == 2 ? CODE_END : CODE_SOF, sent);
+      aim = sent + mlane_arrival[direction][lane] + (position == 1 ? FRAME_ROWS / 2 : 0);
+    end
+    MLANE_AIM_ALIGN: begin
+      aim = link_cycles(0, mlane_pair_time[tx]) + mlane_align_aim(position, interval) +
+          mlane_arrival[direction][lane];
+      while (aim < mlane_cycle() + 2) aim += period;
+    end
+    MLANE_AIM_LSET: begin
+      swapped = roles;
+      swapped[other] = MLANE_ROLE_HOT;
+      swapped[spare] = MLANE_ROLE_ACTIVE;
+      mlane_write_table(END_A, swapped, directions);
+      mlane_swap_done = 1'b0;
+      fork
+        begin
+          longint unused;
+          mlane_commit(END_A, mlane_swap_outcome, unused);
+          mlane_swap_done = 1'b1;
+        end
+      join_none
+      mlane_wait_lset(position < 2 ? END_A : END_B, position >= 2, sent);
+      aim = sent + (position % 2 == 1 ?
+                    mlane_arrival[position < 2 ? AB : BA][lane] : 0);
+    end
+    default: begin
+      replays = env.link.replayed_frames[tx];
+      inject(direction, other, INJECT_BURST, KIND_DATA, 0, 2, 3000, hit, damage_time, hit_time);
+      if (!hit) fail($sformatf("%s: no data word on lane %0d to damage", what, other));
+      while (env.link.replayed_frames[tx] == replays) begin
+        if (link_cycles(damage_time, now()) > 3000)
+          fail($sformatf("%s: no replay from %s within 3000 link cycles", what, end_name(tx)));
+        run_link(1);
+      end
+      aim = mlane_cycle() + mlane_arrival[direction][lane] +
+          (position == 1 ? FRAME_ROWS / 2 : position == 2 ? FRAME_ROWS + 2 : 0);
+    end
+  endcase
+
+  // Fail the lane after the channel has presented the aimed word, and note the word as the
+  // receiver realigns it
+  mlane_wait_cycle(aim);
+  #1ps;
+  mlane_arm_switch_watch();
+  if (kind == MLANE_FAIL_STUCK) u_link.stuck(direction, lane, 1'b1);
+  else u_link.lose_lock(direction, lane, MLANE_LOCK_CYCLES);
+  fail_cycle = mlane_cycle();
+  @(negedge link_clk);
+  #1ps;
+  word = mlane_rx_word[rx][lane];
+  word_k = mlane_rx_k[rx][lane];
+  word_kind = classify_word(word, word_k);
+  run_link(1);
+  fail_time = now();
+  mlane_fail_time = fail_time;
+  mlane_resume_seen[rx] = 1'b0;
+  mlane_resume_armed[rx] = 1'b1;
+  while (!mlane_resume_seen[rx] && link_cycles(fail_time, now()) < 20000) run_link(1);
+  mlane_resume_armed[rx] = 1'b0;
+  mlane_track_on = 1'b0;
+  if (!mlane_resume_seen[rx]) begin
+    report_link_state();
+    fail($sformatf("%s: no new beat at %s within 20000 link cycles", what, end_name(rx)));
+  end
+  takeover = link_cycles(fail_time, mlane_resume_time[rx]);
+  mlane_switch_watch = 1'b0;
+
+  // Print the trial and where its time went
+  text = "";
+  for (int i = 0; i < mlane_lsets.size(); i++) begin
+    if (mlane_lsets[i].seen < fail_time) continue;
+    if (i > 0 && mlane_lsets[i-1].seen >= fail_time && mlane_lsets[i-1].sender == mlane_lsets[i].sender &&
+        mlane_lsets[i-1].kind == mlane_lsets[i].kind && mlane_lsets[i-1].tag == mlane_lsets[i].tag)
+      continue;
+    text = {text, $sformatf(", %s +%0d", mlane_lset_text(mlane_lsets[i]), link_cycles(
+            fail_time, mlane_lsets[i].seen))};
+  end
+  for (int e = 0; e < ENDS; e++)
+    foreach (mlane_switch_seen[e][i])
+      text = {text, $sformatf(", switch pair from %s +%0d", end_name(e),
+                              mlane_switch_seen[e][i] - link_cycles(0, fail_time))};
+  $display("  %s: %s on lane %0d %s at %s (link cycle %0d, %s at the port), takeover %0d link cycles, limit %0d",
+           what, pick(kind == MLANE_FAIL_STUCK, "stuck lane", "loss of lock"), lane, pick(
+           direction == AB, "A to B", "B to A"), mlane_aim_text(group, position, interval),
+           fail_cycle, word_kind.name(), takeover, MLANE_TAKEOVER_LIMIT);
+  $display("    first new word sent +%0d%s", link_cycles(fail_time, mlane_resume_sent[rx]), text);
+  if (takeover > MLANE_TAKEOVER_LIMIT)
+    mlane_takeover_findings.push_back($sformatf(
+                                      "%s: takeover %0d link cycles, limit %0d",
+                                      what,
+                                      takeover,
+                                      MLANE_TAKEOVER_LIMIT
+                                      ));
+
+  // The spare takes the failed lane's place, and the failed lane comes back as the spare
+  mlane_expect_maps({what, ", lane dropped"}, all & ~(8'(1) << lane), all & ~(8'(1) << lane),
+                    MLANE_SETTLE_WAIT);
+  if (kind == MLANE_FAIL_STUCK) u_link.stuck(direction, lane, 1'b0);
+  for (int e = 0; e < ENDS; e++) mlane_wait_active(e, lane, MLANE_REINIT_LIMIT + 1000);
+  if (group == MLANE_AIM_LSET) begin
+    while (!mlane_swap_done) run_link(8);
+    $display("    swap of lanes %0d and %0d committed at A: %s", other, spare, mlane_outcome_text(
+             mlane_swap_outcome));
+    if (mlane_swap_outcome != MLANE_COMMIT_DONE && mlane_swap_outcome != MLANE_COMMIT_REFUSED)
+      env.mismatches.push_back($sformatf("%s: swap commit %s", what, mlane_outcome_text(
+                               mlane_swap_outcome)));
+  end
+  mlane_run(3 * period + 200);
+  mlane_expect_maps({what, ", spare back"}, all & ~(8'(1) << lane), all & ~(8'(1) << lane),
+                    MLANE_SETTLE_WAIT);
+  mlane_log_on = 1'b0;
+  for (int l = 0; l < LANES; l++) roles[l] = l == lane ? MLANE_ROLE_HOT : MLANE_ROLE_ACTIVE;
+  if (group == MLANE_AIM_LSET) mlane_keep_table();
+
+  // One disconnect at each end on the failed lane, none elsewhere, lane errors as the reference.
+  // RETRY is printed only, because the specification gives no count and a stuck lane can
+  // damage the expected frame, or show a bad control word, in every row.
+  for (int e = 0; e < ENDS; e++) begin
+    read_counters(e, c);
+    for (int l = 0; l < LANES; l++) begin
+      if (l == lane) begin
+        expect_equal($sformatf("%s: end %s LANE_DISCONNECT[%0d]", what, end_name(e), l),
+                     c.lane_disconnect[l], 1);
+        continue;
+      end
+      reference = lane_errors[e == END_B ? AB : BA][l] - lane_error_base[e == END_B ? AB : BA][l];
+      expect_equal($sformatf("%s: end %s RX_ERROR[%0d]", what, end_name(e), l), c.rx_error[l],
+                   reference);
+      expect_equal($sformatf("%s: end %s LANE_DISCONNECT[%0d]", what, end_name(e), l),
+                   c.lane_disconnect[l], 0);
+    end
+    expect_equal($sformatf("%s: end %s EDAC_FAIL", what, end_name(e)), c.edac_fail, 0);
+    expect_equal($sformatf("%s: end %s DROP_TX_RESET", what, end_name(e)), c.drop_tx_reset, 0);
+    expect_equal($sformatf("%s: end %s DROP_RX_RESET", what, end_name(e)), c.drop_rx_reset, 0);
+    expect_equal($sformatf("%s: end %s DROP_CONTINUATION", what, end_name(e)),
+                 c.drop_continuation, 0);
+    $display("    end %s: RETRY %0d, CRC16_ERR %0d, CRC8_ERR %0d, RX_ERROR[%0d] %0d", end_name(e),
+             c.retry, c.crc16, c.crc8, lane, c.rx_error[lane]);
+  end
+  foreach (env.mismatches[i]) begin
+    $display("  MISMATCH %s", env.mismatches[i]);
+    mlane_takeover_findings.push_back(env.mismatches[i]);
+  end
+  env.mismatches.delete();
+endtask
+
+function automatic int mlane_lowest_role(input int roles[TB_MAX_LANES], input int role);
+  for (int l = 0; l < LANES; l++) if (roles[l] == role) return l;
+  return -1;
+endfunction
+
+// Parse a list of numbers separated by commas
+function automatic void mlane_parse_list(input string text, ref int values[$]);
+  int value;
+  int start;
+  values.delete();
+  start = 0;
+  for (int i = 0; i <= text.len(); i++) begin
+    if (i == text.len() || text[i] == ",") begin
+      value = text.substr(start, i - 1).atoi();
+      values.push_back(value);
+      start = i + 1;
+    end
+  end
+endfunction
+
+// Hot-spare takeover over failure kinds, ALIGN intervals and aimed failure instants
+task automatic test_mlane_takeover();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int intervals[$];
+  string text;
+  logic [1:0] kinds;
+  logic [3:0] groups;
+  longint takeover;
+  longint worst[2][$];
+  longint worst_all;
+  string worst_what;
+  int trial;
+  realtime start;
+  logic [7:0] all;
+  all = 8'((1 << LANES) - 1);
+  if (!$value$plusargs("INTERVALS=%s", text)) text = "40,64,255";
+  mlane_parse_list(text, intervals);
+  if (!$value$plusargs("KINDS=%h", kinds)) kinds = 2'b11;
+  if (!$value$plusargs("AIMS=%h", groups)) groups = 4'hF;
+  foreach (intervals[i])
+    if (intervals[i] < 40 || intervals[i] > 255) fail($sformatf("ALIGN_INTERVAL %0d outside 40 to 255",
+                                                            intervals[i]));
+  env.cfg.length_min = 256;
+  env.cfg.length_max = 256;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  mlane_bring_up();
+  mlane_print_skew();
+  mlane_open_vc0();
+  mlane_start_watch();
+  start = now();
+
+  // Highest lane as the hot spare
+  mlane_default_table(roles, directions);
+  roles[LANES-1] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  mlane_write_table(END_B, roles, directions);
+  $display("phase: lane %0d made a hot spare", LANES - 1);
+  mlane_commit_expect("hot spare", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("hot spare", all & ~(8'(1) << (LANES - 1)), all & ~(8'(1) << (LANES - 1)),
+                    MLANE_SETTLE_WAIT);
+  env.cfg.packets[END_A][0] = -1;
+  env.cfg.packets[END_B][0] = -1;
+  mlane_run(2000);
+  mlane_measure_arrival();
+
+  // Every interval, kind and instant, the failing lane and direction changing from trial to trial
+  trial = 0;
+  worst_all = 0;
+  foreach (intervals[i]) begin
+    mlane_set_interval(intervals[i]);
+    for (int kind = 0; kind < 2; kind++) begin
+      worst[kind].push_back(0);
+      if (!kinds[kind]) continue;
+      $display("phase: %s, ALIGN_INTERVAL %0d", pick(kind == MLANE_FAIL_STUCK, "stuck lanes",
+                                                     "loss of lock"), intervals[i]);
+      for (int group = 0; group < MLANE_AIM_GROUPS; group++) begin
+        if (!groups[group]) continue;
+        for (int position = 0; position < mlane_aims(group); position++) begin
+          mlane_takeover_trial(trial, kind, intervals[i], group, position, roles, takeover);
+          if (takeover > worst[kind][i]) worst[kind][i] = takeover;
+          if (takeover > worst_all) begin
+            worst_all  = takeover;
+            worst_what = $sformatf("trial %0d", trial);
+          end
+          trial++;
+        end
+      end
+    end
+  end
+
+  // Worst figures
+  $display("takeover, worst in link cycles (limit %0d):", MLANE_TAKEOVER_LIMIT);
+  foreach (intervals[i])
+    $display("  ALIGN_INTERVAL %3d: loss of lock %s, stuck lane %s", intervals[i], pick(
+             kinds[0], $sformatf("%0d", worst[0][i]), "not run"), pick(
+             kinds[1], $sformatf("%0d", worst[1][i]), "not run"));
+  $display("  worst of %0d trials: %0d link cycles (%s)", trial, worst_all, worst_what);
+  if (mlane_takeover_findings.size() > 0)
+    fail($sformatf("%0d findings in %0d trials, worst takeover %0d link cycles, the first: %s",
+                   mlane_takeover_findings.size(), trial, worst_all, mlane_takeover_findings[0]));
+  stop_traffic();
+  wait_delivered("takeover sweep");
+  mlane_stop_watch();
+  print_traffic(start);
+  check_credit_returned();
+endtask
+
+localparam int MLANE_NACK_LANE = 1;
+
+// True when both ends send and receive on one lane map
+task automatic mlane_maps_are(input logic [7:0] map, output bit same);
+  mlane_status_t a;
+  mlane_status_t b;
+  mlane_status(END_A, a);
+  mlane_status(END_B, b);
+  same = a.tx_map == map && a.rx_map == map && b.tx_map == map && b.rx_map == map;
+endtask
+
+// A lane stuck on an ACK or NACK word at A, the word repeated until the lane is disconnected
+task automatic test_mlane_stuck_ack();
+  string word_name;
+  bit nack;
+  bit hit;
+  int lane;
+  int number;
+  int target;
+  int frames_at_freeze;
+  int frames_at_drop;
+  int hits_before[LANES];
+  int delivered_before[ENDS];
+  int nacks_drawn;
+  bit same;
+  bit damaged;
+  logic [7:0] code;
+  logic [7:0] all;
+  logic [7:0] narrower;
+  logic [31:0] word;
+  word_kind_e word_kind;
+  realtime start;
+  realtime frozen_at;
+  realtime dropped_at;
+  realtime damage_time;
+  realtime hit_time;
+  counters_t c;
+  int reference;
+  if (!$value$plusargs("STUCK_WORD=%s", word_name)) word_name = "ACK";
+  nack = word_name == "NACK";
+  if (!nack && word_name != "ACK") fail($sformatf("+STUCK_WORD=%s, expected ACK or NACK", word_name));
+  code = nack ? CODE_NACK : CODE_ACK;
+  lane = 0;
+  all = 8'((1 << LANES) - 1);
+  narrower = all & ~(8'(1) << lane);
+
+  // The stuck lane takes its words without rotation, so that the repeated word is the whole ACK
+  // or NACK as it was sent
+  u_link.set_rotation(BA, lane, 0);
+  mlane_bring_up();
+  mlane_print_skew();
+  if (u_link.rotation[BA][lane] != 0)
+    fail($sformatf("lane %0d from B to A locked with rotation %0d", lane, u_link.rotation[BA][lane]));
+  mlane_set_interval(255);
+  raise_error_threshold();
+
+  // Every lane active and 1- to 4-byte packets on every VC both ways, so that every frame is
+  // one row of three words
+  env.cfg.length_min = 1;
+  env.cfg.length_max = 4;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  set_traffic(END_A, -1);
+  set_traffic(END_B, -1);
+  mlane_start_watch();
+  start = now();
+  mlane_run(3000);
+  clear_all_counters();
+
+  // Freeze the lane at A on the next ACK or NACK, damaging SOFs from A to B to draw NACKs
+  $display("phase: lane %0d from B to A stuck on the next %s", lane, word_name);
+  u_link.freeze_on(BA, lane, 32'h0000_00FF, 32'(code), 4'b0001);
+  while (!u_link.frozen[BA][lane]) begin
+    if (link_cycles(start, now()) > 40000)
+      fail($sformatf("no %s on lane %0d at A within 40000 link cycles", word_name, lane));
+    if (nack) begin
+      for (int l = 1; l < LANES && !u_link.frozen[BA][lane]; l++) begin
+        inject(AB, l, INJECT_BURST, KIND_SOF, 0, 2, 500, hit, damage_time, hit_time);
+        if (hit) run_link(300);
+      end
+    end else begin
+      run_link(1);
+    end
+  end
+  frozen_at = u_link.frozen_time[BA][lane];
+  frames_at_freeze = env.link.new_frames[END_A];
+  word = u_link.frozen_data[BA][lane];
+  number = int'(word[13:8]);
+  word_kind = classify_word(word, u_link.frozen_k[BA][lane]);
+  $display("  lane %0d froze at link cycle %0d on %08x (K %04b): %s, sequence number %0d%s", lane,
+           link_cycles(0, frozen_at), word, u_link.frozen_k[BA][lane], word_kind.name(), number,
+           pick(nack, $sformatf(", recovery number %0d", word[19:16]), ""));
+  if (u_link.frozen_k[BA][lane] != 4'b0001 || word[7:0] != code || crc8(word) != word[31:24] ||
+      word[15:14] != 2'b00 || (!nack && word[23:16] != 8'h00) || (nack && word[23:20] != 4'h0))
+    fail($sformatf("lane %0d froze on %08x, not a good %s word", lane, word, word_name));
+
+  // The port must repeat the word, K flags and all, with no code violation and no loss of lock
+  repeat (64) begin
+    run_link(1);
+    #1ps;
+    if (phy_rx_data[END_A][lane] !== word || phy_rx_k[END_A][lane] !== 4'b0001 ||
+        phy_rx_cv[END_A][lane] !== 4'b0000 || phy_rx_lol[END_A][lane] !== 1'b0 ||
+        mlane_rx_word[END_A][lane] !== word)
+      fail($sformatf("lane %0d at A shows %08x K %04b CV %04b LOL %0d, expected the frozen %s %08x",
+                     lane, phy_rx_data[END_A][lane], phy_rx_k[END_A][lane], phy_rx_cv[END_A][lane],
+                     phy_rx_lol[END_A][lane], word_name, word));
+  end
+  $display("  lane %0d at A repeats %08x with K 0001", lane, word);
+
+  // Damage the frame just before the stuck number when A next sends it, which is when the
+  // repeated word falls inside A's window and would acknowledge it. A NACK is acted on again
+  // only after one with another recovery number, so B is made to start a new recovery first.
+  if (nack) begin
+    hit = 1'b0;
+    for (int l = 1; l < LANES && !hit; l++)
+      inject(AB, l, INJECT_BURST, KIND_SOF, 0, 2, 500, hit, damage_time, hit_time);
+    if (!hit) fail("no SOF from A to B to damage after the freeze");
+  end
+  target = (number + 63) % 64;
+  for (int l = 0; l < LANES; l++) begin
+    hits_before[l] = u_link.hits[AB][l];
+    if (l == MLANE_NACK_LANE) continue;
+    wait_fault_idle(AB, l);
+    u_link.burst(AB, l, 2, KIND_SOF, 0, 32'h00FF_00FF, {8'h00, 8'(target), 8'h00, CODE_SOF});
+  end
+  $display("  SOF of frame %0d from A to B armed for damage on every lane but lane %0d", target,
+           MLANE_NACK_LANE);
+
+  // B's ACKs take slot 0 of a row, so the stuck lane either replaces them or, above them,
+  // outranks them, and A's window would wait for the lane to be dropped. Damage a data word
+  // from A to B every 100 cycles, so that B's NACKs (whole rows) move A on instead.
+  nacks_drawn = 0;
+  forever begin
+    mlane_maps_are(narrower, same);
+    if (same) break;
+    if (u_link.fault_idle[AB][MLANE_NACK_LANE] &&
+        link_cycles(frozen_at, now()) < MLANE_SETTLE_WAIT) begin
+      u_link.burst(AB, MLANE_NACK_LANE, 2, KIND_DATA);
+      nacks_drawn++;
+    end
+    if (link_cycles(frozen_at, now()) > MLANE_SETTLE_WAIT) begin
+      report_link_state();
+      fail($sformatf("lane %0d not dropped at both ends within %0d link cycles of the freeze",
+                     lane, MLANE_SETTLE_WAIT));
+    end
+    run_link(100);
+  end
+  u_link.cancel(AB, MLANE_NACK_LANE);
+  dropped_at = now();
+  $display("  %0d bursts on lane %0d from A to B while the lane was stuck", nacks_drawn,
+           MLANE_NACK_LANE);
+  frames_at_drop = env.link.new_frames[END_A];
+  damaged = 1'b0;
+  for (int l = 0; l < LANES; l++) begin
+    if (u_link.hits[AB][l] != hits_before[l] && u_link.hit_time[AB][l] < dropped_at) begin
+      damaged = 1'b1;
+      $display("  SOF of frame %0d damaged on lane %0d at link cycle %0d, %0d link cycles after the freeze",
+               target, l, link_cycles(0, u_link.hit_time[AB][l]), link_cycles(
+               frozen_at, u_link.hit_time[AB][l]));
+    end
+  end
+  $display("  lane %0d dropped at both ends by link cycle %0d, %0d link cycles after it froze, while A sent %0d new frames",
+           lane, link_cycles(0, dropped_at), link_cycles(frozen_at, dropped_at),
+           frames_at_drop - frames_at_freeze);
+  if (!damaged)
+    $display("  the stuck %s never fell inside A's window before the lane was dropped", word_name);
+  u_link.stuck(BA, lane, 1'b0);
+  for (int l = 0; l < LANES; l++) u_link.cancel(AB, l);
+  for (int e = 0; e < ENDS; e++) delivered_before[e] = env.sb.delivered_total(e);
+  mlane_run(1000);
+  for (int e = 0; e < ENDS; e++)
+    if (env.sb.delivered_total(e) == delivered_before[e])
+      fail($sformatf("no packet from %s delivered on the narrower lane set", end_name(e)));
+
+  // The lane comes back and rejoins, because the set is below its committed size
+  mlane_expect_maps("stuck lane back", all, all, MLANE_REINIT_LIMIT + MLANE_SETTLE_WAIT);
+  mlane_run(3000);
+
+  // Every packet delivered once and in order, and the counters of one stuck lane
+  stop_traffic();
+  wait_delivered({"lane stuck on ", word_name});
+  mlane_stop_watch();
+  print_traffic(start);
+  check_credit_returned();
+  for (int e = 0; e < ENDS; e++) begin
+    read_counters(e, c);
+    print_counters(e, c);
+    for (int l = 0; l < LANES; l++) begin
+      expect_equal($sformatf("end %s LANE_DISCONNECT[%0d]", end_name(e), l), c.lane_disconnect[l],
+                   l == lane ? 1 : 0);
+      if (l == lane) continue;
+      reference = lane_errors[e == END_B ? AB : BA][l] - lane_error_base[e == END_B ? AB : BA][l];
+      expect_equal($sformatf("end %s RX_ERROR[%0d]", end_name(e), l), c.rx_error[l], reference);
+    end
+    expect_equal($sformatf("end %s EDAC_FAIL", end_name(e)), c.edac_fail, 0);
+    expect_equal($sformatf("end %s DROP_TX_RESET", end_name(e)), c.drop_tx_reset, 0);
+    expect_equal($sformatf("end %s DROP_RX_RESET", end_name(e)), c.drop_rx_reset, 0);
+    expect_equal($sformatf("end %s DROP_CONTINUATION", end_name(e)), c.drop_continuation, 0);
+  end
+  report_mismatches({"lane stuck on ", word_name});
 endtask
