@@ -527,7 +527,8 @@ Tests
        throughout, no replay and no lane error
    * - ``mlane_join_switch``
      - LANES 4 and 8, with ``+JOIN_SKEW_LANE`` naming the highest lane, and
-       manual switches and takeovers as separate tests (``+VARIANTS``)
+       manual switches and takeovers as separate tests (``+VARIANTS``). At
+       LANES 8 the manual switches from A and from B are separate tests
      - the lower half of the lanes active and the rest hot spares, random
        traffic both ways. In each trial the highest lane loses lock and
        initializes again, and a lane-set switch is timed to start 1 to 20
@@ -837,7 +838,12 @@ again) half an ALIGN interval before the chosen regular pair reaches the far
 end, and it fires the trigger (the COMMIT write or the loss of lock) from the
 delays measured in the trial before. The offset and pair that a trial actually
 reached are what counts, and a pair that reaches the far end within three
-cycles of the lane coming up is not counted.
+cycles of the lane coming up is not counted. The delay from a COMMIT write to
+the switching pair varies between trials, by about 5 rows at LANES=4 and by
+more than 20 at LANES=8. For a manual switch the test therefore takes the
+delay seen most often so far, not an average, and aims each offset again
+until it is reached, up to 60 times. It prints, for each offset, whether it
+was reached and after how many attempts.
 
 A priority change is not held to that target, because the scheduling rules
 themselves make a low-priority VC wait after it until every VC of at least its

@@ -2086,6 +2086,20 @@ localparam int MLANE_JOIN_VARIANTS = 4;
 longint mlane_up_delay[ENDS];
 longint mlane_trigger_delay[MLANE_JOIN_VARIANTS];
 bit mlane_trigger_seen[MLANE_JOIN_VARIANTS];
+longint mlane_trigger_delays[MLANE_JOIN_VARIANTS][$];
+
+// The delay seen most often so far, the shorter one of a tie
+function automatic longint mlane_common_delay(input int variant);
+  int count[longint];
+  longint best;
+  foreach (mlane_trigger_delays[variant][i]) begin
+    if (!count.exists(mlane_trigger_delays[variant][i])) count[mlane_trigger_delays[variant][i]] = 0;
+    count[mlane_trigger_delays[variant][i]]++;
+  end
+  void'(count.first(best));
+  foreach (count[delay]) if (count[delay] > count[best]) best = delay;
+  return best;
+endfunction
 bit mlane_reached[MLANE_JOIN_VARIANTS][3][64];
 
 function automatic string mlane_variant_text(input int variant);
@@ -2243,8 +2257,12 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   switch_at = link_cycles(0, mlane_pair_time[tx]);
   regular_at = link_cycles(0, mlane_pair_before[tx]);
   seen_offset = switch_at - regular_at - 2;
-  if (mlane_trigger_seen[variant]) mlane_trigger_delay[variant] =
-      (3 * mlane_trigger_delay[variant] + switch_at - trigger_at + 2) / 4;
+  // A manual switch takes the delay seen most often, because its spread from trial to trial
+  // is wide and an average lies between the delays that occur
+  mlane_trigger_delays[variant].push_back(switch_at - trigger_at);
+  if (!automatic_switch) mlane_trigger_delay[variant] = mlane_common_delay(variant);
+  else if (mlane_trigger_seen[variant])
+    mlane_trigger_delay[variant] = (3 * mlane_trigger_delay[variant] + switch_at - trigger_at + 2) / 4;
   else mlane_trigger_delay[variant] = switch_at - trigger_at;
   mlane_trigger_seen[variant] = 1'b1;
   // Let both lanes settle
@@ -2349,7 +2367,7 @@ task automatic test_mlane_join_switch();
   realtime start;
   string text;
   if (!$value$plusargs("OFFSETS=%d", offsets)) offsets = 20;
-  if (!$value$plusargs("TRIES=%d", tries)) tries = 10;
+  if (!$value$plusargs("TRIES=%d", tries)) tries = 60;
   if (!$value$plusargs("VARIANTS=%h", variants)) variants = 4'hF;
   if (!$value$plusargs("JOIN_SKEW_LANE=%d", mlane_join_lane))
     fail("mlane_join_switch needs +JOIN_SKEW_LANE");
@@ -2394,7 +2412,9 @@ task automatic test_mlane_join_switch();
     if (!variants[variant]) continue;
     $display("phase: %s", mlane_variant_text(variant));
     for (int target_pair = 1; target_pair <= (variant % 2 == 0 ? 2 : 1); target_pair++) begin
-      // Aim two rows past the last offset as well, so that it also gets the near misses
+      // Aim two rows past the last offset as well, so that it also gets the near misses. The
+      // delay from trigger to switch varies from trial to trial, so an offset is aimed at again
+      // until it is reached.
       for (int offset = 1; offset <= offsets + 2; offset++) begin
         attempts = 0;
         while (!mlane_reached[variant][target_pair][offset] &&
@@ -2403,6 +2423,10 @@ task automatic test_mlane_join_switch();
           attempts++;
           mlane_join_trial(trial, variant, target_pair, offset, roles);
         end
+        if (offset <= offsets)
+          $display("  offset %0d at pair %0d: %s after %0d attempts", offset, target_pair, pick(
+                   mlane_reached[variant][target_pair][offset], "reached", "NOT reached"),
+                   attempts);
       end
     end
   end
