@@ -784,10 +784,12 @@ differs from the last one. The test prints how many new frames A sent
 while the lane was stuck and whether the damaged frame was sent before the
 lane was dropped. When it was not, the repeated word never fell inside the
 window, and the run shows only that the lane was dropped and nothing was
-lost. That is the case at both listed seeds. B's ACKs do not reach A while
-the lane is stuck, so A sends few data words and the bursts that would draw NACKs
-seldom fire (A sent 20 new frames in the 601 cycles of the ACK case and none
-in the NACK case), and the lane is dropped about 600 cycles after it froze.
+lost. That is the case in both ``top_mlane_stuck_ack_l4`` and
+``top_mlane_stuck_nack_l4``. B's ACKs do not reach A while the lane is stuck,
+so A sends few data words and the bursts that would draw NACKs seldom fire (A
+sent 20 new frames in the 601 cycles of the ACK test and none in the 676
+cycles of the NACK test), and the lane is dropped about 600 cycles after it
+froze.
 
 The lane-set tests read LINK_STATUS at both ends every 64 cycles and fail when
 the transmit map of one end and the receive map of the other differ for more
