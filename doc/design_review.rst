@@ -521,3 +521,21 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - vc_tx_rst2_l4_v4 and vc_tx_rst2_l1_v1 (second link-domain reset
        after the ports opened, between the settle start and the opening,
        and before the settle start)
+   * - 51
+     - A receiver in recovery started a new recovery when the row that
+       carried a good SOF numbered other than E also carried a damaged
+       payload word, so the sender replayed again (RETRY 7 against 6 at
+       end B in nack_hit at seed 5, 9 against 8 at end A in recovery_hits
+       at seed 18, both at LANES=1). A SOF hit by a lane error, which
+       arrives as a damaged word between frames, started no new recovery.
+     - medium
+     - A good SOF is judged by its number alone. Damage in its row starts a
+       new recovery only for frame E, and enters recovery otherwise, as
+       damage later in such a frame does. Frame words that arrive outside
+       a frame after a damaged word between frames are taken as a damaged
+       SOF and start a new recovery, and the rest of that frame is dropped.
+       The sequence proof checks that a new recovery in recovery needs
+       frame E, a damaged SOF or the timeout, and that a damaged SOF starts
+       one.
+     - top_nack_hit_l1 and top_recovery_hits_l1; proof
+       ldg_link_rx_seq.sby (a_new_recovery_cause, a_damaged_sof)

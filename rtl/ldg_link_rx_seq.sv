@@ -76,6 +76,8 @@ module ldg_link_rx_seq
   logic [6:0] current_words;
   logic current_partial_r;
   logic current_partial;
+  logic gap_damaged_r;
+  logic gap_damaged;
   word_t [BCAST_FRAME_WORDS-1:0] bc_words_r;
   word_t [BCAST_FRAME_WORDS-1:0] bc_words;
 
@@ -107,6 +109,7 @@ module ldg_link_rx_seq
     current_bcast = current_bcast_r;
     current_words = current_words_r;
     current_partial = current_partial_r;
+    gap_damaged = gap_damaged_r;
     bc_words = bc_words_r;
     cut = 1'b0;
     start = 1'b0;
@@ -126,6 +129,7 @@ module ldg_link_rx_seq
     if (i_link_reset) begin
       state = FRAME_IDLE;
       expected = '0;
+      gap_damaged = 1'b0;
     end
 
     if (process_row && !i_link_reset) begin
@@ -136,13 +140,14 @@ module ldg_link_rx_seq
       // here would be acted on again and cut the next frame. A lost END still shows as a wrong
       // number at the next SOF.
       if (i_sof_valid) begin
-        cut   = state == FRAME_STORE;
+        cut = state == FRAME_STORE;
         state = FRAME_DROP;
-        if (i_damaged || !i_sof_good) begin
-          crc8_error = !i_sof_good;
+        gap_damaged = 1'b0;
+        if (!i_sof_good) begin
+          crc8_error = 1'b1;
           raise_new  = 1'b1;
         end else if (i_sof_seq == expected_r) begin
-          if (i_sof_bcast && (i_sof_vc != '0 || !i_sof_first)) begin
+          if (i_damaged || (i_sof_bcast && (i_sof_vc != '0 || !i_sof_first))) begin
             raise_new = 1'b1;
           end else if (i_start_blocked) begin
             // Refuse the frame when the store queue has no room for the extra row,
@@ -155,11 +160,28 @@ module ldg_link_rx_seq
             current_words = '0;
             current_partial = 1'b0;
           end
-        end else if (seq_t'(expected_r - i_sof_seq) != '0 &&
-                     seq_t'(expected_r - i_sof_seq) <= seq_t'(DUPLICATE_SPAN)) begin
+        end else if (!i_damaged && seq_t'(expected_r - i_sof_seq) <= seq_t'(DUPLICATE_SPAN)) begin
           ack_due = 1'b1;
         end else begin
           raise_enter = 1'b1;
+        end
+      end
+
+      // Frame words outside a frame
+      // A SOF hit by a lane error arrives as a damaged word between frames, and the rest of its
+      // frame follows without a SOF. Frame words after such damage are taken as that damaged SOF,
+      // and the rest of the frame is dropped, so that it raises once.
+      if (!i_sof_valid && state_r == FRAME_IDLE) begin
+        if (i_end_valid || (i_count != '0 && !i_damaged)) begin
+          if (gap_damaged_r || i_damaged) begin
+            raise_new = 1'b1;
+          end else begin
+            raise_enter = 1'b1;
+          end
+          state = i_end_valid ? FRAME_IDLE : FRAME_DROP;
+          gap_damaged = 1'b0;
+        end else if (i_damaged) begin
+          gap_damaged = 1'b1;
         end
       end
 
@@ -190,8 +212,6 @@ module ldg_link_rx_seq
             current_words   = current_words + 7'(i_count);
             current_partial = i_count != COUNT_BITS'(LANES);
           end
-        end else if (state == FRAME_IDLE && !i_damaged) begin
-          raise_enter = 1'b1;
         end
       end
 
@@ -215,8 +235,6 @@ module ldg_link_rx_seq
           state = FRAME_IDLE;
         end else if (state == FRAME_DROP) begin
           state = FRAME_IDLE;
-        end else if (!i_damaged) begin
-          raise_enter = 1'b1;
         end
       end
     end
@@ -236,12 +254,14 @@ module ldg_link_rx_seq
       current_bcast_r <= 1'b0;
       current_words_r <= '0;
       current_partial_r <= 1'b0;
+      gap_damaged_r <= 1'b0;
     end else begin
       state_r <= state;
       expected_r <= expected;
       current_bcast_r <= current_bcast;
       current_words_r <= current_words;
       current_partial_r <= current_partial;
+      gap_damaged_r <= gap_damaged;
       if (i_link_reset) begin
         recovering_r <= 1'b0;
         recovery_r   <= '0;
@@ -333,6 +353,28 @@ module ldg_link_rx_seq
   a_acknowledged_handed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expected == handed_next_r)
   else $error("ACK and NACK carry %0d after %0d frames handed on", o_expected, handed_next_r);
+
+  // In recovery only frame E, a damaged SOF or the timeout starts a new recovery
+  logic row_in;
+  assign row_in = process_row && !i_link_reset;
+
+  a_other_frame_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(row_in && recovering_r && !i_recovery_timeout && i_sof_valid && i_sof_good &&
+      i_sof_seq != expected_r) || !recovery_start)
+  else $error("new recovery for frame %0d while %0d is awaited", i_sof_seq, expected_r);
+
+  a_dropped_frame_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(row_in && !i_recovery_timeout && !i_sof_valid && state_r == FRAME_DROP) ||
+      !recovery_start)
+  else $error("recovery raised inside a frame being dropped");
+
+  a_damaged_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(row_in && !i_sof_valid && state_r == FRAME_IDLE && (gap_damaged_r || i_damaged) &&
+      (i_end_valid || (i_count != '0 && !i_damaged))) || recovery_start)
+  else $error("frame words after a damaged SOF started no recovery");
 
   // At most one event ends a frame in a cycle
   a_one_end :

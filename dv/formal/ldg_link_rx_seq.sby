@@ -1,5 +1,6 @@
 # Receiver sequence acceptance: every frame handed on is the next in sequence
-# and handed on once, and ACK and NACK cover only frames handed on, for any
+# and handed on once, ACK and NACK cover only frames handed on, and in recovery
+# a new recovery needs frame E, a damaged SOF or the timeout, for any
 # stream of rows and link resets. The unit's own assertions are read too.
 # Proved unbounded.
 [options]

@@ -65,6 +65,12 @@ module ldg_link_rx_seq_fv
   logic      taken_r;
   seq_t      frame_seq;
   logic      taken;
+  logic      open_r;
+  logic      awaited_r;
+  logic      gap_damaged_r;
+  logic      awaited_sof;
+  logic      stray;
+  logic      new_recovery;
 
   /* verilator lint_off PINCONNECTEMPTY */
   ldg_link_rx_seq #(
@@ -180,8 +186,43 @@ module ldg_link_rx_seq_fv
     end
   end
 
+  // Frames open from a SOF or from frame words outside a frame to their END, and damage
+  // between frames
+  assign awaited_sof = sof_in && i_sof_good && i_sof_seq == handed_r;
+  assign stray = delivered && !i_sof_valid && !open_r &&
+      (i_end_valid || (i_count != '0 && !i_damaged));
+  assign new_recovery = recovery_start && recovering;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      open_r <= 1'b0;
+      awaited_r <= 1'b0;
+      gap_damaged_r <= 1'b0;
+    end else if (delivered) begin
+      if (i_sof_valid || stray) begin
+        open_r <= !i_end_valid;
+        awaited_r <= awaited_sof && !i_end_valid;
+        gap_damaged_r <= 1'b0;
+      end else if (open_r) begin
+        open_r <= !i_end_valid;
+        awaited_r <= awaited_r && !i_end_valid;
+      end else if (i_damaged) begin
+        gap_damaged_r <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (started_r && i_rst_n) begin
+      // In recovery a new recovery needs frame E, a damaged SOF or the timeout
+      a_new_recovery_cause :
+      assert (!new_recovery || recovery_timeout || (sof_in && (!i_sof_good || awaited_sof)) ||
+              (delivered && !i_sof_valid && awaited_r) ||
+              (stray && (gap_damaged_r || i_damaged)));
+
+      // Frame words after damage between frames are a damaged SOF
+      a_damaged_sof : assert (!(stray && (gap_damaged_r || i_damaged)) || recovery_start);
+
       // A frame is handed on once, at its own END, and only as the next number
       a_whole_frame : assert (!accept || (taken && end_in));
       a_next_in_sequence : assert (!accept || frame_seq == handed_r);
