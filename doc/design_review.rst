@@ -539,3 +539,15 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        one.
      - top_nack_hit_l1 and top_recovery_hits_l1; proof
        ldg_link_rx_seq.sby (a_new_recovery_cause, a_damaged_sof)
+   * - 52
+     - RETRY counted every replay trigger, so an automatic lane-set switch
+       counted one at an end that had no frame outstanding and sent nothing
+       again (takeover_retry at LANES=4, RETRY 1 against 0 at the end that
+       never sent a frame). A NACK acted on before a waiting replay had
+       sent its first row also counted a second time.
+     - low
+     - RETRY counts at the first row that a replay sends. A NACK or switch
+       that restarts a replay before that row joins it, and a replay that
+       finds nothing to send is not counted. The transmitter asserts that
+       the count comes at the first row of a frame.
+     - top_takeover_retry_l4; retry unit tests

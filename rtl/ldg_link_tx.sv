@@ -156,8 +156,7 @@ module ldg_link_tx
       .o_oldest(oldest),
       .o_next(next),
       .o_trigger(trigger),
-      .o_soft_trigger(soft_trigger),
-      .o_retry(o_retry)
+      .o_soft_trigger(soft_trigger)
   );
 
   ldg_link_tx_credit #(
@@ -196,6 +195,7 @@ module ldg_link_tx
       .i_trigger(trigger),
       .i_soft_trigger(soft_trigger),
       .o_replay_busy(replay_busy),
+      .o_retry(o_retry),
       .i_vc_ready(i_vc_ready),
       .i_credit_ok(o_credit_ok),
       .i_pick_valid(i_pick_valid),

@@ -24,6 +24,7 @@ module ldg_link_tx_issue
     input  logic i_trigger,
     input  logic i_soft_trigger,
     output logic o_replay_busy,
+    output logic o_retry,
 
     // Scheduler
     input  logic [VCS-1:0] i_vc_ready,
@@ -105,6 +106,8 @@ module ldg_link_tx_issue
   logic replay_start_ok;
   logic replay_issue;
   logic replay_done;
+  logic replay_unsent_r;
+  logic retry_r;
   logic new_busy_r;
   source_e new_source_r;
   vc_t new_vc_r;
@@ -194,6 +197,7 @@ module ldg_link_tx_issue
   assign o_rtb_rd_slot = replay_seq[SLOT_BITS-1:0];
   assign o_rtb_rd_row = replay_row;
   assign o_replay_busy = replay_active_r || soft_pending_r;
+  assign o_retry = retry_r;
 
   // Describe the row issued this cycle
   always_comb begin
@@ -286,6 +290,23 @@ module ldg_link_tx_issue
     end
   end
 
+  // Count a replay at its first row
+  // A NACK acted on before that row joins the replay, and a replay that finds nothing to send,
+  // such as one after a lane switch with no frame outstanding, is not counted.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      replay_unsent_r <= 1'b0;
+      retry_r <= 1'b0;
+    end else begin
+      retry_r <= replay_issue && replay_unsent_r;
+      if (i_trigger || soft_start) begin
+        replay_unsent_r <= 1'b1;
+      end else if (replay_issue || replay_done) begin
+        replay_unsent_r <= 1'b0;
+      end
+    end
+  end
+
   // Replay asked for at the next frame boundary
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_reset) begin
@@ -361,6 +382,12 @@ module ldg_link_tx_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
       replay_issue && !replay_busy_r |-> seq_t'(replay_seq - i_oldest) < seq_t'(i_next - i_oldest))
   else $error("replay of frame %0d outside the window", replay_seq);
+
+  // A replay is counted once, at its first row
+  a_retry_first_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      replay_issue && replay_unsent_r |-> !replay_busy_r && replay_row == '0)
+  else $error("replay counted at row %0d", replay_row);
 
   // No new frame during a replay
   a_no_take_in_replay :

@@ -16,8 +16,7 @@ module ldg_link_tx_window
     output seq_t         o_oldest,
     output seq_t         o_next,
     output logic         o_trigger,
-    output logic         o_soft_trigger,
-    output logic         o_retry
+    output logic         o_soft_trigger
 );
 
   seq_t oldest_r;
@@ -91,7 +90,6 @@ module ldg_link_tx_window
   assign o_next = next_r;
   assign o_trigger = trigger_r;
   assign o_soft_trigger = soft_trigger_r;
-  assign o_retry = trigger_r || soft_trigger_r;
 
 `ifndef SYNTHESIS
   // Never more than a retry buffer of frames outstanding

@@ -19,7 +19,6 @@ module ldg_link_tx_window_fv
   seq_t            next;
   logic            trigger;
   logic            soft_trigger;
-  logic            retry;
   logic            started_r = 1'b0;
   logic      [3:0] timeout_r;
   seq_t            last_oldest_r;
@@ -44,8 +43,7 @@ module ldg_link_tx_window_fv
       .o_oldest       (oldest),
       .o_next         (next),
       .o_trigger      (trigger),
-      .o_soft_trigger (soft_trigger),
-      .o_retry        (retry)
+      .o_soft_trigger (soft_trigger)
   );
 
   assign in_reset = !i_rst_n || i_link_reset;
@@ -93,7 +91,7 @@ module ldg_link_tx_window_fv
 
   // Count cycles with frames outstanding and nothing moving
   always_ff @(posedge i_clk) begin
-    if (in_reset || !i_link_up || i_replay_busy || retry || oldest == next ||
+    if (in_reset || !i_link_up || i_replay_busy || trigger || soft_trigger || oldest == next ||
         oldest != last_oldest_r) begin
       waited_r <= '0;
     end else if (waited_r != '1) begin
