@@ -576,7 +576,11 @@ acknowledges again as usual, repeats its NACK every
 ``NACK_REPEAT`` cycles with the same recovery number, and leaves recovery when
 a good frame numbered E is accepted. It starts a new recovery (the next
 recovery number) when a frame numbered E arrives damaged, when a damaged SOF
-arrives, or when ``RECOVERY_TIMEOUT`` cycles pass without frame E.
+arrives, or when ``RECOVERY_TIMEOUT`` cycles pass without frame E. A SOF
+with a bad CRC-8 is a damaged SOF. So is a SOF hit by a lane error, which the
+receiver can't tell from any other damaged word, so it is taken as one at the
+first frame word (payload or END) that follows a damaged word outside a frame.
+That word starts one new recovery, and the rest of its frame is dropped.
 
 The receiver sends ACK with E when E has moved since its last ACK or a
 duplicate has arrived since then, and at most once every ``ACK_GAP`` cycles.
