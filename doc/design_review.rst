@@ -521,3 +521,20 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - vc_tx_rst2_l4_v4 and vc_tx_rst2_l1_v1 (second link-domain reset
        after the ports opened, between the settle start and the opening,
        and before the settle start)
+   * - 51
+     - After two link-domain resets of one end 40 link cycles or more apart,
+       DROP_TX_RESET and DROP_RX_RESET read 0 at LANES=4, where the top-level
+       test expected every packet the resets lost (31 to 33 of A, 116 to 129
+       of B). The counts of the first reset are made 11 to 23 link cycles
+       after it ends, before the second begins, and the statistics clear of
+       the second reset removes them.
+     - low
+     - None to the design, which meets the rule of Lost packets. The test
+       expected the lost packets in the counters read after the second reset,
+       while the transmit buffer's unit test already subtracted the counts
+       made before it. The test now sums the counts that reach the counters
+       between the resets and adds them to the counters read after the
+       second.
+     - top_loss_double_reset_l4, top_loss_double_reset_150_l4 and
+       top_loss_double_reset_400_l4; top_loss_double_reset_40_l4 stays a
+       known issue for its receive counts

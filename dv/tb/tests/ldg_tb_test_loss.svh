@@ -2446,10 +2446,19 @@ endtask
 
 // Two link resets of A close together, the second while the counts of the first are due.
 // Both sinks stall with one-frame packets, so every packet that the resets lose is a whole
-// packet held in A's buffers, and each must be counted once at A.
+// packet held in A's buffers, and each must be counted once at A. The statistics clear of the
+// second reset removes the counts of the first that were already made, so the counts that A
+// makes between the resets are summed at its statistics input and added to what the counters
+// hold after the second reset.
 task automatic test_loss_double_reset();
   int gap;
   int lost[ENDS];
+  int made_tx_before;
+  int made_rx_before;
+  int made_tx_after;
+  int made_rx_after;
+  bit second_begun;
+  bit sampling;
   logic [31:0] tx_before;
   logic [31:0] rx_before;
   longint cycles_taken;
@@ -2487,21 +2496,56 @@ task automatic test_loss_double_reset();
   link_reset_once(END_A, 1'b1);
   released = now();
 
-  // With time to spare, show what the first reset had counted when the second comes
+  // Sum the drop counts that reach A's counters in each link cycle out of reset
+  // The sample is taken at the falling edge, where the reset level is the one the
+  // counters see at the next rising edge. The counts of the cycle before the second
+  // reset's edge are made and then lost with the clear, so they count as made before it.
+  made_tx_before = 0;
+  made_rx_before = 0;
+  made_tx_after = 0;
+  made_rx_after = 0;
+  second_begun = 1'b0;
+  sampling = 1'b1;
+  fork
+    while (sampling) begin
+      @(negedge link_clk);
+      if (!link_rst_n[END_A]) begin
+        second_begun = 1'b1;
+      end else if (second_begun) begin
+        made_tx_after += int'(gen_end[END_A].u_dut.events.drop_tx_reset);
+        made_rx_after += int'(gen_end[END_A].u_dut.events.drop_rx_reset);
+      end else begin
+        made_tx_before += int'(gen_end[END_A].u_dut.events.drop_tx_reset);
+        made_rx_before += int'(gen_end[END_A].u_dut.events.drop_rx_reset);
+      end
+    end
+  join_none
+
+  // With time to spare, read what the first reset has counted halfway to the second
   if (gap >= 100) begin
+    while (link_cycles(released, now()) < gap / 2) run_link(1);
     apb_read(END_A, REG_DROP_TX_RESET, tx_before);
     apb_read(END_A, REG_DROP_RX_RESET, rx_before);
+    if (link_cycles(released, now()) >= gap)
+      env.mismatches.push_back("the counter reads ran past the second reset's start");
   end
   while (link_cycles(released, now()) < gap) run_link(1);
-  if (gap >= 100)
-    $display("  end A before the second reset: DROP_TX_RESET %0d, DROP_RX_RESET %0d", tx_before,
-             rx_before);
+  $display("  end A made DROP_TX_RESET %0d and DROP_RX_RESET %0d before the second reset",
+           made_tx_before, made_rx_before);
+  if (gap >= 100) begin
+    $display("  end A read DROP_TX_RESET %0d and DROP_RX_RESET %0d at %0d link cycles", tx_before,
+             rx_before, gap / 2);
+    if (int'(tx_before) > made_tx_before || int'(rx_before) > made_rx_before)
+      env.mismatches.push_back("a counter read before the second reset holds counts never made");
+  end
   link_reset_once(END_A, 1'b0);
   wait_link_up(20000, cycles_taken);
   run_link(RESET_COUNT_CYCLES + 1000);
   sink_withdraw_ok[END_A] = 1'b0;
   enable_checks(1'b1);
   for (int e = 0; e < ENDS; e++) loss_counters(e, c[e]);
+  sampling = 1'b0;
+  run_link(1);
 
   // Release everything, then compare the counts with the packets that never arrived
   env.cfg.ready_percent = 100;
@@ -2518,8 +2562,21 @@ task automatic test_loss_double_reset();
   end
   if (lost[END_A] == 0 || lost[END_B] == 0)
     env.mismatches.push_back("the resets lost no packet of one end, so the case was not reached");
-  expect_equal("end A DROP_TX_RESET", c[END_A].drop_tx_reset, lost[END_A]);
-  expect_equal("end A DROP_RX_RESET", c[END_A].drop_rx_reset, lost[END_B]);
+  if (gap >= 40 && made_tx_before == 0)
+    env.mismatches.push_back({"no count of the first reset was made before the second, ",
+                              "so its clear was not reached"});
+
+  // The counters hold what was made after the second reset began
+  expect_equal("end A DROP_TX_RESET against the counts made after the second reset",
+               c[END_A].drop_tx_reset, made_tx_after);
+  expect_equal("end A DROP_RX_RESET against the counts made after the second reset",
+               c[END_A].drop_rx_reset, made_rx_after);
+
+  // Every lost packet is counted once, before the second reset or after it
+  expect_equal("end A DROP_TX_RESET made before the second reset and held after it",
+               made_tx_before + c[END_A].drop_tx_reset, lost[END_A]);
+  expect_equal("end A DROP_RX_RESET made before the second reset and held after it",
+               made_rx_before + c[END_A].drop_rx_reset, lost[END_B]);
   expect_equal("end B DROP_TX_RESET", c[END_B].drop_tx_reset, 0);
   expect_equal("end B DROP_RX_RESET", c[END_B].drop_rx_reset, 0);
   report_mismatches("counts of two link resets close together");
