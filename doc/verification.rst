@@ -242,7 +242,8 @@ own sinks and lie in that range.
 ``loss_error_end`` stalls B's sink on a packet that B has already ended with
 an error end beat and then resets B's user domain before the beat is taken.
 In the first case the beat replaces an uncorrectable first row, and B must
-count EDAC_FAIL 1 and, for the emptied packet, DROP_RX_RESET 1. In the second
+count EDAC_FAIL 1 and no DROP_RX_RESET, because the row's count is the
+packet's only one. In the second
 case two frames of a four-frame packet are stored at B when A's link domain
 is reset, which ends the packet with an error end beat and counts
 DROP_RX_RESET 1 at B. The user-domain reset that empties it must leave
@@ -253,10 +254,12 @@ or 400 link cycles after the first reset ends (``+RESET_GAP``), while the
 counts of the first are due. Both sinks are stalled first with one-frame
 packets until every buffer is full and every frame on the line acknowledged,
 so every packet lost is a whole packet held in A's transmit or receive
-buffer. A's DROP_TX_RESET must equal A's lost
-packets and its DROP_RX_RESET B's lost packets, and B counts nothing. With a
-gap of 100 cycles or more the test also prints the two counters read before
-the second reset.
+buffer. The counts that A makes before the second reset, summed at its
+statistics input, plus its counters after the second reset must equal A's
+lost packets (DROP_TX_RESET) and B's lost packets (DROP_RX_RESET), the
+counters must equal the counts made after the second reset began, and B
+counts nothing. With a gap of 100 cycles or more the test also prints the
+two counters read halfway between the resets.
 
 At a user-domain reset the resetting end must count in DROP_TX_RESET exactly
 the packets of its own that are lost. Only the packet open at each transmit
@@ -785,7 +788,7 @@ Tests
        reset, each followed by a user-domain reset of B before the error end
        beat is taken
      - error end beat presented at the stalled sink, EDAC_FAIL 1 and
-       DROP_RX_RESET 1 at B in the first case, DROP_RX_RESET 1 at B after the
+       DROP_RX_RESET 0 at B in the first case, DROP_RX_RESET 1 at B after the
        link reset of A and still 1 after the user-domain reset in the second,
        DROP_TX_RESET 1 at A, both packets missing and the next delivered
    * - ``loss_double_reset``
@@ -793,8 +796,10 @@ Tests
      - both sinks stalled with packets of one frame at most until every
        buffer is full, then two link-domain resets of A, the second 8, 40,
        150 or 400 link cycles after the first ends (``+RESET_GAP``)
-     - A's DROP_TX_RESET and DROP_RX_RESET equal to the lost packets of A and
-       of B, nothing counted at B, packets after the resets delivered
+     - counts made before the second reset plus A's DROP_TX_RESET and
+       DROP_RX_RESET after it equal to the lost packets of A and of B, the
+       counters equal to the counts made after the second reset began,
+       nothing counted at B, packets after the resets delivered
    * - ``qos_throughput``
      - LANES 4
      - VC 0 of A backlogged with 256-byte packets, then VC 0 both ways, then
