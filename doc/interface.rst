@@ -396,9 +396,18 @@ Lane errors and disconnection
 
 In ACTIVE, a cycle is a lane error if its word has a code violation, a K flag
 outside byte 0, an unknown K character, a bad K28.5 word, a bad ALIGN CRC-8 or
-a misplaced comma, or if an ALIGN pair is missing. Each lane-error cycle counts
-once in that lane's RX_ERROR and marks the word as damaged for the layers
-above.
+a misplaced comma, if it is a repeat (below), or if an ALIGN pair is missing.
+Each lane-error cycle counts once in that lane's RX_ERROR and marks the word as
+damaged for the layers above.
+
+A repeat is a control word other than K28.5 and K28.1 words (IDLE, INIT and
+ALIGN) that has no other lane error and equals the word received on the same
+lane in the cycle before, in all four bytes, K flags and code-violation flags.
+The transmitter never sends such a word twice in a row on one lane (see
+Striping), and the PHY repeats only ALIGN words, so a repeat comes from a stuck
+lane or a fault. Because a repeat is damaged, a stuck lane never delivers a
+second copy of an ACK, NACK, FCT, LSET, SOF or END word to the layers above,
+however long it stays stuck.
 
 A pair starts at a good ALIGN word (no lane error, good CRC-8) that follows a
 word that is not a good ALIGN word. Words are numbered from the start of the
@@ -427,12 +436,52 @@ These rules give the count of a burst:
 Errors are counted in consecutive windows of ``ERROR_WINDOW`` cycles, the first
 starting when the lane enters ACTIVE. A count
 above ``ERROR_THRESHOLD`` within one window disconnects the lane. The default
-threshold lets a burst of four damaged words pass. Loss of lock in ACTIVE, and
-missing ALIGN pairs at two ALIGN positions in a row (a stuck lane), disconnect
-at once. A good INIT1 or INIT2 word in ACTIVE also disconnects at once,
-because the far end has restarted its handshake. Each disconnect counts once in
-LANE_DISCONNECT and takes the lane to QUIET, so the far end loses lock too. A lane-only reinitialization keeps all
-link-layer state.
+threshold lets a burst of four damaged words pass. Loss of lock in ACTIVE and a
+stuck lane (below) disconnect at once. A good INIT1 or INIT2 word in ACTIVE
+also disconnects at once, because the far end has restarted its handshake. Each
+disconnect counts once in LANE_DISCONNECT and takes the lane to QUIET, so the
+far end loses lock too. A lane-only reinitialization keeps all link-layer
+state.
+
+A run is a sequence of words in ACTIVE that are equal in all four bytes, K
+flags and code-violation flags, and its length counts its first word. A lane is
+stuck, and disconnects at the word that meets one of these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Stuck word
+     - Detected after the lane sticks
+   * - a run of 16 control words other than K28.5 words
+     - ACK, NACK, FCT, LSET, SOF, END or ALIGN
+     - 16 words
+   * - a run of 32 data words during which the retry layer of this end has
+       started a recovery
+     - data
+     - 32 words, or 3 cycles after the first frame that fails, whichever is
+       later
+   * - missing ALIGN pairs at two ALIGN positions in a row
+     - any word, IDLE included
+     - up to ``2 * ALIGN_INTERVAL + 9`` words
+
+The first rule does not grow with ``ALIGN_INTERVAL``, and its repeats are
+lane errors, so a large ``ERROR_THRESHOLD`` does not delay it. Legal runs of
+ALIGN words are six words at most (a run of four ALIGN rows and a word repeated
+by the PHY in each pair). The second rule does not grow with ``ALIGN_INTERVAL``
+either. Data words of a constant payload can form long runs on a healthy lane,
+so such a run counts only while frames fail, and recovery is started by the
+frame that the stuck word damages: at its END when its CRC-16 fails, at the
+next SOF when the stuck word hid its END, or when it grows past
+``FRAME_WORDS``. With traffic flowing that is within one frame time, about
+``FRAME_ROWS + 10`` cycles, of the failure. The retry layer's recovery start is
+given to every lane, so a healthy lane that carries 32 equal data words while
+another fault starts a recovery is disconnected too, and reinitializes with no
+data lost.
+
+A lane stuck on IDLE (or INIT) is found by the ALIGN rule alone, because long
+runs of IDLE are normal on a lightly loaded link, and the time to find it
+grows with ``ALIGN_INTERVAL``.
 
 Multi-lane layer
 ----------------
@@ -464,6 +513,15 @@ not a missing pair.
 NACK words are sent as a whole lane row, the same word on every active lane.
 LSET words are sent as whole lane rows on every active and hot lane. ACK and
 FCT words take one slot of a lane row like frame words.
+
+No lane carries the same control word other than IDLE and ALIGN in two
+consecutive words, which the receiver relies on to reject repeats (see Lane
+errors and disconnection). A stripe word that would repeat the word that its
+lane carried in the row before waits for the next row, and IDLE fills the rest
+of the row. A NACK or LSET row that would repeat the word of any of its lanes
+waits one row, and a row of IDLE is sent in its place. Both cases need the same
+word twice within one row time, which the ACK and FCT rate limits, the NACK
+repeat interval and the sequence numbers in SOF words make rare.
 
 Deskew
 ~~~~~~
@@ -901,6 +959,17 @@ bit to recover from lane failures. Set the master bit at one end if one end's
 manual commits must win over the other's, because two manual requests that
 tie in full are both refused.
 
+When an automatic request wins over an automatic request that names the same
+table (after the mirror image), the winning end commits its own request at
+once, as if it had been accepted, and refuses the other. The winning request
+beats the far end's own request there too, or meets none, and is accepted
+there because it is automatic, so both ends commit the table under the
+winner's tag. A lost copy of the winning request costs time only: the far end,
+refused and still holding its failed lane, sends its automatic request again,
+and the winning end accepts it. The rule saves the winning end a whole LSET
+round trip, which matters after a loss of lock when the winner is the end that
+transmits on the failed lane (see Targets).
+
 Commits
 ~~~~~~~
 
@@ -975,6 +1044,12 @@ there (see Lane sets). A replay waits until a pending switch is done, unless
 the pending request is this end's automatic request that takes no lane out of
 the active set, because such a request can stay held at the far end while every
 lane in use works. After an automatic switch the transmitter replays from A.
+
+While the link is down (an active lane in the transmit direction is not up),
+the transmitter sends no frame, ACK or FCT, and sends only LSET and NACK rows,
+on the lanes of the map in force that are up. The NACK tells the far end the
+expected number before the switch, so its replay after the switch starts with
+the first frame lost and does not resend frames that have arrived.
 
 An automatic request that would leave an end no active lane to send on is not
 sent. The lane layer restarts the failed lane instead.
@@ -1432,3 +1507,81 @@ Targets
      - longest gap in delivery of a backlogged VC
      - 
      - 156 link cycles (2 us)
+
+Takeover budget
+~~~~~~~~~~~~~~~
+
+The budget below splits the hot-spare takeover into stages, for a link with a
+40-cycle channel, 16 words of skew and traffic in both directions. R is the
+end whose receiver sees the failure and S the end that transmits on the failed
+lane. K is the number of lanes active in S's transmit direction after the
+takeover, and ``FRAME_ROWS_K`` is ``ceil((L + 2) / K)`` for the frame limit L
+at K lanes (22 at ``LANES`` 4 with one hot spare, 34 at ``LANES`` 2). The
+stages are the same for every ``ALIGN_INTERVAL`` from 40 to 255, and the aim
+is 280 link cycles so that channel and traffic variation stay inside the
+312-cycle limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Loss of lock
+     - Stuck lane
+     - Far end quiet
+   * - failure at R's PHY port to the lane disconnect at R
+     - 4
+     - data word: the later of 35 and ``FRAME_ROWS_K + 13``. Control word
+       other than IDLE: 19. IDLE: see below
+     - loss of signal in the PHY, then 4
+   * - automatic request sent by R (three LSET rows at R's PHY port)
+     - 7
+     - 7
+     - 7
+   * - request to S: channel, skew, deskew, LSET decode
+     - 70
+     - 70
+     - 70
+   * - S commits it (accept, or win with the same table) and sends its
+       switching ALIGN pair
+     - 4
+     - 4
+     - 4
+   * - replay from E (known at S from R's NACK), first SOF at S's PHY port
+     - 12
+     - 12
+     - 12
+   * - replay rows to R: channel, skew, deskew
+     - 64
+     - 64
+     - 64
+   * - first replayed frame, with up to two ALIGN pairs inside it
+     - ``FRAME_ROWS_K + 4``
+     - ``FRAME_ROWS_K + 4``
+     - ``FRAME_ROWS_K + 4``
+   * - CRC-16 check, receive buffer, clock crossing, first beat at R's RX AXI
+       port
+     - 30
+     - 30
+     - 30
+   * - total at ``LANES`` 4, K 3
+     - 217
+     - 248 (data), 232 (control word)
+     - 217 plus loss of signal
+   * - total at ``LANES`` 2, K 1
+     - 229
+     - 272 (data), 244 (control word)
+     - 229 plus loss of signal
+
+Two rules keep the middle stages to one crossing of the channel each way. R
+sends NACK rows while its link is down, so S knows E before it switches and
+its replay starts with the first frame lost (see Failure handling). S commits
+at once whether it accepts R's request or wins a collision with its own
+request for the same failure (see Lane sets). Without the second rule a
+master bit at S made S wait for R's accept of S's own request, about 130
+cycles more.
+
+A lane stuck on IDLE is found by the ALIGN rule only, after up to
+``2 * ALIGN_INTERVAL + 9`` words, so its takeover meets the limit only for
+``ALIGN_INTERVAL`` up to 45. A lane stuck on a data word needs traffic
+across it, which is when a takeover matters. The first frame that the stuck
+word damages fails within ``FRAME_ROWS_K + 10`` cycles.
