@@ -964,11 +964,13 @@ table (after the mirror image), the winning end commits its own request at
 once, as if it had been accepted, and refuses the other. The winning request
 beats the far end's own request there too, or meets none, and is accepted
 there because it is automatic, so both ends commit the table under the
-winner's tag. A lost copy of the winning request costs time only: the far end,
-refused and still holding its failed lane, sends its automatic request again,
-and the winning end accepts it. The rule saves the winning end a whole LSET
-round trip, which matters after a loss of lock when the winner is the end that
-transmits on the failed lane (see Targets).
+winner's tag. The winning end keeps its request pending, and repeats it, until
+the far end accepts it. A refusal of it was decided against an older request
+of the far end and is ignored. A later request of the far end that wins at
+both ends replaces it as usual. Such a pending request does not hold replays.
+The rule saves the winning end a whole LSET round trip, which matters after a
+loss of lock when the winner is the end that transmits on the failed lane (see
+Targets).
 
 Commits
 ~~~~~~~
