@@ -26,6 +26,7 @@ module ldg_lane
     input logic [15:0] i_error_window,
     input logic [7:0] i_error_threshold,
     input logic [11:0] i_quiet_time,
+    input logic i_recovery_start,
 
     // Multi-lane layer
     input logic [WORD_BITS-1:0] i_tx_word,
@@ -53,6 +54,12 @@ module ldg_lane
   localparam int ALIGN_COUNT_BITS = INTERVAL_BITS + 1;
   localparam int WINDOW_BITS = 16;
   localparam int ERROR_COUNT_BITS = 8;
+
+  // Runs of equal words that mark a stuck lane. Legal ALIGN runs are six words
+  // at most, and a data run counts only once a frame has failed during it.
+  localparam int STUCK_CONTROL_RUN = 16;
+  localparam int STUCK_DATA_RUN = 32;
+  localparam int RUN_COUNT_BITS = $clog2(STUCK_DATA_RUN + 1);
 
   // Words allowed past the interval before a pair counts as missing
   localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_SLACK = 4;
@@ -131,6 +138,19 @@ module ldg_lane
   logic pair_start;
   logic pair_missing;
   logic stuck_lane;
+
+  // Repeats and runs of equal words
+  word_t last_data_r;
+  kflags_t last_k_r;
+  kflags_t last_cv_r;
+  logic same_word;
+  logic repeat_error;
+  logic [RUN_COUNT_BITS-1:0] same_run_r;
+  logic [RUN_COUNT_BITS-1:0] same_run;
+  logic run_failed_r;
+  logic run_failed;
+  logic stuck_control;
+  logic stuck_data;
 
   // Receive outputs and classification
   logic rx_valid_r;
@@ -284,6 +304,14 @@ module ldg_lane
   assign align_good = align_code && !word_error;
   assign init_good = init_shape && !word_error && (aligned_init.lane == LANE_NUMBER);
 
+  // Compare with the word of the cycle before
+  // The transmitter never sends a control word other than IDLE and ALIGN twice
+  // in a row on one lane, so such a repeat is damaged and never decoded.
+  assign same_word = (aligned_data == last_data_r) && (aligned_k == last_k_r) &&
+      (aligned_cv == last_cv_r);
+  assign repeat_error = same_word && !word_error && (aligned_k == K_CONTROL) && !comma_code &&
+      !align_code;
+
   // Pass a word up in ACTIVE while the PHY is locked. The next state is used so
   // that no word is presented in the cycle after a disconnect.
   assign valid_nxt = (state_nxt == LANE_ACTIVE) && !in_lol_r;
@@ -293,7 +321,35 @@ module ldg_lane
   assign align_limit = ALIGN_COUNT_BITS'(i_align_interval) + ALIGN_SLACK;
   assign pair_start = align_good && !align_last_r;
   assign pair_missing = word_nxt && align_armed_r && !pair_start && (align_count_r >= align_limit);
-  assign stuck_lane = pair_missing && align_missed_r;
+
+  // Find a stuck lane by its run of equal words, whatever the ALIGN interval
+  assign same_run = same_word ? ((same_run_r == RUN_COUNT_BITS'(STUCK_DATA_RUN)) ?
+      same_run_r : same_run_r + 1'b1) : RUN_COUNT_BITS'(1);
+  assign run_failed = i_recovery_start || (same_word && run_failed_r);
+  assign stuck_control = (aligned_k != K_DATA) && !comma_code &&
+      (same_run >= RUN_COUNT_BITS'(STUCK_CONTROL_RUN));
+  assign stuck_data = (aligned_k == K_DATA) && run_failed &&
+      (same_run == RUN_COUNT_BITS'(STUCK_DATA_RUN));
+  assign stuck_lane = word_nxt && ((pair_missing && align_missed_r) || stuck_control || stuck_data);
+
+  always_ff @(posedge i_clk) begin
+    last_data_r <= aligned_data;
+    last_k_r    <= aligned_k;
+    last_cv_r   <= aligned_cv;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      same_run_r   <= '0;
+      run_failed_r <= 1'b0;
+    end else if (!word_nxt) begin
+      same_run_r   <= '0;
+      run_failed_r <= 1'b0;
+    end else begin
+      same_run_r   <= same_run;
+      run_failed_r <= run_failed;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -339,7 +395,7 @@ module ldg_lane
       cls_word_ok_r    <= 1'b0;
     end else begin
       rx_valid_r       <= word_nxt;
-      rx_damaged_r     <= word_nxt && (word_error || pair_missing);
+      rx_damaged_r     <= word_nxt && (word_error || repeat_error || pair_missing);
       stuck_r          <= stuck_lane;
       cls_lol_r        <= in_lol_r;
       cls_init_good_r  <= init_good && !in_lol_r;
@@ -596,6 +652,10 @@ module ldg_lane
   a_far_reset_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_far_link_reset |=> !o_far_link_reset)
   else $error("far-end link reset pulse longer than a cycle");
+
+  a_repeat_damaged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_nxt && repeat_error |=> o_rx_damaged)
+  else $error("repeated control word not marked damaged");
 
   a_align_armed_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

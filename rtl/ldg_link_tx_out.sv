@@ -243,8 +243,9 @@ module ldg_link_tx_out
   assign o_level = LEVEL_BITS'(fill_r) + LEVEL_BITS'(s4_valid_r) + LEVEL_BITS'(s5_valid_r);
 
   // Choose the next group, control words first
-  // While the link is down only LSET words go out, so that the lane set can
-  // still replace a dead lane.
+  // While the link is down only NACK and LSET words go out, so that the lane
+  // set can still replace a dead lane and the far end learns where to replay
+  // from before it switches.
   assign out_taken = out_valid_r && i_grp_ready;
   assign load = !out_valid_r || i_grp_ready;
   assign lset_open = i_link_up || i_lset_up;
@@ -266,6 +267,8 @@ module ldg_link_tx_out
     end else if (!i_link_up) begin
       if (i_lset_valid && lset_state_r == LSET_IDLE && lset_open) begin
         select = SELECT_LSET;
+      end else if (i_nack_request && lset_open) begin
+        select = SELECT_NACK;
       end
     end else if (i_nack_request) begin
       select = SELECT_NACK;

@@ -93,6 +93,12 @@ module ldg_mlane_tx
   logic align_sent_r;
   logic [INDEX_BITS-1:0] stripe_run;
 
+  // Control words that would repeat on their lane
+  logic [LANES-1:0] stripe_repeat;
+  logic [LANES-1:0] slot_repeat;
+  logic [LANES-1:0] row_targets;
+  logic row_repeat;
+
   // Accept a group
   assign grp_take = i_grp_valid && grp_ready_r;
 
@@ -149,6 +155,44 @@ module ldg_mlane_tx
     end
   end
 
+  // Find control words that equal the last word of their lane
+  // The far end takes such a repeat as a stuck lane's copy, so the word waits a
+  // row. IDLE and ALIGN may repeat and are left alone.
+  function automatic logic may_repeat(logic [7:0] code);
+    return (code == K28_5) || (code == K28_1);
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      stripe_repeat[lane] = map_r[lane] && (lane_k_r[lane] == K_CONTROL) &&
+          (head_entries[slot_r[lane]].kind == ENTRY_CONTROL) &&
+          !may_repeat(head_entries[slot_r[lane]].word[7:0]) &&
+          (head_entries[slot_r[lane]].word == lane_word_r[lane]);
+    end
+    for (int slot = 0; slot < LANES; slot++) begin
+      slot_repeat[slot] = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (stripe_repeat[lane] && (slot_r[lane] == INDEX_BITS'(slot))) begin
+          slot_repeat[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign row_targets = map_r | ((head_entries[0].kind == ENTRY_SET_ROW) ? i_hot_map : '0);
+
+  always_comb begin
+    row_repeat = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (row_targets[lane] && (lane_k_r[lane] == K_CONTROL) &&
+          (lane_word_r[lane] == head_entries[0].word) && !may_repeat(
+              head_entries[0].word[7:0]
+          )) begin
+        row_repeat = 1'b1;
+      end
+    end
+  end
+
   // Leading stripe words that fit the row
   always_comb begin
     logic open;
@@ -156,7 +200,7 @@ module ldg_mlane_tx
     open = 1'b1;
     for (int slot = 0; slot < LANES; slot++) begin
       if (open && (32'(slot) < 32'(fifo_count)) && (INDEX_BITS'(slot) < width_r) &&
-          !head_entries[slot].kind[1]) begin
+          !head_entries[slot].kind[1] && !slot_repeat[slot]) begin
         stripe_run = INDEX_BITS'(slot + 1);
       end else begin
         open = 1'b0;
@@ -195,11 +239,13 @@ module ldg_mlane_tx
         end
       end
     end else if ((fifo_count != '0) && head_entries[0].kind[1]) begin
-      // Replicated word on its own row
-      pop_count = INDEX_BITS'(1);
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (map_r[lane] || ((head_entries[0].kind == ENTRY_SET_ROW) && i_hot_map[lane])) begin
-          lane_word_nxt[lane] = head_entries[0].word;
+      // Replicated word on its own row, after a row of IDLE if it would repeat
+      if (!row_repeat) begin
+        pop_count = INDEX_BITS'(1);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (row_targets[lane]) begin
+            lane_word_nxt[lane] = head_entries[0].word;
+          end
         end
       end
     end else begin
@@ -288,6 +334,15 @@ module ldg_mlane_tx
   a_pair_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       align_start |=> (row_state_r == ROW_ALIGN_SECOND) ##1 o_align_sent);
+
+  // No lane sends a control word other than IDLE and ALIGN twice in a row
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_no_repeat
+    a_no_repeat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (lane_k_nxt[lane] == K_CONTROL) && (lane_word_nxt[lane][7:0] != K28_5) &&
+        (lane_word_nxt[lane][7:0] != K28_1) |-> (lane_word_nxt[lane] != lane_word_r[lane]) ||
+        (lane_k_r[lane] != K_CONTROL));
+  end
 `endif
 
 endmodule

@@ -12,6 +12,12 @@ module ldg_lane_tb;
   localparam int RUN_LENGTH = 8;
   localparam longint unsigned MAX_CYCLES = 600_000;
 
+  // Stuck-lane bounds from the word that sticks to the disconnect pulse: the
+  // run, the channel word ahead of the lane, the input and classify stages
+  localparam int STUCK_CONTROL_LIMIT = 16 + 6;
+  localparam int STUCK_DATA_LIMIT = 32 + 6;
+  localparam int STUCK_DATA_HOLD = 32 + 4;
+
   logic clk;
   longint unsigned cycle;
   int unsigned seed;
@@ -33,6 +39,8 @@ module ldg_lane_tb;
   logic [1:0] dir_b = DIR_BOTH;
   logic standby_a;
   logic standby_b;
+  logic recovery_a = 1'b0;
+  logic recovery_b = 1'b0;
 
   // End A
   logic [31:0] a_tx_data;
@@ -140,6 +148,7 @@ module ldg_lane_tb;
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
+      .i_recovery_start(recovery_a),
       .i_tx_word(a_tx_word),
       .i_tx_k(a_tx_word_k),
       .o_rx_valid(a_rx_valid),
@@ -173,6 +182,7 @@ module ldg_lane_tb;
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
+      .i_recovery_start(recovery_b),
       .i_tx_word(b_tx_word),
       .i_tx_k(b_tx_word_k),
       .o_rx_valid(b_rx_valid),
@@ -288,7 +298,8 @@ module ldg_lane_tb;
       .i_active(b_active),
       .i_far_link_reset(b_far_reset),
       .i_rx_error(b_rx_error),
-      .i_disconnect(b_disconnect)
+      .i_disconnect(b_disconnect),
+      .i_recovery_start(recovery_b)
   );
 
   ldg_lane_tb_monitor #(
@@ -314,7 +325,8 @@ module ldg_lane_tb;
       .i_active(a_active),
       .i_far_link_reset(a_far_reset),
       .i_rx_error(a_rx_error),
-      .i_disconnect(a_disconnect)
+      .i_disconnect(a_disconnect),
+      .i_recovery_start(recovery_a)
   );
 
   // Crossed pair, lane numbers differ
@@ -338,6 +350,7 @@ module ldg_lane_tb;
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
+      .i_recovery_start(1'b0),
       .i_tx_word(WORD_IDLE),
       .i_tx_k(K_CONTROL),
       .o_rx_valid(),
@@ -371,6 +384,7 @@ module ldg_lane_tb;
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
+      .i_recovery_start(1'b0),
       .i_tx_word(WORD_IDLE),
       .i_tx_k(K_CONTROL),
       .o_rx_valid(),
@@ -631,18 +645,48 @@ module ldg_lane_tb;
                 u_monitor_a.far_resets + u_monitor_b.far_resets - far_resets, 0);
   endtask
 
-  // Case: stuck lane
+  // Word kinds a stuck lane can freeze on
+  typedef enum int {
+    STUCK_ON_DATA,
+    STUCK_ON_CONTROL,
+    STUCK_ON_ALIGN,
+    STUCK_ON_IDLE
+  } stuck_kind_e;
+
+  function automatic bit word_is(stuck_kind_e kind, logic [31:0] data, logic [3:0] k);
+    unique case (kind)
+      STUCK_ON_DATA: return k == K_DATA;
+      STUCK_ON_ALIGN: return k == K_CONTROL && data[7:0] == CODE_ALIGN;
+      STUCK_ON_IDLE: return k == K_CONTROL && data == WORD_IDLE;
+      default:
+      return k == K_CONTROL && data[7:0] != CODE_ALIGN && data[7:0] != CODE_IDLE_INIT;
+    endcase
+  endfunction
+
+  // Freeze the A to B channel on the next word of a kind
+  task automatic stick_ab(stuck_kind_e kind);
+    int waited;
+    waited = 0;
+    while (!word_is(kind, u_channel_ab.stuck_word.data, u_channel_ab.stuck_word.k)) begin
+      if (waited > 20000) fail($sformatf("no word of kind %0d to stick on", kind));
+      step(1);
+      waited++;
+    end
+    u_channel_ab.stuck = 1'b1;
+  endtask
+
+  // Case: stuck lane, found by its missing ALIGN pairs
   task automatic case_stuck();
     int errors;
     int missing;
     longint unsigned start;
-    $display("[%0d] case: stuck lane", cycle);
+    $display("[%0d] case: stuck lane on a data word, no frame failing", cycle);
     wait_active(3000, "stuck lane");
     step(300);
     errors = u_monitor_b.errors_seen;
     missing = u_monitor_b.missing_pairs;
+    stick_ab(STUCK_ON_DATA);
     start = cycle;
-    u_channel_ab.stuck = 1'b1;
     wait_disconnect_b(u_monitor_b.disconnects, 3 * int'(align_interval) + 100, "stuck lane");
     u_channel_ab.stuck = 1'b0;
     $display("[%0d]   disconnected %0d cycles after the lane stuck", cycle, cycle - start);
@@ -650,6 +694,74 @@ module ldg_lane_tb;
     check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 2);
     wait_active(REINIT_LIMIT + 500, "after stuck lane");
     check_reinit("stuck lane");
+  endtask
+
+  // Case: stuck lane found by its run of equal words, within a bound that does
+  // not depend on the ALIGN interval
+  task automatic case_stuck_run(stuck_kind_e kind, int limit, string what);
+    int repeats;
+    longint unsigned start;
+    $display("[%0d] case: stuck lane on %s", cycle, what);
+    wait_active(3000, what);
+    step(300);
+    repeats = u_monitor_b.repeats;
+    stick_ab(kind);
+    start = cycle;
+
+    // A data run counts once a frame has failed during it
+    if (kind == STUCK_ON_DATA) begin
+      step(10);
+      recovery_b = 1'b1;
+      step(1);
+      recovery_b = 1'b0;
+    end
+    wait_disconnect_b(u_monitor_b.disconnects, limit, what);
+    u_channel_ab.stuck = 1'b0;
+    $display("[%0d]   disconnected %0d cycles after the lane stuck, %0d repeats damaged", cycle,
+             cycle - start, u_monitor_b.repeats - repeats);
+    if (kind == STUCK_ON_CONTROL && u_monitor_b.repeats == repeats) begin
+      fail("no repeat of the stuck control word was damaged");
+    end
+    wait_active(REINIT_LIMIT + 500, $sformatf("after %s", what));
+    check_reinit(what);
+  endtask
+
+  // Case: a control word received twice in a row is damaged, and the lane stays up
+  task automatic case_repeat();
+    int repeats;
+    int disconnects;
+    $display("[%0d] case: control word repeated for two cycles", cycle);
+    wait_active(3000, "repeat");
+    step(300);
+    repeats = u_monitor_b.repeats;
+    disconnects = u_monitor_b.disconnects;
+    stick_ab(STUCK_ON_CONTROL);
+    step(2);
+    u_channel_ab.stuck = 1'b0;
+    step(60);
+    check_equal("repeats damaged", u_monitor_b.repeats - repeats, 2);
+    check_equal("disconnects", u_monitor_b.disconnects - disconnects, 0);
+  endtask
+
+  // Case: a data run while no frame fails is not a stuck lane
+  // The run is held past the stuck bound but shorter than two ALIGN positions,
+  // so the ALIGN rule does not end it either.
+  task automatic case_data_run_kept();
+    int disconnects;
+    $display("[%0d] case: data word held for %0d cycles, recovery before the run", cycle,
+             STUCK_DATA_HOLD);
+    wait_active(3000, "data run");
+    step(300);
+    disconnects = u_monitor_b.disconnects;
+    recovery_b = 1'b1;
+    step(1);
+    recovery_b = 1'b0;
+    step(2);
+    stick_ab(STUCK_ON_DATA);
+    step(STUCK_DATA_HOLD);
+    u_channel_ab.stuck = 1'b0;
+    step(60);
+    check_equal("disconnects", u_monitor_b.disconnects - disconnects, 0);
   endtask
 
   // Case: role changes
@@ -1044,6 +1156,11 @@ module ldg_lane_tb;
     case_align_pair_lost();
     case_loss_of_lock();
     case_stuck();
+    case_stuck_run(STUCK_ON_CONTROL, STUCK_CONTROL_LIMIT, "a control word");
+    case_stuck_run(STUCK_ON_ALIGN, STUCK_CONTROL_LIMIT, "an ALIGN word");
+    case_stuck_run(STUCK_ON_DATA, STUCK_DATA_LIMIT, "a data word, frame failing");
+    case_repeat();
+    if (int'(align_interval) + 2 > STUCK_DATA_HOLD) case_data_run_kept();
     case_roles();
     case_one_way();
     case_reset_one_end();

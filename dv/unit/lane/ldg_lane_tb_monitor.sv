@@ -31,11 +31,18 @@ module ldg_lane_tb_monitor
     input logic i_active,
     input logic i_far_link_reset,
     input logic i_rx_error,
-    input logic i_disconnect
+    input logic i_disconnect,
+
+    // Recovery started by the retry layer of the receiving end
+    input logic i_recovery_start
 );
 
   // A disconnect must follow its cause within this many cycles
   localparam int DISCONNECT_DELAY = 4;
+
+  // Runs of equal words that mark a stuck lane
+  localparam int STUCK_CONTROL_RUN = 16;
+  localparam int STUCK_DATA_RUN = 32;
   localparam int HISTORY = 256;
 
   // A state change must be explained by a run among this many recent words
@@ -54,6 +61,7 @@ module ldg_lane_tb_monitor
   int errors_expected;
   int injected_seen;
   int missing_pairs;
+  int repeats;
   int disconnects;
   int far_resets;
   int activations;
@@ -86,6 +94,13 @@ module ldg_lane_tb_monitor
   bit pair_armed;
   bit last_align;
   bit pair_missed;
+
+  // Run model, the word before and the recovery of the cycle the word was checked
+  record_t last_want;
+  bit last_known;
+  int run_length;
+  bit run_failed;
+  bit recovery_last;
 
   // Error window model
   longint unsigned active_start;
@@ -151,6 +166,8 @@ module ldg_lane_tb_monitor
   task automatic compare(record_t seen);
     record_t want;
     bit missing;
+    bit same;
+    bit repeat_word;
     if (delivered.size() == 0) fail("word presented that the channel never delivered");
     want = delivered.pop_front();
 
@@ -171,6 +188,24 @@ module ldg_lane_tb_monitor
     last_align = good_align(want);
     word_index++;
 
+    // Repeats and runs of equal words
+    same = last_known && (want == last_want);
+    repeat_word = same && !want.damaged && (want.k == K_CONTROL) &&
+        (want.data[7:0] != CODE_IDLE_INIT) && (want.data[7:0] != CODE_ALIGN);
+    if (repeat_word) repeats++;
+    run_length = (same && run_length > 0) ? ((run_length < STUCK_DATA_RUN) ? run_length + 1 :
+        run_length) : 1;
+    run_failed = recovery_last || (same && run_failed);
+    if ((want.k != K_DATA) && !(want.k[0] && want.data[7:0] == CODE_IDLE_INIT) &&
+        run_length >= STUCK_CONTROL_RUN) begin
+      expect_disconnect("stuck lane, control word run");
+    end
+    if ((want.k == K_DATA) && run_failed && run_length >= STUCK_DATA_RUN) begin
+      expect_disconnect("stuck lane, data word run");
+    end
+    last_want  = want;
+    last_known = 1'b1;
+
     if (want.damaged) begin
       injected_seen++;
       if (!seen.damaged) fail($sformatf("injected damage on %08h not flagged", want.data));
@@ -178,11 +213,12 @@ module ldg_lane_tb_monitor
       if (seen.data !== want.data || seen.k !== want.k) begin
         fail($sformatf("received %08h/%h, expected %08h/%h", seen.data, seen.k, want.data, want.k));
       end
-      if (seen.damaged !== missing) begin
-        fail($sformatf("damage flag %0d on %08h, expected %0d", seen.damaged, seen.data, missing));
+      if (seen.damaged !== (missing || repeat_word)) begin
+        fail($sformatf("damage flag %0d on %08h, expected %0d", seen.damaged, seen.data,
+                       missing || repeat_word));
       end
     end
-    if (want.damaged || missing) errors_expected++;
+    if (want.damaged || missing || repeat_word) errors_expected++;
     words_checked++;
   endtask
 
@@ -198,7 +234,8 @@ module ldg_lane_tb_monitor
     end
     if (found < 0) fail($sformatf("data word %08h was never delivered", seen.data));
     for (int i = 0; i < found - pending.size(); i++) begin
-      void'(delivered.pop_front());
+      last_want  = delivered.pop_front();
+      last_known = 1'b1;
     end
     synced = 1'b1;
     while (pending.size() > 0) begin
@@ -236,6 +273,9 @@ module ldg_lane_tb_monitor
         window_index = 0;
         window_errors = 0;
         word_index = 0;
+        last_known = 1'b0;
+        run_length = 0;
+        run_failed = 1'b0;
         pair_armed = 1'b0;
         pair_missed = 1'b0;
         last_align = 1'b0;
@@ -329,6 +369,7 @@ module ldg_lane_tb_monitor
       was_active = i_active;
     end
     last_state = i_state;
+    recovery_last = i_recovery_start;
   end
 
 endmodule

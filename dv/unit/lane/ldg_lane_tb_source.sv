@@ -95,7 +95,10 @@ module ldg_lane_tb_source
         o_tx_word <= WORD_IDLE;
         o_tx_k <= K_CONTROL;
       end else if (choice < 35) begin
-        o_tx_word <= control_word();
+        logic [31:0] word;
+        // Send IDLE where a control word would repeat, as the multi-lane layer does
+        word = control_word();
+        o_tx_word <= (word == o_tx_word && o_tx_k == K_CONTROL) ? WORD_IDLE : word;
         o_tx_k <= K_CONTROL;
       end else begin
         o_tx_word <= next_random();

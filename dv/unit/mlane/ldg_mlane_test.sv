@@ -399,6 +399,8 @@ module ldg_mlane_test
   int merged_runs;
   int stripe_words_checked;
   int rows_by_width[LANES+1];
+  word_t last_tx_word[LANES];
+  logic [BYTES_PER_WORD-1:0] last_tx_k[LANES];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -410,6 +412,18 @@ module ldg_mlane_test
     end else begin
       automatic bit align_row = 1'b0;
       automatic bit second = 1'b0;
+
+      // No lane carries a control word other than IDLE and ALIGN twice in a row
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (tx_k[lane] == K_CONTROL && last_tx_k[lane] == K_CONTROL &&
+            tx_word[lane] == last_tx_word[lane] && tx_word[lane][7:0] != CODE_ALIGN &&
+            tx_word[lane][7:0] != CODE_IDLE_INIT) begin
+          fail($sformatf("lane %0d sends %h twice in a row", lane, tx_word[lane]));
+        end
+        last_tx_word[lane] = tx_word[lane];
+        last_tx_k[lane] = tx_k[lane];
+      end
+
       for (int lane = 0; lane < LANES; lane++) begin
         if (tx_k[lane] == K_CONTROL && tx_word[lane][7:0] == CODE_ALIGN) begin
           align_row = 1'b1;
