@@ -965,9 +965,11 @@ once, as if it had been accepted, and refuses the other. The winning request
 beats the far end's own request there too, or meets none, and is accepted
 there because it is automatic, so both ends commit the table under the
 winner's tag. The winning end keeps its request pending, and repeats it, until
-the far end accepts it. A refusal of it was decided against an older request
-of the far end and is ignored. A later request of the far end that wins at
-both ends replaces it as usual. Such a pending request does not hold replays.
+the far end accepts it, and such a pending request does not hold replays. A
+refusal of it was decided against an older request of the far end, which
+answers every copy of that tag alike, so the winning end sends the request
+again under a new tag and commits it again when that is accepted. A later
+request of the far end that wins at both ends replaces it as usual.
 The rule saves the winning end a whole LSET round trip, which matters after a
 loss of lock when the winner is the end that transmits on the failed lane (see
 Targets).

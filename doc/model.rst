@@ -105,10 +105,11 @@ Lane-set models
 
 The file ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end. A manual commit is carried out in steps, as in the specification: a warm-up request when the table powers a cold lane, the committed table once the lane is up, and an automatic request that puts the lane back when the warm-up fails.
 
-The file holds three models, chosen by the constants ``COMMITS`` and ``REJOIN``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the others removed.
+The file holds four models, chosen by the constants ``COMMITS``, ``REJOIN`` and ``MASTER_AT_0``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the others removed.
 
 * The commit model (``COMMITS`` true) starts with lane 1 a hot spare or a cold spare, and has one manual commit at either end and no lane failure.
 * The failure model (``COMMITS`` false) starts with lane 1 a hot spare, and has one lane failure and one repair and no manual commit.
+* The master failure model is the failure model with the master bit set at end 0 (``MASTER_AT_0`` true). There two automatic requests made for one failure have a winner whatever their tags, and the winner commits its own request at once and keeps it pending until the far end accepts it, sending it again under a new tag after a refusal. Its cover checks that this early commit is reached. The rule is in the other failure models too, where it is reached when the two tags differ.
 * The rejoin model (``COMMITS`` false, ``REJOIN`` true) starts as after lane 1 was dropped from a set of two: lane 1 is a hot spare that is down at both ends and the committed size is 2. Lane 1 comes up and rejoins, lane 0 may fail in both directions, nothing is repaired, and one row is in flight per direction. With two rows in flight, or with lane 1 failing as well, it did not finish within five minutes.
 
 A single model with a lane failure during a commit, or the failure model with the rejoin start added, did not finish its liveness check within five minutes (see What the lane-set models leave out).
@@ -127,7 +128,8 @@ roles                         4               3 (off behaves as cold)
 directions                    3               both only
 rows in flight                line rate       2 per direction, 1 in the rejoin model
 request tag                   8 bits          modulo 4, absolute
-master bits                   either          equal (the reset value) at both ends
+master bits                   either          equal (the reset value) at both ends, or
+                                              set at end 0 in the master failure model
 lane failures                 any number      1 in the failure and rejoin models, none from a cold spare
 repairs                       any number      1 in the failure model
 manual commits                any number      1 in the commit model
@@ -222,7 +224,7 @@ What the lane-set models leave out
 
 * A lane failure during a commit, and an automatic request that meets a manual one. The commit model has no failure. A copy of the commit model with one failure allowed after the commit, from a hot spare only, did not finish within five minutes. The unit test cases ``case_collide_auto`` and ``case_fail_during_change`` and the random cases of the lane-set testbench cover them in simulation.
 * More than two lanes, the off role and one-way lanes. The directions word is not modelled, and neither is the warm-up of a one-way lane whose quiet direction is needed again, or the comparison of the directions words in a collision.
-* Different master bits at the two ends. Both are at their reset value, so collisions are settled by tables and tags only.
+* Different master bits in the commit and rejoin models. There both are at their reset value, so collisions are settled by tables and tags only. The master failure model sets end 0's bit.
 * A commit that overtakes another one, which the specification allows only after a user-domain reset. There is one manual commit per run.
 * The two ALIGN pairs that the RTL waits for after the warm-up lanes are up, and the 2,343-cycle warm-up bound. The bound is a rule that may fire at any time.
 * More than one failure. The rejoin of a lane to a set below its committed size is reached only in the rejoin model, which has no repair and no failure in one direction.
@@ -242,8 +244,9 @@ model                               states     run time    result
 ``retry.m``                         1,896,368  272 s       no error, covers hit
 ``lane_set.m``, commit model        80,284     6 s         no error, covers hit
 ``lane_set.m``, failure model       104,736    6 s         no error, covers hit
-``lane_set.m``, rejoin model        572,932    30 s        no error, covers hit
+``lane_set.m``, master failure      965,760    122 s       no error, covers hit
+``lane_set.m``, rejoin model        1,581,004  197 s       no error, covers hit
 ``lane_set.m``, active lanes only   5,740      1 s         liveness violated, as expected
 ==================================  =========  ==========  ==============================
 
-The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit. The whole ``make model`` run, with generation and compilation, took 7 minutes of wall time at a load average of about 33, of which the lane-set models took about one minute.
+The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. The master failure and rejoin figures are from the same variants generated and checked one by one, at a load average of about 35 to 40, after the early commit was added. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit. The whole ``make model`` run, with generation and compilation, took 7 minutes of wall time at a load average of about 33, of which the lane-set models took about one minute.

@@ -16,6 +16,10 @@ const
   COMMITS: true;
   KEYS: 9;              -- 3 to the power LANES
 
+  -- End 0 has the master bit set, so that its automatic requests beat those
+  -- of end 1 whatever their tags
+  MASTER_AT_0: false;
+
   -- Without commits, start instead as after lane 1 was dropped from a set of
   -- two: lane 1 is a hot spare that is down at both ends and the committed
   -- size is 2, so the lane rejoins once it is up. Only lane 0 fails then, in
@@ -70,6 +74,10 @@ type
     set_warm: boolean;
     synced: boolean;
 
+    -- the own automatic request won a collision for the same table and is
+    -- already committed, and it is repeated until the far end accepts it
+    confirm: boolean;
+
     -- own request, tag is the current or last one sent
     pending: boolean;
     tag: Tag;
@@ -112,6 +120,7 @@ var
   calm: boolean;
   cold_start: boolean;
   joints: boolean;      -- two automatic requests were both accepted
+  early: boolean;       -- a winner committed its own automatic request at once
 
 -- Helpers
 
@@ -336,6 +345,7 @@ begin
     endif;
   endif;
   side[e].pending := false;
+  side[e].confirm := false;
   undefine side[e].request;
   undefine side[e].auto;
   undefine side[e].warm;
@@ -345,6 +355,7 @@ procedure start_request(e: Peer; t: Table; auto: boolean; warm: boolean);
 begin
   -- A new tag differs from the tag of the set in force
   side[e].pending := true;
+  side[e].confirm := false;
   side[e].tag := (side[e].tag + 1) % TAG_MOD;
   if side[e].tag = side[e].set_tag then
     side[e].tag := (side[e].tag + 1) % TAG_MOD;
@@ -384,6 +395,7 @@ begin
     side[e].set_warm := false;
     side[e].synced := true;
     side[e].pending := false;
+    side[e].confirm := false;
     side[e].job := JobNone;
     side[e].restore_due := false;
     side[e].tag := 0;
@@ -397,6 +409,7 @@ begin
   manual := 0;
   calm := false;
   joints := false;
+  early := false;
 end;
 
 procedure rejoin_start();
@@ -623,6 +636,8 @@ var
   e: Peer;
   far_wins: boolean;
   joint: boolean;
+  far_master: boolean;
+  own_master: boolean;
   mine: 0..KEYS-1;
   theirs: 0..KEYS-1;
   accept: boolean;
@@ -638,22 +653,35 @@ begin
     return;
   endif;
 
-  -- Collision, automatic first, then the lower table and the lower tag.
-  -- Both master bits are at their reset value. Two automatic requests
-  -- with one table and one tag are both accepted.
+  -- Collision, automatic first, then the master, then the lower table and
+  -- the lower tag. Two automatic requests with equal master bits, one table
+  -- and one tag are both accepted.
   joint := false;
   if side[f].pending then
     mine := table_key(side[f].request);
     theirs := table_key(row.table);
-    joint := row.auto & side[f].auto & theirs = mine & row.tag = side[f].tag;
+    far_master := MASTER_AT_0 & e = 0;
+    own_master := MASTER_AT_0 & f = 0;
+    joint := row.auto & side[f].auto & theirs = mine & row.tag = side[f].tag
+      & far_master = own_master;
     far_wins := (row.auto & !side[f].auto)
-      | (row.auto = side[f].auto
+      | (row.auto = side[f].auto & far_master != own_master & far_master)
+      | (row.auto = side[f].auto & far_master = own_master
          & (theirs < mine | (theirs = mine & row.tag < side[f].tag) | joint));
     if joint then
       joints := true;
     endif;
     if !far_wins then
       record_answer(f, row.tag, false);
+
+      -- A win over an automatic request for the same table commits at once,
+      -- because the far end accepts the winning request when it arrives. The
+      -- request stays pending, and is repeated, until that accept.
+      if row.auto & side[f].auto & theirs = mine & !side[f].confirm then
+        early := true;
+        commit(f, side[f].request, true, false, side[f].tag);
+        side[f].confirm := true;
+      endif;
       return;
     endif;
     clear_request(f, false);
@@ -707,8 +735,16 @@ end;
 
 procedure receive_answer(e: Peer; row: Row);
 begin
+  -- A request committed at once ends only with its accept. A refusal was
+  -- decided against an older request of the far end, which answers every
+  -- copy of that tag alike, so the request goes again under a new tag and
+  -- is committed again when it is accepted.
+  if side[e].pending & side[e].confirm & row.kind = Refuse & row.tag = side[e].tag then
+    start_request(e, side[e].request, side[e].auto, side[e].warm);
+    return;
+  endif;
   if side[e].pending & row.tag = side[e].tag then
-    if row.kind = Accept then
+    if row.kind = Accept & !side[e].confirm then
       commit(e, side[e].request, side[e].auto, side[e].warm, side[e].tag);
     endif;
     clear_request(e, row.kind = Accept);
@@ -922,8 +958,6 @@ cover "lane powered down after a switch"
 cover "two automatic requests meet"
   side[0].pending & side[1].pending & side[0].auto & side[1].auto;
 
-cover "two automatic requests both accepted"
-  joints & settled();
 
 cover "failed lane back as a hot spare after a repair"
   repairs = 1 & settled() & side[0].table[0] = Hot & side[0].up[0] & side[1].up[0];
@@ -932,6 +966,18 @@ cover "spare takes over after lane 0 fails"
   broken[0][0] & broken[1][0] & settled()
   & side[0].table[0] = Hot & side[0].table[1] = Active;
 -- End of the covers of failures
+
+-- Covers of joint
+cover "two automatic requests both accepted"
+  joints & settled();
+-- End of the covers of joint
+
+-- Covers of early
+-- A winner that commits at once needs two automatic requests for one table
+-- with different master bits or tags
+cover "collision winner commits its automatic request at once"
+  early & settled();
+-- End of the covers of early
 
 -- Covers of rejoin
 cover "automatic request held for a joining lane"
