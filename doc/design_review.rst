@@ -8,7 +8,10 @@ cases from row 17 on, a review of the first integrated build (its RTL,
 testbench, synthesis and timing) added the cases from row 23 on, and the
 top-level tests of the second integration added the cases from row 37 on, and
 those of the third the cases from row 42 on. The reset tests of the fourth
-added row 45. The table keeps each fault, its severity, the change made to
+added row 45. Tracing the hot-spare takeover and a stuck lane added rows 50
+to 55, from failing seeds, the lane-set model and reasoning, and the fix of
+row 49. The review of the changed specification sections by a reviewer
+outside the work has not been held yet. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
@@ -501,8 +504,83 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        ALIGN_INTERVAL), it lies inside the window again and would
        acknowledge frames the far end may not have received.
      - high
-     - None yet. Found by reasoning and not demonstrated. The retry
-       layer's assertion a_ack_window checks that an ACK outside the window
-       leaves A alone, which top_mlane_fail_change_l4_s1002 exercises with
-       a stuck lane.
-     - none (listed in Known issues)
+     - A control word other than IDLE and ALIGN that equals the word before
+       it on the same lane is a lane error, so it is damaged and never
+       decoded, and the multi-lane transmitter never sends such a repeat (it
+       holds the word for a row). A stuck lane's second copy of an ACK or
+       NACK is therefore dropped whatever the frame rate and
+       ``ALIGN_INTERVAL``. The rule lives in the lane layer, so the retry
+       protocol and its model are unchanged.
+     - lane unit tests (case_repeat, case_stuck_run on a control word),
+       mlane unit tests (no lane sends a control word twice in a row,
+       assertion a_no_repeat); the top-level stuck ACK and NACK tests are
+       written separately and were not run on this change
+   * - 50
+     - Hot-spare takeover after loss of lock took 313 to 324 link cycles at
+       four swept seeds. The end whose lane fails towards the far end (A,
+       with the master bit) learns of the failure only when the far end's
+       lane goes quiet, about 52 cycles later, and its own automatic request
+       then beats the far end's earlier one. A refused the far end's request
+       at about cycle 75 and waited for the accept of its own, which came
+       back at about cycle 197, before it switched and replayed.
+     - medium
+     - An automatic request that takes an active lane out and wins over an
+       automatic request for the same table is committed at once and kept
+       pending, and repeated, until the far end accepts it. It holds no
+       replay. Requests that only add lanes keep waiting for their accept.
+     - lane-set model (master failure model, early-commit cover), laneset
+       unit tests (case_master_early, random cases with a master bit),
+       top_mlane_hot_spare_l4_s1003, top_mlane_hot_spare_l4_s1005,
+       top_mlane_hot_spare_l3_s2002, top_mlane_hot_spare_l5_s2004
+   * - 51
+     - After a takeover the sending end replays from its oldest
+       unacknowledged frame and resends frames that the receiving end
+       already holds. The receiving end's link is down from its own
+       disconnect, so its NACK, which names the first frame lost, waited
+       for its own switch and reached the sending end about 120 cycles late.
+     - medium
+     - While the link is down the transmitter sends NACK rows as well as
+       LSET rows on the lanes of its map that are up, so the far end knows E
+       before it switches.
+     - the four hot-spare seeds of row 50 (loss-of-lock phase)
+   * - 52
+     - A stuck lane was found only by missing ALIGN pairs at two ALIGN
+       positions, up to ``2 * ALIGN_INTERVAL + 9`` words (over 500 cycles
+       at 255). At ``ALIGN_INTERVAL`` 64 the stuck-lane takeover of the four
+       seeds took 279 to 329 cycles, of which detection was 92 to 134.
+     - high
+     - A run of 16 equal control words other than IDLE, or of 32 equal data
+       words during which the retry layer of this end has started a
+       recovery, is a stuck lane. Both bounds are fixed. The retry layer's
+       recovery start is wired to every lane.
+     - lane unit tests (case_stuck_run on a control word, an ALIGN word and
+       a data word with a recovery, case_data_run_kept), the stuck phase of
+       top_mlane_hot_spare_l4 and the four seeds of row 50 (213 to 269
+       cycles)
+   * - 53
+     - The first form of the early commit of row 50 ignored a refusal of
+       the committed request. A refusal decided against an older request of
+       the far end then came back for every repeat, because the far end
+       answers every copy of a tag alike, and the two ends never agreed
+       again. The rejoin model found the loop as a liveness violation.
+     - high
+     - A refused early-committed request is sent again under a new tag and
+       committed again when that is accepted.
+     - lane-set model (rejoin and master failure models), laneset unit tests
+   * - 54
+     - An early commit of a request that only adds a lane would let the
+       winning end send on that lane before the far end, which may hold the
+       request until the lane is deskewed there, could receive it.
+     - high
+     - The early commit applies only to requests that take an active lane
+       out, which the far end accepts at once. Assertion
+       a_join_accepted_ready is kept for accepted far-end requests.
+     - lane-set model (rejoin model, with the rule limited), laneset unit
+       tests (case_rejoin_joint, case_rejoin_held)
+   * - 55
+     - A lane stuck on IDLE is still found only by the ALIGN rule, because
+       long IDLE runs are normal on a lightly loaded link. Its takeover
+       meets 312 cycles only for ``ALIGN_INTERVAL`` up to 45.
+     - medium
+     - None. Listed in Known issues and in the takeover budget.
+     - none

@@ -959,12 +959,14 @@ bit to recover from lane failures. Set the master bit at one end if one end's
 manual commits must win over the other's, because two manual requests that
 tie in full are both refused.
 
-When an automatic request wins over an automatic request that names the same
-table (after the mirror image), the winning end commits its own request at
-once, as if it had been accepted, and refuses the other. The winning request
-beats the far end's own request there too, or meets none, and is accepted
-there because it is automatic, so both ends commit the table under the
-winner's tag. The winning end keeps its request pending, and repeats it, until
+When an automatic request that takes an active lane out of the set wins over
+an automatic request that names the same table (after the mirror image), the
+winning end commits its own request at once, as if it had been accepted, and
+refuses the other. The winning request beats the far end's own request there
+too, or meets none, and is accepted there at once because it takes an active
+lane out, so both ends commit the table under the winner's tag. A request that
+only adds lanes waits for its accept as usual, because the far end may hold
+it until the lanes are deskewed there. The winning end keeps its request pending, and repeats it, until
 the far end accepts it, and such a pending request does not hold replays. A
 refusal of it was decided against an older request of the far end, which
 answers every copy of that tag alike, so the winning end sends the request

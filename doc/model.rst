@@ -109,7 +109,7 @@ The file holds four models, chosen by the constants ``COMMITS``, ``REJOIN`` and 
 
 * The commit model (``COMMITS`` true) starts with lane 1 a hot spare or a cold spare, and has one manual commit at either end and no lane failure.
 * The failure model (``COMMITS`` false) starts with lane 1 a hot spare, and has one lane failure and one repair and no manual commit.
-* The master failure model is the failure model with the master bit set at end 0 (``MASTER_AT_0`` true). There two automatic requests made for one failure have a winner whatever their tags, and the winner commits its own request at once and keeps it pending until the far end accepts it, sending it again under a new tag after a refusal. Its cover checks that this early commit is reached. The rule is in the other failure models too, where it is reached when the two tags differ.
+* The master failure model is the failure model with the master bit set at end 0 (``MASTER_AT_0`` true). There two automatic requests made for one failure have a winner whatever their tags, and the winner commits its own request at once and keeps it pending until the far end accepts it, sending it again under a new tag after a refusal. Its cover checks that this early commit is reached. The rule is in the failure model too, whose run does not check that it is reached. It applies only to a request that takes an active lane out, so the rejoin model does not reach it.
 * The rejoin model (``COMMITS`` false, ``REJOIN`` true) starts as after lane 1 was dropped from a set of two: lane 1 is a hot spare that is down at both ends and the committed size is 2. Lane 1 comes up and rejoins, lane 0 may fail in both directions, nothing is repaired, and one row is in flight per direction. With two rows in flight, or with lane 1 failing as well, it did not finish within five minutes.
 
 A single model with a lane failure during a commit, or the failure model with the rejoin start added, did not finish its liveness check within five minutes (see What the lane-set models leave out).
@@ -244,8 +244,8 @@ model                               states     run time    result
 ``retry.m``                         1,896,368  272 s       no error, covers hit
 ``lane_set.m``, commit model        80,284     6 s         no error, covers hit
 ``lane_set.m``, failure model       104,736    6 s         no error, covers hit
-``lane_set.m``, master failure      965,760    122 s       no error, covers hit
-``lane_set.m``, rejoin model        1,581,004  197 s       no error, covers hit
+``lane_set.m``, master failure      965,760    111 s       no error, covers hit
+``lane_set.m``, rejoin model        647,688    43 s        no error, covers hit
 ``lane_set.m``, active lanes only   5,740      1 s         liveness violated, as expected
 ==================================  =========  ==========  ==============================
 

@@ -674,10 +674,14 @@ begin
     if !far_wins then
       record_answer(f, row.tag, false);
 
-      -- A win over an automatic request for the same table commits at once,
-      -- because the far end accepts the winning request when it arrives. The
-      -- request stays pending, and is repeated, until that accept.
-      if row.auto & side[f].auto & theirs = mine & !side[f].confirm then
+      -- A win over an automatic request for the same table that takes an
+      -- active lane out commits at once, because the far end accepts the
+      -- winning request when it arrives. The request stays pending, and is
+      -- repeated, until that accept.
+      if row.auto & side[f].auto & theirs = mine & !side[f].confirm
+         & exists l: Lane do
+             side[f].table[l] = Active & side[f].request[l] != Active
+           endexists then
         early := true;
         commit(f, side[f].request, true, false, side[f].tag);
         side[f].confirm := true;
