@@ -1052,10 +1052,14 @@ the active set, because such a request can stay held at the far end while every
 lane in use works. After an automatic switch the transmitter replays from A.
 
 While the link is down (an active lane in the transmit direction is not up),
-the transmitter sends no frame, ACK or FCT, and sends only LSET and NACK rows,
-on the lanes of the map in force that are up. The NACK tells the far end the
-expected number before the switch, so its replay after the switch starts with
-the first frame lost and does not resend frames that have arrived.
+the transmitter sends no frame, ACK or FCT. It sends LSET rows and the first
+NACK row due after the link went down, on the lanes of the map in force that
+are up. The NACK tells the far end the expected number before the switch, so
+its replay after the switch starts with the first frame lost and does not
+resend frames that have arrived. Later NACKs wait until the link is up again,
+because each frame that the failed lane damages starts a recovery of its own,
+and every NACK with a new recovery number would restart the far end's replay
+from the same frame.
 
 An automatic request that would leave an end no active lane to send on is not
 sent. The lane layer restarts the failed lane instead.
