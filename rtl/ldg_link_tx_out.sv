@@ -119,6 +119,7 @@ module ldg_link_tx_out
   logic out_taken;
   logic load;
   logic lset_open;
+  logic down_nack_sent_r;
   select_e select;
   logic row_ready;
   logic row_room;
@@ -243,9 +244,9 @@ module ldg_link_tx_out
   assign o_level = LEVEL_BITS'(fill_r) + LEVEL_BITS'(s4_valid_r) + LEVEL_BITS'(s5_valid_r);
 
   // Choose the next group, control words first
-  // While the link is down only NACK and LSET words go out, so that the lane
-  // set can still replace a dead lane and the far end learns where to replay
-  // from before it switches.
+  // While the link is down only LSET words and one NACK go out, so that the
+  // lane set can still replace a dead lane and the far end learns where to
+  // replay from before it switches.
   assign out_taken = out_valid_r && i_grp_ready;
   assign load = !out_valid_r || i_grp_ready;
   assign lset_open = i_link_up || i_lset_up;
@@ -267,7 +268,7 @@ module ldg_link_tx_out
     end else if (!i_link_up) begin
       if (i_lset_valid && lset_state_r == LSET_IDLE && lset_open) begin
         select = SELECT_LSET;
-      end else if (i_nack_request && lset_open) begin
+      end else if (i_nack_request && lset_open && !down_nack_sent_r) begin
         select = SELECT_NACK;
       end
     end else if (i_nack_request) begin
@@ -291,6 +292,20 @@ module ldg_link_tx_out
   assign o_fct_taken = load && ((select == SELECT_FCT) || (select == SELECT_ROW && carry_fct));
   assign lset_done = out_taken && out_lset_last_r;
   assign o_lset_ready = lset_done;
+
+  // Send one NACK per link-down period
+  // Every frame that the dead lane damages starts a new recovery, and each
+  // NACK with a new number would restart the far end's replay. They all name
+  // the same frame, so the first is enough until the link is up again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      down_nack_sent_r <= 1'b0;
+    end else if (i_link_up) begin
+      down_nack_sent_r <= 1'b0;
+    end else if (o_nack_taken) begin
+      down_nack_sent_r <= 1'b1;
+    end
+  end
 
   // Step through the three LSET words
   always_ff @(posedge i_clk) begin
