@@ -584,8 +584,19 @@ buffer before the replay starts, so it is not lost.
 
 When frames are outstanding and A has not moved for ``ACK_TIMEOUT`` cycles,
 the transmitter sends again every frame from A, starting at the next frame
-boundary. An automatic lane-set switch does the same. Each replay, by NACK or by
-timeout, counts once in RETRY.
+boundary. The count of those cycles starts again when A moves and when a
+replay starts. An automatic lane-set switch also replays every frame from A.
+
+RETRY counts at the transmitting end, once for every replay that its
+transmitter starts, whatever the cause: a NACK acted on, the ACK timeout or an
+automatic lane-set switch. A NACK that is ignored, because its recovery number
+equals the last one received or its number lies outside the window, starts no
+replay and is not counted. A NACK acted on while an earlier replay is still
+waiting to start (for the rest of a cut frame, or for a pending lane-set
+switch) joins that replay, which counts once. A NACK acted on after a replay
+has started abandons it and starts a new one, which counts again. With no
+frame outstanding there is nothing to send again, so a switch then starts no
+replay. The receiver that sends a NACK counts nothing in RETRY.
 
 A replayed frame is the same frame again: the same SOF, the same payload rows
 and the same end kind. A row of the retry buffer with an uncorrectable error
@@ -1125,6 +1136,13 @@ lanes lose signal before its row has been deskewed. Frames are acknowledged
 in order, so a packet that spans several frames counts once however many of
 its frames were acknowledged.
 
+At a reset of the far end's link domain, the 24 cycles count back from the
+first link cycle in which ``i_phy_rx_lol`` is asserted on a lane of this end's
+receive set. From that cycle on this end decodes no further row from the far
+end, so an ACK or a data row whose words had not all reached the PHY port by
+then is not taken, and one completed within the 24 cycles before it may or may
+not be.
+
 At a reset of this end's own link domain, every transmit packet accepted at a
 port whose end frame is not acknowledged counts once in DROP_TX_RESET. This
 covers every whole packet waiting in the buffer, a packet that was partly
@@ -1181,13 +1199,33 @@ already ended with an error end beat of its own (at a far-end reset or at a
 first frame, both counted in DROP_RX_RESET) counts a second time when the
 buffer is emptied before that beat is taken.
 
+A packet that the receive buffer has ended with an error end beat at an
+uncorrectable row is counted by that row in EDAC_FAIL and never in
+DROP_RX_RESET, even when a reset of either domain empties the buffer before
+the error end beat is taken.
+
 The counts of a reset are made on the link side after the reset ends, while
 the buffers re-base, so the statistics clear of a reset of the own link domain
 does not remove them. They reach the counters at up to one packet per VC and
 link cycle for each buffer, all within 600 link cycles after the ports open
-again. A second reset of the link domain before then loses the counts not yet
-made. Where the resets of the two domains overlap, the buffers are emptied as
-for a reset of the link domain, and the packets lost are not all counted.
+again.
+
+A second reset of the link domain can begin before the counts of the first
+are all made. The transmit buffer keeps the DROP_TX_RESET counts not yet made
+through the second reset and makes them after it, together with those of the
+second reset, so every packet lost to either reset counts once. The counts of
+the first reset that were made before the second began are cleared with the
+other statistics. After the second reset, DROP_TX_RESET therefore reaches the
+packets lost to the second reset plus those of the first not yet counted when
+the second began, and each carried count adds one link cycle per VC to the
+600. Counts of a reset of the user domain are kept the same way through a
+reset of the link domain that begins after the ports have opened again, and
+are lost if it begins before then. The receive buffer does not keep its
+counts, and the DROP_RX_RESET counts not yet made when a reset of the link
+domain begins are lost.
+
+Where the resets of the two domains overlap, the buffers are emptied as for a
+reset of the link domain, and the packets lost are not all counted.
 
 Registers
 ---------

@@ -7,12 +7,25 @@ rtl/ldg_cdc_count.sv
 rtl/ldg_crc16_row.sv
 rtl/ldg_lane.sv
 rtl/ldg_lane_set.sv
+rtl/ldg_lane_set_commit.sv
+rtl/ldg_lane_set_lset_rx.sv
+rtl/ldg_lane_set_lset_tx.sv
+rtl/ldg_lane_set_policy.sv
+rtl/ldg_lane_set_switch.sv
+rtl/ldg_lane_set_table.sv
 rtl/ldg_link_rx.sv
+rtl/ldg_link_rx_check.sv
+rtl/ldg_link_rx_seq.sv
+rtl/ldg_link_rx_store.sv
 rtl/ldg_link_rx_queue.sv
 rtl/ldg_link_rx_request.sv
+rtl/ldg_link_tx_pkg.sv
 rtl/ldg_link_tx.sv
 rtl/ldg_link_tx_credit.sv
+rtl/ldg_link_tx_issue.sv
+rtl/ldg_link_tx_loss.sv
 rtl/ldg_link_tx_out.sv
+rtl/ldg_link_tx_return.sv
 rtl/ldg_link_tx_window.sv
 rtl/ldg_mgmt.sv
 rtl/ldg_mgmt_link.sv
