@@ -103,6 +103,7 @@ module ldg_lane_set
   logic answer_in;
   logic answer_accept;
   logic request_lost;
+  logic request_won;
   logic far_switch;
   field_t rx_roles;
   field_t rx_dirs;
@@ -151,6 +152,7 @@ module ldg_lane_set
       .i_answer_in(answer_in),
       .i_answer_accept(answer_accept),
       .i_request_lost(request_lost),
+      .i_request_won(request_won),
       .i_far_switch(far_switch),
       .i_rx_roles(rx_roles),
       .i_rx_dirs(rx_dirs),
@@ -219,6 +221,7 @@ module ldg_lane_set
       .o_answer_in(answer_in),
       .o_answer_accept(answer_accept),
       .o_request_lost(request_lost),
+      .o_request_won(request_won),
       .o_far_switch(far_switch),
       .o_rx_roles(rx_roles),
       .o_rx_dirs(rx_dirs),

@@ -34,6 +34,7 @@ module ldg_lane_set_lset_rx
     output logic o_answer_in,
     output logic o_answer_accept,
     output logic o_request_lost,
+    output logic o_request_won,
     output logic o_far_switch,
     output logic [LANES-1:0][1:0] o_rx_roles,
     output logic [LANES-1:0][1:0] o_rx_dirs,
@@ -146,6 +147,8 @@ module ldg_lane_set_lset_rx
   logic join_busy;
   logic join_hold;
   logic request_lost;
+  logic request_won;
+  logic same_failure;
   logic far_switch;
 
   // Decode received LSET words
@@ -174,6 +177,10 @@ module ldg_lane_set_lset_rx
   assign far_lower = (rx_key < own_key) || ((rx_key == own_key) && (rx_tag < i_request_tag));
   assign joint = rx_automatic && i_request_automatic && (rx_key == own_key) &&
       (rx_tag == i_request_tag) && (rx_roles == i_request_role) &&
+      (rx_dirs == live_dirs(
+      i_request_role, i_request_dir
+  ));
+  assign same_failure = rx_automatic && i_request_automatic && (rx_roles == i_request_role) &&
       (rx_dirs == live_dirs(
       i_request_role, i_request_dir
   ));
@@ -214,6 +221,7 @@ module ldg_lane_set_lset_rx
     far_warm_nxt = far_warm_r;
     answer_due_nxt = answer_due_r;
     request_lost = 1'b0;
+    request_won = 1'b0;
     far_switch = 1'b0;
     join_hold = 1'b0;
 
@@ -232,6 +240,9 @@ module ldg_lane_set_lset_rx
         far_automatic_nxt = rx_automatic;
         far_warm_nxt = rx_warm;
         far_accepted_nxt = 1'b0;
+
+        // Report a win over the far end's request for the same table
+        request_won = same_failure;
       end else begin
         request_lost = i_pending;
         if (join_wait) begin
@@ -288,6 +299,7 @@ module ldg_lane_set_lset_rx
   assign o_answer_in     = answer_in;
   assign o_answer_accept = answer_in && (rx_op == LSET_ACCEPT);
   assign o_request_lost  = request_lost;
+  assign o_request_won   = request_won;
   assign o_far_switch    = far_switch;
   assign o_rx_roles      = rx_roles;
   assign o_rx_dirs       = rx_dirs;
@@ -318,7 +330,7 @@ module ldg_lane_set_lset_rx
 
   a_join_accepted_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      request_in && i_switch_event && rx_automatic && !rx_removes && (i_down == '0) &&
+      request_in && far_switch && rx_automatic && !rx_removes && (i_down == '0) &&
       !join_expired && !(i_pending && joint) |-> (rx_joining & ~i_up) == '0);
 
   a_join_no_answer :

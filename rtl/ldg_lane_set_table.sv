@@ -14,6 +14,7 @@ module ldg_lane_set_table
     input logic i_answer_in,
     input logic i_answer_accept,
     input logic i_request_lost,
+    input logic i_request_won,
     input logic i_far_switch,
     input logic [LANES-1:0][1:0] i_rx_roles,
     input logic [LANES-1:0][1:0] i_rx_dirs,
@@ -138,6 +139,7 @@ module ldg_lane_set_table
   field_t request_dir_r;
   tag_t   tag_r;
   logic   request_due_r;
+  logic   confirm_r;
 
   // Next state
   field_t role_nxt;
@@ -156,6 +158,7 @@ module ldg_lane_set_table
   field_t request_dir_nxt;
   tag_t   tag_nxt;
   logic   request_due_nxt;
+  logic   confirm_nxt;
 
   // Switch
   logic   switch_event;
@@ -210,6 +213,7 @@ module ldg_lane_set_table
     request_dir_nxt = request_dir_r;
     tag_nxt = tag_r;
     request_due_nxt = request_due_r;
+    confirm_nxt = confirm_r;
     switch_event = 1'b0;
     switch_role = role_r;
     switch_dir = dir_r;
@@ -227,10 +231,19 @@ module ldg_lane_set_table
     end
 
     // Take the answer to the own request
-    if (i_answer_in) begin
+    // A request committed at once ends with its accept. A refusal of it was
+    // decided against an older request of the far end, which answers every
+    // copy of that tag alike, so it goes again under a new tag and is
+    // committed again at that accept.
+    if (i_answer_in && confirm_r && !i_answer_accept) begin
+      confirm_nxt = 1'b0;
+      tag_nxt = new_tag;
+      request_due_nxt = 1'b1;
+    end else if (i_answer_in) begin
       pending_nxt = 1'b0;
       request_due_nxt = 1'b0;
-      if (i_answer_accept) begin
+      confirm_nxt = 1'b0;
+      if (i_answer_accept && !confirm_r) begin
         switch_event = 1'b1;
         switch_role = request_role_r;
         switch_dir = request_dir_r;
@@ -245,6 +258,20 @@ module ldg_lane_set_table
     if (i_request_lost) begin
       pending_nxt = 1'b0;
       request_due_nxt = 1'b0;
+      confirm_nxt = 1'b0;
+    end
+
+    // Commit at once on a win over the far end's request for the same failure
+    // The far end accepts this request when it arrives, because it wins there
+    // too and takes an active lane out, so waiting for that accept would only
+    // cost a round trip. The request stays pending and repeated until then.
+    if (i_request_won && !request_joins && !confirm_r) begin
+      confirm_nxt = 1'b1;
+      switch_event = 1'b1;
+      switch_role = request_role_r;
+      switch_dir = request_dir_r;
+      switch_tag = tag_r;
+      switch_automatic = 1'b1;
     end
 
     // Take the accepted far request
@@ -341,6 +368,7 @@ module ldg_lane_set_table
       request_warm_r      <= 1'b0;
       tag_r               <= '0;
       request_due_r       <= 1'b0;
+      confirm_r           <= 1'b0;
     end else begin
       role_r              <= role_nxt;
       dir_r               <= dir_nxt;
@@ -358,6 +386,7 @@ module ldg_lane_set_table
       request_warm_r      <= request_warm_nxt;
       tag_r               <= tag_nxt;
       request_due_r       <= request_due_nxt;
+      confirm_r           <= confirm_nxt;
     end
   end
 
@@ -378,7 +407,7 @@ module ldg_lane_set_table
   assign o_request_dir = request_dir_r;
   assign o_request_tag = tag_r;
   assign o_request_due = request_due_r;
-  assign o_request_hold = pending_r && !request_joins;
+  assign o_request_hold = pending_r && !request_joins && !confirm_r;
   assign o_switch_event = switch_event;
   assign o_switch_automatic = switch_automatic;
   assign o_switch_role = switch_role;
@@ -425,6 +454,11 @@ module ldg_lane_set_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) narrows(
       dir_out_r, dir_out_nxt
   ) |-> !synced_r && synced_nxt);
+
+  a_confirm_automatic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      confirm_r |-> pending_r && request_automatic_r)
+  else $error("early commit kept for a request that is not an automatic failure request");
 
   a_new_tag_differs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

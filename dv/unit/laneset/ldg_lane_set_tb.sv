@@ -1053,6 +1053,47 @@ module ldg_lane_set_tb
   endtask
 
   // The far end must accept an automatic request whatever its lanes
+  // The master end loses its lane to the far end's receiver, so the far end
+  // asks first and the master's own request for the same failure wins. The
+  // master commits as soon as the far end's request arrives, a whole LSET
+  // round trip before the far end's accept of the master's request could.
+  task automatic case_master_early();
+    field_t expected = spare_table();
+    int arrival;
+    int switched;
+    int started;
+    reset_all();
+    setup_spare("master early setup");
+    expected[1] = ROLE_HOT;
+    expected[LANES-1] = ROLE_ACTIVE;
+    broken[0][1] = 1'b1;
+    arrival = -1;
+    switched = -1;
+    started = cycle;
+    while ((arrival < 0 || switched < 0) && cycle - started < 4000) begin
+      @(posedge clk);
+      if (arrival < 0 && lset_in_valid[0] && lset_in_words[0][0][9:8] == LSET_REQUEST &&
+          lset_in_words[0][0][10]) begin
+        arrival = cycle;
+      end
+      if (switched < 0 && switch_now[0]) switched = cycle;
+    end
+    if (arrival < 0 || switched < 0) fail("master early: no request from the far end or no switch");
+    $display("lane_set_tb: master switched %0d cycles after the far end's request arrived",
+             switched - arrival);
+    if (switched < arrival || switched - arrival > 4) begin
+      fail($sformatf("master early: switch %0d cycles after the far end's request, limit 4",
+                     switched - arrival));
+    end
+    settle("master early commit");
+    if (refuse_sent[0] == 0) fail("master early: the far end's request was not refused");
+    expect_table("master early commit", expected, '0);
+    if (auto_switch_count[0] == 0 || auto_switch_count[1] == 0) fail("master early: no switch");
+    broken[0][1] = 1'b0;
+    wait_lanes_up("master early repair", map_t'(2));
+    settle("master early, lane back as spare");
+  endtask
+
   task automatic case_auto_forced();
     field_t expected = spare_table();
     reset_all();
@@ -1394,6 +1435,7 @@ module ldg_lane_set_tb
       case_collide_auto(0);
       case_collide_auto(1);
       case_spare_takeover();
+      case_master_early();
       case_auto_forced();
       case_drop_rejoin();
       case_rejoin_held();
