@@ -521,3 +521,26 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - vc_tx_rst2_l4_v4 and vc_tx_rst2_l1_v1 (second link-domain reset
        after the ports opened, between the settle start and the opening,
        and before the settle start)
+   * - 51
+     - A packet that the receiver ended with an error end row of its own (a
+       reset of the far end's link domain, or a first frame while the packet
+       was open) counted once when the receiver wrote that row and again when
+       a reset of either domain emptied the buffer before the error end beat
+       was taken. Leaving such packets out on the link side alone made the
+       count fall below zero and wrap DROP_RX_RESET when the packet also had
+       an uncorrectable row, which the user side counts as it makes its error
+       end.
+     - medium
+     - The receive buffer tells the receiver's error end rows by their byte
+       count of zero, which no far-end packet end has (assertion
+       a_far_end_bytes in the receiver's store unit). The link side counts
+       no packet for them, the user side skips them when they are taken, and
+       takes back the count of its own error end when the discard after an
+       uncorrectable row meets one. A packet open at the fold of a
+       user-domain reset counts at its end or at the zeroing of its VC, so
+       an error end written while the VC is emptied still keeps it out. The
+       count made at the settle start stops at zero for the two cases that
+       the buffer cannot see, which Lost packets states.
+     - vc_rx_own_end_l4, vc_rx_own_end_l1 and vc_rx_own_end_l8 (error end
+       row not taken, then a reset of each domain, with and without an
+       uncorrectable first row); the model of every vc_rx test

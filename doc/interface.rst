@@ -1091,15 +1091,22 @@ first frame still being received there is dropped, and its packet counts here
 too. A packet whose first frames were emptied counts once here, and each of
 its later frames counts in DROP_CONTINUATION.
 
-At a reset of either domain of this end, a packet that the receiver had
-already ended with an error end beat of its own (at a far-end reset or at a
-first frame, both counted in DROP_RX_RESET) counts a second time when the
-buffer is emptied before that beat is taken.
+A packet that the receiver has ended with an error end beat of its own, at a
+reset of the far end's link domain or at a first frame, is counted once in
+DROP_RX_RESET when the receiver ends it. It is not counted again when a reset
+of either domain empties the buffer before that beat is taken.
 
 A packet that the receive buffer has ended with an error end beat at an
 uncorrectable row is counted by that row in EDAC_FAIL and never in
 DROP_RX_RESET, even when a reset of either domain empties the buffer before
-the error end beat is taken.
+the error end beat is taken. A packet with both an uncorrectable row and an
+error end of the receiver counts once in EDAC_FAIL and once in DROP_RX_RESET.
+The receive buffer cannot recognize such a packet in two cases: a reset
+empties the buffer after the uncorrectable row was read and before the
+discard has reached the receiver's error end row, or the sideband of that
+error end row is itself uncorrectable. For each such packet, the reset in the
+first case, or in the second the next reset that empties the VC, counts one
+packet fewer on that VC than these rules give, and never fewer than zero.
 
 The counts of a reset are made on the link side after the reset ends, while
 the buffers re-base, so the statistics clear of a reset of the own link domain

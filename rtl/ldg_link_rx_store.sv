@@ -488,6 +488,13 @@ module ldg_link_rx_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit && o_rewind))
   else $error("commit and rewind together");
 
+  // Only the error ends made here are rows with no bytes
+  // The receive buffer tells them from the far end's ends by that alone.
+  a_far_end_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_final_r && hold_last_r |-> hold_bytes_r != '0)
+  else $error("far end's packet end stored with no bytes");
+
   // Stored rows are full except a packet's last
   a_full_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -86,7 +86,9 @@ module ldg_vc_rx_buf
 
   // Crossing counts and packets emptied by a reset
   count_t [VCS-1:0] ends_emptied;
-  logic [VCS-1:0] emptied_start;
+  logic [VCS-1:0] emptied_packet;
+  count_t [VCS-1:0] ends_lost;
+  count_t [VCS-1:0] drops_found;
   count_t [VCS-1:0] ends_taken;
   logic ends_valid;
   logic link_seen_r;
@@ -186,7 +188,7 @@ module ldg_vc_rx_buf
       .o_emptied      (o_emptied),
       .i_settle_start (link_settle_start),
       .o_ends_emptied (ends_emptied),
-      .o_emptied_start(emptied_start),
+      .o_emptied_packet(emptied_packet),
       .o_ram_wr_addr  (ram_wr_addr),
       .o_ram_wr_toggle(ram_wr_sideband.toggle)
   );
@@ -348,15 +350,24 @@ module ldg_vc_rx_buf
   // opens, which is after the settle start, and vouches for it after a
   // link-domain reset. After a user-domain reset this side does, having been
   // open since the last settle start.
+  // The difference falls below zero only where an uncorrectable row and the
+  // receiver's own error end both closed a packet and the user side could
+  // not see the error end, which then stands for no packet at all.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      ends_lost[v] = ends_emptied[v] - ends_taken[v];
+      drops_found[v] = ends_lost[v][CREDIT_BITS-1] ? '0 : ends_lost[v];
+    end
+  end
+
   always_ff @(posedge i_link_clk) begin
     if (!i_link_rst_n) begin
       drops_left_r <= '0;
     end else begin
       for (int v = 0; v < VCS; v++) begin
         drops_left_r[v] <= drops_left_r[v] - count_t'(drops_left_r[v] != '0) +
-            count_t'(emptied_start[v]) +
-            ((link_settle_start && (ends_valid || link_seen_r)) ?
-             (ends_emptied[v] - ends_taken[v]) : '0);
+            count_t'(emptied_packet[v]) +
+            ((link_settle_start && (ends_valid || link_seen_r)) ? drops_found[v] : '0);
       end
     end
   end
@@ -384,14 +395,19 @@ module ldg_vc_rx_buf
       i_free_valid |-> 32'(i_free_vc) < VCS)
   else $error("free for VC %0d past the last VC", i_free_vc);
 
-  // Never more packets taken than stored
   for (genvar v = 0; v < VCS; v++) begin : g_drop_check
+    // Never more packets lost than the region holds
     a_drops_bound :
     assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
         link_settle_start && (ends_valid || link_seen_r) |->
-        (ends_emptied[v] - ends_taken[v]) <= count_t'(REGION_ROWS + 8))
-    else
-      $error("VC %0d took %0d more packet ends than it stored", v, ends_taken[v] - ends_emptied[v]);
+        (ends_lost[v] + count_t'(REGION_ROWS)) <= count_t'(2 * REGION_ROWS + 8))
+    else $error("VC %0d lost %0d packet ends against the region", v, ends_lost[v]);
+
+    // The count left never wraps
+    a_drops_left_bound :
+    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+        drops_left_r[v] <= count_t'(2 * REGION_ROWS + 8))
+    else $error("VC %0d has %0d reset drops left to count", v, drops_left_r[v]);
   end
 
   // Row byte counts within a row

@@ -90,6 +90,7 @@ module ldg_vc_rx_read
   count_t [VCS-1:0] ends_taken_held_r;
   logic [VCS-1:0] end_taken;
   logic [VCS-1:0] end_made;
+  logic [VCS-1:0] own_end_dropped;
   logic session_open_r;
   logic ends_valid_r;
 
@@ -118,6 +119,7 @@ module ldg_vc_rx_read
   logic push_end;
   logic start_discard;
   logic counted;
+  logic own_end_row;
   logic edac_correct_r;
   logic edac_fail_r;
   beat_t row_beat;
@@ -209,12 +211,13 @@ module ldg_vc_rx_read
     push_end = deliver && row_fail;
     start_discard = push_end && !(!i_dec_sideband_fail && i_dec_last);
     counted = s2_r.valid && !(s2_r.discard_read && !same_packet);
+    own_end_row = !i_dec_sideband_fail && i_dec_last && (i_dec_bytes == '0);
 
     row_beat.data = i_dec_words;
     row_beat.bytes = i_dec_bytes;
     row_beat.last = i_dec_last;
     row_beat.user = i_dec_error && i_dec_last;
-    row_beat.end_counted = 1'b0;
+    row_beat.end_counted = own_end_row;
     end_beat.data = i_dec_words;
     end_beat.bytes = '0;
     end_beat.last = 1'b1;
@@ -310,11 +313,15 @@ module ldg_vc_rx_read
   // end for an uncorrectable row counts when it is made, because its packet
   // is counted in EDAC_FAIL and must not count again when a reset empties the
   // beat. The error end made after a reset closes a packet already counted.
-  // Neither counts when it is taken.
+  // Neither counts when it is taken. A row with no bytes is an error end that
+  // the receiver wrote and counted, and the link side leaves its packet out,
+  // so it never counts here. When the discard after an uncorrectable row
+  // meets one, the count made for that packet is taken back.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       end_taken[v] = fifo_pop[v] && fifo_out[v].last && !fifo_out[v].end_counted;
-      end_made[v]  = push_end && (s2_r.vc == VC_INDEX_BITS'(v));
+      end_made[v] = push_end && !own_end_row && (s2_r.vc == VC_INDEX_BITS'(v));
+      own_end_dropped[v] = drop_row && own_end_row && (s2_r.vc == VC_INDEX_BITS'(v));
     end
   end
 
@@ -323,7 +330,8 @@ module ldg_vc_rx_read
       if (i_rebase) begin
         ends_taken_r[v] <= '0;
       end else if (i_rst_n) begin
-        ends_taken_r[v] <= ends_taken_r[v] + count_t'(end_taken[v]) + count_t'(end_made[v]);
+        ends_taken_r[v] <= ends_taken_r[v] + count_t'(end_taken[v]) + count_t'(end_made[v]) -
+            count_t'(own_end_dropped[v]);
       end
       if (i_rebase_start) begin
         ends_taken_held_r[v] <= ends_taken_r[v];
@@ -427,6 +435,12 @@ module ldg_vc_rx_read
         o_rx_tkeep[v]
     )))
     else $error("receive beat on VC %0d changed before it was taken", v);
+
+    // An error end of the receiver met by a discard follows a counted error end
+    a_own_end_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        own_end_dropped[v] |-> ends_taken_r[v] != '0)
+    else $error("VC %0d took back an error end count it never made", v);
 
     // Reads never pass the visible rows
     a_read_bound :

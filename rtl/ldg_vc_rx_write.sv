@@ -46,7 +46,7 @@ module ldg_vc_rx_write
     // Packets emptied at a re-base, counted at the settle start
     input  logic                           i_settle_start,
     output logic [VCS-1:0][COUNT_BITS-1:0] o_ends_emptied,
-    output logic [VCS-1:0]                 o_emptied_start,
+    output logic [VCS-1:0]                 o_emptied_packet,
 
     // RAM write address and row toggle
     output logic [RAM_ADDR_BITS-1:0] o_ram_wr_addr,
@@ -70,13 +70,15 @@ module ldg_vc_rx_write
   logic [VCS-1:0] committed_toggle_r;
   row_t [VCS-1:0] uncharged_r;
   logic [VCS-1:0] tentative_end_r;
+  logic [VCS-1:0] tentative_own_r;
+  logic own_end_row;
 
   // Packets stored since the last re-base of each VC
   count_t [VCS-1:0] ends_committed_r;
   count_t [VCS-1:0] ends_committed_nxt;
   logic [VCS-1:0] stored_open_r;
   logic [VCS-1:0] stored_open_nxt;
-  logic [VCS-1:0] stored_start;
+  logic [VCS-1:0] stored_far_end;
   logic [VCS-1:0] cut_here;
   count_t [VCS-1:0] ends_emptied_r;
 
@@ -179,38 +181,47 @@ module ldg_vc_rx_write
   end
 
   // Note a packet end among the rows of the frame being written
+  // A last row with no bytes is an error end that the receiver wrote itself,
+  // and the receiver has counted its packet in DROP_RX_RESET already.
+  assign own_end_row = i_wr_last && (i_wr_bytes == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tentative_end_r <= '0;
+      tentative_own_r <= '0;
     end else begin
       for (int v = 0; v < VCS; v++) begin
         if (zero_here[v] || rewind_here[v] || commit_here[v]) begin
           tentative_end_r[v] <= 1'b0;
+          tentative_own_r[v] <= 1'b0;
         end else if (write_here[v] && i_wr_last) begin
           tentative_end_r[v] <= 1'b1;
+          tentative_own_r[v] <= own_end_row;
         end
       end
     end
   end
 
   // Count packets stored, ended or still open
-  // A packet counts from its first committed row. The counts are kept through
-  // this domain's reset, because they are what that reset empties. They move
-  // into the emptied count where the VC is cut, at the release after a reset
-  // of this domain or at the fold after a reset of the user domain.
+  // A packet counts from its first committed row until its end commits, and
+  // a packet that the receiver's own error end closes does not count at all.
+  // The counts are kept through this domain's reset, because they are what
+  // that reset empties. They move into the emptied count where the VC is cut,
+  // at the release after a reset of this domain or at the fold after a reset
+  // of the user domain. The packet open at the fold counts later, when its
+  // end or the zeroing of the VC shows whether the receiver counted it.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       ends_committed_nxt[v] = ends_committed_r[v];
       stored_open_nxt[v] = stored_open_r[v];
-      stored_start[v] = 1'b0;
+      stored_far_end[v] = 1'b0;
       if (i_rst_n && commit_here[v]) begin
         if (tentative_end_r[v] || (write_here[v] && i_wr_last)) begin
-          ends_committed_nxt[v] = ends_committed_r[v] + 1'b1;
+          stored_far_end[v] = !(tentative_own_r[v] || (write_here[v] && own_end_row));
+          ends_committed_nxt[v] = ends_committed_r[v] + count_t'(stored_far_end[v]);
           stored_open_nxt[v] = 1'b0;
-          stored_start[v] = !stored_open_r[v];
         end else if (tentative_nxt[v] != committed_r[v]) begin
           stored_open_nxt[v] = 1'b1;
-          stored_start[v] = !stored_open_r[v];
         end
       end
       cut_here[v] = fold || (i_release && !emptying_r[v]);
@@ -236,7 +247,9 @@ module ldg_vc_rx_write
     for (int v = 0; v < VCS; v++) begin
       if (i_settle_start) begin
         ends_emptied_r[v] <= '0;
-      end else if (cut_here[v]) begin
+      end else if (fold) begin
+        ends_emptied_r[v] <= ends_emptied_r[v] + ends_committed_nxt[v];
+      end else if (i_release && !emptying_r[v]) begin
         ends_emptied_r[v] <= ends_emptied_r[v] + ends_committed_nxt[v] +
             count_t'(stored_open_nxt[v]);
       end
@@ -245,8 +258,10 @@ module ldg_vc_rx_write
 
   assign o_ends_emptied = ends_emptied_r;
 
-  // Count each packet stored while the VC is being emptied as it starts
-  assign o_emptied_start = emptying_r & stored_start;
+  // Count each packet emptied while the VC is being emptied
+  // One ended by the far end counts as its end commits, and one still open
+  // counts when the VC is zeroed.
+  assign o_emptied_packet = (emptying_r & stored_far_end) | (zero_here & stored_open_r);
 
   // Empty each VC after a reset of the user domain
   // A VC is zeroed between frames once the user side is back, so rows that

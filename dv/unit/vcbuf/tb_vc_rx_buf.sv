@@ -43,6 +43,7 @@ module tb_vc_rx_buf #(
     bit user;
     int cut_bytes;
     int first_row;
+    bit own_end;
   } packet_t;
 
   // Clocks and resets
@@ -166,6 +167,9 @@ module tb_vc_rx_buf #(
   int expected_rx_drops;
   int seen_rx_drops;
   int outstanding[VCS];
+  bit open_counted[VCS];
+  bit deferred[VCS];
+  int stray_ends[VCS][$];
   bit emptying_model[VCS];
   bit count_drops;
   int lost_packets;
@@ -271,7 +275,7 @@ module tb_vc_rx_buf #(
       packet_sent_rows[vc] = 0;
       discard_continuation[vc] = 1'b0;
       expected[vc].push_back('{packet_id[vc], packet_length[vc], packet_user[vc], -1,
-                             rows_committed[vc]});
+                             rows_committed[vc], 1'b0});
       if (trace)
         $display(
             "%0t packet VC %0d id %0d length %0d first row %0d",
@@ -327,39 +331,60 @@ module tb_vc_rx_buf #(
       if (keep) break;
     end
     // A first frame stored after the buffer was emptied opens the packet again
-    // A packet stored while its VC is being emptied counts as dropped.
+    // A packet stored while its VC is being emptied counts as dropped when
+    // its end shows that the far end ended it.
     if (first == 0) begin
       discard_continuation[vc] = 1'b0;
-      if (emptying_model[vc]) expected_rx_drops++;
-      else outstanding[vc]++;
+      if (emptying_model[vc]) begin
+        deferred[vc] = 1'b1;
+      end else begin
+        outstanding[vc]++;
+        open_counted[vc] = 1'b1;
+      end
     end
     rows_committed[vc] += rows;
     packet_sent_rows[vc] += rows;
     if (packet_sent_rows[vc] == total_rows) begin
       packet_open[vc] = 1'b0;
+      open_counted[vc] = 1'b0;
+      if (deferred[vc]) expected_rx_drops++;
+      deferred[vc] = 1'b0;
     end else if ($urandom_range(99) < abandon_percent) begin
       abandon(vc);
     end
   endtask
 
   // End an open packet with an error end row, as the receiver does
+  // The receiver counts that packet, so the buffer must not count it again.
   // A packet already cut at a damaged row keeps that cut, because the
-  // buffer ends it there and discards the rest, error end row included.
+  // buffer ends it there and discards the rest, error end row included, and
+  // its error end beat closes it in the model as before.
   task automatic abandon(int vc);
+    bit cut_here;
+    write_row(vc, packet_id[vc], 0, packet_length[vc], 1'b1, 1'b1);
+    end_frame(vc, 1'b1);
+    own_end_rows[vc][rows_committed[vc]] = 1'b1;
+    rows_committed[vc]++;
+    packet_open[vc] = 1'b0;
+    // The model moves once the row has committed, so that a VC zeroed just
+    // before counts the packet as still open
+    cut_here = 1'b0;
     foreach (expected[vc][i]) begin
       if (expected[vc][i].id == packet_id[vc] && expected[vc][i].cut_bytes < 0) begin
         expected[vc][i].cut_bytes = packet_sent_rows[vc] * ROW_BYTES;
+        expected[vc][i].own_end = 1'b1;
+        cut_here = 1'b1;
       end
     end
-    write_row(vc, packet_id[vc], 0, packet_length[vc], 1'b1, 1'b1);
-    end_frame(vc, 1'b1);
-    rows_committed[vc]++;
-    packet_open[vc] = 1'b0;
-    // An error end stored after the buffer emptied its packet's start is a
-    // packet of its own there
-    if (discard_continuation[vc]) begin
-      if (emptying_model[vc]) expected_rx_drops++;
-      else outstanding[vc]++;
+    if (trace)
+      $display("%0t error end VC %0d id %0d cut %0b counted %0b deferred %0b", $time, vc,
+               packet_id[vc], cut_here, open_counted[vc], deferred[vc]);
+    if (cut_here && open_counted[vc]) outstanding[vc]--;
+    open_counted[vc] = 1'b0;
+    deferred[vc] = 1'b0;
+    // An error end row stored after its packet was emptied comes out alone
+    if (cut_here && packet_id[vc] < skippable_below[vc] && !emptying_model[vc]) begin
+      stray_ends[vc].push_back(packet_id[vc]);
     end
   endtask
 
@@ -431,6 +456,14 @@ module tb_vc_rx_buf #(
   function automatic void deliver(int vc, end_e kind);
     packet_t head;
     bit match;
+    // A lone error end row closes the packet it was written for
+    if (kind == END_CUT && partial[vc].size() == 0 && stray_ends[vc].size() != 0) begin
+      while (expected[vc].size() != 0 && expected[vc][0].id != stray_ends[vc][0]) begin
+        void'(expected[vc].pop_front());
+        lost_packets++;
+      end
+      void'(stray_ends[vc].pop_front());
+    end
     forever begin
       if (expected[vc].size() == 0) fail($sformatf("VC %0d received a packet nobody sent", vc));
       head  = expected[vc][0];
@@ -479,6 +512,8 @@ module tb_vc_rx_buf #(
              ));
       end
     end
+    // The receiver's own error end closes a packet that the buffer never counts
+    if (!(kind == END_CUT && head.own_end)) outstanding[vc]--;
     void'(expected[vc].pop_front());
     if (kind == END_CUT) cut_packets++;
     else delivered_packets++;
@@ -508,7 +543,6 @@ module tb_vc_rx_buf #(
             );
           if (!rx_tlast[vc] && rx_tkeep[vc] != '1) fail("beat inside a packet not full");
           if (!rx_tlast[vc] && rx_tuser[vc]) fail("tuser before the last beat");
-          if (rx_tlast[vc]) outstanding[vc]--;
           if (rx_tlast[vc] && rx_tkeep[vc] == '0) begin
             if (!rx_tuser[vc]) fail("empty last beat without tuser");
             deliver(vc, END_CUT);
@@ -541,9 +575,13 @@ module tb_vc_rx_buf #(
         emptied_count[vc]++;
         emptying_model[vc] = 1'b0;
         if (packet_open[vc] && packet_sent_rows[vc] != 0) discard_continuation[vc] = 1'b1;
+        // The packet still open when its VC is zeroed counts there
+        if (deferred[vc]) expected_rx_drops++;
+        deferred[vc] = 1'b0;
         skippable_below[vc] = next_id[vc];
         rows_committed[vc]  = 0;
         injected_rows[vc].delete();
+        own_end_rows[vc].delete();
       end
     end
   end
@@ -553,6 +591,7 @@ module tb_vc_rx_buf #(
   int inject_bits[2];
   int inject_count;
   bit injected_rows[VCS][int];
+  bit own_end_rows[VCS][int];
   event inject_request;
 
   if (!MACRO) begin : g_inject_flop
@@ -617,6 +656,8 @@ module tb_vc_rx_buf #(
       end
     end
     if (injected_rows[vc].exists(row)) return;
+    // A damaged error end row of the receiver has its own rule, tested on its own
+    if (uncorrectable && own_end_rows[vc].exists(row)) return;
     inject_address = vc * REGION_ROWS + row % REGION_ROWS;
     position = $urandom_range(LANES);
     for (int i = 0; i < 2; i++) begin
@@ -834,16 +875,24 @@ module tb_vc_rx_buf #(
     if (!found) fail($sformatf("VC %0d error end taken before the reset", vc));
 
     // Reset one domain with the error end still in the output FIFO
+    reset_domain(user_domain, vc);
+    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b0;
+    $display("uncorrectable row then %s reset: VC %0d packet %0d cut at row %0d",
+             user_domain ? "user domain" : "link domain", vc, damaged.id, damaged_row);
+    check_drops($sformatf("uncorrectable row then %s reset", user_domain ? "user" : "link"));
+    drain(40000);
+  endtask
+
+  // Reset one domain and count what it empties
+  // The model takes one packet of taken_vc out of the count, for an error
+  // end made at an uncorrectable row and not yet taken.
+  task automatic reset_domain(bit user_domain, int taken_vc);
     if (user_domain) begin
       @(posedge user_clk);
       user_rst_n <= 1'b0;
       for (int v = 0; v < VCS; v++) skippable_below[v] = next_id[v];
       #0;
-      for (int v = 0; v < VCS; v++) begin
-        expected_rx_drops += outstanding[v] - ((v == vc) ? 1 : 0);
-        outstanding[v] = 0;
-        emptying_model[v] = 1'b1;
-      end
+      model_user_reset(taken_vc);
       repeat (4 + $urandom_range(40)) @(posedge user_clk);
       user_rst_n <= 1'b1;
       wait_open(4000);
@@ -859,24 +908,139 @@ module tb_vc_rx_buf #(
         rows_sent[v] = '0;
         rows_committed[v] = 0;
         injected_rows[v].delete();
+        own_end_rows[v].delete();
       end
       repeat (4 + $urandom_range(20)) @(posedge link_clk);
       link_rst_n <= 1'b1;
       sender_pause = 1'b0;
       wait (!u_dut.user_open);
       @(posedge user_clk);
-      for (int v = 0; v < VCS; v++) begin
-        expected_rx_drops += outstanding[v] - ((v == vc) ? 1 : 0);
-        outstanding[v] = (partial[v].size() != 0) ? 1 : 0;
-      end
+      model_link_reset(taken_vc);
       wait_open(4000);
     end
+  endtask
+
+  // End a stored packet with the receiver's error end, then reset one domain
+  // The receiver counts that packet in DROP_RX_RESET when it writes the
+  // error end row, so the reset must not count it again. With damaged set,
+  // the packet's first row is uncorrectable and read before the error end
+  // row arrives, so the discard drops that row, and one more packet is
+  // stored and lost to the reset.
+  task automatic own_end_then_reset(bit user_domain, bit damaged);
+    int vc;
+    int base_committed;
+    int popped_base;
+    int waited;
+    int first_row;
+    int expected_before;
+
+    // Fill the output FIFO with one packet, then store the first frame of a long one
+    drain(40000);
+    vc = $urandom_range(VCS - 1);
+    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
+    base_committed = rows_committed[vc];
+    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
+    forced_length[vc].push_back(4 * FRAME_ROWS * ROW_BYTES);
+    only_vc = vc;
+    sender_enable = 1'b1;
+    waited = 0;
+    while (!(packet_open[vc] && rows_committed[vc] > base_committed + OUTPUT_FIFO_BEATS)) begin
+      @(posedge link_clk);
+      waited++;
+      if (waited > 20000) fail($sformatf("VC %0d did not store the first frame", vc));
+    end
+    sender_enable = 1'b0;
+    sender_pause  = 1'b1;
+    do @(posedge link_clk); while (send_busy);
+    if (!packet_open[vc]) fail($sformatf("VC %0d packet closed before its error end", vc));
+    first_row = rows_committed[vc] - packet_sent_rows[vc];
+
+    // Damage the packet's first row and let the user take the FIFO and the error end
+    if (damaged) begin
+      damage_row(vc, first_row, $urandom_range(LANES));
+      if (!cut_packet(vc, first_row)) fail("own end case could not cut its packet");
+      popped_base = popped_rows[vc];
+      sink_stalled[vc] = 1'b0;
+      waited = 0;
+      while (popped_rows[vc] < popped_base + OUTPUT_FIFO_BEATS + 1) begin
+        @(posedge user_clk);
+        waited++;
+        if (waited > 20000) fail($sformatf("VC %0d error end at the damaged row not taken", vc));
+      end
+      sink_stalled[vc] = 1'b1;
+      repeat (100) @(posedge user_clk);
+    end
+
+    // End the packet as the receiver does, with the sender held
+    abandon(vc);
+    repeat (100) @(posedge user_clk);
+    if (damaged && rows_read(vc) != rows_committed[vc]) begin
+      fail($sformatf("VC %0d discard stopped at row %0d of %0d", vc, rows_read(vc),
+                     rows_committed[vc]));
+    end
+
+    // Store one more packet that the reset will lose
+    if (damaged) begin
+      base_committed = rows_committed[vc];
+      forced_length[vc].push_back(ROW_BYTES + 1);
+      sender_enable = 1'b1;
+      sender_pause  = 1'b0;
+      waited = 0;
+      while (rows_committed[vc] < base_committed + 2 || packet_open[vc]) begin
+        @(posedge link_clk);
+        waited++;
+        if (waited > 20000) fail($sformatf("VC %0d did not store the packet after", vc));
+      end
+      sender_enable = 1'b0;
+      sender_pause  = 1'b1;
+      do @(posedge link_clk); while (send_busy);
+    end
+    only_vc = -1;
+    sender_pause = 1'b0;
+
+    expected_before = expected_rx_drops;
+    reset_domain(user_domain, -1);
     for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b0;
-    $display("uncorrectable row then %s reset: VC %0d packet %0d cut at row %0d",
-             user_domain ? "user domain" : "link domain", vc, damaged.id, damaged_row);
-    check_drops($sformatf("uncorrectable row then %s reset", user_domain ? "user" : "link"));
+    $display("receiver's error end then %s reset: VC %0d, first row %0d, damaged %0b, %0d drops expected",
+             user_domain ? "user domain" : "link domain", vc, first_row, damaged,
+             expected_rx_drops - expected_before);
+    check_drops($sformatf("receiver's error end then %s reset, damaged %0b",
+                          user_domain ? "user" : "link", damaged));
     drain(40000);
   endtask
+
+  // Count what a reset of the user domain empties
+  // The packet open at the reset waits for its end, because an error end of
+  // the receiver would show that the receiver counted it.
+  function automatic void model_user_reset(int taken_vc);
+    for (int v = 0; v < VCS; v++) begin
+      if (open_counted[v]) begin
+        outstanding[v]--;
+        deferred[v] = 1'b1;
+      end
+      open_counted[v] = 1'b0;
+      stray_ends[v].delete();
+      if (trace)
+        $display("%0t user reset VC %0d: %0d outstanding, open packet deferred %0b", $time, v,
+                 outstanding[v], deferred[v]);
+      expected_rx_drops += outstanding[v] - ((v == taken_vc) ? 1 : 0);
+      outstanding[v] = 0;
+      emptying_model[v] = 1'b1;
+    end
+  endfunction
+
+  // Count what a reset of the link domain empties
+  // The packet partly taken at its port ends with an error end beat later,
+  // which closes a packet counted here unless the receiver had ended it.
+  function automatic void model_link_reset(int taken_vc);
+    for (int v = 0; v < VCS; v++) begin
+      expected_rx_drops += outstanding[v] - ((v == taken_vc) ? 1 : 0);
+      outstanding[v] = (partial[v].size() != 0 && !(expected[v].size() != 0 && expected[v][0].own_end)) ? 1 : 0;
+      open_counted[v] = 1'b0;
+      deferred[v] = 1'b0;
+      stray_ends[v].delete();
+    end
+  endfunction
 
   // Wait until every packet has come out and all credit is back
   task automatic drain(int limit);
@@ -1082,11 +1246,7 @@ module tb_vc_rx_buf #(
         // Every packet stored and not taken in full is emptied, and so is
         // every packet stored until the VC is re-based
         #0;
-        for (int vc = 0; vc < VCS; vc++) begin
-          expected_rx_drops += outstanding[vc];
-          outstanding[vc] = 0;
-          emptying_model[vc] = 1'b1;
-        end
+        model_user_reset(-1);
         repeat (4 + $urandom_range(
             40
         )) begin
@@ -1129,6 +1289,7 @@ module tb_vc_rx_buf #(
           rows_sent[vc] = '0;
           rows_committed[vc] = 0;
           injected_rows[vc].delete();
+          own_end_rows[vc].delete();
         end
         repeat (4 + $urandom_range(20)) @(posedge link_clk);
         link_rst_n <= 1'b1;
@@ -1145,9 +1306,8 @@ module tb_vc_rx_buf #(
           for (int vc = 0; vc < VCS; vc++) begin
             if (partial[vc].size() != 0) cut++;
             emptied += outstanding[vc];
-            expected_rx_drops += outstanding[vc];
-            outstanding[vc] = (partial[vc].size() != 0) ? 1 : 0;
           end
+          model_link_reset(-1);
           wait_open(4000);
           for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
           $display("link reset %0d: ports open again, %0d packets emptied, %0d cut at their ports",
@@ -1164,6 +1324,13 @@ module tb_vc_rx_buf #(
       // Uncorrectable row while the user stalls, then a reset of either domain
       for (int i = 0; i < 4; i++) edac_then_reset(i[0]);
       $display("uncorrectable rows then resets: %0d packets counted in DROP_RX_RESET",
+               seen_rx_drops);
+    end
+
+    if (mode == "own_end_reset" || mode == "all") begin
+      // Receiver's error end not yet taken, then a reset of either domain
+      for (int i = 0; i < 4; i++) own_end_then_reset(i[0], i[1]);
+      $display("receiver's error ends then resets: %0d packets counted in DROP_RX_RESET",
                seen_rx_drops);
     end
 
@@ -1192,6 +1359,7 @@ module tb_vc_rx_buf #(
           rows_sent[vc] = '0;
           rows_committed[vc] = 0;
           injected_rows[vc].delete();
+          own_end_rows[vc].delete();
         end
         repeat (4 + $urandom_range(20)) @(posedge link_clk);
         link_rst_n <= 1'b1;
