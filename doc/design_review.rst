@@ -544,3 +544,52 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - vc_rx_own_end_l4, vc_rx_own_end_l1 and vc_rx_own_end_l8 (error end
        row not taken, then a reset of each domain, with and without an
        uncorrectable first row); the model of every vc_rx test
+   * - 52
+     - A second reset of the link domain that began while the receive
+       buffer was still making the DROP_RX_RESET counts of the first cleared
+       the counts not yet made (for example 14 counts where 97 packets were
+       lost at LANES=1).
+     - medium
+     - The receive buffer keeps its counts through the second reset as the
+       transmit buffer does. Counting waits until the link side has settled
+       again, the counts of the second reset are added at its settle start,
+       and the first settle start after power-up clears the unknown counts.
+     - vc_rx_rst2_l4_v4, vc_rx_rst2_l1_v1 and vc_rx_rst2_l8_v8 (second
+       link-domain reset after the ports opened, between the settle start
+       and the opening, and before the settle start)
+   * - 53
+     - A reset of the link domain that began in the cycle in which the user
+       side dropped its request released the receive buffer's link side in
+       the first reset cycle. The visible count went to zero while its
+       crossing was held out of reset, so the Gray register moved by many
+       bits at once.
+     - medium
+     - The link side's session logic releases only out of reset.
+     - vc_rx_rst2_l1_v1 and vc_rx_rst2_l4_v4, second reset before the
+       settle start (assertion a_count_step of the count crossing)
+   * - 54
+     - A receive packet cut at its port by a reset of the link domain lost
+       its error end beat when a second reset emptied the output FIFO
+       before the beat was taken, so the next packet's beats joined the cut
+       one at the port.
+     - medium
+     - The user side keeps the packet open until its error end beat is
+       taken, so every re-base in between makes that beat again.
+     - vc_rx_rst2_l4_v4, vc_rx_rst2_l1_v1 and vc_rx_rst2_l8_v8 (each VC
+       has a packet cut at its port at both resets)
+   * - 55
+     - The receive buffer's user side keeps its packet-end count valid
+       through a re-base without an open session, the pattern of row 50,
+       so a second reset of the link domain between the settle start and
+       the opening of the ports might count the first reset's packets
+       twice.
+     - none
+     - No fault. The user side copies its end count at the start of every
+       re-base, and the re-base before had cleared that count, while the
+       link side clears its emptied count at each settle start, so the
+       second settle start adds only what the second reset emptied. Keeping
+       the count valid is what lets that settle start keep the first
+       reset's counts.
+     - vc_rx_rst2_l4_v4, vc_rx_rst2_l1_v1 and vc_rx_rst2_l8_v8 (second
+       reset between the settle start and the opening, counts compared
+       exactly)

@@ -1115,18 +1115,19 @@ link cycle for each buffer, all within 600 link cycles after the ports open
 again.
 
 A second reset of the link domain can begin before the counts of the first
-are all made. The transmit buffer keeps the DROP_TX_RESET counts not yet made
-through the second reset and makes them after it, together with those of the
-second reset, so every packet lost to either reset counts once. The counts of
-the first reset that were made before the second began are cleared with the
-other statistics. After the second reset, DROP_TX_RESET therefore reaches the
-packets lost to the second reset plus those of the first not yet counted when
-the second began, and each carried count adds one link cycle per VC to the
-600. Counts of a reset of the user domain are kept the same way through a
-reset of the link domain that begins after the ports have opened again, and
-are lost if it begins before then. The receive buffer does not keep its
-counts, and the DROP_RX_RESET counts not yet made when a reset of the link
-domain begins are lost.
+are all made, whether the ports have opened again or not. Each buffer keeps
+the counts not yet made through the second reset and makes them after it,
+together with those of the second reset, so every packet lost to either reset
+counts once. The counts of the first reset that were made before the second
+began are cleared with the other statistics. After the second reset,
+DROP_TX_RESET and DROP_RX_RESET therefore reach the packets lost to the
+second reset plus those of the first not yet counted when the second began,
+and each carried count adds one link cycle per VC to the 600. A receive
+packet that the first reset cut at its port counts at the first reset only,
+and its error end beat is presented once the ports open after the second.
+Counts of a reset of the user domain are kept the same way through a reset of
+the link domain that begins after the ports have opened again, and are lost
+if it begins before then.
 
 Where the resets of the two domains overlap, the buffers are emptied as for a
 reset of the link domain, and the packets lost are not all counted.

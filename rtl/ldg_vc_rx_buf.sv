@@ -93,6 +93,8 @@ module ldg_vc_rx_buf
   logic ends_valid;
   logic link_seen_r;
   count_t [VCS-1:0] drops_left_r;
+  logic [VCS-1:0] drop_made;
+  logic settled_r;
   logic link_settle_start;
   count_t [VCS-1:0] link_visible;
   logic [VCS-1:0] link_visible_clear;
@@ -360,23 +362,41 @@ module ldg_vc_rx_buf
     end
   end
 
+  // Note that the link side has settled since this domain's reset
   always_ff @(posedge i_link_clk) begin
     if (!i_link_rst_n) begin
-      drops_left_r <= '0;
-    end else begin
-      for (int v = 0; v < VCS; v++) begin
-        drops_left_r[v] <= drops_left_r[v] - count_t'(drops_left_r[v] != '0) +
+      settled_r <= 1'b0;
+    end else if (link_settle_start) begin
+      settled_r <= 1'b1;
+    end
+  end
+
+  // Make the counts one per cycle and VC
+  // Counts not yet made are kept through a reset of this domain and made
+  // after its settle start, with those of that reset, because the counters
+  // clear in between. At power-up they are unknown until the first settle
+  // start, which clears them because the user side, reset too, vouches for
+  // no count. A settle start after a reset of this domain with no count to
+  // vouch for is that case, or one where the resets of both domains overlapped.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      drop_made[v] = i_link_rst_n && settled_r && (drops_left_r[v] != '0);
+    end
+  end
+
+  always_ff @(posedge i_link_clk) begin
+    for (int v = 0; v < VCS; v++) begin
+      if (link_settle_start && !settled_r && !(ends_valid || link_seen_r)) begin
+        drops_left_r[v] <= '0;
+      end else begin
+        drops_left_r[v] <= drops_left_r[v] - count_t'(drop_made[v]) +
             count_t'(emptied_packet[v]) +
             ((link_settle_start && (ends_valid || link_seen_r)) ? drops_found[v] : '0);
       end
     end
   end
 
-  always_comb begin
-    for (int v = 0; v < VCS; v++) begin
-      o_drop_rx_reset[v] = (drops_left_r[v] != '0);
-    end
-  end
+  assign o_drop_rx_reset = drop_made;
 
 `ifndef SYNTHESIS
   // Rows and frames name existing VCs
@@ -403,10 +423,10 @@ module ldg_vc_rx_buf
         (ends_lost[v] + count_t'(REGION_ROWS)) <= count_t'(2 * REGION_ROWS + 8))
     else $error("VC %0d lost %0d packet ends against the region", v, ends_lost[v]);
 
-    // The count left never wraps
+    // The count left never wraps, even with the counts of two resets
     a_drops_left_bound :
-    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
-        drops_left_r[v] <= count_t'(2 * REGION_ROWS + 8))
+    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n || !settled_r)
+        drops_left_r[v] <= count_t'(2 * REGION_ROWS + 16))
     else $error("VC %0d has %0d reset drops left to count", v, drops_left_r[v]);
   end
 

@@ -287,13 +287,14 @@ module ldg_vc_rx_read
   assign o_retired = read_r;
 
   // End packets cut by a reset of the link domain
-  // The error end beat goes into the emptied FIFO before the port opens.
+  // The error end beat goes into the emptied FIFO before the port opens. The
+  // packet stays open until that beat is taken, because a second reset of
+  // the link domain can empty the FIFO again before then.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       axi_mid_r <= '0;
       pending_end_r <= '0;
     end else if (i_rebase) begin
-      axi_mid_r <= '0;
       pending_end_r <= pending_end_r | axi_mid_r;
     end else begin
       for (int v = 0; v < VCS; v++) begin

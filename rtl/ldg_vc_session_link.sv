@@ -111,7 +111,10 @@ module ldg_vc_session_link #(
   assign o_open = (state_r == LINK_OPEN);
   assign o_flush = (state_r == LINK_FLUSH);
   assign o_flush_settled = (state_r == LINK_FLUSH) && settled;
-  assign o_release = (state_r == LINK_DOWN) && !req;
+  // Release only out of reset
+  // A reset that begins as the user side drops its request would otherwise
+  // release in its first cycle, with the crossings held out of that reset.
+  assign o_release = i_rst_n && (state_r == LINK_DOWN) && !req;
   assign o_user_back = (state_r == LINK_WAIT) && req;
   assign o_settle_start = (state_r == LINK_WAIT) && (state_nxt == LINK_SETTLE);
 

@@ -196,6 +196,7 @@ module tb_vc_rx_buf #(
   bit discard_continuation[VCS];
   int forced_length[VCS][$];
   int only_vc = -1;
+  bit short_packets;
 
   function automatic logic [11:0] credit_left(int vc);
     return credit_limit[vc] - rows_sent[vc];
@@ -268,6 +269,7 @@ module tb_vc_rx_buf #(
       else if (kind < 5) packet_length[vc] = ROW_BYTES * $urandom_range(2 * FRAME_ROWS, 1);
       else packet_length[vc] = $urandom_range(ROW_BYTES * FRAME_ROWS * 3, 1);
       packet_user[vc] = ($urandom_range(15) == 0);
+      if (short_packets) packet_length[vc] = $urandom_range(ROW_BYTES, 1);
       if (forced_length[vc].size() != 0) begin
         packet_length[vc] = forced_length[vc].pop_front();
         packet_user[vc]   = 1'b0;
@@ -897,27 +899,32 @@ module tb_vc_rx_buf #(
       user_rst_n <= 1'b1;
       wait_open(4000);
     end else begin
-      sender_pause = 1'b1;
-      do @(posedge link_clk); while (send_busy);
-      @(posedge link_clk);
-      credit_check_hold = 40;
-      link_rst_n <= 1'b0;
-      for (int v = 0; v < VCS; v++) begin
-        skippable_below[v] = next_id[v];
-        packet_open[v] = 1'b0;
-        rows_sent[v] = '0;
-        rows_committed[v] = 0;
-        injected_rows[v].delete();
-        own_end_rows[v].delete();
-      end
-      repeat (4 + $urandom_range(20)) @(posedge link_clk);
-      link_rst_n <= 1'b1;
-      sender_pause = 1'b0;
+      pulse_link_reset();
       wait (!u_dut.user_open);
       @(posedge user_clk);
-      model_link_reset(taken_vc);
+      model_link_reset(taken_vc, 1'b0);
       wait_open(4000);
     end
+  endtask
+
+  // Reset the link domain between frames and restart the far end
+  task automatic pulse_link_reset();
+    sender_pause = 1'b1;
+    do @(posedge link_clk); while (send_busy);
+    @(posedge link_clk);
+    credit_check_hold = 40;
+    link_rst_n <= 1'b0;
+    for (int v = 0; v < VCS; v++) begin
+      skippable_below[v] = next_id[v];
+      packet_open[v] = 1'b0;
+      rows_sent[v] = '0;
+      rows_committed[v] = 0;
+      injected_rows[v].delete();
+      own_end_rows[v].delete();
+    end
+    repeat (4 + $urandom_range(20)) @(posedge link_clk);
+    link_rst_n <= 1'b1;
+    sender_pause = 1'b0;
   endtask
 
   // End a stored packet with the receiver's error end, then reset one domain
@@ -1032,9 +1039,12 @@ module tb_vc_rx_buf #(
   // Count what a reset of the link domain empties
   // The packet partly taken at its port ends with an error end beat later,
   // which closes a packet counted here unless the receiver had ended it.
-  function automatic void model_link_reset(int taken_vc);
+  // With again set, a packet partly taken before the previous reset and not
+  // taken since was counted by that reset.
+  function automatic void model_link_reset(int taken_vc, bit again);
     for (int v = 0; v < VCS; v++) begin
-      expected_rx_drops += outstanding[v] - ((v == taken_vc) ? 1 : 0);
+      expected_rx_drops += outstanding[v] - ((v == taken_vc) ? 1 : 0) -
+          ((again && partial[v].size() != 0) ? 1 : 0);
       outstanding[v] = (partial[v].size() != 0 && !(expected[v].size() != 0 && expected[v][0].own_end)) ? 1 : 0;
       open_counted[v] = 1'b0;
       deferred[v] = 1'b0;
@@ -1307,7 +1317,7 @@ module tb_vc_rx_buf #(
             if (partial[vc].size() != 0) cut++;
             emptied += outstanding[vc];
           end
-          model_link_reset(-1);
+          model_link_reset(-1, 1'b0);
           wait_open(4000);
           for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
           $display("link reset %0d: ports open again, %0d packets emptied, %0d cut at their ports",
@@ -1332,6 +1342,85 @@ module tb_vc_rx_buf #(
       for (int i = 0; i < 4; i++) own_end_then_reset(i[0], i[1]);
       $display("receiver's error ends then resets: %0d packets counted in DROP_RX_RESET",
                seen_rx_drops);
+    end
+
+    if (mode == "link_rst_twice") begin
+      // A second reset of the link domain while the counts of the first are
+      // made, after the ports opened again, between the settle start and the
+      // opening, and before the counts started. The sinks stall from before
+      // the first reset to after the second, and short packets fill the
+      // regions, so the counts take many cycles. The regions must hold more
+      // packets than the link side settles in cycles, so this mode is not
+      // part of the all mode, which runs with small regions too.
+      for (int i = 0; i < 6; i++) begin
+        automatic int when = i % 3;
+        automatic int seen_before;
+        automatic int expected_before;
+        automatic int first_losses;
+        automatic int second_losses;
+        automatic int made_of_first;
+        drain(40000);
+        for (int vc = 0; vc < VCS; vc++) begin
+          sink_stalled[vc] = 1'b1;
+          forced_length[vc].push_back(4 * ROW_BYTES);
+        end
+        short_packets = 1'b1;
+        sender_enable = 1'b1;
+        repeat (REGION_ROWS * VCS * 6 + 200) @(posedge link_clk);
+        sender_enable = 1'b0;
+        short_packets = 1'b0;
+
+        // Take the first beats of each VC's first packet, so that both resets cut it at its port
+        for (int vc = 0; vc < VCS; vc++) begin
+          automatic int popped_base = popped_rows[vc];
+          sink_stalled[vc] = 1'b0;
+          for (int c = 0; c < 4000 && popped_rows[vc] == popped_base; c++) @(posedge user_clk);
+          sink_stalled[vc] = 1'b1;
+          repeat (4) @(posedge user_clk);
+          if (partial[vc].size() == 0) fail($sformatf("VC %0d has no packet cut at its port", vc));
+        end
+
+        seen_before = seen_rx_drops;
+        expected_before = expected_rx_drops;
+        pulse_link_reset();
+        wait (!u_dut.user_open);
+        @(posedge user_clk);
+        model_link_reset(-1, 1'b0);
+        first_losses = expected_rx_drops - expected_before;
+        if (when == 0) begin
+          wait_open(4000);
+          repeat ($urandom_range(2)) @(posedge user_clk);
+        end else if (when == 1) begin
+          // The counts start at the settle start, a few cycles before the ports open
+          for (int c = 0; c < 4000 && u_dut.drops_left_r == '0; c++) @(posedge link_clk);
+          repeat ($urandom_range(3)) @(posedge link_clk);
+          if (u_dut.user_open) fail("ports open before the second reset");
+        end else if (u_dut.drops_left_r != '0) begin
+          fail("counts of the first reset started before the second");
+        end
+        if (when != 2 && u_dut.drops_left_r == '0) begin
+          fail($sformatf("counts of the first reset all made before the second (%0d lost, %0d counted)",
+                         first_losses, seen_rx_drops - seen_before));
+        end
+        made_of_first = seen_rx_drops - seen_before;
+
+        expected_before = expected_rx_drops;
+        pulse_link_reset();
+        wait (!u_dut.user_open);
+        @(posedge user_clk);
+        model_link_reset(-1, 1'b1);
+        second_losses = expected_rx_drops - expected_before;
+        wait_open(4000);
+        for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
+        $display("second link reset %0s: first lost %0d, %0d counted before the second, second lost %0d",
+                 when == 0 ? "after the ports opened" :
+                 when == 1 ? "before the ports opened" : "before the counts started",
+                 first_losses, made_of_first, second_losses);
+        check_drops($sformatf("second link reset %0d", i));
+      end
+      drain(40000);
+      $display("second link domain resets: %0d packets, %0d cut, %0d lost", delivered_packets,
+               cut_packets, lost_packets);
     end
 
     if (mode == "reset_overlap" || mode == "all") begin
