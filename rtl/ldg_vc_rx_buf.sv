@@ -163,36 +163,36 @@ module ldg_vc_rx_buf
       .RAM_ADDR_BITS(RAM_ADDR_BITS),
       .ROW_BYTES_BITS(ROW_BYTES_BITS)
   ) u_write (
-      .i_clk          (i_link_clk),
-      .i_rst_n        (i_link_rst_n),
-      .i_open         (link_open),
-      .i_flush        (link_flush),
-      .i_flush_settled(link_flush_settled),
-      .i_release      (link_release),
-      .i_user_back    (link_user_back),
-      .o_flush_done   (link_flush_done),
-      .o_rebase_done  (link_rebase_done),
-      .i_link_reset   (i_link_reset),
-      .i_wr_valid     (i_wr_valid),
-      .i_wr_vc        (VC_INDEX_BITS'(i_wr_vc)),
-      .i_wr_last      (i_wr_last),
-      .i_wr_bytes     (i_wr_bytes),
-      .i_commit       (i_commit),
-      .i_rewind       (i_rewind),
-      .i_frame_vc     (VC_INDEX_BITS'(i_frame_vc)),
-      .i_free_valid   (i_free_valid),
-      .i_free_vc      (VC_INDEX_BITS'(i_free_vc)),
-      .i_free_rows    (i_free_rows),
-      .i_retired      (link_retired),
-      .o_visible      (link_visible),
-      .o_visible_clear(link_visible_clear),
-      .o_credit_limit (o_credit_limit),
-      .o_emptied      (o_emptied),
-      .i_settle_start (link_settle_start),
-      .o_ends_emptied (ends_emptied),
+      .i_clk           (i_link_clk),
+      .i_rst_n         (i_link_rst_n),
+      .i_open          (link_open),
+      .i_flush         (link_flush),
+      .i_flush_settled (link_flush_settled),
+      .i_release       (link_release),
+      .i_user_back     (link_user_back),
+      .o_flush_done    (link_flush_done),
+      .o_rebase_done   (link_rebase_done),
+      .i_link_reset    (i_link_reset),
+      .i_wr_valid      (i_wr_valid),
+      .i_wr_vc         (VC_INDEX_BITS'(i_wr_vc)),
+      .i_wr_last       (i_wr_last),
+      .i_wr_bytes      (i_wr_bytes),
+      .i_commit        (i_commit),
+      .i_rewind        (i_rewind),
+      .i_frame_vc      (VC_INDEX_BITS'(i_frame_vc)),
+      .i_free_valid    (i_free_valid),
+      .i_free_vc       (VC_INDEX_BITS'(i_free_vc)),
+      .i_free_rows     (i_free_rows),
+      .i_retired       (link_retired),
+      .o_visible       (link_visible),
+      .o_visible_clear (link_visible_clear),
+      .o_credit_limit  (o_credit_limit),
+      .o_emptied       (o_emptied),
+      .i_settle_start  (link_settle_start),
+      .o_ends_emptied  (ends_emptied),
       .o_emptied_packet(emptied_packet),
-      .o_ram_wr_addr  (ram_wr_addr),
-      .o_ram_wr_toggle(ram_wr_sideband.toggle)
+      .o_ram_wr_addr   (ram_wr_addr),
+      .o_ram_wr_toggle (ram_wr_sideband.toggle)
   );
 
   // Encode the row
@@ -357,7 +357,7 @@ module ldg_vc_rx_buf
   // not see the error end, which then stands for no packet at all.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
-      ends_lost[v] = ends_emptied[v] - ends_taken[v];
+      ends_lost[v]   = ends_emptied[v] - ends_taken[v];
       drops_found[v] = ends_lost[v][CREDIT_BITS-1] ? '0 : ends_lost[v];
     end
   end
