@@ -940,9 +940,13 @@ module tb_vc_rx_buf #(
     int waited;
     int first_row;
     int expected_before;
+    int saved_abandon_percent;
 
     // Fill the output FIFO with one packet, then store the first frame of a long one
+    // No other error end may close the long packet first.
     drain(40000);
+    saved_abandon_percent = abandon_percent;
+    abandon_percent = 0;
     vc = $urandom_range(VCS - 1);
     for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
     base_committed = rows_committed[vc];
@@ -1004,6 +1008,7 @@ module tb_vc_rx_buf #(
     end
     only_vc = -1;
     sender_pause = 1'b0;
+    abandon_percent = saved_abandon_percent;
 
     expected_before = expected_rx_drops;
     reset_domain(user_domain, -1);
