@@ -522,6 +522,17 @@ module tb_vc_rx_buf #(
     partial[vc].delete();
   endfunction
 
+  // Note a settle start whose count fell below zero
+  bit below_zero_seen;
+
+  always @(posedge link_clk) begin
+    if (link_rst_n && u_dut.link_settle_start) begin
+      for (int vc = 0; vc < VCS; vc++) begin
+        if (u_dut.ends_lost[vc][11]) below_zero_seen = 1'b1;
+      end
+    end
+  end
+
   // Count packets dropped by resets
   always @(posedge link_clk) begin
     if (link_rst_n && count_drops) seen_rx_drops += $countones(drop_rx_reset);
@@ -887,8 +898,9 @@ module tb_vc_rx_buf #(
 
   // Reset one domain and count what it empties
   // The model takes one packet of taken_vc out of the count, for an error
-  // end made at an uncorrectable row and not yet taken.
-  task automatic reset_domain(bit user_domain, int taken_vc);
+  // end made at an uncorrectable row and not yet taken. With at_once set the
+  // reset starts at the next clock edge.
+  task automatic reset_domain(bit user_domain, int taken_vc, bit at_once = 1'b0);
     if (user_domain) begin
       @(posedge user_clk);
       user_rst_n <= 1'b0;
@@ -899,7 +911,7 @@ module tb_vc_rx_buf #(
       user_rst_n <= 1'b1;
       wait_open(4000);
     end else begin
-      pulse_link_reset();
+      pulse_link_reset(at_once);
       wait (!u_dut.user_open);
       @(posedge user_clk);
       model_link_reset(taken_vc, 1'b0);
@@ -908,9 +920,11 @@ module tb_vc_rx_buf #(
   endtask
 
   // Reset the link domain between frames and restart the far end
-  task automatic pulse_link_reset();
+  task automatic pulse_link_reset(bit at_once = 1'b0);
     sender_pause = 1'b1;
-    do @(posedge link_clk); while (send_busy);
+    if (!at_once) begin
+      do @(posedge link_clk); while (send_busy);
+    end
     @(posedge link_clk);
     credit_check_hold = 40;
     link_rst_n <= 1'b0;
@@ -932,8 +946,10 @@ module tb_vc_rx_buf #(
   // error end row, so the reset must not count it again. With damaged set,
   // the packet's first row is uncorrectable and read before the error end
   // row arrives, so the discard drops that row, and one more packet is
-  // stored and lost to the reset.
-  task automatic own_end_then_reset(bit user_domain, bit damaged);
+  // stored and lost to the reset. With early set as well, the reset follows
+  // the error end row at once, before the discard can reach it, where the
+  // buffer counts one packet fewer on the VC but never fewer than zero.
+  task automatic own_end_then_reset(bit user_domain, bit damaged, bit early);
     int vc;
     int base_committed;
     int popped_base;
@@ -984,14 +1000,14 @@ module tb_vc_rx_buf #(
 
     // End the packet as the receiver does, with the sender held
     abandon(vc);
-    repeat (100) @(posedge user_clk);
-    if (damaged && rows_read(vc) != rows_committed[vc]) begin
+    if (!early) repeat (100) @(posedge user_clk);
+    if (damaged && !early && rows_read(vc) != rows_committed[vc]) begin
       fail($sformatf("VC %0d discard stopped at row %0d of %0d", vc, rows_read(vc),
                      rows_committed[vc]));
     end
 
     // Store one more packet that the reset will lose
-    if (damaged) begin
+    if (damaged && !early) begin
       base_committed = rows_committed[vc];
       forced_length[vc].push_back(ROW_BYTES + 1);
       sender_enable = 1'b1;
@@ -1011,13 +1027,18 @@ module tb_vc_rx_buf #(
     abandon_percent = saved_abandon_percent;
 
     expected_before = expected_rx_drops;
-    reset_domain(user_domain, -1);
+    below_zero_seen = 1'b0;
+    reset_domain(user_domain, -1, early);
+    repeat (10) @(posedge link_clk);
+    if (early && !below_zero_seen) begin
+      fail($sformatf("VC %0d discard reached the error end before the reset", vc));
+    end
     for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b0;
-    $display("receiver's error end then %s reset: VC %0d, first row %0d, damaged %0b, %0d drops expected",
-             user_domain ? "user domain" : "link domain", vc, first_row, damaged,
+    $display("receiver's error end then %s reset: VC %0d, first row %0d, damaged %0b, early %0b, %0d drops expected",
+             user_domain ? "user domain" : "link domain", vc, first_row, damaged, early,
              expected_rx_drops - expected_before);
-    check_drops($sformatf("receiver's error end then %s reset, damaged %0b",
-                          user_domain ? "user" : "link", damaged));
+    check_drops($sformatf("receiver's error end then %s reset, damaged %0b, early %0b",
+                          user_domain ? "user" : "link", damaged, early));
     drain(40000);
   endtask
 
@@ -1344,7 +1365,7 @@ module tb_vc_rx_buf #(
 
     if (mode == "own_end_reset" || mode == "all") begin
       // Receiver's error end not yet taken, then a reset of either domain
-      for (int i = 0; i < 4; i++) own_end_then_reset(i[0], i[1]);
+      for (int i = 0; i < 6; i++) own_end_then_reset(i[0], i >= 2, i >= 4);
       $display("receiver's error ends then resets: %0d packets counted in DROP_RX_RESET",
                seen_rx_drops);
     end
