@@ -544,8 +544,9 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - vc_rx_own_end_l4, vc_rx_own_end_l1 and vc_rx_own_end_l8 (error end
        row not taken, then a reset of each domain, with and without an
        uncorrectable first row, and a reset before the discard reaches the
-       error end row, where assertion a_drops_left_bound catches a wrap);
-       the model of every vc_rx test
+       error end row, where assertion a_drops_left_bound catches a wrap,
+       and an error end row with an uncorrectable sideband); the model of
+       every vc_rx test
    * - 52
      - A second reset of the link domain that began while the receive
        buffer was still making the DROP_RX_RESET counts of the first cleared

@@ -1042,6 +1042,88 @@ module tb_vc_rx_buf #(
     drain(40000);
   endtask
 
+  // Damage the sideband of the receiver's error end row, then reset one domain
+  // The buffer takes that row for an uncorrectable row of its own packet and
+  // cannot tell that the receiver counted the packet, so the reset counts
+  // one packet fewer on the VC, here the one packet stored after it.
+  task automatic damaged_own_end_then_reset(bit user_domain);
+    int vc;
+    int base_committed;
+    int popped_base;
+    int waited;
+    int end_row;
+    int expected_before;
+    int saved_abandon_percent;
+
+    // Fill the output FIFO with one packet, then store the first frame of a long one
+    drain(40000);
+    saved_abandon_percent = abandon_percent;
+    abandon_percent = 0;
+    vc = $urandom_range(VCS - 1);
+    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
+    base_committed = rows_committed[vc];
+    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
+    forced_length[vc].push_back(4 * FRAME_ROWS * ROW_BYTES);
+    only_vc = vc;
+    sender_enable = 1'b1;
+    waited = 0;
+    while (!(packet_open[vc] && rows_committed[vc] > base_committed + OUTPUT_FIFO_BEATS)) begin
+      @(posedge link_clk);
+      waited++;
+      if (waited > 20000) fail($sformatf("VC %0d did not store the first frame", vc));
+    end
+    sender_enable = 1'b0;
+    sender_pause  = 1'b1;
+    do @(posedge link_clk); while (send_busy);
+    if (!packet_open[vc]) fail($sformatf("VC %0d packet closed before its error end", vc));
+
+    // End the packet as the receiver does and damage that row's sideband
+    end_row = rows_committed[vc];
+    abandon(vc);
+    damage_row(vc, end_row, LANES);
+
+    // Take everything up to the error end beat, then store one more packet
+    popped_base = popped_rows[vc];
+    sink_stalled[vc] = 1'b0;
+    waited = 0;
+    while (popped_rows[vc] < popped_base + (end_row - base_committed) + 1) begin
+      @(posedge user_clk);
+      waited++;
+      if (waited > 20000) fail($sformatf("VC %0d error end beat not taken", vc));
+    end
+    sink_stalled[vc] = 1'b1;
+    base_committed = rows_committed[vc];
+    forced_length[vc].push_back(ROW_BYTES + 1);
+    sender_enable = 1'b1;
+    sender_pause  = 1'b0;
+    waited = 0;
+    while (rows_committed[vc] < base_committed + 2 || packet_open[vc]) begin
+      @(posedge link_clk);
+      waited++;
+      if (waited > 20000) fail($sformatf("VC %0d did not store the packet after", vc));
+    end
+    sender_enable = 1'b0;
+    sender_pause  = 1'b1;
+    do @(posedge link_clk); while (send_busy);
+    only_vc = -1;
+    sender_pause = 1'b0;
+    abandon_percent = saved_abandon_percent;
+
+    // The reset counts one packet fewer than the model's
+    expected_before = expected_rx_drops;
+    reset_domain(user_domain, -1);
+    if (expected_rx_drops - expected_before != 1) begin
+      fail($sformatf("damaged error end case expects %0d drops, not one",
+                     expected_rx_drops - expected_before));
+    end
+    expected_rx_drops--;
+    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b0;
+    $display("damaged error end row then %s reset: VC %0d row %0d, no drop expected",
+             user_domain ? "user domain" : "link domain", vc, end_row);
+    check_drops($sformatf("damaged error end row then %s reset", user_domain ? "user" : "link"));
+    drain(40000);
+  endtask
+
   // Count what a reset of the user domain empties
   // The packet open at the reset waits for its end, because an error end of
   // the receiver would show that the receiver counted it.
@@ -1366,6 +1448,7 @@ module tb_vc_rx_buf #(
     if (mode == "own_end_reset" || mode == "all") begin
       // Receiver's error end not yet taken, then a reset of either domain
       for (int i = 0; i < 6; i++) own_end_then_reset(i[0], i >= 2, i >= 4);
+      for (int i = 0; i < 2; i++) damaged_own_end_then_reset(i[0]);
       $display("receiver's error ends then resets: %0d packets counted in DROP_RX_RESET",
                seen_rx_drops);
     end
