@@ -596,3 +596,16 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - vc_rx_rst2_l4_v4, vc_rx_rst2_l1_v1 and vc_rx_rst2_l8_v8 (second
        reset between the settle start and the opening, counts compared
        exactly)
+   * - 56
+     - After a reset of the user domain, the receive buffer zeroes a VC at
+       a frame boundary, and the retry receiver stops ending that VC's open
+       packet in the same cycle. An error end already waiting in the
+       receiver's operation queue behind another VC's operation commits
+       after the zeroing, so its packet counts both at the zeroing and in
+       the receiver.
+     - low
+     - None yet. Found by reasoning and not demonstrated. The window is the
+       cycle or two that an error end waits in the queue, and only a packet
+       open at the zeroing that the far end's reset or a first frame ends
+       at that moment is counted twice.
+     - none (listed in Known issues)
