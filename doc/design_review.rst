@@ -646,3 +646,91 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - medium
      - None. Listed in Known issues and in the takeover budget.
      - none
+   * - 60
+     - A packet that the receiver ended with an error end row of its own (a
+       reset of the far end's link domain, or a first frame while the packet
+       was open) counted once when the receiver wrote that row and again when
+       a reset of either domain emptied the buffer before the error end beat
+       was taken. Leaving such packets out on the link side alone made the
+       count fall below zero and wrap DROP_RX_RESET when the packet also had
+       an uncorrectable row, which the user side counts as it makes its error
+       end.
+     - medium
+     - The receive buffer tells the receiver's error end rows by their byte
+       count of zero, which no far-end packet end has (assertion
+       a_far_end_bytes in the receiver's store unit). The link side counts
+       no packet for them, the user side skips them when they are taken, and
+       takes back the count of its own error end when the discard after an
+       uncorrectable row meets one. A packet open at the fold of a
+       user-domain reset counts at its end or at the zeroing of its VC, so
+       an error end written while the VC is emptied still keeps it out. The
+       count made at the settle start stops at zero for the two cases that
+       the buffer cannot see, which Lost packets states.
+     - vc_rx_own_end_l4, vc_rx_own_end_l1 and vc_rx_own_end_l8 (error end
+       row not taken, then a reset of each domain, with and without an
+       uncorrectable first row, and a reset before the discard reaches the
+       error end row, where assertion a_drops_left_bound catches a wrap,
+       and an error end row with an uncorrectable sideband); the model of
+       every vc_rx test
+   * - 61
+     - A second reset of the link domain that began while the receive
+       buffer was still making the DROP_RX_RESET counts of the first cleared
+       the counts not yet made (for example 14 counts where 97 packets were
+       lost at LANES=1).
+     - medium
+     - The receive buffer keeps its counts through the second reset as the
+       transmit buffer does. Counting waits until the link side has settled
+       again, the counts of the second reset are added at its settle start,
+       and the first settle start after power-up clears the unknown counts.
+     - vc_rx_rst2_l4_v4, vc_rx_rst2_l1_v1 and vc_rx_rst2_l8_v8 (second
+       link-domain reset after the ports opened, between the settle start
+       and the opening, and before the settle start)
+   * - 62
+     - A reset of the link domain that began in the cycle in which the user
+       side dropped its request released the receive buffer's link side in
+       the first reset cycle. The visible count went to zero while its
+       crossing was held out of reset, so the Gray register moved by many
+       bits at once.
+     - medium
+     - The link side's session logic releases only out of reset.
+     - vc_rx_rst2_l1_v1 and vc_rx_rst2_l4_v4, second reset before the
+       settle start (assertion a_count_step of the count crossing)
+   * - 63
+     - A receive packet cut at its port by a reset of the link domain lost
+       its error end beat when a second reset emptied the output FIFO
+       before the beat was taken, so the next packet's beats joined the cut
+       one at the port.
+     - medium
+     - The user side keeps the packet open until its error end beat is
+       taken, so every re-base in between makes that beat again.
+     - vc_rx_rst2_l4_v4, vc_rx_rst2_l1_v1 and vc_rx_rst2_l8_v8 (each VC
+       has a packet cut at its port at both resets)
+   * - 64
+     - The receive buffer's user side keeps its packet-end count valid
+       through a re-base without an open session, the pattern of row 50,
+       so a second reset of the link domain between the settle start and
+       the opening of the ports might count the first reset's packets
+       twice.
+     - none
+     - No fault. The user side copies its end count at the start of every
+       re-base, and the re-base before had cleared that count, while the
+       link side clears its emptied count at each settle start, so the
+       second settle start adds only what the second reset emptied. Keeping
+       the count valid is what lets that settle start keep the first
+       reset's counts.
+     - vc_rx_rst2_l4_v4, vc_rx_rst2_l1_v1 and vc_rx_rst2_l8_v8 (second
+       reset between the settle start and the opening, counts compared
+       exactly)
+   * - 65
+     - After a reset of the user domain, the receive buffer zeroes a VC at
+       a frame boundary, and the retry receiver stops ending that VC's open
+       packet in the same cycle. An error end already waiting in the
+       receiver's operation queue behind another VC's operation commits
+       after the zeroing, so its packet counts both at the zeroing and in
+       the receiver.
+     - low
+     - None yet. Found by reasoning and not demonstrated. The window is the
+       cycle or two that an error end waits in the queue, and only a packet
+       open at the zeroing that the far end's reset or a first frame ends
+       at that moment is counted twice.
+     - none (listed in Known issues)

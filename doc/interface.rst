@@ -1198,15 +1198,22 @@ first frame still being received there is dropped, and its packet counts here
 too. A packet whose first frames were emptied counts once here, and each of
 its later frames counts in DROP_CONTINUATION.
 
-At a reset of either domain of this end, a packet that the receiver had
-already ended with an error end beat of its own (at a far-end reset or at a
-first frame, both counted in DROP_RX_RESET) counts a second time when the
-buffer is emptied before that beat is taken.
+A packet that the receiver has ended with an error end beat of its own, at a
+reset of the far end's link domain or at a first frame, is counted once in
+DROP_RX_RESET when the receiver ends it. It is not counted again when a reset
+of either domain empties the buffer before that beat is taken.
 
 A packet that the receive buffer has ended with an error end beat at an
 uncorrectable row is counted by that row in EDAC_FAIL and never in
 DROP_RX_RESET, even when a reset of either domain empties the buffer before
-the error end beat is taken.
+the error end beat is taken. A packet with both an uncorrectable row and an
+error end of the receiver counts once in EDAC_FAIL and once in DROP_RX_RESET.
+The receive buffer cannot recognize such a packet in two cases: a reset
+empties the buffer after the uncorrectable row was read and before the
+discard has reached the receiver's error end row, or the sideband of that
+error end row is itself uncorrectable. For each such packet, the reset in the
+first case, or in the second the next reset that empties the VC, counts one
+packet fewer on that VC than these rules give, and never fewer than zero.
 
 The counts of a reset are made on the link side after the reset ends, while
 the buffers re-base, so the statistics clear of a reset of the own link domain
@@ -1215,18 +1222,19 @@ link cycle for each buffer, all within 600 link cycles after the ports open
 again.
 
 A second reset of the link domain can begin before the counts of the first
-are all made. The transmit buffer keeps the DROP_TX_RESET counts not yet made
-through the second reset and makes them after it, together with those of the
-second reset, so every packet lost to either reset counts once. The counts of
-the first reset that were made before the second began are cleared with the
-other statistics. After the second reset, DROP_TX_RESET therefore reaches the
-packets lost to the second reset plus those of the first not yet counted when
-the second began, and each carried count adds one link cycle per VC to the
-600. Counts of a reset of the user domain are kept the same way through a
-reset of the link domain that begins after the ports have opened again, and
-are lost if it begins before then. The receive buffer does not keep its
-counts, and the DROP_RX_RESET counts not yet made when a reset of the link
-domain begins are lost.
+are all made, whether the ports have opened again or not. Each buffer keeps
+the counts not yet made through the second reset and makes them after it,
+together with those of the second reset, so every packet lost to either reset
+counts once. The counts of the first reset that were made before the second
+began are cleared with the other statistics. After the second reset,
+DROP_TX_RESET and DROP_RX_RESET therefore reach the packets lost to the
+second reset plus those of the first not yet counted when the second began,
+and each carried count adds one link cycle per VC to the 600. A receive
+packet that the first reset cut at its port counts at the first reset only,
+and its error end beat is presented once the ports open after the second.
+Counts of a reset of the user domain are kept the same way through a reset of
+the link domain that begins after the ports have opened again, and are lost
+if it begins before then.
 
 Where the resets of the two domains overlap, the buffers are emptied as for a
 reset of the link domain, and the packets lost are not all counted.

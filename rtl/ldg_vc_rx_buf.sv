@@ -86,11 +86,15 @@ module ldg_vc_rx_buf
 
   // Crossing counts and packets emptied by a reset
   count_t [VCS-1:0] ends_emptied;
-  logic [VCS-1:0] emptied_start;
+  logic [VCS-1:0] emptied_packet;
+  count_t [VCS-1:0] ends_lost;
+  count_t [VCS-1:0] drops_found;
   count_t [VCS-1:0] ends_taken;
   logic ends_valid;
   logic link_seen_r;
   count_t [VCS-1:0] drops_left_r;
+  logic [VCS-1:0] drop_made;
+  logic settled_r;
   logic link_settle_start;
   count_t [VCS-1:0] link_visible;
   logic [VCS-1:0] link_visible_clear;
@@ -159,36 +163,36 @@ module ldg_vc_rx_buf
       .RAM_ADDR_BITS(RAM_ADDR_BITS),
       .ROW_BYTES_BITS(ROW_BYTES_BITS)
   ) u_write (
-      .i_clk          (i_link_clk),
-      .i_rst_n        (i_link_rst_n),
-      .i_open         (link_open),
-      .i_flush        (link_flush),
-      .i_flush_settled(link_flush_settled),
-      .i_release      (link_release),
-      .i_user_back    (link_user_back),
-      .o_flush_done   (link_flush_done),
-      .o_rebase_done  (link_rebase_done),
-      .i_link_reset   (i_link_reset),
-      .i_wr_valid     (i_wr_valid),
-      .i_wr_vc        (VC_INDEX_BITS'(i_wr_vc)),
-      .i_wr_last      (i_wr_last),
-      .i_wr_bytes     (i_wr_bytes),
-      .i_commit       (i_commit),
-      .i_rewind       (i_rewind),
-      .i_frame_vc     (VC_INDEX_BITS'(i_frame_vc)),
-      .i_free_valid   (i_free_valid),
-      .i_free_vc      (VC_INDEX_BITS'(i_free_vc)),
-      .i_free_rows    (i_free_rows),
-      .i_retired      (link_retired),
-      .o_visible      (link_visible),
-      .o_visible_clear(link_visible_clear),
-      .o_credit_limit (o_credit_limit),
-      .o_emptied      (o_emptied),
-      .i_settle_start (link_settle_start),
-      .o_ends_emptied (ends_emptied),
-      .o_emptied_start(emptied_start),
-      .o_ram_wr_addr  (ram_wr_addr),
-      .o_ram_wr_toggle(ram_wr_sideband.toggle)
+      .i_clk           (i_link_clk),
+      .i_rst_n         (i_link_rst_n),
+      .i_open          (link_open),
+      .i_flush         (link_flush),
+      .i_flush_settled (link_flush_settled),
+      .i_release       (link_release),
+      .i_user_back     (link_user_back),
+      .o_flush_done    (link_flush_done),
+      .o_rebase_done   (link_rebase_done),
+      .i_link_reset    (i_link_reset),
+      .i_wr_valid      (i_wr_valid),
+      .i_wr_vc         (VC_INDEX_BITS'(i_wr_vc)),
+      .i_wr_last       (i_wr_last),
+      .i_wr_bytes      (i_wr_bytes),
+      .i_commit        (i_commit),
+      .i_rewind        (i_rewind),
+      .i_frame_vc      (VC_INDEX_BITS'(i_frame_vc)),
+      .i_free_valid    (i_free_valid),
+      .i_free_vc       (VC_INDEX_BITS'(i_free_vc)),
+      .i_free_rows     (i_free_rows),
+      .i_retired       (link_retired),
+      .o_visible       (link_visible),
+      .o_visible_clear (link_visible_clear),
+      .o_credit_limit  (o_credit_limit),
+      .o_emptied       (o_emptied),
+      .i_settle_start  (link_settle_start),
+      .o_ends_emptied  (ends_emptied),
+      .o_emptied_packet(emptied_packet),
+      .o_ram_wr_addr   (ram_wr_addr),
+      .o_ram_wr_toggle (ram_wr_sideband.toggle)
   );
 
   // Encode the row
@@ -348,24 +352,51 @@ module ldg_vc_rx_buf
   // opens, which is after the settle start, and vouches for it after a
   // link-domain reset. After a user-domain reset this side does, having been
   // open since the last settle start.
+  // The difference falls below zero only where an uncorrectable row and the
+  // receiver's own error end both closed a packet and the user side could
+  // not see the error end, which then stands for no packet at all.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      ends_lost[v]   = ends_emptied[v] - ends_taken[v];
+      drops_found[v] = ends_lost[v][CREDIT_BITS-1] ? '0 : ends_lost[v];
+    end
+  end
+
+  // Note that the link side has settled since this domain's reset
   always_ff @(posedge i_link_clk) begin
     if (!i_link_rst_n) begin
-      drops_left_r <= '0;
-    end else begin
-      for (int v = 0; v < VCS; v++) begin
-        drops_left_r[v] <= drops_left_r[v] - count_t'(drops_left_r[v] != '0) +
-            count_t'(emptied_start[v]) +
-            ((link_settle_start && (ends_valid || link_seen_r)) ?
-             (ends_emptied[v] - ends_taken[v]) : '0);
+      settled_r <= 1'b0;
+    end else if (link_settle_start) begin
+      settled_r <= 1'b1;
+    end
+  end
+
+  // Make the counts one per cycle and VC
+  // Counts not yet made are kept through a reset of this domain and made
+  // after its settle start, with those of that reset, because the counters
+  // clear in between. At power-up they are unknown until the first settle
+  // start, which clears them because the user side, reset too, vouches for
+  // no count. A settle start after a reset of this domain with no count to
+  // vouch for is that case, or one where the resets of both domains overlapped.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      drop_made[v] = i_link_rst_n && settled_r && (drops_left_r[v] != '0);
+    end
+  end
+
+  always_ff @(posedge i_link_clk) begin
+    for (int v = 0; v < VCS; v++) begin
+      if (link_settle_start && !settled_r && !(ends_valid || link_seen_r)) begin
+        drops_left_r[v] <= '0;
+      end else begin
+        drops_left_r[v] <= drops_left_r[v] - count_t'(drop_made[v]) +
+            count_t'(emptied_packet[v]) +
+            ((link_settle_start && (ends_valid || link_seen_r)) ? drops_found[v] : '0);
       end
     end
   end
 
-  always_comb begin
-    for (int v = 0; v < VCS; v++) begin
-      o_drop_rx_reset[v] = (drops_left_r[v] != '0);
-    end
-  end
+  assign o_drop_rx_reset = drop_made;
 
 `ifndef SYNTHESIS
   // Rows and frames name existing VCs
@@ -384,14 +415,19 @@ module ldg_vc_rx_buf
       i_free_valid |-> 32'(i_free_vc) < VCS)
   else $error("free for VC %0d past the last VC", i_free_vc);
 
-  // Never more packets taken than stored
   for (genvar v = 0; v < VCS; v++) begin : g_drop_check
+    // Never more packets lost than the region holds
     a_drops_bound :
     assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
         link_settle_start && (ends_valid || link_seen_r) |->
-        (ends_emptied[v] - ends_taken[v]) <= count_t'(REGION_ROWS + 8))
-    else
-      $error("VC %0d took %0d more packet ends than it stored", v, ends_taken[v] - ends_emptied[v]);
+        (ends_lost[v] + count_t'(REGION_ROWS)) <= count_t'(2 * REGION_ROWS + 8))
+    else $error("VC %0d lost %0d packet ends against the region", v, ends_lost[v]);
+
+    // The count left never wraps, even with the counts of two resets
+    a_drops_left_bound :
+    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n || !settled_r)
+        drops_left_r[v] <= count_t'(2 * REGION_ROWS + 16))
+    else $error("VC %0d has %0d reset drops left to count", v, drops_left_r[v]);
   end
 
   // Row byte counts within a row
