@@ -8,10 +8,13 @@ cases from row 17 on, a review of the first integrated build (its RTL,
 testbench, synthesis and timing) added the cases from row 23 on, and the
 top-level tests of the second integration added the cases from row 37 on, and
 those of the third the cases from row 42 on. The reset tests of the fourth
-added row 45. Tracing the hot-spare takeover and a stuck lane added rows 51
-to 56, from failing seeds, the lane-set model and reasoning, and the fix of
-row 49. The review of the changed specification sections by a reviewer
-outside the work has not been held yet. The table keeps each fault, its severity, the change made to
+added row 45. Tracing the hot-spare takeover and a stuck lane added the fix
+of row 49 and rows 54 to 59, from failing seeds, the lane-set model and
+reasoning. Splitting the retry layer, the loss-count tests of double resets
+and exact RETRY counts, and the proofs of the receiver's sequence acceptance
+added rows 50 to 53 and 60 to 65. The changed specification of the takeover
+and the stuck-lane rules was then given, with the requirements, to a
+reviewer outside the work, whose findings are the rows after 65. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
