@@ -221,12 +221,13 @@ bytes 0 to 2 with a CRC-8 in byte 3.
      - Byte 3
    * - IDLE
      - K28.5 (0xBC)
-     - 0x00
+     - [3] alternation bit, others zero (0x00 or 0x08)
      - 0x00
      - 0x00
    * - INIT1, INIT2, INIT3
      - K28.5 (0xBC)
-     - [1:0] step 1, 2 or 3, [2] link-reset flag, others zero
+     - [1:0] step 1, 2 or 3, [2] link-reset flag, [3] alternation bit, others
+       zero
      - [2:0] sender lane number, others zero
      - CRC-8
    * - ALIGN
@@ -279,8 +280,8 @@ bytes 0 to 2 with a CRC-8 in byte 3.
      - CRC-8
 
 K28.5 and K28.1 contain the comma. Any other K character, a K flag on bytes 1
-to 3, a K28.5 word that is neither exactly IDLE nor an INIT word, or an ALIGN or
-INIT word whose CRC-8 fails is a lane error.
+to 3, a K28.5 word that is neither one of the two IDLE words nor an INIT word,
+or an ALIGN or INIT word whose CRC-8 fails is a lane error.
 
 Roles are 0 active, 1 hot spare, 2 cold spare, 3 off. Directions are 0 both,
 1 outbound only, 2 inbound only.
@@ -296,6 +297,48 @@ payload word (unused bytes of the last word are sent as zero and included),
 then bytes 0 and 1 of the END word, each word byte 0 first. The result is
 placed in bytes 2 and 3 of the END word. Because bytes 0 and 1 of the END word
 are covered, a change of the end kind or of the byte count fails the CRC.
+
+Scrambling and alternation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A healthy lane never carries a long run of equal words, which lets the
+receiver find a stuck lane by such a run (see Lane errors and disconnection).
+Two rules keep runs short.
+
+Every K28.5 word that a lane sends (IDLE and INIT) carries the alternation bit
+in byte 1 bit 3, and the lane inverts it from one K28.5 word that it sends to
+the next. The receiver accepts either value.
+
+Data words (no K flags) are scrambled in the lane layer by a self-synchronizing
+scrambler with the polynomial x^58 + x^39 + 1, one per lane and direction. The
+scrambler works on the stream of words that the lane sends other than ALIGN
+words (K28.1 with its K flag in byte 0), in the order sent, with bit j of a
+word at position j of that word in the stream. The bit s(i) sent at position i
+of a data word is the bit d(i) given by the multi-lane layer XOR s(i - 39) XOR
+s(i - 58). Control words are sent unchanged and enter the stream as sent. Out
+of reset the transmitter's stream starts with IDLE words with alternation bits
+0 and then 1, and it carries on through every state of the lane while the
+transmitter is not quiet.
+
+The receiver forms the same stream from the aligned words it receives, leaving
+out ALIGN words, and recovers d(i) = s(i) XOR s(i - 39) XOR s(i - 58) for every
+data word. No marker or restart is needed. The receiver is in step with the
+sender once it has received two words other than ALIGN words, and an ALIGN
+word that the PHY drops or repeats changes nothing. A damaged word also makes
+the data words among the next two words of the stream wrong (a single bit
+error becomes three), so a frame that holds one of them fails its CRC-16. That
+includes the first payload words of a frame that follows a damaged word
+between frames. The word passed to the multi-lane layer is the descrambled
+data word, or the control word as received.
+
+Scrambled data words repeat only when the payload follows the scrambler's own
+output. For a constant payload word c there is one word w(c) that the
+scrambler sends over and over once its two previous stream words equal w(c) in
+the 58 bits it uses, and otherwise the words sent never repeat three times in
+a row. For payloads of all zeros and all ones w(c) is c itself, which no
+control word equals, so such a payload that follows a control word never forms
+a run of three. After other data the chance is 2^-58 for each constant
+stretch.
 
 Frames
 ------
@@ -444,44 +487,21 @@ far end loses lock too. A lane-only reinitialization keeps all link-layer
 state.
 
 A run is a sequence of words in ACTIVE that are equal in all four bytes, K
-flags and code-violation flags, and its length counts its first word. A lane is
-stuck, and disconnects at the word that meets one of these rules:
+flags and code-violation flags, as received before descrambling, and its
+length counts its first word. A run of 16 words is a stuck lane, whatever the
+word, and the lane disconnects at the 16th word. A stuck lane repeats the last
+word that reached its receiver, so the run reaches 16 words within 15 words of
+the failure, at any ``ALIGN_INTERVAL`` and any ``ERROR_THRESHOLD``.
 
-.. list-table::
-   :header-rows: 1
+A healthy lane sends no run longer than two words. IDLE and INIT words
+alternate, no lane sends a control word other than IDLE and ALIGN twice in a
+row (see Striping), the two ALIGN words of a pair differ in byte 2 and the PHY
+repeats at most one of them, and scrambled data words repeat only as described
+in Scrambling and alternation.
 
-   * - Rule
-     - Stuck word
-     - Detected after the lane sticks
-   * - a run of 16 control words other than K28.5 words
-     - ACK, NACK, FCT, LSET, SOF, END or ALIGN
-     - 16 words
-   * - a run of 32 data words during which the retry layer of this end has
-       started a recovery
-     - data
-     - 32 words, or 3 cycles after the first frame that fails, whichever is
-       later
-   * - missing ALIGN pairs at two ALIGN positions in a row
-     - any word, IDLE included
-     - up to ``2 * ALIGN_INTERVAL + 9`` words
-
-The first rule does not grow with ``ALIGN_INTERVAL``, and its repeats are
-lane errors, so a large ``ERROR_THRESHOLD`` does not delay it. Legal runs of
-ALIGN words are six words at most (a run of four ALIGN rows and a word repeated
-by the PHY in each pair). The second rule does not grow with ``ALIGN_INTERVAL``
-either. Data words of a constant payload can form long runs on a healthy lane,
-so such a run counts only while frames fail, and recovery is started by the
-frame that the stuck word damages: at its END when its CRC-16 fails, at the
-next SOF when the stuck word hid its END, or when it grows past
-``FRAME_WORDS``. With traffic flowing that is within one frame time, about
-``FRAME_ROWS + 10`` cycles, of the failure. The retry layer's recovery start is
-given to every lane, so a healthy lane that carries 32 equal data words while
-another fault starts a recovery is disconnected too, and reinitializes with no
-data lost.
-
-A lane stuck on IDLE (or INIT) is found by the ALIGN rule alone, because long
-runs of IDLE are normal on a lightly loaded link, and the time to find it
-grows with ``ALIGN_INTERVAL``.
+Missing ALIGN pairs at two ALIGN positions in a row are a stuck lane as well,
+found up to ``2 * ALIGN_INTERVAL + 9`` words after the failure. This rule finds
+a lane that fails with a changing pattern.
 
 Multi-lane layer
 ----------------
@@ -1536,8 +1556,7 @@ is 280 link cycles so that channel and traffic variation stay inside the
      - Far end quiet
    * - failure at R's PHY port to the lane disconnect at R
      - 4
-     - data word: the later of 35 and ``FRAME_ROWS_K + 13``. Control word
-       other than IDLE: 19. IDLE: see below
+     - 19, whatever the word
      - loss of signal in the PHY, then 4
    * - automatic request sent by R (three LSET rows at R's PHY port)
      - 7
@@ -1571,11 +1590,11 @@ is 280 link cycles so that channel and traffic variation stay inside the
      - 30
    * - total at ``LANES`` 4, K 3
      - 217
-     - 248 (data), 232 (control word)
+     - 232
      - 217 plus loss of signal
    * - total at ``LANES`` 2, K 1
      - 229
-     - 272 (data), 244 (control word)
+     - 244
      - 229 plus loss of signal
 
 Two rules keep the middle stages to one crossing of the channel each way. R
@@ -1586,8 +1605,6 @@ request for the same failure (see Lane sets). Without the second rule a
 master bit at S made S wait for R's accept of S's own request, about 130
 cycles more.
 
-A lane stuck on IDLE is found by the ALIGN rule only, after up to
-``2 * ALIGN_INTERVAL + 9`` words, so its takeover meets the limit only for
-``ALIGN_INTERVAL`` up to 45. A lane stuck on a data word needs traffic
-across it, which is when a takeover matters. The first frame that the stuck
-word damages fails within ``FRAME_ROWS_K + 10`` cycles.
+A stuck lane is found by its run of 16 equal words on every word kind, IDLE
+and data included, so the stuck-lane column holds for every
+``ALIGN_INTERVAL`` and with no traffic on the lane.
