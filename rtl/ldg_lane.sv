@@ -26,7 +26,6 @@ module ldg_lane
     input logic [15:0] i_error_window,
     input logic [7:0] i_error_threshold,
     input logic [11:0] i_quiet_time,
-    input logic i_recovery_start,
 
     // Multi-lane layer
     input logic [WORD_BITS-1:0] i_tx_word,
@@ -55,11 +54,19 @@ module ldg_lane
   localparam int WINDOW_BITS = 16;
   localparam int ERROR_COUNT_BITS = 8;
 
-  // Runs of equal words that mark a stuck lane. Legal ALIGN runs are six words
-  // at most, and a data run counts only once a frame has failed during it.
-  localparam int STUCK_CONTROL_RUN = 16;
-  localparam int STUCK_DATA_RUN = 32;
-  localparam int RUN_COUNT_BITS = $clog2(STUCK_DATA_RUN + 1);
+  // Equal words in a row that mark a stuck lane. A healthy lane sends two at most.
+  localparam int STUCK_RUN = 16;
+  localparam int RUN_COUNT_BITS = $clog2(STUCK_RUN + 1);
+
+  // Scrambler stream, oldest bit in bit 0
+  localparam int STREAM_BITS = SCRAMBLE_TAP_FAR;
+  localparam int STREAM_KEPT = STREAM_BITS - WORD_BITS;
+  localparam int MASK_OFFSET = SCRAMBLE_TAP_FAR - SCRAMBLE_TAP_NEAR;
+
+  // The transmit stream starts as if IDLE with each alternation bit had been sent
+  localparam logic [STREAM_BITS-1:0] STREAM_START = {
+    WORD_IDLE_ALTERNATE, WORD_IDLE[WORD_BITS-1:WORD_BITS-STREAM_KEPT]
+  };
 
   // Words allowed past the interval before a pair counts as missing
   localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_SLACK = 4;
@@ -75,11 +82,20 @@ module ldg_lane
     logic [BYTE_BITS-1:0] crc;
     logic [BYTE_BITS-LANE_BITS-1:0] reserved2;
     logic [LANE_BITS-1:0] lane;
-    logic [4:0] reserved1;
+    logic [3:0] reserved1;
+    logic alternate;
     logic link_reset;
     init_step_e step;
     logic [BYTE_BITS-1:0] code;
   } init_word_t;
+
+  function automatic word_t init_word(init_step_e step, logic alternate, logic link_reset);
+    logic [BYTE_BITS-1:0] step_byte;
+    logic [BYTE_BITS-1:0] lane_byte;
+    step_byte = {4'b0000, alternate, link_reset, step};
+    lane_byte = BYTE_BITS'(LANE_NUMBER);
+    return seal_control(CODE_IDLE_INIT, step_byte, lane_byte);
+  endfunction
 
   lane_state_e state_r;
   lane_state_e state_nxt;
@@ -115,7 +131,10 @@ module ldg_lane
   kflags_t aligned_cv;
 
   // Word checks
+  // A received INIT word may carry either alternation bit
+  /* verilator lint_off UNUSEDSIGNAL */
   init_word_t aligned_init;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [BYTE_BITS-1:0] aligned_code;
   logic known_code;
   logic crc_good;
@@ -147,10 +166,12 @@ module ldg_lane
   logic repeat_error;
   logic [RUN_COUNT_BITS-1:0] same_run_r;
   logic [RUN_COUNT_BITS-1:0] same_run;
-  logic run_failed_r;
-  logic run_failed;
-  logic stuck_control;
-  logic stuck_data;
+  logic stuck_run;
+
+  // Descrambler
+  logic [STREAM_BITS-1:0] rx_stream_r;
+  word_t rx_mask;
+  word_t rx_plain;
 
   // Receive outputs and classification
   logic rx_valid_r;
@@ -190,6 +211,12 @@ module ldg_lane
   word_t tx_data_nxt;
   kflags_t tx_k_nxt;
   logic tx_quiet_nxt;
+  logic alternate_r;
+  logic tx_comma;
+  logic tx_align;
+  logic [STREAM_BITS-1:0] tx_stream_r;
+  word_t tx_mask;
+  word_t tx_line;
   word_t tx_data_r;
   kflags_t tx_k_r;
   logic tx_quiet_r;
@@ -285,7 +312,8 @@ module ldg_lane
   assign crc_good = (crc8_word(aligned_data) == aligned_init.crc);
   assign comma_code = aligned_k[0] && (aligned_code == K28_5);
   assign align_code = aligned_k[0] && (aligned_code == K28_1);
-  assign idle_word = (aligned_k == K_CONTROL) && (aligned_data == WORD_IDLE);
+  assign idle_word = (aligned_k == K_CONTROL) &&
+      ((aligned_data == WORD_IDLE) || (aligned_data == WORD_IDLE_ALTERNATE));
 
   always_comb begin
     unique case (aligned_code)
@@ -322,15 +350,11 @@ module ldg_lane
   assign pair_start = align_good && !align_last_r;
   assign pair_missing = word_nxt && align_armed_r && !pair_start && (align_count_r >= align_limit);
 
-  // Find a stuck lane by its run of equal words, whatever the ALIGN interval
-  assign same_run = same_word ? ((same_run_r == RUN_COUNT_BITS'(STUCK_DATA_RUN)) ?
+  // Find a stuck lane by its run of equal words, whatever the word and the ALIGN interval
+  assign same_run = same_word ? ((same_run_r == RUN_COUNT_BITS'(STUCK_RUN)) ?
       same_run_r : same_run_r + 1'b1) : RUN_COUNT_BITS'(1);
-  assign run_failed = i_recovery_start || (same_word && run_failed_r);
-  assign stuck_control = (aligned_k != K_DATA) && !comma_code &&
-      (same_run >= RUN_COUNT_BITS'(STUCK_CONTROL_RUN));
-  assign stuck_data = (aligned_k == K_DATA) && run_failed &&
-      (same_run == RUN_COUNT_BITS'(STUCK_DATA_RUN));
-  assign stuck_lane = word_nxt && ((pair_missing && align_missed_r) || stuck_control || stuck_data);
+  assign stuck_run = (same_run == RUN_COUNT_BITS'(STUCK_RUN));
+  assign stuck_lane = word_nxt && ((pair_missing && align_missed_r) || stuck_run);
 
   always_ff @(posedge i_clk) begin
     last_data_r <= aligned_data;
@@ -340,14 +364,23 @@ module ldg_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      same_run_r   <= '0;
-      run_failed_r <= 1'b0;
+      same_run_r <= '0;
     end else if (!word_nxt) begin
-      same_run_r   <= '0;
-      run_failed_r <= 1'b0;
+      same_run_r <= '0;
     end else begin
-      same_run_r   <= same_run;
-      run_failed_r <= run_failed;
+      same_run_r <= same_run;
+    end
+  end
+
+  // Descramble data words from the stream of received words other than ALIGN
+  assign rx_mask  = rx_stream_r[MASK_OFFSET+:WORD_BITS] ^ rx_stream_r[WORD_BITS-1:0];
+  assign rx_plain = (aligned_k == K_DATA) ? aligned_data ^ rx_mask : aligned_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_stream_r <= STREAM_START;
+    end else if (!align_code) begin
+      rx_stream_r <= {aligned_data, rx_stream_r[STREAM_BITS-1:WORD_BITS]};
     end
   end
 
@@ -379,7 +412,7 @@ module ldg_lane
 
   // Present the word to the multi-lane layer
   always_ff @(posedge i_clk) begin
-    rx_word_r <= aligned_data;
+    rx_word_r <= rx_plain;
     rx_k_r    <= aligned_k;
   end
 
@@ -543,16 +576,41 @@ module ldg_lane
     tx_k_nxt     = K_CONTROL;
     tx_quiet_nxt = 1'b0;
     unique case (state_r)
-      LANE_INIT1: tx_data_nxt = make_init(INIT_1, link_reset_flag_r, LANE_NUMBER);
-      LANE_INIT2: tx_data_nxt = make_init(INIT_2, link_reset_flag_r, LANE_NUMBER);
-      LANE_INIT3: tx_data_nxt = make_init(INIT_3, link_reset_flag_r, LANE_NUMBER);
+      LANE_INIT1: tx_data_nxt = init_word(INIT_1, alternate_r, link_reset_flag_r);
+      LANE_INIT2: tx_data_nxt = init_word(INIT_2, alternate_r, link_reset_flag_r);
+      LANE_INIT3: tx_data_nxt = init_word(INIT_3, alternate_r, link_reset_flag_r);
       LANE_ACTIVE: begin
         tx_data_nxt  = i_tx_word;
         tx_k_nxt     = i_tx_k;
         tx_quiet_nxt = tx_unused;
       end
-      default: tx_quiet_nxt = 1'b1;
+      default:    tx_quiet_nxt = 1'b1;
     endcase
+
+    // Alternate IDLE from the multi-lane layer
+    if ((state_r == LANE_ACTIVE) && (i_tx_k == K_CONTROL) && (i_tx_word[7:0] == K28_5)) begin
+      tx_data_nxt[ALTERNATE_BIT] = alternate_r;
+    end
+  end
+
+  // Scramble data words over the stream of words sent other than ALIGN
+  assign tx_mask  = tx_stream_r[MASK_OFFSET+:WORD_BITS] ^ tx_stream_r[WORD_BITS-1:0];
+  assign tx_comma = (tx_k_nxt == K_CONTROL) && (tx_data_nxt[7:0] == K28_5);
+  assign tx_align = tx_k_nxt[0] && (tx_data_nxt[7:0] == K28_1);
+  assign tx_line  = (tx_k_nxt == K_DATA) ? tx_data_nxt ^ tx_mask : tx_data_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alternate_r <= 1'b0;
+      tx_stream_r <= STREAM_START;
+    end else if (!tx_quiet_nxt) begin
+      if (tx_comma) begin
+        alternate_r <= !alternate_r;
+      end
+      if (!tx_align) begin
+        tx_stream_r <= {tx_line, tx_stream_r[STREAM_BITS-1:WORD_BITS]};
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -562,7 +620,7 @@ module ldg_lane
       tx_quiet_r <= 1'b1;
       pd_r       <= 1'b0;
     end else begin
-      tx_data_r  <= tx_data_nxt;
+      tx_data_r  <= tx_line;
       tx_k_r     <= tx_k_nxt;
       tx_quiet_r <= tx_quiet_nxt;
       pd_r       <= (state_r == LANE_OFF);
@@ -656,6 +714,22 @@ module ldg_lane
   a_repeat_damaged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_nxt && repeat_error |=> o_rx_damaged)
   else $error("repeated control word not marked damaged");
+
+  a_control_no_repeat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !tx_quiet_nxt && (tx_k_nxt == K_CONTROL) && !tx_align && !tx_quiet_r &&
+      (tx_k_r == K_CONTROL) |-> (tx_line != tx_data_r))
+  else $error("control word other than ALIGN sent twice in a row");
+
+  a_comma_alternates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !tx_quiet_nxt && tx_comma |-> (tx_line[ALTERNATE_BIT] == alternate_r))
+  else $error("K28.5 word without its alternation bit");
+
+  a_stuck_run_disconnects :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stuck_r && role_on && (state_r == LANE_ACTIVE) |=> o_disconnect)
+  else $error("run of equal words did not disconnect");
 
   a_align_armed_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -51,6 +51,14 @@ package ldg_pkg;
   localparam logic [7:0] CODE_LSET_DIRS = K23_7;
 
   localparam word_t WORD_IDLE = 32'h0000_00BC;
+
+  // K28.5 words carry an alternation bit in byte 1, so a lane never sends one twice in a row
+  localparam int ALTERNATE_BIT = 11;
+  localparam word_t WORD_IDLE_ALTERNATE = 32'h0000_08BC;
+
+  // Data word scrambler x^58 + x^39 + 1 over the stream of words other than ALIGN
+  localparam int SCRAMBLE_TAP_NEAR = 39;
+  localparam int SCRAMBLE_TAP_FAR = 58;
   localparam kflags_t K_CONTROL = 4'b0001;
   localparam kflags_t K_DATA = 4'b0000;
 

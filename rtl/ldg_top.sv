@@ -152,9 +152,6 @@ module ldg_top
 
   // Link state
   logic link_reset;
-  recovery_t recovery_last_r;
-  logic link_reset_r;
-  logic recovery_start;
   logic [5:0] frame_limit_rows;
   logic take_hold;
   logic tx_queued;
@@ -263,7 +260,6 @@ module ldg_top
         .i_error_window(cfg.error_window),
         .i_error_threshold(cfg.error_threshold),
         .i_quiet_time(cfg.quiet_time),
-        .i_recovery_start(recovery_start),
         .i_tx_word(lane_tx_word[lane]),
         .i_tx_k(lane_tx_k[lane]),
         .o_rx_valid(lane_rx_valid[lane]),
@@ -280,21 +276,6 @@ module ldg_top
 
   // A far-end link reset counts only while no lane is active
   assign link_reset = |lane_far_reset && !(|lane_active);
-
-  // Tell the lanes when the receiver starts a recovery
-  // Each recovery takes the next recovery number. A link reset clears the
-  // number, which is no recovery.
-  always_ff @(posedge i_link_clk) begin
-    if (!i_link_rst_n) begin
-      recovery_last_r <= '0;
-      link_reset_r    <= 1'b0;
-    end else begin
-      recovery_last_r <= nack_recovery;
-      link_reset_r    <= link_reset;
-    end
-  end
-
-  assign recovery_start = (nack_recovery != recovery_last_r) && !link_reset_r;
 
   // LSET rows still reach the far end while the link is down on any live lane they use
   assign lset_up = |((tx_map | hot_map) & lane_active);

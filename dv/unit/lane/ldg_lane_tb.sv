@@ -12,11 +12,12 @@ module ldg_lane_tb;
   localparam int RUN_LENGTH = 8;
   localparam longint unsigned MAX_CYCLES = 600_000;
 
-  // Stuck-lane bounds from the word that sticks to the disconnect pulse: the
+  // Stuck-lane bound from the word that sticks to the disconnect pulse: the
   // run, the channel word ahead of the lane, the input and classify stages
-  localparam int STUCK_CONTROL_LIMIT = 16 + 6;
-  localparam int STUCK_DATA_LIMIT = 32 + 6;
-  localparam int STUCK_DATA_HOLD = 32 + 4;
+  localparam int STUCK_LIMIT = 16 + 6;
+
+  // Constant payload words sent in the constant-payload case
+  localparam int CONSTANT_WORDS = 600;
 
   logic clk;
   longint unsigned cycle;
@@ -39,8 +40,6 @@ module ldg_lane_tb;
   logic [1:0] dir_b = DIR_BOTH;
   logic standby_a;
   logic standby_b;
-  logic recovery_a = 1'b0;
-  logic recovery_b = 1'b0;
 
   // End A
   logic [31:0] a_tx_data;
@@ -148,7 +147,6 @@ module ldg_lane_tb;
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
-      .i_recovery_start(recovery_a),
       .i_tx_word(a_tx_word),
       .i_tx_k(a_tx_word_k),
       .o_rx_valid(a_rx_valid),
@@ -182,7 +180,6 @@ module ldg_lane_tb;
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
-      .i_recovery_start(recovery_b),
       .i_tx_word(b_tx_word),
       .i_tx_k(b_tx_word_k),
       .o_rx_valid(b_rx_valid),
@@ -298,8 +295,7 @@ module ldg_lane_tb;
       .i_active(b_active),
       .i_far_link_reset(b_far_reset),
       .i_rx_error(b_rx_error),
-      .i_disconnect(b_disconnect),
-      .i_recovery_start(recovery_b)
+      .i_disconnect(b_disconnect)
   );
 
   ldg_lane_tb_monitor #(
@@ -325,8 +321,7 @@ module ldg_lane_tb;
       .i_active(a_active),
       .i_far_link_reset(a_far_reset),
       .i_rx_error(a_rx_error),
-      .i_disconnect(a_disconnect),
-      .i_recovery_start(recovery_a)
+      .i_disconnect(a_disconnect)
   );
 
   // Crossed pair, lane numbers differ
@@ -350,7 +345,6 @@ module ldg_lane_tb;
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
-      .i_recovery_start(1'b0),
       .i_tx_word(WORD_IDLE),
       .i_tx_k(K_CONTROL),
       .o_rx_valid(),
@@ -384,7 +378,6 @@ module ldg_lane_tb;
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
-      .i_recovery_start(1'b0),
       .i_tx_word(WORD_IDLE),
       .i_tx_k(K_CONTROL),
       .o_rx_valid(),
@@ -657,9 +650,8 @@ module ldg_lane_tb;
     unique case (kind)
       STUCK_ON_DATA: return k == K_DATA;
       STUCK_ON_ALIGN: return k == K_CONTROL && data[7:0] == CODE_ALIGN;
-      STUCK_ON_IDLE: return k == K_CONTROL && data == WORD_IDLE;
-      default:
-      return k == K_CONTROL && data[7:0] != CODE_ALIGN && data[7:0] != CODE_IDLE_INIT;
+      STUCK_ON_IDLE: return k == K_CONTROL && (data == WORD_IDLE || data == WORD_IDLE_ALTERNATE);
+      default: return k == K_CONTROL && data[7:0] != CODE_ALIGN && data[7:0] != CODE_IDLE_INIT;
     endcase
   endfunction
 
@@ -667,7 +659,9 @@ module ldg_lane_tb;
   task automatic stick_ab(stuck_kind_e kind);
     int waited;
     waited = 0;
-    while (!word_is(kind, u_channel_ab.stuck_word.data, u_channel_ab.stuck_word.k)) begin
+    while (!word_is(
+        kind, u_channel_ab.stuck_word.data, u_channel_ab.stuck_word.k
+    )) begin
       if (waited > 20000) fail($sformatf("no word of kind %0d to stick on", kind));
       step(1);
       waited++;
@@ -675,20 +669,23 @@ module ldg_lane_tb;
     u_channel_ab.stuck = 1'b1;
   endtask
 
-  // Case: stuck lane, found by its missing ALIGN pairs
+  // Case: stuck lane that flips one data bit every word, so that it makes no
+  // run and is found by its missing ALIGN pairs
   task automatic case_stuck();
     int errors;
     int missing;
     longint unsigned start;
-    $display("[%0d] case: stuck lane on a data word, no frame failing", cycle);
+    $display("[%0d] case: stuck lane toggling a data word, found by missing ALIGN pairs", cycle);
     wait_active(3000, "stuck lane");
     step(300);
     errors = u_monitor_b.errors_seen;
     missing = u_monitor_b.missing_pairs;
+    u_channel_ab.stuck_toggle = 1'b1;
     stick_ab(STUCK_ON_DATA);
     start = cycle;
     wait_disconnect_b(u_monitor_b.disconnects, 3 * int'(align_interval) + 100, "stuck lane");
     u_channel_ab.stuck = 1'b0;
+    u_channel_ab.stuck_toggle = 1'b0;
     $display("[%0d]   disconnected %0d cycles after the lane stuck", cycle, cycle - start);
     check_equal("missing pairs", u_monitor_b.missing_pairs - missing, 2);
     check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 2);
@@ -707,14 +704,6 @@ module ldg_lane_tb;
     repeats = u_monitor_b.repeats;
     stick_ab(kind);
     start = cycle;
-
-    // A data run counts once a frame has failed during it
-    if (kind == STUCK_ON_DATA) begin
-      step(10);
-      recovery_b = 1'b1;
-      step(1);
-      recovery_b = 1'b0;
-    end
     wait_disconnect_b(u_monitor_b.disconnects, limit, what);
     u_channel_ab.stuck = 1'b0;
     $display("[%0d]   disconnected %0d cycles after the lane stuck, %0d repeats damaged", cycle,
@@ -743,25 +732,29 @@ module ldg_lane_tb;
     check_equal("disconnects", u_monitor_b.disconnects - disconnects, 0);
   endtask
 
-  // Case: a data run while no frame fails is not a stuck lane
-  // The run is held past the stuck bound but shorter than two ALIGN positions,
-  // so the ALIGN rule does not end it either.
-  task automatic case_data_run_kept();
+  // Case: a constant payload makes no run on the line and does not disconnect
+  task automatic case_constant_payload(logic [31:0] word);
     int disconnects;
-    $display("[%0d] case: data word held for %0d cycles, recovery before the run", cycle,
-             STUCK_DATA_HOLD);
-    wait_active(3000, "data run");
+    int errors;
+    int sent;
+    $display("[%0d] case: constant payload %08h for %0d words", cycle, word, CONSTANT_WORDS);
+    wait_active(3000, "constant payload");
     step(300);
-    disconnects = u_monitor_b.disconnects;
-    recovery_b = 1'b1;
-    step(1);
-    recovery_b = 1'b0;
-    step(2);
-    stick_ab(STUCK_ON_DATA);
-    step(STUCK_DATA_HOLD);
-    u_channel_ab.stuck = 1'b0;
-    step(60);
-    check_equal("disconnects", u_monitor_b.disconnects - disconnects, 0);
+    disconnects = u_monitor_b.disconnects + u_monitor_a.disconnects;
+    errors = u_monitor_b.errors_seen;
+    u_monitor_b.longest_run = 0;
+    sent = u_source_a.scrambled_sent;
+    u_source_a.constant_word = word;
+    u_source_a.constant_payload = 1'b1;
+    step(CONSTANT_WORDS);
+    u_source_a.constant_payload = 1'b0;
+    step(CHANNEL_LATENCY + 20);
+    $display("[%0d]   %0d data words scrambled, longest run on the line %0d", cycle,
+             u_source_a.scrambled_sent - sent, u_monitor_b.longest_run);
+    if (u_source_a.scrambled_sent - sent < CONSTANT_WORDS / 2) fail("too few payload words sent");
+    if (u_monitor_b.longest_run > 2) fail("run of more than two equal words on a healthy lane");
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 0);
+    check_equal("disconnects", u_monitor_b.disconnects + u_monitor_a.disconnects - disconnects, 0);
   endtask
 
   // Case: role changes
@@ -832,9 +825,10 @@ module ldg_lane_tb;
     dir_a = DIR_BOTH;
     dir_b = DIR_BOTH;
     step(3);
-    if (a_state != 3'(LANE_QUIET) || b_state != 3'(LANE_QUIET)) fail("widened lane did not restart");
+    if (a_state != 3'(LANE_QUIET) || b_state != 3'(LANE_QUIET))
+      fail("widened lane did not restart");
     u_monitor_b.rx_off = 1'b0;
-    u_source_a.tx_off = 1'b0;
+    u_source_a.tx_off  = 1'b0;
     wait_active(REINIT_LIMIT + 500, "after one-way");
     u_monitor_a.wake_ok = 1'b0;
     u_monitor_b.wake_ok = 1'b0;
@@ -1156,11 +1150,14 @@ module ldg_lane_tb;
     case_align_pair_lost();
     case_loss_of_lock();
     case_stuck();
-    case_stuck_run(STUCK_ON_CONTROL, STUCK_CONTROL_LIMIT, "a control word");
-    case_stuck_run(STUCK_ON_ALIGN, STUCK_CONTROL_LIMIT, "an ALIGN word");
-    case_stuck_run(STUCK_ON_DATA, STUCK_DATA_LIMIT, "a data word, frame failing");
+    case_stuck_run(STUCK_ON_CONTROL, STUCK_LIMIT, "a control word");
+    case_stuck_run(STUCK_ON_ALIGN, STUCK_LIMIT, "an ALIGN word");
+    case_stuck_run(STUCK_ON_DATA, STUCK_LIMIT, "a data word");
+    case_stuck_run(STUCK_ON_IDLE, STUCK_LIMIT, "an IDLE word");
     case_repeat();
-    if (int'(align_interval) + 2 > STUCK_DATA_HOLD) case_data_run_kept();
+    case_constant_payload(32'h0000_0000);
+    case_constant_payload(32'hFFFF_FFFF);
+    case_constant_payload(32'hA5C3_0F96);
     case_roles();
     case_one_way();
     case_reset_one_end();

@@ -55,6 +55,7 @@ module ldg_lane_tb_channel #(
   bit lol_force;
   bit noise;
   bit stuck;
+  bit stuck_toggle;
 
   // Results read by the test
   int injected;
@@ -180,6 +181,7 @@ module ldg_lane_tb_channel #(
 
     // Apply stuck lane and damage
     if (stuck) begin
+      if (stuck_toggle) stuck_word.data[8] = !stuck_word.data[8];
       out = stuck_word;
     end else begin
       stuck_word = out;

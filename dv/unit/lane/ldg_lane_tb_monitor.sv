@@ -31,28 +31,26 @@ module ldg_lane_tb_monitor
     input logic i_active,
     input logic i_far_link_reset,
     input logic i_rx_error,
-    input logic i_disconnect,
-
-    // Recovery started by the retry layer of the receiving end
-    input logic i_recovery_start
+    input logic i_disconnect
 );
 
   // A disconnect must follow its cause within this many cycles
   localparam int DISCONNECT_DELAY = 4;
 
-  // Runs of equal words that mark a stuck lane
-  localparam int STUCK_CONTROL_RUN = 16;
-  localparam int STUCK_DATA_RUN = 32;
+  // Equal words in a row that mark a stuck lane
+  localparam int STUCK_RUN = 16;
   localparam int HISTORY = 256;
 
   // A state change must be explained by a run among this many recent words
   localparam int RUN_LENGTH = 8;
   localparam int RUN_WINDOW = 20;
 
+  // A delivered word as sent on the line, and its data descrambled
   typedef struct packed {
     logic [31:0] data;
     logic [3:0] k;
     logic damaged;
+    logic [31:0] plain;
   } record_t;
 
   // Results read by the test
@@ -62,6 +60,7 @@ module ldg_lane_tb_monitor
   int injected_seen;
   int missing_pairs;
   int repeats;
+  int longest_run;
   int disconnects;
   int far_resets;
   int activations;
@@ -95,12 +94,13 @@ module ldg_lane_tb_monitor
   bit last_align;
   bit pair_missed;
 
-  // Run model, the word before and the recovery of the cycle the word was checked
+  // Run model and the word before
   record_t last_want;
   bit last_known;
   int run_length;
-  bit run_failed;
-  bit recovery_last;
+
+  // Descrambler model over the delivered words other than ALIGN, newest bit highest
+  logic [57:0] stream = '0;
 
   // Error window model
   longint unsigned active_start;
@@ -129,14 +129,14 @@ module ldg_lane_tb_monitor
 
   function automatic bit good_init(record_t word, int min_step);
     return !word.damaged && (word.k == K_CONTROL) && (word.data[7:0] == CODE_IDLE_INIT) &&
-        crc8_ok(word.data) && (word.data[15:11] == 0) && (int'(word.data[9:8]) >= min_step) &&
+        crc8_ok(word.data) && (word.data[15:12] == 0) && (int'(word.data[9:8]) >= min_step) &&
         (word.data[23:19] == 0) && (int'(word.data[18:16]) == LANE_INDEX);
   endfunction
 
   // INIT words of another lane or of an earlier step don't count in INIT3
   function automatic bit active_word(record_t word);
     return !word.damaged && !((word.k == K_CONTROL) && (word.data[7:0] == CODE_IDLE_INIT) &&
-                              (word.data[15:8] != 0) && !good_init(word, 3));
+                              !(word.data[15:8] inside {8'h00, 8'h08}) && !good_init(word, 3));
   endfunction
 
   function automatic bit qualifies(lane_state_e state, record_t word);
@@ -188,21 +188,16 @@ module ldg_lane_tb_monitor
     last_align = good_align(want);
     word_index++;
 
-    // Repeats and runs of equal words
-    same = last_known && (want == last_want);
+    // Repeats and runs of equal words as sent on the line
+    same = last_known && (want.data == last_want.data) && (want.k == last_want.k) &&
+        (want.damaged == last_want.damaged);
     repeat_word = same && !want.damaged && (want.k == K_CONTROL) &&
         (want.data[7:0] != CODE_IDLE_INIT) && (want.data[7:0] != CODE_ALIGN);
     if (repeat_word) repeats++;
-    run_length = (same && run_length > 0) ? ((run_length < STUCK_DATA_RUN) ? run_length + 1 :
+    run_length = (same && run_length > 0) ? ((run_length < STUCK_RUN) ? run_length + 1 :
         run_length) : 1;
-    run_failed = recovery_last || (same && run_failed);
-    if ((want.k != K_DATA) && !(want.k[0] && want.data[7:0] == CODE_IDLE_INIT) &&
-        run_length >= STUCK_CONTROL_RUN) begin
-      expect_disconnect("stuck lane, control word run");
-    end
-    if ((want.k == K_DATA) && run_failed && run_length >= STUCK_DATA_RUN) begin
-      expect_disconnect("stuck lane, data word run");
-    end
+    if (run_length > longest_run) longest_run = run_length;
+    if (run_length >= STUCK_RUN) expect_disconnect("stuck lane, run of equal words");
     last_want  = want;
     last_known = 1'b1;
 
@@ -210,12 +205,21 @@ module ldg_lane_tb_monitor
       injected_seen++;
       if (!seen.damaged) fail($sformatf("injected damage on %08h not flagged", want.data));
     end else begin
-      if (seen.data !== want.data || seen.k !== want.k) begin
-        fail($sformatf("received %08h/%h, expected %08h/%h", seen.data, seen.k, want.data, want.k));
+      if (seen.data !== want.plain || seen.k !== want.k) begin
+        fail($sformatf(
+             "received %08h/%h, expected %08h/%h (%08h on the line)",
+             seen.data,
+             seen.k,
+             want.plain,
+             want.k,
+             want.data
+             ));
       end
       if (seen.damaged !== (missing || repeat_word)) begin
-        fail($sformatf("damage flag %0d on %08h, expected %0d", seen.damaged, seen.data,
-                       missing || repeat_word));
+        fail(
+            $sformatf(
+            "damage flag %0d on %08h, expected %0d", seen.damaged, seen.data, missing || repeat_word
+            ));
       end
     end
     if (want.damaged || missing || repeat_word) errors_expected++;
@@ -227,7 +231,8 @@ module ldg_lane_tb_monitor
     int found;
     found = -1;
     for (int i = pending.size(); i < delivered.size(); i++) begin
-      if (delivered[i] == seen) begin
+      if (delivered[i].plain == seen.data && delivered[i].k == seen.k &&
+          delivered[i].damaged == seen.damaged) begin
         found = i;
         break;
       end
@@ -247,13 +252,23 @@ module ldg_lane_tb_monitor
   always @(posedge i_clk) begin
     record_t seen;
 
+    // Descramble data words from the stream of delivered words other than ALIGN
     if (i_record_valid) begin
-      delivered.push_back('{data: i_record_data, k: i_record_k, damaged: i_record_damaged});
+      logic [31:0] plain;
+      plain = i_record_data;
+      if (i_record_k == K_DATA) begin
+        for (int j = 0; j < 32; j++) plain[j] = i_record_data[j] ^ stream[19+j] ^ stream[j];
+      end
+      if (!(i_record_k[0] && i_record_data[7:0] == CODE_ALIGN)) begin
+        stream = {i_record_data, stream[57:32]};
+      end
+      delivered.push_back('{data: i_record_data, k: i_record_k, damaged: i_record_damaged,
+                          plain: plain});
     end
 
     // Keep recent words, with a gap marked as damage
     recent.push_back('{data: i_record_data, k: i_record_k,
-                     damaged: i_record_damaged || !i_record_valid});
+                     damaged: i_record_damaged || !i_record_valid, plain: i_record_data});
     if (recent.size() > RUN_WINDOW) void'(recent.pop_front());
     if (!synced) begin
       while (delivered.size() > HISTORY) void'(delivered.pop_front());
@@ -275,7 +290,6 @@ module ldg_lane_tb_monitor
         word_index = 0;
         last_known = 1'b0;
         run_length = 0;
-        run_failed = 1'b0;
         pair_armed = 1'b0;
         pair_missed = 1'b0;
         last_align = 1'b0;
@@ -312,7 +326,7 @@ module ldg_lane_tb_monitor
       if (i_rx_valid && rx_off) fail("word presented while the receiver is off");
       if (i_rx_error !== (i_rx_valid && i_rx_damaged)) fail("rx_error differs from damage");
       if (i_rx_valid) begin
-        seen = '{data: i_rx_word, k: i_rx_k, damaged: i_rx_damaged};
+        seen = '{data: i_rx_word, k: i_rx_k, damaged: i_rx_damaged, plain: i_rx_word};
         // A good INIT1 or INIT2 word in ACTIVE: the far end restarted its handshake
         if (good_init(seen, 1) && (int'(seen.data[9:8]) <= 2)) expect_disconnect("far end restart");
         if (synced) begin
@@ -369,7 +383,6 @@ module ldg_lane_tb_monitor
       was_active = i_active;
     end
     last_state = i_state;
-    recovery_last = i_recovery_start;
   end
 
 endmodule

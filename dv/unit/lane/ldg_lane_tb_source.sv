@@ -39,11 +39,37 @@ module ldg_lane_tb_source
   logic [3:0] last_k;
   bit last_valid;
 
+  // Set by the test to send one payload word in every row between ALIGN pairs
+  bit constant_payload;
+  logic [31:0] constant_word;
+
+  // Scrambler and alternation model: the last 58 bits of the words sent other
+  // than ALIGN, newest bit highest, and the alternation bit of the next K28.5 word
+  logic [57:0] stream;
+  bit alternate;
+  int k28_5_sent;
+  int scrambled_sent;
+
   function automatic logic [31:0] next_random();
     random_state = random_state ^ (random_state << 13);
     random_state = random_state ^ (random_state >> 17);
     random_state = random_state ^ (random_state << 5);
     return random_state;
+  endfunction
+
+  function automatic logic [31:0] scramble(logic [31:0] word);
+    logic [31:0] sent;
+    logic [89:0] bits;
+    bits = {32'h0, stream};
+    for (int j = 0; j < 32; j++) begin
+      sent[j] = word[j] ^ bits[58+j-39] ^ bits[58+j-58];
+      bits[58+j] = sent[j];
+    end
+    return sent;
+  endfunction
+
+  function automatic logic [31:0] init_expected(init_step_e step, bit link_reset, bit alt);
+    return seal_control(CODE_IDLE_INIT, {4'b0000, alt, link_reset, step}, 8'(LANE_INDEX));
   endfunction
 
   task automatic fail(string reason);
@@ -91,7 +117,10 @@ module ldg_lane_tb_source
     end else begin
       int choice;
       choice = int'(next_random() % 100);
-      if (choice < 25) begin
+      if (constant_payload) begin
+        o_tx_word <= constant_word;
+        o_tx_k <= K_DATA;
+      end else if (choice < 25) begin
         o_tx_word <= WORD_IDLE;
         o_tx_k <= K_CONTROL;
       end else if (choice < 35) begin
@@ -115,6 +144,8 @@ module ldg_lane_tb_source
       link_reset_expected = 1'b1;
       last_valid = 1'b0;
       quiet_cycles = 0;
+      alternate = 1'b0;
+      stream = {32'h0000_08BC, 26'(32'h0000_00BC >> 6)};
     end else begin
       if (last_valid) begin
         checks++;
@@ -127,27 +158,35 @@ module ldg_lane_tb_source
           end
           LANE_INIT1, LANE_INIT2, LANE_INIT3: begin
             init_step_e step;
+            logic [31:0] want;
             step = init_step_e'(last_state - 3'(LANE_INIT1) + 3'd1);
+            want = init_expected(step, link_reset_expected, alternate);
             if (i_phy_tx_quiet || i_phy_pd) fail("INIT state must send");
-            if (i_phy_tx_data !== make_init(
-                    step, link_reset_expected, 3'(LANE_INDEX)
-                ) || i_phy_tx_k !== K_CONTROL) begin
-              fail($sformatf(
-                   "INIT word %08h, expected %08h",
-                   i_phy_tx_data,
-                   make_init(
-                       step, link_reset_expected, 3'(LANE_INDEX)
-                   )
-                   ));
+            if (i_phy_tx_data !== want || i_phy_tx_k !== K_CONTROL) begin
+              fail($sformatf("INIT word %08h, expected %08h", i_phy_tx_data, want));
             end
           end
           LANE_ACTIVE: begin
+            logic [31:0] want;
+            want = last_word;
+            if (last_k == K_DATA) begin
+              want = scramble(last_word);
+            end else if (last_k == K_CONTROL && last_word[7:0] == CODE_IDLE_INIT) begin
+              want[11] = alternate;
+            end
             if (i_phy_pd) fail("ACTIVE must be powered");
             if (i_phy_tx_quiet && !tx_off) fail("ACTIVE must send");
-            if (!i_phy_tx_quiet && (i_phy_tx_data !== last_word || i_phy_tx_k !== last_k)) begin
+            if (!i_phy_tx_quiet && (i_phy_tx_data !== want || i_phy_tx_k !== last_k)) begin
               fail($sformatf(
-                   "sent %08h/%h, expected %08h/%h", i_phy_tx_data, i_phy_tx_k, last_word, last_k));
+                   "sent %08h/%h for %08h/%h, expected %08h",
+                   i_phy_tx_data,
+                   i_phy_tx_k,
+                   last_word,
+                   last_k,
+                   want
+                   ));
             end
+            if (!i_phy_tx_quiet && last_k == K_DATA) scrambled_sent++;
           end
           default: fail($sformatf("illegal state %0d", last_state));
         endcase
@@ -166,6 +205,17 @@ module ldg_lane_tb_source
       end
       if (i_active) link_reset_expected = 1'b0;
       last_valid = 1'b1;
+
+      // Follow the stream and the alternation bit of what was sent
+      if (!i_phy_tx_quiet && !i_phy_pd) begin
+        if (i_phy_tx_k == K_CONTROL && i_phy_tx_data[7:0] == CODE_IDLE_INIT) begin
+          alternate = !alternate;
+          k28_5_sent++;
+        end
+        if (!(i_phy_tx_k[0] && i_phy_tx_data[7:0] == CODE_ALIGN)) begin
+          stream = {i_phy_tx_data, stream[57:32]};
+        end
+      end
     end
     last_state = i_state;
     last_word  = o_tx_word;
