@@ -84,7 +84,7 @@ package ldg_tb_8b10b_pkg;
     if (k != CONTROL_K) return KIND_OTHER;
     case (data[7:0])
       CODE_IDLE: begin
-        if (data == IDLE_WORD) return KIND_IDLE;
+        if ((data & ~32'h0000_0800) == IDLE_WORD) return KIND_IDLE;
         if (data[9:8] != 2'b00) return KIND_INIT;
         return KIND_OTHER;
       end

@@ -20,6 +20,8 @@ module ldg_tb_lane_check
   int deskew_misses = 0;
   bit counting = 1'b0;
   bit lol_seen = 1'b0;
+  bit stuck_seen = 1'b0;
+  int repeats = 0;
   realtime lol_time;
   realtime first_error_time;
 
@@ -38,6 +40,14 @@ module ldg_tb_lane_check
   bit trace = 1'b0;
   string name;
 
+  // Equal words in a row, for the repeat and stuck-lane rules
+  localparam int STUCK_RUN = 16;
+  logic [31:0] last_data;
+  logic [3:0] last_k;
+  logic [3:0] last_cv;
+  bit last_known = 1'b0;
+  int run_length = 0;
+
   initial begin
     trace = $test$plusargs("LANE_TRACE");
     name  = $sformatf("%m");
@@ -55,7 +65,7 @@ module ldg_tb_lane_check
     if (!k[0]) return 1'b0;
     if (!known_code(data[7:0])) return 1'b1;
     if (data[7:0] == 8'hBC) begin
-      if (data == 32'h0000_00BC) return 1'b0;
+      if (data == 32'h0000_00BC || data == 32'h0000_08BC) return 1'b0;
       return data[9:8] == 2'b00 || crc8(data) != data[31:24];
     end
     if (data[7:0] == 8'h3C) return crc8(data) != data[31:24];
@@ -85,13 +95,17 @@ module ldg_tb_lane_check
     bit is_run;
     bit missing;
     bit run_missing;
+    bit same;
+    bit repeat_word;
     longint unsigned since_pair;
 
-    // Count from the test's enable until loss of lock, which disconnects the lane
+    // Count from the test's enable until loss of lock or a run of equal words, which
+    // disconnect the lane
     if (!i_enable) begin
       counting = 1'b0;
       lol_seen = 1'b0;
-    end else if (!lol_seen && !i_rx_lol) begin
+      stuck_seen = 1'b0;
+    end else if (!lol_seen && !stuck_seen && !i_rx_lol) begin
       counting = 1'b1;
     end
 
@@ -106,6 +120,8 @@ module ldg_tb_lane_check
       last_align = 1'b0;
       run_known = 1'b0;
       last_run = 1'b0;
+      last_known = 1'b0;
+      run_length = 0;
     end else begin
       // Realign the stream to the sender's word boundary
       shift = (4 - i_rotation) % 4;
@@ -130,10 +146,27 @@ module ldg_tb_lane_check
           missing_pairs++;
           pair_start += longint'(i_align_interval + 2);
         end
-        if (missing || word_error(data, k, cv))
+        // A control word other than K28.5 and K28.1 equal to the word before is a repeat
+        same = last_known && data == last_data && k == last_k && cv == last_cv;
+        repeat_word = same && k == 4'b0001 && !word_error(data, k, cv) &&
+            !(data[7:0] inside {8'hBC, 8'h3C});
+        if (repeat_word) repeats++;
+        run_length = same ? run_length + 1 : 1;
+        last_data = data;
+        last_k = k;
+        last_cv = cv;
+        last_known = 1'b1;
+        if (missing || repeat_word || word_error(data, k, cv))
           count($sformatf("%s word %08x k %04b cv %04b, %0d words after the pair at %0d",
-                          missing ? "missing pair at" : "damaged", data, k, cv,
-                          since_pair, word_index - since_pair));
+                          missing ? "missing pair at" : (repeat_word ? "repeated" : "damaged"),
+                          data, k, cv, since_pair, word_index - since_pair));
+        if (run_length == STUCK_RUN && counting) begin
+          if (trace)
+            $display("  %s: link cycle %0d, run of %0d equal words, the lane disconnects", name,
+                     link_cycles(0, $realtime), STUCK_RUN);
+          stuck_seen = 1'b1;
+          counting   = 1'b0;
+        end
         last_align = is_align;
 
         // Deskew marks a lane after any K28.1 word, damaged or not. A pair

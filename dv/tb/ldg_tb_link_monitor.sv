@@ -14,9 +14,19 @@ module ldg_tb_link_monitor
     input logic i_enable
 );
 
-  // Take words in ascending lane order, as the far end reassembles them
+  scramble_stream_t stream[LANES];
+
+  // Take words in ascending lane order, as the far end reassembles them, data words descrambled
   always @(posedge i_clk) begin
     logic [7:0] quiet;
+    logic [LANES-1:0][31:0] plain;
+    for (int lane = 0; lane < LANES; lane++) begin
+      plain[lane] = i_tx_data[lane];
+      if (i_tx_quiet[lane] === 1'b0 && i_pd[lane] === 1'b0) begin
+        plain[lane]  = descramble(i_tx_data[lane], i_tx_k[lane], stream[lane]);
+        stream[lane] = stream_take(stream[lane], i_tx_data[lane], i_tx_k[lane]);
+      end
+    end
     if (env != null && i_enable) begin
       quiet = '0;
       for (int lane = 0; lane < LANES; lane++)
@@ -27,7 +37,7 @@ module ldg_tb_link_monitor
         if (i_tx_k[lane] == 4'b0001 && i_tx_data[lane][7:0] == 8'h3C)
           env.link.tx_align(END_ID, i_tx_data[lane]);
         if (i_tx_k[lane] == 4'b0001 && i_tx_data[lane][7:0] inside {8'hBC, 8'h3C}) continue;
-        env.link.tx_word(END_ID, lane, i_tx_data[lane], i_tx_k[lane], $realtime);
+        env.link.tx_word(END_ID, lane, plain[lane], i_tx_k[lane], $realtime);
       end
     end
   end

@@ -47,6 +47,27 @@ package ldg_tb_pkg;
     return crc;
   endfunction
 
+  // Lane scrambler x^58 + x^39 + 1: the last 58 bits of a lane's stream of words other than
+  // ALIGN, newest bit highest. The same stream descrambles at the sending and receiving ends.
+  typedef logic [57:0] scramble_stream_t;
+
+  function automatic bit align_word(input logic [31:0] data, input logic [3:0] k);
+    return k[0] && data[7:0] == 8'h3C;
+  endfunction
+
+  function automatic logic [31:0] descramble(input logic [31:0] data, input logic [3:0] k,
+                                             input scramble_stream_t stream);
+    logic [31:0] plain;
+    plain = data;
+    if (k == 4'b0000) for (int j = 0; j < 32; j++) plain[j] = data[j] ^ stream[19+j] ^ stream[j];
+    return plain;
+  endfunction
+
+  function automatic scramble_stream_t stream_take(input scramble_stream_t stream,
+                                                   input logic [31:0] data, input logic [3:0] k);
+    return align_word(data, k) ? stream : {data, stream[57:32]};
+  endfunction
+
   // CRC-16 (0x1021, initial 0xFFFF), one byte
   function automatic logic [15:0] crc16_step(input logic [15:0] crc, input logic [7:0] value);
     logic [15:0] result;
@@ -128,6 +149,9 @@ package ldg_tb_pkg;
     bit error_end;
     logic [7:0] data[];
 
+    // Set by a test to send zero in every payload word but the first, which names the packet
+    static bit constant_payload = 1'b0;
+
     function new(input int source_end, input int vc, input int number, input int length,
                  input bit error_end);
       logic [31:0] tag;
@@ -139,6 +163,7 @@ package ldg_tb_pkg;
       data = new[length];
       for (int i = 0; i < length; i++) begin
         tag = payload_tag(source_end, vc, number, i / 4);
+        if (constant_payload && i >= 4) tag = '0;
         data[i] = tag[8*(i%4)+:8];
       end
     endfunction

@@ -82,6 +82,23 @@ module ldg_tb_top
   wire [LANES-1:0][3:0] phy_rx_cv[ENDS];
   wire [LANES-1:0] phy_rx_lol[ENDS];
 
+  // Data words sent, descrambled
+  logic [LANES-1:0][31:0] phy_tx_plain[ENDS];
+  scramble_stream_t phy_tx_stream[ENDS][LANES];
+
+  always_comb begin
+    for (int e = 0; e < ENDS; e++)
+    for (int l = 0; l < LANES; l++)
+    phy_tx_plain[e][l] = descramble(phy_tx_data[e][l], phy_tx_k[e][l], phy_tx_stream[e][l]);
+  end
+
+  always @(posedge link_clk) begin
+    for (int e = 0; e < ENDS; e++)
+    for (int l = 0; l < LANES; l++)
+    if (phy_tx_quiet[e][l] === 1'b0 && phy_pd[e][l] === 1'b0)
+      phy_tx_stream[e][l] <= stream_take(phy_tx_stream[e][l], phy_tx_data[e][l], phy_tx_k[e][l]);
+  end
+
   // User side
   wire [VCS-1:0] tx_tvalid[ENDS];
   wire [VCS-1:0] tx_tready[ENDS];
@@ -302,8 +319,9 @@ module ldg_tb_top
       .i_apb_pslverr(apb_pslverr)
   );
 
-  // Reference lane-error counts, indexed [direction][lane]
+  // Reference lane-error counts, indexed [direction][lane], with the ALIGN interval in force
   bit check_enable[2][LANES];
+  int check_align_interval = ALIGN_INTERVAL;
   int lane_errors[2][LANES];
   bit lane_lol_seen[2][LANES];
   realtime lane_lol_time[2][LANES];
@@ -313,7 +331,7 @@ module ldg_tb_top
         .i_clk(link_clk),
         .i_enable(check_enable[AB][l]),
         .i_deskewed_with_others(LANES > 1),
-        .i_align_interval(ALIGN_INTERVAL),
+        .i_align_interval(check_align_interval),
         .i_rotation(u_link.gen_lane[l].u_a_to_b.rotation),
         .i_rx_data(phy_rx_data[END_B][l]),
         .i_rx_k(phy_rx_k[END_B][l]),
@@ -325,7 +343,7 @@ module ldg_tb_top
         .i_clk(link_clk),
         .i_enable(check_enable[BA][l]),
         .i_deskewed_with_others(LANES > 1),
-        .i_align_interval(ALIGN_INTERVAL),
+        .i_align_interval(check_align_interval),
         .i_rotation(u_link.gen_lane[l].u_b_to_a.rotation),
         .i_rx_data(phy_rx_data[END_A][l]),
         .i_rx_k(phy_rx_k[END_A][l]),
@@ -740,6 +758,7 @@ module ldg_tb_top
   `include "ldg_tb_test_mlane.svh"
   `include "ldg_tb_test_loss.svh"
   `include "ldg_tb_test_qos.svh"
+  `include "ldg_tb_test_scramble.svh"
 
   // Select and run the test
   string test_name;
@@ -829,6 +848,8 @@ module ldg_tb_top
   `LDG_TB_TEST(qos_reconfig)
   `LDG_TB_TEST(qos_bcast)
   `LDG_TB_TEST(qos_stats)
+  `LDG_TB_TEST(scramble_constant)
+  `LDG_TB_TEST(scramble_stuck_idle)
 
 `undef LDG_TB_TEST
 

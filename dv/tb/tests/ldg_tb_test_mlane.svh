@@ -100,7 +100,7 @@ always @(posedge link_clk) begin
     for (int e = 0; e < ENDS; e++) begin
       for (int l = 0; l < LANES; l++) begin
         if (phy_tx_k[e][l] == 4'b0000 && phy_tx_quiet[e][l] == 1'b0 && phy_pd[e][l] == 1'b0)
-          mlane_sent[e][int'(phy_tx_data[e][l])] = $realtime;
+          mlane_sent[e][int'(phy_tx_plain[e][l])] = $realtime;
       end
     end
   end
