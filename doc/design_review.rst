@@ -10,8 +10,8 @@ top-level tests of the second integration added the cases from row 37 on, and
 those of the third the cases from row 42 on. The reset tests of the fourth
 added row 45. Tracing the hot-spare takeover and a stuck lane added rows 50
 to 55, from failing seeds, the lane-set model and reasoning, and the fix of
-row 49. The review of the changed specification sections by a reviewer
-outside the work has not been held yet. The table keeps each fault, its severity, the change made to
+row 49. A review of those changes by a reviewer outside the work added rows
+56 to 58, which replace the data-run rule of row 52 and fix row 55. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
@@ -582,5 +582,45 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        long IDLE runs are normal on a lightly loaded link. Its takeover
        meets 312 cycles only for ``ALIGN_INTERVAL`` up to 45.
      - medium
-     - None. Listed in Known issues and in the takeover budget.
-     - none
+     - Fixed by row 57.
+     - see row 57
+   * - 56
+     - A healthy lane with a constant payload (all-zero 256-byte packets)
+       carries runs of 32 equal data words. At LANES 1 a damaged SOF starts
+       a recovery inside the payload run that follows, so the only lane is
+       taken as stuck and restarts. At LANES 4 a single damaged word on lane
+       1 disconnects the other lanes one after another, and with a hot spare
+       slot 1 carries 64-word runs.
+     - high
+     - Data words are scrambled per lane by a self-synchronizing scrambler
+       (x^58 + x^39 + 1), so a constant payload forms no run of three, and
+       IDLE and INIT words carry an alternating bit. A run of 16 equal words
+       of any kind is then a stuck lane, with no recovery condition. A
+       scrambler restarted at each ALIGN pair was not taken, because a burst
+       that removes a pair, or damages its second word, would leave the
+       receiver out of step until the next pair.
+     - lane unit tests (case_constant_payload with all zeros, all ones and a
+       random word, longest run on the line at most 2), top_scramble_constant_l1
+       (damaged SOF before 32 zero words, 219 to 229 cycles) and
+       top_scramble_constant_l4 (one damaged data word on lane 1 with four
+       lanes, then three lanes and a hot spare), LANE_DISCONNECT 0
+   * - 57
+     - A lane stuck on IDLE (or INIT3) is found only by the ALIGN rule, after
+       ``2 * ALIGN_INTERVAL + 9`` words. At ``ALIGN_INTERVAL`` 255 the
+       takeover is about 732 cycles, and it fails already at 40 for K 1 and
+       K 2.
+     - high
+     - The alternating IDLE and INIT words make the run rule of row 56 find a
+       lane stuck on them in 16 words, at every ``ALIGN_INTERVAL``.
+     - lane unit tests (case_stuck_run on an IDLE word), top_scramble_stuck_idle_l4
+       and top_scramble_stuck_idle_l2 (ALIGN_INTERVAL 40, 128 and 255, limit 312)
+   * - 58
+     - A lane that sticks while a recovery is already running is not found in
+       time. An error on lane 0 starts a recovery, lane 1 sticks on a data
+       word 17 cycles later, and the frames that follow are dropped and start
+       nothing, so the takeover took about 350 to 372 cycles.
+     - medium
+     - The run rule of row 56 needs no recovery start, so the time to find the
+       lane does not depend on what the retry layer is doing.
+     - lane unit tests (case_stuck_run on a data word with no recovery input);
+       no top-level test sticks a lane during a running recovery

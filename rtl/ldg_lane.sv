@@ -58,15 +58,13 @@ module ldg_lane
   localparam int STUCK_RUN = 16;
   localparam int RUN_COUNT_BITS = $clog2(STUCK_RUN + 1);
 
-  // Scrambler stream, oldest bit in bit 0
-  localparam int STREAM_BITS = SCRAMBLE_TAP_FAR;
-  localparam int STREAM_KEPT = STREAM_BITS - WORD_BITS;
-  localparam int MASK_OFFSET = SCRAMBLE_TAP_FAR - SCRAMBLE_TAP_NEAR;
+  // Scrambler seed of this lane
+  localparam logic [SCRAMBLE_BITS-1:0] LANE_SEED = SCRAMBLE_SEED ^
+      {LANE_BITS'(LANE_INDEX), (SCRAMBLE_BITS - LANE_BITS)'(0)};
 
-  // The transmit stream starts as if IDLE with each alternation bit had been sent
-  localparam logic [STREAM_BITS-1:0] STREAM_START = {
-    WORD_IDLE_ALTERNATE, WORD_IDLE[WORD_BITS-1:WORD_BITS-STREAM_KEPT]
-  };
+  // ALIGN word fields
+  localparam int ALIGN_SECOND_BIT = 23;
+  localparam logic [INTERVAL_BITS:0] ALIGN_PAIR_WORDS = 2;
 
   // Words allowed past the interval before a pair counts as missing
   localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_SLACK = 4;
@@ -95,6 +93,28 @@ module ldg_lane
     step_byte = {4'b0000, alternate, link_reset, step};
     lane_byte = BYTE_BITS'(LANE_NUMBER);
     return seal_control(CODE_IDLE_INIT, step_byte, lane_byte);
+  endfunction
+
+  // Mask of one word, 32 steps of the scrambler from a state
+  function automatic word_t scramble_mask(logic [SCRAMBLE_BITS-1:0] state);
+    logic [SCRAMBLE_BITS-1:0] value;
+    word_t mask;
+    value = state;
+    for (int step = 0; step < WORD_BITS; step++) begin
+      mask[step] = value[SCRAMBLE_BITS-1] ^ value[SCRAMBLE_TAP];
+      value = {value[SCRAMBLE_BITS-2:0], mask[step]};
+    end
+    return mask;
+  endfunction
+
+  // State after those 32 steps
+  function automatic logic [SCRAMBLE_BITS-1:0] scramble_next(logic [SCRAMBLE_BITS-1:0] state);
+    logic [SCRAMBLE_BITS-1:0] value;
+    value = state;
+    for (int step = 0; step < WORD_BITS; step++) begin
+      value = {value[SCRAMBLE_BITS-2:0], value[SCRAMBLE_BITS-1] ^ value[SCRAMBLE_TAP]};
+    end
+    return value;
   endfunction
 
   lane_state_e state_r;
@@ -168,8 +188,15 @@ module ldg_lane
   logic [RUN_COUNT_BITS-1:0] same_run;
   logic stuck_run;
 
-  // Descrambler
-  logic [STREAM_BITS-1:0] rx_stream_r;
+  // Descrambler and its restart after each ALIGN run
+  logic [SCRAMBLE_BITS-1:0] rx_scramble_r;
+  logic [SCRAMBLE_BITS-1:0] rx_scramble_from;
+  logic rx_run_r;
+  logic rx_run_second_r;
+  logic rx_slot_r;
+  logic [ALIGN_COUNT_BITS-1:0] rx_since_r;
+  logic rx_slot;
+  logic rx_restart;
   word_t rx_mask;
   word_t rx_plain;
 
@@ -214,7 +241,7 @@ module ldg_lane
   logic alternate_r;
   logic tx_comma;
   logic tx_align;
-  logic [STREAM_BITS-1:0] tx_stream_r;
+  logic [SCRAMBLE_BITS-1:0] tx_scramble_r;
   word_t tx_mask;
   word_t tx_line;
   word_t tx_data_r;
@@ -372,15 +399,36 @@ module ldg_lane
     end
   end
 
-  // Descramble data words from the stream of received words other than ALIGN
-  assign rx_mask  = rx_stream_r[MASK_OFFSET+:WORD_BITS] ^ rx_stream_r[WORD_BITS-1:0];
+  // Restart the descrambler where the sender restarted after an ALIGN run. A
+  // damaged word after a first ALIGN word stands in for the second, and a run
+  // lost to a burst is placed where it was due.
+  assign rx_slot = rx_run_r && !rx_run_second_r && word_error;
+  assign rx_restart = !align_good && (rx_slot_r || (rx_run_r && !rx_slot) ||
+      (!rx_run_r && (rx_since_r == ALIGN_COUNT_BITS'(i_align_interval) + ALIGN_PAIR_WORDS)));
+  assign rx_scramble_from = rx_restart ? LANE_SEED : rx_scramble_r;
+  assign rx_mask = scramble_mask(rx_scramble_from);
   assign rx_plain = (aligned_k == K_DATA) ? aligned_data ^ rx_mask : aligned_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rx_stream_r <= STREAM_START;
-    end else if (!align_code) begin
-      rx_stream_r <= {aligned_data, rx_stream_r[STREAM_BITS-1:WORD_BITS]};
+      rx_scramble_r   <= LANE_SEED;
+      rx_run_r        <= 1'b0;
+      rx_run_second_r <= 1'b0;
+      rx_slot_r       <= 1'b0;
+      rx_since_r      <= '0;
+    end else if (align_good) begin
+      rx_run_r        <= 1'b1;
+      rx_run_second_r <= aligned_data[ALIGN_SECOND_BIT];
+      rx_slot_r       <= 1'b0;
+    end else begin
+      rx_scramble_r <= scramble_next(rx_scramble_from);
+      rx_run_r      <= 1'b0;
+      rx_slot_r     <= rx_slot;
+      if (rx_restart) begin
+        rx_since_r <= ALIGN_COUNT_BITS'(1);
+      end else if (rx_since_r != '1) begin
+        rx_since_r <= rx_since_r + 1'b1;
+      end
     end
   end
 
@@ -593,23 +641,23 @@ module ldg_lane
     end
   end
 
-  // Scramble data words over the stream of words sent other than ALIGN
-  assign tx_mask  = tx_stream_r[MASK_OFFSET+:WORD_BITS] ^ tx_stream_r[WORD_BITS-1:0];
+  // Scramble data words, restarting after each ALIGN run
+  assign tx_mask  = scramble_mask(tx_scramble_r);
   assign tx_comma = (tx_k_nxt == K_CONTROL) && (tx_data_nxt[7:0] == K28_5);
   assign tx_align = tx_k_nxt[0] && (tx_data_nxt[7:0] == K28_1);
   assign tx_line  = (tx_k_nxt == K_DATA) ? tx_data_nxt ^ tx_mask : tx_data_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alternate_r <= 1'b0;
-      tx_stream_r <= STREAM_START;
+      alternate_r   <= 1'b0;
+      tx_scramble_r <= LANE_SEED;
+    end else if (tx_align) begin
+      tx_scramble_r <= LANE_SEED;
     end else if (!tx_quiet_nxt) begin
       if (tx_comma) begin
         alternate_r <= !alternate_r;
       end
-      if (!tx_align) begin
-        tx_stream_r <= {tx_line, tx_stream_r[STREAM_BITS-1:WORD_BITS]};
-      end
+      tx_scramble_r <= scramble_next(tx_scramble_r);
     end
   end
 
@@ -725,6 +773,17 @@ module ldg_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !tx_quiet_nxt && tx_comma |-> (tx_line[ALTERNATE_BIT] == alternate_r))
   else $error("K28.5 word without its alternation bit");
+
+  a_scramble_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tx_scramble_r != '0) && (rx_scramble_r != '0))
+  else $error("scrambler state reached zero");
+
+  // A constant payload never sends the same word twice in a row
+  a_mask_changes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_mask != scramble_mask(
+      scramble_next(tx_scramble_r)
+  ))
+  else $error("scrambler mask repeated");
 
   a_stuck_run_disconnects :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -56,9 +56,11 @@ package ldg_pkg;
   localparam int ALTERNATE_BIT = 11;
   localparam word_t WORD_IDLE_ALTERNATE = 32'h0000_08BC;
 
-  // Data word scrambler x^58 + x^39 + 1 over the stream of words other than ALIGN
-  localparam int SCRAMBLE_TAP_NEAR = 39;
-  localparam int SCRAMBLE_TAP_FAR = 58;
+  // Data word scrambler x^31 + x^28 + 1, restarted after each ALIGN run. The lane
+  // number goes into the top bits of the seed.
+  localparam int SCRAMBLE_BITS = 31;
+  localparam int SCRAMBLE_TAP = 27;
+  localparam logic [SCRAMBLE_BITS-1:0] SCRAMBLE_SEED = 31'h05A5_A5A5;
   localparam kflags_t K_CONTROL = 4'b0001;
   localparam kflags_t K_DATA = 4'b0000;
 

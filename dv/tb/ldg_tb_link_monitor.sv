@@ -14,7 +14,7 @@ module ldg_tb_link_monitor
     input logic i_enable
 );
 
-  scramble_stream_t stream[LANES];
+  scramble_state_t scramble[LANES];
 
   // Take words in ascending lane order, as the far end reassembles them, data words descrambled
   always @(posedge i_clk) begin
@@ -23,8 +23,8 @@ module ldg_tb_link_monitor
     for (int lane = 0; lane < LANES; lane++) begin
       plain[lane] = i_tx_data[lane];
       if (i_tx_quiet[lane] === 1'b0 && i_pd[lane] === 1'b0) begin
-        plain[lane]  = descramble(i_tx_data[lane], i_tx_k[lane], stream[lane]);
-        stream[lane] = stream_take(stream[lane], i_tx_data[lane], i_tx_k[lane]);
+        plain[lane] = descramble(i_tx_data[lane], i_tx_k[lane], scramble[lane]);
+        scramble[lane] = scramble_take(scramble[lane], lane, i_tx_data[lane], i_tx_k[lane]);
       end
     end
     if (env != null && i_enable) begin

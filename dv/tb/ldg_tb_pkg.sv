@@ -47,25 +47,38 @@ package ldg_tb_pkg;
     return crc;
   endfunction
 
-  // Lane scrambler x^58 + x^39 + 1: the last 58 bits of a lane's stream of words other than
-  // ALIGN, newest bit highest. The same stream descrambles at the sending and receiving ends.
-  typedef logic [57:0] scramble_stream_t;
+  // Lane scrambler x^31 + x^28 + 1 as the sender runs it: seeded after every ALIGN word and
+  // stepped 32 times for every other word sent, data words masked by the 32 output bits
+  typedef logic [30:0] scramble_state_t;
+
+  function automatic scramble_state_t scramble_seed(input int lane);
+    return 31'h05A5_A5A5 ^ {3'(lane), 28'h0};
+  endfunction
 
   function automatic bit align_word(input logic [31:0] data, input logic [3:0] k);
     return k[0] && data[7:0] == 8'h3C;
   endfunction
 
   function automatic logic [31:0] descramble(input logic [31:0] data, input logic [3:0] k,
-                                             input scramble_stream_t stream);
+                                             input scramble_state_t state);
     logic [31:0] plain;
+    scramble_state_t value;
     plain = data;
-    if (k == 4'b0000) for (int j = 0; j < 32; j++) plain[j] = data[j] ^ stream[19+j] ^ stream[j];
+    value = state;
+    for (int j = 0; j < 32; j++) begin
+      if (k == 4'b0000) plain[j] = data[j] ^ value[30] ^ value[27];
+      value = {value[29:0], value[30] ^ value[27]};
+    end
     return plain;
   endfunction
 
-  function automatic scramble_stream_t stream_take(input scramble_stream_t stream,
-                                                   input logic [31:0] data, input logic [3:0] k);
-    return align_word(data, k) ? stream : {data, stream[57:32]};
+  function automatic scramble_state_t scramble_take(input scramble_state_t state, input int lane,
+                                                    input logic [31:0] data, input logic [3:0] k);
+    scramble_state_t value;
+    if (align_word(data, k)) return scramble_seed(lane);
+    value = state;
+    for (int j = 0; j < 32; j++) value = {value[29:0], value[30] ^ value[27]};
+    return value;
   endfunction
 
   // CRC-16 (0x1021, initial 0xFFFF), one byte

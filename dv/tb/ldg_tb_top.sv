@@ -84,19 +84,21 @@ module ldg_tb_top
 
   // Data words sent, descrambled
   logic [LANES-1:0][31:0] phy_tx_plain[ENDS];
-  scramble_stream_t phy_tx_stream[ENDS][LANES];
+  scramble_state_t phy_tx_scramble[ENDS][LANES];
 
   always_comb begin
     for (int e = 0; e < ENDS; e++)
     for (int l = 0; l < LANES; l++)
-    phy_tx_plain[e][l] = descramble(phy_tx_data[e][l], phy_tx_k[e][l], phy_tx_stream[e][l]);
+    phy_tx_plain[e][l] = descramble(phy_tx_data[e][l], phy_tx_k[e][l], phy_tx_scramble[e][l]);
   end
 
   always @(posedge link_clk) begin
     for (int e = 0; e < ENDS; e++)
     for (int l = 0; l < LANES; l++)
     if (phy_tx_quiet[e][l] === 1'b0 && phy_pd[e][l] === 1'b0)
-      phy_tx_stream[e][l] <= stream_take(phy_tx_stream[e][l], phy_tx_data[e][l], phy_tx_k[e][l]);
+      phy_tx_scramble[e][l] <= scramble_take(
+          phy_tx_scramble[e][l], l, phy_tx_data[e][l], phy_tx_k[e][l]
+      );
   end
 
   // User side

@@ -161,8 +161,12 @@ task automatic test_scramble_constant();
   check_both(expected_a, expected_b);
 endtask
 
-// Commit one ALIGN interval at both ends at once, so neither end misses two pairs
-task automatic scramble_set_interval(input int interval);
+// Commit one ALIGN interval at both ends at once, so neither end misses two pairs. Every commit
+// carries the lane table, so both ends get the table in force.
+task automatic scramble_set_interval(input int interval, input int roles[TB_MAX_LANES],
+                                     input int directions[TB_MAX_LANES]);
+  mlane_write_table(END_A, roles, directions);
+  mlane_write_table(END_B, roles, directions);
   fork
     begin
       apb_write(END_A, REG_LINK_CFG, {16'h0000, 8'(interval), 8'h01});
@@ -193,19 +197,38 @@ function automatic bit scramble_idle_at(input int end_id, input int lane);
   return 1'b1;
 endfunction
 
-// Freeze a lane on IDLE and time the first beat sent after the failure
-task automatic scramble_stick_on_idle(input string what, input int direction, input int lane,
-                                      output longint takeover);
+// Freeze a lane on IDLE or on a data word and time the first beat sent after the failure.
+// With an error lane, a damaged data word there starts a recovery 17 cycles before.
+task automatic scramble_stick(input string what, input int direction, input int lane,
+                             input bit on_idle, input int error_lane, output longint takeover);
   int rx_end;
   realtime fail_time;
+  realtime damage_time;
+  realtime start;
   rx_end = direction == AB ? END_B : END_A;
   for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
   mlane_track_on = 1'b1;
   run_link(300);
+  if (error_lane >= 0) begin
+    wait_fault_idle(direction, error_lane);
+    u_link.burst(direction, error_lane, 1, KIND_DATA);
+    run_link(3);
+    start = now();
+    while (!u_link.damage_seen[direction][error_lane]) begin
+      if (link_cycles(start, now()) > 5000) fail($sformatf("no data word on lane %0d", error_lane));
+      run_link(1);
+    end
+    damage_time = u_link.damage_time[direction][error_lane];
+    while (link_cycles(damage_time, now()) < 17) run_link(1);
+  end
   do begin
     run_link(1);
     #1ps;
-  end while (!scramble_idle_at(rx_end, lane));
+  end while (on_idle ? !scramble_idle_at(rx_end, lane) :
+             (phy_rx_k[rx_end][lane] != 4'b0000 || phy_rx_lol[rx_end][lane] !== 1'b0));
+  if (error_lane >= 0)
+    $display("  lane %0d sticks %0d link cycles after the damaged word on lane %0d", lane,
+             link_cycles(damage_time, now()), error_lane);
   u_link.stuck(direction, lane, 1'b1);
   run_link(1);
   fail_time = now();
@@ -221,16 +244,17 @@ task automatic scramble_stick_on_idle(input string what, input int direction, in
     fail($sformatf("%s: no new beat at %s within 20000 link cycles", what, end_name(rx_end)));
   end
   takeover = link_cycles(fail_time, mlane_resume_time[rx_end]);
-  $display("  %s: lane %0d stuck on IDLE at link cycle %0d, first new beat at %s after %0d link cycles, limit %0d",
-           what, lane, link_cycles(0, fail_time), end_name(rx_end), takeover,
-           SCRAMBLE_TAKEOVER_LIMIT);
+  $display("  %s: lane %0d stuck on %s at link cycle %0d, first new beat at %s after %0d link cycles, limit %0d",
+           what, lane, pick(on_idle, "IDLE", "a data word"), link_cycles(0, fail_time),
+           end_name(rx_end), takeover, SCRAMBLE_TAKEOVER_LIMIT);
   if (takeover > SCRAMBLE_TAKEOVER_LIMIT)
     env.mismatches.push_back($sformatf("%s: traffic resumed after %0d link cycles, limit %0d", what,
                                        takeover, SCRAMBLE_TAKEOVER_LIMIT));
   for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
 endtask
 
-// Hot-spare takeover from a lane stuck on IDLE at several ALIGN intervals
+// Hot-spare takeover from a lane stuck on IDLE at several ALIGN intervals, then from a lane that
+// sticks on a data word while a recovery is running
 task automatic test_scramble_stuck_idle();
   int roles[TB_MAX_LANES];
   int directions[TB_MAX_LANES];
@@ -267,13 +291,13 @@ task automatic test_scramble_stuck_idle();
 
   foreach (intervals[i]) begin
     lane = (spare + 1) % LANES;
-    scramble_set_interval(intervals[i]);
+    scramble_set_interval(intervals[i], roles, directions);
     mlane_run(3 * intervals[i] + 1000);
     clear_all_counters();
     mlane_touched = '0;
 
     $display("phase: ALIGN_INTERVAL %0d, active lane %0d stuck on IDLE, B to A", intervals[i], lane);
-    scramble_stick_on_idle($sformatf("ALIGN_INTERVAL %0d", intervals[i]), BA, lane, takeover);
+    scramble_stick($sformatf("ALIGN_INTERVAL %0d", intervals[i]), BA, lane, 1'b1, -1, takeover);
     mlane_expect_maps("after the stuck lane", all & ~(8'(1) << lane), all & ~(8'(1) << lane),
                       MLANE_SETTLE_WAIT);
     mlane_run(2000);
@@ -284,8 +308,25 @@ task automatic test_scramble_stuck_idle();
                       MLANE_SETTLE_WAIT);
     mlane_run(3000);
     mlane_check_counters(40);
+    roles[lane] = MLANE_ROLE_HOT;
+    roles[spare] = MLANE_ROLE_ACTIVE;
     spare = lane;
   end
+
+  // Heavier load, so that the lane carries data, and an error on another active lane first
+  env.cfg.gap_percent = 10;
+  lane = (spare + 1) % LANES;
+  clear_all_counters();
+  mlane_touched = '0;
+  $display("phase: active lane %0d sticks on a data word during a recovery, B to A", lane);
+  scramble_stick("stuck during a recovery", BA, lane, 1'b0, (spare + LANES - 1) % LANES, takeover);
+  mlane_expect_maps("after the stuck lane", all & ~(8'(1) << lane), all & ~(8'(1) << lane),
+                    MLANE_SETTLE_WAIT);
+  mlane_run(2000);
+  u_link.stuck(BA, lane, 1'b0);
+  mlane_expect_maps("lane back", all & ~(8'(1) << lane), all & ~(8'(1) << lane),
+                    MLANE_SETTLE_WAIT);
+  mlane_run(3000);
   report_mismatches("stuck on IDLE");
   mlane_finish("stuck on IDLE", start, 40);
 endtask

@@ -619,6 +619,25 @@ module ldg_lane_tb;
     u_channel_ab.elastic_percent = 10;
   endtask
 
+  // Case: damage from the second ALIGN word of a pair, which the descrambler
+  // must take as the pair's end
+  task automatic case_second_align_damaged(int words);
+    int errors;
+    int checked;
+    $display("[%0d] case: %0d words damaged from the second ALIGN word", cycle, words);
+    wait_active(3000, "second ALIGN word");
+    u_channel_ab.elastic_percent = 0;
+    step(300);
+    errors = u_monitor_b.errors_seen;
+    checked = u_monitor_b.words_checked;
+    u_channel_ab.damage_align_skip = 1;
+    inject_ab(words, 1'b1);
+    step(int'(align_interval) + 100);
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, words);
+    if (u_monitor_b.words_checked - checked < int'(align_interval)) fail("too few words checked");
+    u_channel_ab.elastic_percent = 10;
+  endtask
+
   // Case: loss of lock disconnects
   task automatic case_loss_of_lock();
     int disconnects;
@@ -1148,6 +1167,8 @@ module ldg_lane_tb;
     case_bursts_pass();
     case_long_burst();
     case_align_pair_lost();
+    case_second_align_damaged(1);
+    case_second_align_damaged(3);
     case_loss_of_lock();
     case_stuck();
     case_stuck_run(STUCK_ON_CONTROL, STUCK_LIMIT, "a control word");

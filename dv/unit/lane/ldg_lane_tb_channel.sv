@@ -50,6 +50,7 @@ module ldg_lane_tb_channel #(
   int damage_left;
   bit damage_over_align;
   bit damage_at_align;
+  int damage_align_skip;
   bit damage_all;
   int damage_period;
   bit lol_force;
@@ -191,8 +192,12 @@ module ldg_lane_tb_channel #(
     cv = 4'h0;
     damaged = 1'b0;
     if (damage_at_align && is_align(out)) begin
-      damage_at_align   = 1'b0;
-      damage_over_align = 1'b1;
+      if (damage_align_skip > 0) begin
+        damage_align_skip--;
+      end else begin
+        damage_at_align   = 1'b0;
+        damage_over_align = 1'b1;
+      end
     end
     if (!out.dark && (damage_left > 0) && !damage_at_align && (damage_over_align || !is_align(
             out

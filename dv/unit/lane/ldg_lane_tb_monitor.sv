@@ -99,8 +99,15 @@ module ldg_lane_tb_monitor
   bit last_known;
   int run_length;
 
-  // Descrambler model over the delivered words other than ALIGN, newest bit highest
-  logic [57:0] stream = '0;
+  // Descrambler model over the delivered words: restarted after a run of good
+  // ALIGN words, after a damaged word in place of a pair's second word, or where
+  // a lost pair was due
+  localparam logic [30:0] SEED = 31'h05A5_A5A5 ^ {3'(LANE_INDEX), 28'h0};
+  logic [30:0] scramble_state = SEED;
+  bit scramble_run = 1'b0;
+  bit scramble_second = 1'b0;
+  bit scramble_slot = 1'b0;
+  int scramble_since = 0;
 
   // Error window model
   longint unsigned active_start;
@@ -252,18 +259,37 @@ module ldg_lane_tb_monitor
   always @(posedge i_clk) begin
     record_t seen;
 
-    // Descramble data words from the stream of delivered words other than ALIGN
+    // Descramble data words of the delivered stream
     if (i_record_valid) begin
-      logic [31:0] plain;
-      plain = i_record_data;
-      if (i_record_k == K_DATA) begin
-        for (int j = 0; j < 32; j++) plain[j] = i_record_data[j] ^ stream[19+j] ^ stream[j];
+      record_t word;
+      word = '{
+          data: i_record_data,
+          k: i_record_k,
+          damaged: i_record_damaged,
+          plain: i_record_data
+      };
+      if (good_align(word)) begin
+        scramble_run = 1'b1;
+        scramble_second = i_record_data[23];
+        scramble_slot = 1'b0;
+      end else begin
+        bit slot;
+        bit restart;
+        logic [30:0] value;
+        slot = scramble_run && !scramble_second && i_record_damaged;
+        restart = scramble_slot || (scramble_run && !slot) ||
+            (!scramble_run && scramble_since == int'(i_align_interval) + 2);
+        value = restart ? SEED : scramble_state;
+        for (int j = 0; j < 32; j++) begin
+          if (i_record_k == K_DATA) word.plain[j] = i_record_data[j] ^ value[30] ^ value[27];
+          value = {value[29:0], value[30] ^ value[27]};
+        end
+        scramble_state = value;
+        scramble_run   = 1'b0;
+        scramble_slot  = slot;
+        scramble_since = restart ? 1 : scramble_since + 1;
       end
-      if (!(i_record_k[0] && i_record_data[7:0] == CODE_ALIGN)) begin
-        stream = {i_record_data, stream[57:32]};
-      end
-      delivered.push_back('{data: i_record_data, k: i_record_k, damaged: i_record_damaged,
-                          plain: plain});
+      delivered.push_back(word);
     end
 
     // Keep recent words, with a gap marked as damage

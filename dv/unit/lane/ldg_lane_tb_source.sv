@@ -43,9 +43,10 @@ module ldg_lane_tb_source
   bit constant_payload;
   logic [31:0] constant_word;
 
-  // Scrambler and alternation model: the last 58 bits of the words sent other
-  // than ALIGN, newest bit highest, and the alternation bit of the next K28.5 word
-  logic [57:0] stream;
+  // Scrambler and alternation model: the scrambler state, seeded after each ALIGN
+  // word sent, and the alternation bit of the next K28.5 word
+  localparam logic [30:0] SEED = 31'h05A5_A5A5 ^ {3'(LANE_INDEX), 28'h0};
+  logic [30:0] scramble_state;
   bit alternate;
   int k28_5_sent;
   int scrambled_sent;
@@ -57,15 +58,23 @@ module ldg_lane_tb_source
     return random_state;
   endfunction
 
+  // Mask a data word with 32 steps of x^31 + x^28 + 1 from the model state
   function automatic logic [31:0] scramble(logic [31:0] word);
     logic [31:0] sent;
-    logic [89:0] bits;
-    bits = {32'h0, stream};
+    logic [30:0] value;
+    value = scramble_state;
     for (int j = 0; j < 32; j++) begin
-      sent[j] = word[j] ^ bits[58+j-39] ^ bits[58+j-58];
-      bits[58+j] = sent[j];
+      sent[j] = word[j] ^ value[30] ^ value[27];
+      value   = {value[29:0], value[30] ^ value[27]};
     end
     return sent;
+  endfunction
+
+  function automatic logic [30:0] scramble_step(logic [30:0] state);
+    logic [30:0] value;
+    value = state;
+    for (int j = 0; j < 32; j++) value = {value[29:0], value[30] ^ value[27]};
+    return value;
   endfunction
 
   function automatic logic [31:0] init_expected(init_step_e step, bit link_reset, bit alt);
@@ -102,7 +111,7 @@ module ldg_lane_tb_source
       started = 1'b1;
     end
     if (!i_active) begin
-      rows = 0;
+      rows = int'(i_align_interval);
       align_words = 0;
       o_tx_word <= WORD_IDLE;
       o_tx_k <= K_CONTROL;
@@ -145,7 +154,7 @@ module ldg_lane_tb_source
       last_valid = 1'b0;
       quiet_cycles = 0;
       alternate = 1'b0;
-      stream = {32'h0000_08BC, 26'(32'h0000_00BC >> 6)};
+      scramble_state = SEED;
     end else begin
       if (last_valid) begin
         checks++;
@@ -212,8 +221,10 @@ module ldg_lane_tb_source
           alternate = !alternate;
           k28_5_sent++;
         end
-        if (!(i_phy_tx_k[0] && i_phy_tx_data[7:0] == CODE_ALIGN)) begin
-          stream = {i_phy_tx_data, stream[57:32]};
+        if (i_phy_tx_k[0] && i_phy_tx_data[7:0] == CODE_ALIGN) begin
+          scramble_state = SEED;
+        end else begin
+          scramble_state = scramble_step(scramble_state);
         end
       end
     end
