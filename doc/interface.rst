@@ -309,36 +309,48 @@ Every K28.5 word that a lane sends (IDLE and INIT) carries the alternation bit
 in byte 1 bit 3, and the lane inverts it from one K28.5 word that it sends to
 the next. The receiver accepts either value.
 
-Data words (no K flags) are scrambled in the lane layer by a self-synchronizing
-scrambler with the polynomial x^58 + x^39 + 1, one per lane and direction. The
-scrambler works on the stream of words that the lane sends other than ALIGN
-words (K28.1 with its K flag in byte 0), in the order sent, with bit j of a
-word at position j of that word in the stream. The bit s(i) sent at position i
-of a data word is the bit d(i) given by the multi-lane layer XOR s(i - 39) XOR
-s(i - 58). Control words are sent unchanged and enter the stream as sent. Out
-of reset the transmitter's stream starts with IDLE words with alternation bits
-0 and then 1, and it carries on through every state of the lane while the
-transmitter is not quiet.
+Data words (no K flags) are scrambled in the lane layer. Each lane has a
+31-bit linear feedback shift register with the polynomial x^31 + x^28 + 1. A
+step shifts the register left by one bit and puts bit 30 XOR bit 27 into bit 0,
+and that new bit is the step's output. The seed of lane n is 0x05A5_A5A5 with
+n XOR-ed into bits 30:28, so it is never zero.
 
-The receiver forms the same stream from the aligned words it receives, leaving
-out ALIGN words, and recovers d(i) = s(i) XOR s(i - 39) XOR s(i - 58) for every
-data word. No marker or restart is needed. The receiver is in step with the
-sender once it has received two words other than ALIGN words, and an ALIGN
-word that the PHY drops or repeats changes nothing. A damaged word also makes
-the data words among the next two words of the stream wrong (a single bit
-error becomes three), so a frame that holds one of them fails its CRC-16. That
-includes the first payload words of a frame that follows a damaged word
-between frames. The word passed to the multi-lane layer is the descrambled
-data word, or the control word as received.
+The transmitter loads the seed with every ALIGN word it sends and steps the
+register 32 times with every other word it sends, data or control. The output
+of step j masks bit j of a data word (XOR). The first word after an ALIGN pair
+(or after a run of four ALIGN words) is therefore always masked from the seed.
+Control words are sent unchanged. The mask never repeats from one word to the
+next, because a 31-bit register with a primitive polynomial never shows the
+same 32 output bits twice in a row, so a constant payload word never forms a
+run of two equal words on the line.
 
-Scrambled data words repeat only when the payload follows the scrambler's own
-output. For a constant payload word c there is one word w(c) that the
-scrambler sends over and over once its two previous stream words equal w(c) in
-the 58 bits it uses, and otherwise the words sent never repeat three times in
-a row. For payloads of all zeros and all ones w(c) is c itself, which no
-control word equals, so such a payload that follows a control word never forms
-a run of three. After other data the chance is 2^-58 for each constant
-stretch.
+The receiver runs the same register over the aligned words it receives, and
+descrambles every data word with it. It loads the seed for the word at which
+the transmitter did, which it finds by the first of these rules that applies
+to a word that is not a good ALIGN word (no lane error, good CRC-8):
+
+1. The word before was a good ALIGN word with the second-word bit set, or it
+   was a good ALIGN word with that bit clear and this word has no lane error.
+2. The word before was a damaged word that directly followed a good ALIGN word
+   with the second-word bit clear. The damaged word took the place of the
+   pair's second word.
+3. No good ALIGN word has come since the last restart, and this is word
+   ``ALIGN_INTERVAL + 2`` after it (the restart word is word 0). Both ALIGN
+   words of the pair were lost, and this word is where the pair's first
+   follower was due.
+
+Every other word steps the register once. A good ALIGN word neither steps nor
+restarts it. Because the restart follows the end of an ALIGN run, an ALIGN word
+that the PHY drops or repeats changes nothing, and a damaged word damages no
+other word. These rules keep the receiver in step after any single damaged
+word and any burst of up to four words. When the PHY drops or repeats a word of
+the same pair that such a burst hits, rules 2 and 3 can restart one word early
+or late, and the data words of that lane are wrong until the next ALIGN run.
+Their frames then fail the CRC-16 check and are sent again, so nothing is lost,
+but the recovery can take up to one ALIGN interval longer.
+
+The word passed to the multi-lane layer is the descrambled data word, or the
+control word as received.
 
 Frames
 ------
@@ -496,8 +508,10 @@ the failure, at any ``ALIGN_INTERVAL`` and any ``ERROR_THRESHOLD``.
 A healthy lane sends no run longer than two words. IDLE and INIT words
 alternate, no lane sends a control word other than IDLE and ALIGN twice in a
 row (see Striping), the two ALIGN words of a pair differ in byte 2 and the PHY
-repeats at most one of them, and scrambled data words repeat only as described
-in Scrambling and alternation.
+repeats at most one of them, and a constant payload forms no run (see
+Scrambling and alternation). A payload that varies forms a run of 16 only if
+it follows the scrambler's own output on that lane, a chance of 2^-480 for
+random data.
 
 Missing ALIGN pairs at two ALIGN positions in a row are a stuck lane as well,
 found up to ``2 * ALIGN_INTERVAL + 9`` words after the failure. This rule finds
