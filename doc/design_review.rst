@@ -592,15 +592,20 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        1 disconnects the other lanes one after another, and with a hot spare
        slot 1 carries 64-word runs.
      - high
-     - Data words are scrambled per lane by a self-synchronizing scrambler
-       (x^58 + x^39 + 1), so a constant payload forms no run of three, and
+     - Data words are scrambled per lane by an additive scrambler
+       (x^31 + x^28 + 1) that restarts after each ALIGN run. Its mask never
+       repeats from one word to the next, so a constant payload forms no run.
        IDLE and INIT words carry an alternating bit. A run of 16 equal words
-       of any kind is then a stuck lane, with no recovery condition. A
-       scrambler restarted at each ALIGN pair was not taken, because a burst
-       that removes a pair, or damages its second word, would leave the
-       receiver out of step until the next pair.
+       of any kind is then a stuck lane, with no recovery condition. The
+       receiver restarts its scrambler after a damaged second ALIGN word and
+       where a lost pair was due, so a damaged word or a burst never puts it
+       out of step. A self-synchronizing scrambler was tried first and
+       dropped, because a damaged ACK, FCT or IDLE word then damaged the next
+       two data words of its lane and failed a frame (top_single_errors_l1
+       counted CRC16_ERR 5 against 2).
      - lane unit tests (case_constant_payload with all zeros, all ones and a
-       random word, longest run on the line at most 2), top_scramble_constant_l1
+       random word, longest run on the line at most 2, and
+       case_second_align_damaged), top_scramble_constant_l1
        (damaged SOF before 32 zero words, 219 to 229 cycles) and
        top_scramble_constant_l4 (one damaged data word on lane 1 with four
        lanes, then three lanes and a hot spare), LANE_DISCONNECT 0

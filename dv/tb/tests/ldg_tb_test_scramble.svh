@@ -181,6 +181,16 @@ task automatic scramble_set_interval(input int interval, input int roles[TB_MAX_
   $display("ALIGN_INTERVAL %0d at both ends", interval);
 endtask
 
+// Clear the counters and restart the reference counts, which stop at a lane's disconnect
+task automatic scramble_fresh_counts();
+  for (int d = 0; d < 2; d++) for (int l = 0; l < LANES; l++) check_enable[d][l] = 1'b0;
+  run_link(1);
+  for (int d = 0; d < 2; d++) for (int l = 0; l < LANES; l++) check_enable[d][l] = 1'b1;
+  run_link(1);
+  clear_all_counters();
+  mlane_touched = '0;
+endtask
+
 // An IDLE word at a receive port, in any byte rotation
 function automatic bit scramble_idle_at(input int end_id, input int lane);
   int comma;
@@ -293,8 +303,7 @@ task automatic test_scramble_stuck_idle();
     lane = (spare + 1) % LANES;
     scramble_set_interval(intervals[i], roles, directions);
     mlane_run(3 * intervals[i] + 1000);
-    clear_all_counters();
-    mlane_touched = '0;
+    scramble_fresh_counts();
 
     $display("phase: ALIGN_INTERVAL %0d, active lane %0d stuck on IDLE, B to A", intervals[i], lane);
     scramble_stick($sformatf("ALIGN_INTERVAL %0d", intervals[i]), BA, lane, 1'b1, -1, takeover);
@@ -316,8 +325,7 @@ task automatic test_scramble_stuck_idle();
   // Heavier load, so that the lane carries data, and an error on another active lane first
   env.cfg.gap_percent = 10;
   lane = (spare + 1) % LANES;
-  clear_all_counters();
-  mlane_touched = '0;
+  scramble_fresh_counts();
   $display("phase: active lane %0d sticks on a data word during a recovery, B to A", lane);
   scramble_stick("stuck during a recovery", BA, lane, 1'b0, (spare + LANES - 1) % LANES, takeover);
   mlane_expect_maps("after the stuck lane", all & ~(8'(1) << lane), all & ~(8'(1) << lane),
