@@ -8,10 +8,10 @@ cases from row 17 on, a review of the first integrated build (its RTL,
 testbench, synthesis and timing) added the cases from row 23 on, and the
 top-level tests of the second integration added the cases from row 37 on, and
 those of the third the cases from row 42 on. The reset tests of the fourth
-added row 45. Tracing the hot-spare takeover and a stuck lane added rows 50
-to 55, from failing seeds, the lane-set model and reasoning, and the fix of
+added row 45. Tracing the hot-spare takeover and a stuck lane added rows 51
+to 56, from failing seeds, the lane-set model and reasoning, and the fix of
 row 49. A review of those changes by a reviewer outside the work added rows
-56 to 58, which replace the data-run rule of row 52 and fix row 55. The table keeps each fault, its severity, the change made to
+57 to 59, which replace the data-run rule of row 53 and fix row 56. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
@@ -516,6 +516,21 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        assertion a_no_repeat); the top-level stuck ACK and NACK tests are
        written separately and were not run on this change
    * - 50
+     - A second reset of the link domain after the transmit buffer's link
+       side had settled from the first, and before the ports opened again,
+       counted the first reset's packets again. The user side keeps the
+       packet ends of its last open session until the ports open, so the
+       second settle start loaded them once more, against a retired count
+       that had been re-based in between. With short packets this added up
+       to the whole buffer (147 counts where 29 packets were lost at
+       LANES=1).
+     - medium
+     - The link side takes the ends of a re-base at one settle start only,
+       and takes them again only after the ports have opened.
+     - vc_tx_rst2_l4_v4 and vc_tx_rst2_l1_v1 (second link-domain reset
+       after the ports opened, between the settle start and the opening,
+       and before the settle start)
+   * - 51
      - Hot-spare takeover after loss of lock took 313 to 324 link cycles at
        four swept seeds. The end whose lane fails towards the far end (A,
        with the master bit) learns of the failure only when the far end's
@@ -532,7 +547,7 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        unit tests (case_master_early, random cases with a master bit),
        top_mlane_hot_spare_l4_s1003, top_mlane_hot_spare_l4_s1005,
        top_mlane_hot_spare_l3_s2002, top_mlane_hot_spare_l5_s2004
-   * - 51
+   * - 52
      - After a takeover the sending end replays from its oldest
        unacknowledged frame and resends frames that the receiving end
        already holds. The receiving end's link is down from its own
@@ -542,8 +557,8 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - While the link is down the transmitter sends NACK rows as well as
        LSET rows on the lanes of its map that are up, so the far end knows E
        before it switches.
-     - the four hot-spare seeds of row 50 (loss-of-lock phase)
-   * - 52
+     - the four hot-spare seeds of row 51 (loss-of-lock phase)
+   * - 53
      - A stuck lane was found only by missing ALIGN pairs at two ALIGN
        positions, up to ``2 * ALIGN_INTERVAL + 9`` words (over 500 cycles
        at 255). At ``ALIGN_INTERVAL`` 64 the stuck-lane takeover of the four
@@ -555,10 +570,10 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        recovery start is wired to every lane.
      - lane unit tests (case_stuck_run on a control word, an ALIGN word and
        a data word with a recovery, case_data_run_kept), the stuck phase of
-       top_mlane_hot_spare_l4 and the four seeds of row 50 (213 to 269
+       top_mlane_hot_spare_l4 and the four seeds of row 51 (213 to 269
        cycles)
-   * - 53
-     - The first form of the early commit of row 50 ignored a refusal of
+   * - 54
+     - The first form of the early commit of row 51 ignored a refusal of
        the committed request. A refusal decided against an older request of
        the far end then came back for every repeat, because the far end
        answers every copy of a tag alike, and the two ends never agreed
@@ -567,7 +582,7 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - A refused early-committed request is sent again under a new tag and
        committed again when that is accepted.
      - lane-set model (rejoin and master failure models), laneset unit tests
-   * - 54
+   * - 55
      - An early commit of a request that only adds a lane would let the
        winning end send on that lane before the far end, which may hold the
        request until the lane is deskewed there, could receive it.
@@ -577,14 +592,14 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        a_join_accepted_ready is kept for accepted far-end requests.
      - lane-set model (rejoin model, with the rule limited), laneset unit
        tests (case_rejoin_joint, case_rejoin_held)
-   * - 55
+   * - 56
      - A lane stuck on IDLE is still found only by the ALIGN rule, because
        long IDLE runs are normal on a lightly loaded link. Its takeover
        meets 312 cycles only for ``ALIGN_INTERVAL`` up to 45.
      - medium
-     - Fixed by row 57.
-     - see row 57
-   * - 56
+     - Fixed by row 58.
+     - see row 58
+   * - 57
      - A healthy lane with a constant payload (all-zero 256-byte packets)
        carries runs of 32 equal data words. At LANES 1 a damaged SOF starts
        a recovery inside the payload run that follows, so the only lane is
@@ -609,23 +624,23 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        (damaged SOF before 32 zero words, 219 to 229 cycles) and
        top_scramble_constant_l4 (one damaged data word on lane 1 with four
        lanes, then three lanes and a hot spare), LANE_DISCONNECT 0
-   * - 57
+   * - 58
      - A lane stuck on IDLE (or INIT3) is found only by the ALIGN rule, after
        ``2 * ALIGN_INTERVAL + 9`` words. At ``ALIGN_INTERVAL`` 255 the
        takeover is about 732 cycles, and it fails already at 40 for K 1 and
        K 2.
      - high
-     - The alternating IDLE and INIT words make the run rule of row 56 find a
+     - The alternating IDLE and INIT words make the run rule of row 57 find a
        lane stuck on them in 16 words, at every ``ALIGN_INTERVAL``.
      - lane unit tests (case_stuck_run on an IDLE word), top_scramble_stuck_idle_l4
        and top_scramble_stuck_idle_l2 (ALIGN_INTERVAL 40, 128 and 255, limit 312)
-   * - 58
+   * - 59
      - A lane that sticks while a recovery is already running is not found in
        time. An error on lane 0 starts a recovery, lane 1 sticks on a data
        word 17 cycles later, and the frames that follow are dropped and start
        nothing, so the takeover took about 350 to 372 cycles.
      - medium
-     - The run rule of row 56 needs no recovery start, so the time to find the
+     - The run rule of row 57 needs no recovery start, so the time to find the
        lane does not depend on what the retry layer is doing.
      - lane unit tests (case_stuck_run on a data word with no recovery input);
        no top-level test sticks a lane during a running recovery

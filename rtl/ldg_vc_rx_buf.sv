@@ -74,6 +74,7 @@ module ldg_vc_rx_buf
   logic user_up;
   logic user_rebase;
   logic user_rebase_r;
+  logic user_rebase_start;
   logic link_ack;
   logic link_open;
   logic link_flush;
@@ -117,14 +118,15 @@ module ldg_vc_rx_buf
 
   // Sessions
   ldg_vc_session_user u_session_user (
-      .i_clk       (i_user_clk),
-      .i_rst_n     (i_user_rst_n),
-      .i_link_rst_n(i_link_rst_n),
-      .i_ack       (link_ack),
-      .o_req       (user_req),
-      .o_open      (user_open),
-      .o_up        (user_up),
-      .o_rebase    (user_rebase)
+      .i_clk         (i_user_clk),
+      .i_rst_n       (i_user_rst_n),
+      .i_link_rst_n  (i_link_rst_n),
+      .i_ack         (link_ack),
+      .o_req         (user_req),
+      .o_open        (user_open),
+      .o_up          (user_up),
+      .o_rebase      (user_rebase),
+      .o_rebase_start(user_rebase_start)
   );
 
   ldg_vc_session_link u_session_link (
@@ -301,6 +303,7 @@ module ldg_vc_rx_buf
       .i_open             (user_open),
       .i_up               (user_up),
       .i_rebase           (user_rebase),
+      .i_rebase_start     (user_rebase_start),
       .i_visible          (user_visible),
       .o_retired          (user_retired),
       .o_ends_taken       (ends_taken),
@@ -339,11 +342,12 @@ module ldg_vc_rx_buf
   end
 
   // Count the packets emptied by a reset
-  // Packets stored minus packet ends taken at the port, per VC, plus each
-  // packet stored while the VC is being emptied. The user side holds its count
-  // from its re-base until the port opens, which is after the settle start,
-  // and vouches for it after a link-domain reset. After a user-domain reset
-  // this side does, having been open since the last settle start.
+  // Packets stored minus packet ends taken at the port or ended at an
+  // uncorrectable row, per VC, plus each packet stored while the VC is being
+  // emptied. The user side holds its count from its re-base until the port
+  // opens, which is after the settle start, and vouches for it after a
+  // link-domain reset. After a user-domain reset this side does, having been
+  // open since the last settle start.
   always_ff @(posedge i_link_clk) begin
     if (!i_link_rst_n) begin
       drops_left_r <= '0;
