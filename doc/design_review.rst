@@ -621,9 +621,10 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - lane unit tests (case_constant_payload with all zeros, all ones and a
        random word, longest run on the line at most 2, and
        case_second_align_damaged), top_scramble_constant_l1
-       (damaged SOF before 32 zero words, 219 to 229 cycles) and
-       top_scramble_constant_l4 (one damaged data word on lane 1 with four
-       lanes, then three lanes and a hot spare), LANE_DISCONNECT 0
+       (damaged SOF before 32 zero words, worst 225 cycles, and of a first
+       frame, worst 229) and top_scramble_constant_l4 (one damaged data word
+       on lane 1 with four lanes, worst 199, then three lanes and a hot spare,
+       worst 219), LANE_DISCONNECT 0 in both
    * - 58
      - A lane stuck on IDLE (or INIT3) is found only by the ALIGN rule, after
        ``2 * ALIGN_INTERVAL + 9`` words. At ``ALIGN_INTERVAL`` 255 the
@@ -632,8 +633,10 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - high
      - The alternating IDLE and INIT words make the run rule of row 57 find a
        lane stuck on them in 16 words, at every ``ALIGN_INTERVAL``.
-     - lane unit tests (case_stuck_run on an IDLE word), top_scramble_stuck_idle_l4
-       and top_scramble_stuck_idle_l2 (ALIGN_INTERVAL 40, 128 and 255, limit 312)
+     - lane unit tests (case_stuck_run on an IDLE word),
+       top_scramble_stuck_idle_l4 (194, 225 and 215 cycles at
+       ``ALIGN_INTERVAL`` 40, 128 and 255) and top_scramble_stuck_idle_l2
+       (235, 200 and 238), limit 312
    * - 59
      - A lane that sticks while a recovery is already running is not found in
        time. An error on lane 0 starts a recovery, lane 1 sticks on a data
@@ -642,5 +645,7 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - medium
      - The run rule of row 57 needs no recovery start, so the time to find the
        lane does not depend on what the retry layer is doing.
-     - lane unit tests (case_stuck_run on a data word with no recovery input);
-       no top-level test sticks a lane during a running recovery
+     - lane unit tests (case_stuck_run on a data word with no recovery
+       input), the last phase of top_scramble_stuck_idle_l4 (lane 3 sticks 18
+       cycles after a damaged word on lane 1, 199 cycles) and
+       top_scramble_stuck_idle_l2 (the one active lane, 220 cycles)
