@@ -14,7 +14,8 @@ reasoning. Splitting the retry layer, the loss-count tests of double resets
 and exact RETRY counts, and the proofs of the receiver's sequence acceptance
 added rows 50 to 53 and 60 to 65. The changed specification of the takeover
 and the stuck-lane rules was then given, with the requirements, to a
-reviewer outside the work, whose findings are the rows after 65. The table keeps each fault, its severity, the change made to
+reviewer outside the work, whose findings are rows 66 to 68 (which replace
+the data-run rule of row 56 and fix row 59) and the rows after them. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
@@ -647,8 +648,8 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        long IDLE runs are normal on a lightly loaded link. Its takeover
        meets 312 cycles only for ``ALIGN_INTERVAL`` up to 45.
      - medium
-     - None. Listed in Known issues and in the takeover budget.
-     - none
+     - Fixed by row 67.
+     - see row 67
    * - 60
      - A packet that the receiver ended with an error end row of its own (a
        reset of the far end's link domain, or a first frame while the packet
@@ -737,3 +738,53 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        open at the zeroing that the far end's reset or a first frame ends
        at that moment is counted twice.
      - none (listed in Known issues)
+   * - 66
+     - A healthy lane with a constant payload (all-zero 256-byte packets)
+       carries runs of 32 equal data words. At LANES 1 a damaged SOF starts
+       a recovery inside the payload run that follows, so the only lane is
+       taken as stuck and restarts. At LANES 4 a single damaged word on lane
+       1 disconnects the other lanes one after another, and with a hot spare
+       slot 1 carries 64-word runs.
+     - high
+     - Data words are scrambled per lane by an additive scrambler
+       (x^31 + x^28 + 1) that restarts after each ALIGN run. Its mask never
+       repeats from one word to the next, so a constant payload forms no run.
+       IDLE and INIT words carry an alternating bit. A run of 16 equal words
+       of any kind is then a stuck lane, with no recovery condition. The
+       receiver restarts its scrambler after a damaged second ALIGN word and
+       where a lost pair was due, so a damaged word or a burst never puts it
+       out of step. A self-synchronizing scrambler was tried first and
+       dropped, because a damaged ACK, FCT or IDLE word then damaged the next
+       two data words of its lane and failed a frame (top_single_errors_l1
+       counted CRC16_ERR 5 against 2).
+     - lane unit tests (case_constant_payload with all zeros, all ones and a
+       random word, longest run on the line at most 2, and
+       case_second_align_damaged), top_scramble_constant_l1
+       (damaged SOF before 32 zero words, worst 225 cycles, and of a first
+       frame, worst 229) and top_scramble_constant_l4 (one damaged data word
+       on lane 1 with four lanes, worst 199, then three lanes and a hot spare,
+       worst 219), LANE_DISCONNECT 0 in both
+   * - 67
+     - A lane stuck on IDLE (or INIT3) is found only by the ALIGN rule, after
+       ``2 * ALIGN_INTERVAL + 9`` words. At ``ALIGN_INTERVAL`` 255 the
+       takeover is about 732 cycles, and it fails already at 40 for K 1 and
+       K 2.
+     - high
+     - The alternating IDLE and INIT words make the run rule of row 66 find a
+       lane stuck on them in 16 words, at every ``ALIGN_INTERVAL``.
+     - lane unit tests (case_stuck_run on an IDLE word),
+       top_scramble_stuck_idle_l4 (194, 225 and 215 cycles at
+       ``ALIGN_INTERVAL`` 40, 128 and 255) and top_scramble_stuck_idle_l2
+       (235, 200 and 238), limit 312
+   * - 68
+     - A lane that sticks while a recovery is already running is not found in
+       time. An error on lane 0 starts a recovery, lane 1 sticks on a data
+       word 17 cycles later, and the frames that follow are dropped and start
+       nothing, so the takeover took about 350 to 372 cycles.
+     - medium
+     - The run rule of row 66 needs no recovery start, so the time to find the
+       lane does not depend on what the retry layer is doing.
+     - lane unit tests (case_stuck_run on a data word with no recovery
+       input), the last phase of top_scramble_stuck_idle_l4 (lane 3 sticks 18
+       cycles after a damaged word on lane 1, 199 cycles) and
+       top_scramble_stuck_idle_l2 (the one active lane, 220 cycles)

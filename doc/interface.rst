@@ -221,12 +221,13 @@ bytes 0 to 2 with a CRC-8 in byte 3.
      - Byte 3
    * - IDLE
      - K28.5 (0xBC)
-     - 0x00
+     - [3] alternation bit, others zero (0x00 or 0x08)
      - 0x00
      - 0x00
    * - INIT1, INIT2, INIT3
      - K28.5 (0xBC)
-     - [1:0] step 1, 2 or 3, [2] link-reset flag, others zero
+     - [1:0] step 1, 2 or 3, [2] link-reset flag, [3] alternation bit, others
+       zero
      - [2:0] sender lane number, others zero
      - CRC-8
    * - ALIGN
@@ -279,8 +280,8 @@ bytes 0 to 2 with a CRC-8 in byte 3.
      - CRC-8
 
 K28.5 and K28.1 contain the comma. Any other K character, a K flag on bytes 1
-to 3, a K28.5 word that is neither exactly IDLE nor an INIT word, or an ALIGN or
-INIT word whose CRC-8 fails is a lane error.
+to 3, a K28.5 word that is neither one of the two IDLE words nor an INIT word,
+or an ALIGN or INIT word whose CRC-8 fails is a lane error.
 
 Roles are 0 active, 1 hot spare, 2 cold spare, 3 off. Directions are 0 both,
 1 outbound only, 2 inbound only.
@@ -296,6 +297,60 @@ payload word (unused bytes of the last word are sent as zero and included),
 then bytes 0 and 1 of the END word, each word byte 0 first. The result is
 placed in bytes 2 and 3 of the END word. Because bytes 0 and 1 of the END word
 are covered, a change of the end kind or of the byte count fails the CRC.
+
+Scrambling and alternation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A healthy lane never carries a long run of equal words, which lets the
+receiver find a stuck lane by such a run (see Lane errors and disconnection).
+Two rules keep runs short.
+
+Every K28.5 word that a lane sends (IDLE and INIT) carries the alternation bit
+in byte 1 bit 3, and the lane inverts it from one K28.5 word that it sends to
+the next. The receiver accepts either value.
+
+Data words (no K flags) are scrambled in the lane layer. Each lane has a
+31-bit linear feedback shift register with the polynomial x^31 + x^28 + 1. A
+step shifts the register left by one bit and puts bit 30 XOR bit 27 into bit 0,
+and that new bit is the step's output. The seed of lane n is 0x05A5_A5A5 with
+n XOR-ed into bits 30:28, so it is never zero.
+
+The transmitter loads the seed with every ALIGN word it sends and steps the
+register 32 times with every other word it sends, data or control. The output
+of step j masks bit j of a data word (XOR). The first word after an ALIGN pair
+(or after a run of four ALIGN words) is therefore always masked from the seed.
+Control words are sent unchanged. The mask never repeats from one word to the
+next, because a 31-bit register with a primitive polynomial never shows the
+same 32 output bits twice in a row, so a constant payload word never forms a
+run of two equal words on the line.
+
+The receiver runs the same register over the aligned words it receives, and
+descrambles every data word with it. It loads the seed for the word at which
+the transmitter did, which it finds by the first of these rules that applies
+to a word that is not a good ALIGN word (no lane error, good CRC-8):
+
+1. The word before was a good ALIGN word with the second-word bit set, or it
+   was a good ALIGN word with that bit clear and this word has no lane error.
+2. The word before was a damaged word that directly followed a good ALIGN word
+   with the second-word bit clear. The damaged word took the place of the
+   pair's second word.
+3. No good ALIGN word has come since the last restart, and this is word
+   ``ALIGN_INTERVAL + 2`` after it (the restart word is word 0). Both ALIGN
+   words of the pair were lost, and this word is where the pair's first
+   follower was due.
+
+Every other word steps the register once. A good ALIGN word neither steps nor
+restarts it. Because the restart follows the end of an ALIGN run, an ALIGN word
+that the PHY drops or repeats changes nothing, and a damaged word damages no
+other word. These rules keep the receiver in step after any single damaged
+word and any burst of up to four words. When the PHY drops or repeats a word of
+the same pair that such a burst hits, rules 2 and 3 can restart one word early
+or late, and the data words of that lane are wrong until the next ALIGN run.
+Their frames then fail the CRC-16 check and are sent again, so nothing is lost,
+but the recovery can take up to one ALIGN interval longer.
+
+The word passed to the multi-lane layer is the descrambled data word, or the
+control word as received.
 
 Frames
 ------
@@ -444,44 +499,23 @@ far end loses lock too. A lane-only reinitialization keeps all link-layer
 state.
 
 A run is a sequence of words in ACTIVE that are equal in all four bytes, K
-flags and code-violation flags, and its length counts its first word. A lane is
-stuck, and disconnects at the word that meets one of these rules:
+flags and code-violation flags, as received before descrambling, and its
+length counts its first word. A run of 16 words is a stuck lane, whatever the
+word, and the lane disconnects at the 16th word. A stuck lane repeats the last
+word that reached its receiver, so the run reaches 16 words within 15 words of
+the failure, at any ``ALIGN_INTERVAL`` and any ``ERROR_THRESHOLD``.
 
-.. list-table::
-   :header-rows: 1
+A healthy lane sends no run longer than two words. IDLE and INIT words
+alternate, no lane sends a control word other than IDLE and ALIGN twice in a
+row (see Striping), the two ALIGN words of a pair differ in byte 2 and the PHY
+repeats at most one of them, and a constant payload forms no run (see
+Scrambling and alternation). A payload that varies forms a run of 16 only if
+it follows the scrambler's own output on that lane, a chance of 2^-480 for
+random data.
 
-   * - Rule
-     - Stuck word
-     - Detected after the lane sticks
-   * - a run of 16 control words other than K28.5 words
-     - ACK, NACK, FCT, LSET, SOF, END or ALIGN
-     - 16 words
-   * - a run of 32 data words during which the retry layer of this end has
-       started a recovery
-     - data
-     - 32 words, or 3 cycles after the first frame that fails, whichever is
-       later
-   * - missing ALIGN pairs at two ALIGN positions in a row
-     - any word, IDLE included
-     - up to ``2 * ALIGN_INTERVAL + 9`` words
-
-The first rule does not grow with ``ALIGN_INTERVAL``, and its repeats are
-lane errors, so a large ``ERROR_THRESHOLD`` does not delay it. Legal runs of
-ALIGN words are six words at most (a run of four ALIGN rows and a word repeated
-by the PHY in each pair). The second rule does not grow with ``ALIGN_INTERVAL``
-either. Data words of a constant payload can form long runs on a healthy lane,
-so such a run counts only while frames fail, and recovery is started by the
-frame that the stuck word damages: at its END when its CRC-16 fails, at the
-next SOF when the stuck word hid its END, or when it grows past
-``FRAME_WORDS``. With traffic flowing that is within one frame time, about
-``FRAME_ROWS + 10`` cycles, of the failure. The retry layer's recovery start is
-given to every lane, so a healthy lane that carries 32 equal data words while
-another fault starts a recovery is disconnected too, and reinitializes with no
-data lost.
-
-A lane stuck on IDLE (or INIT) is found by the ALIGN rule alone, because long
-runs of IDLE are normal on a lightly loaded link, and the time to find it
-grows with ``ALIGN_INTERVAL``.
+Missing ALIGN pairs at two ALIGN positions in a row are a stuck lane as well,
+found up to ``2 * ALIGN_INTERVAL + 9`` words after the failure. This rule finds
+a lane that fails with a changing pattern.
 
 Multi-lane layer
 ----------------
@@ -1590,8 +1624,7 @@ is 280 link cycles so that channel and traffic variation stay inside the
      - Far end quiet
    * - failure at R's PHY port to the lane disconnect at R
      - 4
-     - data word: the later of 35 and ``FRAME_ROWS_K + 13``. Control word
-       other than IDLE: 19. IDLE: see below
+     - 19, whatever the word
      - loss of signal in the PHY, then 4
    * - automatic request sent by R (three LSET rows at R's PHY port)
      - 7
@@ -1625,11 +1658,11 @@ is 280 link cycles so that channel and traffic variation stay inside the
      - 30
    * - total at ``LANES`` 4, K 3
      - 217
-     - 248 (data), 232 (control word)
+     - 232
      - 217 plus loss of signal
    * - total at ``LANES`` 2, K 1
      - 229
-     - 272 (data), 244 (control word)
+     - 244
      - 229 plus loss of signal
 
 Two rules keep the middle stages to one crossing of the channel each way. R
@@ -1640,8 +1673,6 @@ request for the same failure (see Lane sets). Without the second rule a
 master bit at S made S wait for R's accept of S's own request, about 130
 cycles more.
 
-A lane stuck on IDLE is found by the ALIGN rule only, after up to
-``2 * ALIGN_INTERVAL + 9`` words, so its takeover meets the limit only for
-``ALIGN_INTERVAL`` up to 45. A lane stuck on a data word needs traffic
-across it, which is when a takeover matters. The first frame that the stuck
-word damages fails within ``FRAME_ROWS_K + 10`` cycles.
+A stuck lane is found by its run of 16 equal words on every word kind, IDLE
+and data included, so the stuck-lane column holds for every
+``ALIGN_INTERVAL`` and with no traffic on the lane.

@@ -51,6 +51,16 @@ package ldg_pkg;
   localparam logic [7:0] CODE_LSET_DIRS = K23_7;
 
   localparam word_t WORD_IDLE = 32'h0000_00BC;
+
+  // K28.5 words carry an alternation bit in byte 1, so a lane never sends one twice in a row
+  localparam int ALTERNATE_BIT = 11;
+  localparam word_t WORD_IDLE_ALTERNATE = 32'h0000_08BC;
+
+  // Data word scrambler x^31 + x^28 + 1, restarted after each ALIGN run. The lane
+  // number goes into the top bits of the seed.
+  localparam int SCRAMBLE_BITS = 31;
+  localparam int SCRAMBLE_TAP = 27;
+  localparam logic [SCRAMBLE_BITS-1:0] SCRAMBLE_SEED = 31'h05A5_A5A5;
   localparam kflags_t K_CONTROL = 4'b0001;
   localparam kflags_t K_DATA = 4'b0000;
 

@@ -47,6 +47,40 @@ package ldg_tb_pkg;
     return crc;
   endfunction
 
+  // Lane scrambler x^31 + x^28 + 1 as the sender runs it: seeded after every ALIGN word and
+  // stepped 32 times for every other word sent, data words masked by the 32 output bits
+  typedef logic [30:0] scramble_state_t;
+
+  function automatic scramble_state_t scramble_seed(input int lane);
+    return 31'h05A5_A5A5 ^ {3'(lane), 28'h0};
+  endfunction
+
+  function automatic bit align_word(input logic [31:0] data, input logic [3:0] k);
+    return k[0] && data[7:0] == 8'h3C;
+  endfunction
+
+  function automatic logic [31:0] descramble(input logic [31:0] data, input logic [3:0] k,
+                                             input scramble_state_t state);
+    logic [31:0] plain;
+    scramble_state_t value;
+    plain = data;
+    value = state;
+    for (int j = 0; j < 32; j++) begin
+      if (k == 4'b0000) plain[j] = data[j] ^ value[30] ^ value[27];
+      value = {value[29:0], value[30] ^ value[27]};
+    end
+    return plain;
+  endfunction
+
+  function automatic scramble_state_t scramble_take(input scramble_state_t state, input int lane,
+                                                    input logic [31:0] data, input logic [3:0] k);
+    scramble_state_t value;
+    if (align_word(data, k)) return scramble_seed(lane);
+    value = state;
+    for (int j = 0; j < 32; j++) value = {value[29:0], value[30] ^ value[27]};
+    return value;
+  endfunction
+
   // CRC-16 (0x1021, initial 0xFFFF), one byte
   function automatic logic [15:0] crc16_step(input logic [15:0] crc, input logic [7:0] value);
     logic [15:0] result;
@@ -128,6 +162,9 @@ package ldg_tb_pkg;
     bit error_end;
     logic [7:0] data[];
 
+    // Set by a test to send zero in every payload word but the first, which names the packet
+    static bit constant_payload = 1'b0;
+
     function new(input int source_end, input int vc, input int number, input int length,
                  input bit error_end);
       logic [31:0] tag;
@@ -139,6 +176,7 @@ package ldg_tb_pkg;
       data = new[length];
       for (int i = 0; i < length; i++) begin
         tag = payload_tag(source_end, vc, number, i / 4);
+        if (constant_payload && i >= 4) tag = '0;
         data[i] = tag[8*(i%4)+:8];
       end
     endfunction

@@ -82,6 +82,25 @@ module ldg_tb_top
   wire [LANES-1:0][3:0] phy_rx_cv[ENDS];
   wire [LANES-1:0] phy_rx_lol[ENDS];
 
+  // Data words sent, descrambled
+  logic [LANES-1:0][31:0] phy_tx_plain[ENDS];
+  scramble_state_t phy_tx_scramble[ENDS][LANES];
+
+  always_comb begin
+    for (int e = 0; e < ENDS; e++)
+    for (int l = 0; l < LANES; l++)
+    phy_tx_plain[e][l] = descramble(phy_tx_data[e][l], phy_tx_k[e][l], phy_tx_scramble[e][l]);
+  end
+
+  always @(posedge link_clk) begin
+    for (int e = 0; e < ENDS; e++)
+    for (int l = 0; l < LANES; l++)
+    if (phy_tx_quiet[e][l] === 1'b0 && phy_pd[e][l] === 1'b0)
+      phy_tx_scramble[e][l] <= scramble_take(
+          phy_tx_scramble[e][l], l, phy_tx_data[e][l], phy_tx_k[e][l]
+      );
+  end
+
   // User side
   wire [VCS-1:0] tx_tvalid[ENDS];
   wire [VCS-1:0] tx_tready[ENDS];
@@ -302,9 +321,9 @@ module ldg_tb_top
       .i_apb_pslverr(apb_pslverr)
   );
 
-  // Reference lane-error counts, indexed [direction][lane]
-  int align_interval = ALIGN_INTERVAL;
+  // Reference lane-error counts, indexed [direction][lane], with the ALIGN interval in force
   bit check_enable[2][LANES];
+  int align_interval = ALIGN_INTERVAL;
   int lane_errors[2][LANES];
   bit lane_lol_seen[2][LANES];
   realtime lane_lol_time[2][LANES];
@@ -741,6 +760,7 @@ module ldg_tb_top
   `include "ldg_tb_test_mlane.svh"
   `include "ldg_tb_test_loss.svh"
   `include "ldg_tb_test_qos.svh"
+  `include "ldg_tb_test_scramble.svh"
 
   // Select and run the test
   string test_name;
@@ -838,6 +858,8 @@ module ldg_tb_top
   `LDG_TB_TEST(qos_reconfig)
   `LDG_TB_TEST(qos_bcast)
   `LDG_TB_TEST(qos_stats)
+  `LDG_TB_TEST(scramble_constant)
+  `LDG_TB_TEST(scramble_stuck_idle)
 
 `undef LDG_TB_TEST
 

@@ -31,28 +31,26 @@ module ldg_lane_tb_monitor
     input logic i_active,
     input logic i_far_link_reset,
     input logic i_rx_error,
-    input logic i_disconnect,
-
-    // Recovery started by the retry layer of the receiving end
-    input logic i_recovery_start
+    input logic i_disconnect
 );
 
   // A disconnect must follow its cause within this many cycles
   localparam int DISCONNECT_DELAY = 4;
 
-  // Runs of equal words that mark a stuck lane
-  localparam int STUCK_CONTROL_RUN = 16;
-  localparam int STUCK_DATA_RUN = 32;
+  // Equal words in a row that mark a stuck lane
+  localparam int STUCK_RUN = 16;
   localparam int HISTORY = 256;
 
   // A state change must be explained by a run among this many recent words
   localparam int RUN_LENGTH = 8;
   localparam int RUN_WINDOW = 20;
 
+  // A delivered word as sent on the line, and its data descrambled
   typedef struct packed {
     logic [31:0] data;
     logic [3:0] k;
     logic damaged;
+    logic [31:0] plain;
   } record_t;
 
   // Results read by the test
@@ -62,6 +60,7 @@ module ldg_lane_tb_monitor
   int injected_seen;
   int missing_pairs;
   int repeats;
+  int longest_run;
   int disconnects;
   int far_resets;
   int activations;
@@ -95,12 +94,20 @@ module ldg_lane_tb_monitor
   bit last_align;
   bit pair_missed;
 
-  // Run model, the word before and the recovery of the cycle the word was checked
+  // Run model and the word before
   record_t last_want;
   bit last_known;
   int run_length;
-  bit run_failed;
-  bit recovery_last;
+
+  // Descrambler model over the delivered words: restarted after a run of good
+  // ALIGN words, after a damaged word in place of a pair's second word, or where
+  // a lost pair was due
+  localparam logic [30:0] SEED = 31'h05A5_A5A5 ^ {3'(LANE_INDEX), 28'h0};
+  logic [30:0] scramble_state = SEED;
+  bit scramble_run = 1'b0;
+  bit scramble_second = 1'b0;
+  bit scramble_slot = 1'b0;
+  int scramble_since = 0;
 
   // Error window model
   longint unsigned active_start;
@@ -129,14 +136,14 @@ module ldg_lane_tb_monitor
 
   function automatic bit good_init(record_t word, int min_step);
     return !word.damaged && (word.k == K_CONTROL) && (word.data[7:0] == CODE_IDLE_INIT) &&
-        crc8_ok(word.data) && (word.data[15:11] == 0) && (int'(word.data[9:8]) >= min_step) &&
+        crc8_ok(word.data) && (word.data[15:12] == 0) && (int'(word.data[9:8]) >= min_step) &&
         (word.data[23:19] == 0) && (int'(word.data[18:16]) == LANE_INDEX);
   endfunction
 
   // INIT words of another lane or of an earlier step don't count in INIT3
   function automatic bit active_word(record_t word);
     return !word.damaged && !((word.k == K_CONTROL) && (word.data[7:0] == CODE_IDLE_INIT) &&
-                              (word.data[15:8] != 0) && !good_init(word, 3));
+                              !(word.data[15:8] inside {8'h00, 8'h08}) && !good_init(word, 3));
   endfunction
 
   function automatic bit qualifies(lane_state_e state, record_t word);
@@ -188,21 +195,16 @@ module ldg_lane_tb_monitor
     last_align = good_align(want);
     word_index++;
 
-    // Repeats and runs of equal words
-    same = last_known && (want == last_want);
+    // Repeats and runs of equal words as sent on the line
+    same = last_known && (want.data == last_want.data) && (want.k == last_want.k) &&
+        (want.damaged == last_want.damaged);
     repeat_word = same && !want.damaged && (want.k == K_CONTROL) &&
         (want.data[7:0] != CODE_IDLE_INIT) && (want.data[7:0] != CODE_ALIGN);
     if (repeat_word) repeats++;
-    run_length = (same && run_length > 0) ? ((run_length < STUCK_DATA_RUN) ? run_length + 1 :
+    run_length = (same && run_length > 0) ? ((run_length < STUCK_RUN) ? run_length + 1 :
         run_length) : 1;
-    run_failed = recovery_last || (same && run_failed);
-    if ((want.k != K_DATA) && !(want.k[0] && want.data[7:0] == CODE_IDLE_INIT) &&
-        run_length >= STUCK_CONTROL_RUN) begin
-      expect_disconnect("stuck lane, control word run");
-    end
-    if ((want.k == K_DATA) && run_failed && run_length >= STUCK_DATA_RUN) begin
-      expect_disconnect("stuck lane, data word run");
-    end
+    if (run_length > longest_run) longest_run = run_length;
+    if (run_length >= STUCK_RUN) expect_disconnect("stuck lane, run of equal words");
     last_want  = want;
     last_known = 1'b1;
 
@@ -210,12 +212,21 @@ module ldg_lane_tb_monitor
       injected_seen++;
       if (!seen.damaged) fail($sformatf("injected damage on %08h not flagged", want.data));
     end else begin
-      if (seen.data !== want.data || seen.k !== want.k) begin
-        fail($sformatf("received %08h/%h, expected %08h/%h", seen.data, seen.k, want.data, want.k));
+      if (seen.data !== want.plain || seen.k !== want.k) begin
+        fail($sformatf(
+             "received %08h/%h, expected %08h/%h (%08h on the line)",
+             seen.data,
+             seen.k,
+             want.plain,
+             want.k,
+             want.data
+             ));
       end
       if (seen.damaged !== (missing || repeat_word)) begin
-        fail($sformatf("damage flag %0d on %08h, expected %0d", seen.damaged, seen.data,
-                       missing || repeat_word));
+        fail(
+            $sformatf(
+            "damage flag %0d on %08h, expected %0d", seen.damaged, seen.data, missing || repeat_word
+            ));
       end
     end
     if (want.damaged || missing || repeat_word) errors_expected++;
@@ -227,7 +238,8 @@ module ldg_lane_tb_monitor
     int found;
     found = -1;
     for (int i = pending.size(); i < delivered.size(); i++) begin
-      if (delivered[i] == seen) begin
+      if (delivered[i].plain == seen.data && delivered[i].k == seen.k &&
+          delivered[i].damaged == seen.damaged) begin
         found = i;
         break;
       end
@@ -247,13 +259,42 @@ module ldg_lane_tb_monitor
   always @(posedge i_clk) begin
     record_t seen;
 
+    // Descramble data words of the delivered stream
     if (i_record_valid) begin
-      delivered.push_back('{data: i_record_data, k: i_record_k, damaged: i_record_damaged});
+      record_t word;
+      word = '{
+          data: i_record_data,
+          k: i_record_k,
+          damaged: i_record_damaged,
+          plain: i_record_data
+      };
+      if (good_align(word)) begin
+        scramble_run = 1'b1;
+        scramble_second = i_record_data[23];
+        scramble_slot = 1'b0;
+      end else begin
+        bit slot;
+        bit restart;
+        logic [30:0] value;
+        slot = scramble_run && !scramble_second && i_record_damaged;
+        restart = scramble_slot || (scramble_run && !slot) ||
+            (!scramble_run && scramble_since == int'(i_align_interval) + 2);
+        value = restart ? SEED : scramble_state;
+        for (int j = 0; j < 32; j++) begin
+          if (i_record_k == K_DATA) word.plain[j] = i_record_data[j] ^ value[30] ^ value[27];
+          value = {value[29:0], value[30] ^ value[27]};
+        end
+        scramble_state = value;
+        scramble_run   = 1'b0;
+        scramble_slot  = slot;
+        scramble_since = restart ? 1 : scramble_since + 1;
+      end
+      delivered.push_back(word);
     end
 
     // Keep recent words, with a gap marked as damage
     recent.push_back('{data: i_record_data, k: i_record_k,
-                     damaged: i_record_damaged || !i_record_valid});
+                     damaged: i_record_damaged || !i_record_valid, plain: i_record_data});
     if (recent.size() > RUN_WINDOW) void'(recent.pop_front());
     if (!synced) begin
       while (delivered.size() > HISTORY) void'(delivered.pop_front());
@@ -275,7 +316,6 @@ module ldg_lane_tb_monitor
         word_index = 0;
         last_known = 1'b0;
         run_length = 0;
-        run_failed = 1'b0;
         pair_armed = 1'b0;
         pair_missed = 1'b0;
         last_align = 1'b0;
@@ -312,7 +352,7 @@ module ldg_lane_tb_monitor
       if (i_rx_valid && rx_off) fail("word presented while the receiver is off");
       if (i_rx_error !== (i_rx_valid && i_rx_damaged)) fail("rx_error differs from damage");
       if (i_rx_valid) begin
-        seen = '{data: i_rx_word, k: i_rx_k, damaged: i_rx_damaged};
+        seen = '{data: i_rx_word, k: i_rx_k, damaged: i_rx_damaged, plain: i_rx_word};
         // A good INIT1 or INIT2 word in ACTIVE: the far end restarted its handshake
         if (good_init(seen, 1) && (int'(seen.data[9:8]) <= 2)) expect_disconnect("far end restart");
         if (synced) begin
@@ -369,7 +409,6 @@ module ldg_lane_tb_monitor
       was_active = i_active;
     end
     last_state = i_state;
-    recovery_last = i_recovery_start;
   end
 
 endmodule
