@@ -24,6 +24,7 @@ rtl/ldg_mlane_rx.sv
 rtl/ldg_mlane_tx.sv
 rtl/ldg_ram_1p.sv
 rtl/ldg_ram_2p.sv
+rtl/ldg_reset_reg.sv
 rtl/ldg_retry_buf.sv
 rtl/ldg_row_dec.sv
 rtl/ldg_row_enc.sv

@@ -238,13 +238,32 @@ module ldg_top
   logic [VCS-1:0] rxb_drop_rx_reset;
   logic drop_continuation;
 
+  // Registered resets
+  logic link_rst_n;
+  logic user_rst_n;
+
+  // Register each reset port once. Every internal use, in its own domain or
+  // across a crossing, takes the flop, so no port output depends on a reset
+  // input through logic.
+  ldg_reset_reg u_link_reset (
+      .i_clk  (i_link_clk),
+      .i_rst_n(i_link_rst_n),
+      .o_rst_n(link_rst_n)
+  );
+
+  ldg_reset_reg u_user_reset (
+      .i_clk  (i_user_clk),
+      .i_rst_n(i_user_rst_n),
+      .o_rst_n(user_rst_n)
+  );
+
   // Lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     ldg_lane #(
         .LANE_INDEX(lane)
     ) u_lane (
         .i_clk(i_link_clk),
-        .i_rst_n(i_link_rst_n),
+        .i_rst_n(link_rst_n),
         .o_phy_tx_data(o_phy_tx_data[lane]),
         .o_phy_tx_k(o_phy_tx_k[lane]),
         .o_phy_tx_quiet(o_phy_tx_quiet[lane]),
@@ -285,7 +304,7 @@ module ldg_top
       .LANES(LANES)
   ) u_lane_set (
       .i_clk(i_link_clk),
-      .i_rst_n(i_link_rst_n),
+      .i_rst_n(link_rst_n),
       .i_cfg_role(cfg.role[LANES-1:0]),
       .i_cfg_dir(cfg.dir[LANES-1:0]),
       .i_cfg_master(cfg.master),
@@ -326,7 +345,7 @@ module ldg_top
       .LANES(LANES)
   ) u_mlane_tx (
       .i_clk(i_link_clk),
-      .i_rst_n(i_link_rst_n),
+      .i_rst_n(link_rst_n),
       .i_lane_active(lane_active),
       .o_tx_map(tx_map),
       .i_tx_map_next(tx_map_next),
@@ -351,7 +370,7 @@ module ldg_top
       .VCS  (VCS)
   ) u_mlane_rx (
       .i_clk(i_link_clk),
-      .i_rst_n(i_link_rst_n),
+      .i_rst_n(link_rst_n),
       .i_lane_valid(lane_rx_valid),
       .i_lane_word(lane_rx_word),
       .i_lane_k(lane_rx_k),
@@ -384,7 +403,7 @@ module ldg_top
       .VCS  (VCS)
   ) u_link_tx (
       .i_clk(i_link_clk),
-      .i_rst_n(i_link_rst_n),
+      .i_rst_n(link_rst_n),
       .i_link_reset(link_reset),
       .i_link_up(link_up),
       .i_lset_up(lset_up),
@@ -461,7 +480,7 @@ module ldg_top
       .LANES(LANES)
   ) u_retry_buf (
       .i_clk(i_link_clk),
-      .i_rst_n(i_link_rst_n),
+      .i_rst_n(link_rst_n),
       .i_wr_en(rtb_wr_en),
       .i_wr_slot(rtb_wr_slot),
       .i_wr_row(rtb_wr_row),
@@ -481,7 +500,7 @@ module ldg_top
       .VCS  (VCS)
   ) u_link_rx (
       .i_clk(i_link_clk),
-      .i_rst_n(i_link_rst_n),
+      .i_rst_n(link_rst_n),
       .i_link_reset(link_reset),
       .i_link_up(link_up),
       .i_ack_gap(cfg.ack_gap),
@@ -537,7 +556,7 @@ module ldg_top
       .VCS  (VCS)
   ) u_sched (
       .i_clk(i_link_clk),
-      .i_rst_n(i_link_rst_n),
+      .i_rst_n(link_rst_n),
       .i_link_reset(link_reset),
       .i_cfg(cfg),
       .i_vc_ready(vc_ready),
@@ -564,9 +583,9 @@ module ldg_top
       .TX_FRAMES(TX_FRAMES)
   ) u_vc_tx_buf (
       .i_user_clk(i_user_clk),
-      .i_user_rst_n(i_user_rst_n),
+      .i_user_rst_n(user_rst_n),
       .i_link_clk(i_link_clk),
-      .i_link_rst_n(i_link_rst_n),
+      .i_link_rst_n(link_rst_n),
       .i_tx_tvalid(i_tx_tvalid),
       .o_tx_tready(o_tx_tready),
       .i_tx_tdata(i_tx_tdata),
@@ -598,9 +617,9 @@ module ldg_top
       .RX_FRAMES(RX_FRAMES)
   ) u_vc_rx_buf (
       .i_user_clk(i_user_clk),
-      .i_user_rst_n(i_user_rst_n),
+      .i_user_rst_n(user_rst_n),
       .i_link_clk(i_link_clk),
-      .i_link_rst_n(i_link_rst_n),
+      .i_link_rst_n(link_rst_n),
       .i_link_reset(link_reset),
       .i_wr_valid(rxb_wr_valid),
       .i_wr_vc(rxb_wr_vc),
@@ -630,9 +649,9 @@ module ldg_top
   // Broadcast
   ldg_bcast u_bcast (
       .i_user_clk(i_user_clk),
-      .i_user_rst_n(i_user_rst_n),
+      .i_user_rst_n(user_rst_n),
       .i_link_clk(i_link_clk),
-      .i_link_rst_n(i_link_rst_n),
+      .i_link_rst_n(link_rst_n),
       .i_bc_tx_valid(i_bc_tx_valid),
       .o_bc_tx_ready(o_bc_tx_ready),
       .i_bc_tx_channel(i_bc_tx_channel),
@@ -677,9 +696,9 @@ module ldg_top
       .TX_FRAMES(TX_FRAMES)
   ) u_mgmt (
       .i_user_clk(i_user_clk),
-      .i_user_rst_n(i_user_rst_n),
+      .i_user_rst_n(user_rst_n),
       .i_link_clk(i_link_clk),
-      .i_link_rst_n(i_link_rst_n),
+      .i_link_rst_n(link_rst_n),
       .i_apb_psel(i_apb_psel),
       .i_apb_penable(i_apb_penable),
       .i_apb_pwrite(i_apb_pwrite),
