@@ -62,13 +62,36 @@ module ldg_mgmt_regs
     1'b0, 7'(FRAME_WORDS), 4'b0000, 4'(TX_FRAMES), 3'b000, 5'(RX_FRAMES), 4'(VCS), 4'(LANES)
   };
 
+  // Selects of the global registers
+  localparam int SELECT_ID = 0;
+  localparam int SELECT_BUILD = 1;
+  localparam int SELECT_LINK_CFG = 2;
+  localparam int SELECT_COMMIT = 3;
+  localparam int SELECT_COMMIT_STATUS = 4;
+  localparam int SELECT_IRQ_STATUS = 5;
+  localparam int SELECT_IRQ_ENABLE = 6;
+  localparam int SELECT_ERROR_CFG = 7;
+  localparam int SELECT_QUIET_CFG = 8;
+  localparam int SELECT_ACK_CFG = 9;
+  localparam int SELECT_NACK_CFG = 10;
+  localparam int SELECT_FCT_CFG = 11;
+  localparam int SELECT_SLOT_CFG = 12;
+  localparam int SELECT_BCAST_CFG = 13;
+  localparam int GLOBAL_SELECTS = 14;
+
+  // Selects of the four registers of a VC
+  localparam int VC_FIELDS = 4;
+  localparam int FIELD_CFG = 0;
+  localparam int FIELD_THRESHOLD = 1;
+  localparam int FIELD_SLOTS_LO = 2;
+  localparam int FIELD_SLOTS_HI = 3;
+
   typedef logic [EDAC_COUNT_BITS-1:0] edac_count_t;
 
   // APB phases
   logic setup;
   logic access;
   logic link_address;
-  logic user_write;
   address_t word_address;
 
   // Shadow registers
@@ -87,12 +110,25 @@ module ldg_mgmt_regs
   register_t vc_slots_hi_r[VCS];
   link_cfg_t shadow_cfg;
 
-  // Decoded accesses
+  // Decoded in the setup phase
   logic lane_hit;
   logic [2:0] lane_index;
   logic vc_hit;
   logic [2:0] vc_index;
   logic [3:0] vc_register;
+  logic [GLOBAL_SELECTS-1:0] global_select_nxt;
+  logic [MAX_LANES-1:0] lane_select_nxt;
+  logic [VCS-1:0] vc_select_nxt;
+  logic [VC_FIELDS-1:0] field_select_nxt;
+
+  // Registered selects of the access phase
+  logic user_write_r;
+  logic user_read_r;
+  logic [GLOBAL_SELECTS-1:0] global_select_r;
+  logic [MAX_LANES-1:0] lane_select_r;
+  logic [VCS-1:0] vc_select_r;
+  logic [VC_FIELDS-1:0] field_select_r;
+  register_t write_data_r;
   register_t read_data;
 
   // Commit
@@ -143,7 +179,6 @@ module ldg_mgmt_regs
   assign access = i_apb_psel && i_apb_penable;
   assign word_address = {i_apb_paddr[11:2], 2'b00};
   assign link_address = (i_apb_paddr[11:8] == ADDR_LINK_BASE[11:8]);
-  assign user_write = access && i_apb_pwrite && !link_address;
 
   assign lane_hit = (word_address[11:5] == ADDR_LANE_CFG[11:5]);
   assign lane_index = word_address[4:2];
@@ -152,6 +187,65 @@ module ldg_mgmt_regs
   assign vc_hit = (word_address[11:7] == ADDR_VC_CFG[11:7]) && ({1'b0, word_address[6:4]} < 4'(VCS));
   assign vc_index = word_address[6:4];
   assign vc_register = word_address[3:0];
+
+  always_comb begin
+    global_select_nxt = '0;
+    case (word_address)
+      ADDR_ID:            global_select_nxt[SELECT_ID] = 1'b1;
+      ADDR_BUILD:         global_select_nxt[SELECT_BUILD] = 1'b1;
+      ADDR_LINK_CFG:      global_select_nxt[SELECT_LINK_CFG] = 1'b1;
+      ADDR_COMMIT:        global_select_nxt[SELECT_COMMIT] = 1'b1;
+      ADDR_COMMIT_STATUS: global_select_nxt[SELECT_COMMIT_STATUS] = 1'b1;
+      ADDR_IRQ_STATUS:    global_select_nxt[SELECT_IRQ_STATUS] = 1'b1;
+      ADDR_IRQ_ENABLE:    global_select_nxt[SELECT_IRQ_ENABLE] = 1'b1;
+      ADDR_ERROR_CFG:     global_select_nxt[SELECT_ERROR_CFG] = 1'b1;
+      ADDR_QUIET_CFG:     global_select_nxt[SELECT_QUIET_CFG] = 1'b1;
+      ADDR_ACK_CFG:       global_select_nxt[SELECT_ACK_CFG] = 1'b1;
+      ADDR_NACK_CFG:      global_select_nxt[SELECT_NACK_CFG] = 1'b1;
+      ADDR_FCT_CFG:       global_select_nxt[SELECT_FCT_CFG] = 1'b1;
+      ADDR_SLOT_CFG:      global_select_nxt[SELECT_SLOT_CFG] = 1'b1;
+      ADDR_BCAST_CFG:     global_select_nxt[SELECT_BCAST_CFG] = 1'b1;
+      default:            ;
+    endcase
+
+    for (int l = 0; l < MAX_LANES; l++) begin
+      lane_select_nxt[l] = lane_hit && lane_index == 3'(l);
+    end
+    for (int v = 0; v < VCS; v++) begin
+      vc_select_nxt[v] = vc_hit && vc_index == 3'(v);
+    end
+    field_select_nxt = '0;
+    case (vc_register)
+      ADDR_VC_CFG[3:0]:       field_select_nxt[FIELD_CFG] = 1'b1;
+      ADDR_VC_THRESHOLD[3:0]: field_select_nxt[FIELD_THRESHOLD] = 1'b1;
+      ADDR_VC_SLOTS_LO[3:0]:  field_select_nxt[FIELD_SLOTS_LO] = 1'b1;
+      ADDR_VC_SLOTS_HI[3:0]:  field_select_nxt[FIELD_SLOTS_HI] = 1'b1;
+      default:                ;
+    endcase
+  end
+
+  // Register the selects and write data in the setup phase. The access phase
+  // that follows, with no wait state for a user register, then takes its write
+  // enable and read select from flops rather than from the APB inputs. The
+  // selects and data are sampled every cycle with no enable, because they are
+  // used only while user_write_r or user_read_r is set.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      user_write_r <= 1'b0;
+      user_read_r  <= 1'b0;
+    end else begin
+      user_write_r <= setup && i_apb_pwrite && !link_address;
+      user_read_r  <= setup && !link_address;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    global_select_r <= global_select_nxt;
+    lane_select_r   <= lane_select_nxt;
+    vc_select_r     <= vc_select_nxt;
+    field_select_r  <= field_select_nxt;
+    write_data_r    <= i_apb_pwdata;
+  end
 
   // Write global shadows
   always_ff @(posedge i_clk) begin
@@ -164,18 +258,31 @@ module ldg_mgmt_regs
       fct_cfg_r   <= RESET_FCT_CFG;
       slot_cfg_r  <= RESET_SLOT_CFG;
       bcast_cfg_r <= RESET_BCAST_CFG;
-    end else if (user_write) begin
-      case (word_address)
-        ADDR_LINK_CFG: link_cfg_r <= clamp_link_cfg(i_apb_pwdata & MASK_LINK_CFG);
-        ADDR_ERROR_CFG: error_cfg_r <= i_apb_pwdata & MASK_ERROR_CFG;
-        ADDR_QUIET_CFG: quiet_cfg_r <= i_apb_pwdata & MASK_QUIET_CFG;
-        ADDR_ACK_CFG: ack_cfg_r <= i_apb_pwdata & MASK_ACK_CFG;
-        ADDR_NACK_CFG: nack_cfg_r <= i_apb_pwdata & MASK_NACK_CFG;
-        ADDR_FCT_CFG: fct_cfg_r <= i_apb_pwdata & MASK_FCT_CFG;
-        ADDR_SLOT_CFG: slot_cfg_r <= i_apb_pwdata & MASK_SLOT_CFG;
-        ADDR_BCAST_CFG: bcast_cfg_r <= i_apb_pwdata & MASK_BCAST_CFG;
-        default: ;
-      endcase
+    end else if (user_write_r) begin
+      if (global_select_r[SELECT_LINK_CFG]) begin
+        link_cfg_r <= clamp_link_cfg(write_data_r & MASK_LINK_CFG);
+      end
+      if (global_select_r[SELECT_ERROR_CFG]) begin
+        error_cfg_r <= write_data_r & MASK_ERROR_CFG;
+      end
+      if (global_select_r[SELECT_QUIET_CFG]) begin
+        quiet_cfg_r <= write_data_r & MASK_QUIET_CFG;
+      end
+      if (global_select_r[SELECT_ACK_CFG]) begin
+        ack_cfg_r <= write_data_r & MASK_ACK_CFG;
+      end
+      if (global_select_r[SELECT_NACK_CFG]) begin
+        nack_cfg_r <= write_data_r & MASK_NACK_CFG;
+      end
+      if (global_select_r[SELECT_FCT_CFG]) begin
+        fct_cfg_r <= write_data_r & MASK_FCT_CFG;
+      end
+      if (global_select_r[SELECT_SLOT_CFG]) begin
+        slot_cfg_r <= write_data_r & MASK_SLOT_CFG;
+      end
+      if (global_select_r[SELECT_BCAST_CFG]) begin
+        bcast_cfg_r <= write_data_r & MASK_BCAST_CFG;
+      end
     end
   end
 
@@ -184,8 +291,8 @@ module ldg_mgmt_regs
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         lane_cfg_r[l] <= (l < LANES) ? RESET_LANE_CFG : RESET_LANE_CFG_ABSENT;
-      end else if (user_write && lane_hit && lane_index == 3'(l)) begin
-        lane_cfg_r[l] <= i_apb_pwdata & MASK_LANE_CFG;
+      end else if (user_write_r && lane_select_r[l]) begin
+        lane_cfg_r[l] <= write_data_r & MASK_LANE_CFG;
       end
     end
   end
@@ -193,7 +300,7 @@ module ldg_mgmt_regs
   // Write VC shadows
   for (genvar v = 0; v < VCS; v++) begin : g_vc
     logic vc_write;
-    assign vc_write = user_write && vc_hit && vc_index == 3'(v);
+    assign vc_write = user_write_r && vc_select_r[v];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -202,13 +309,18 @@ module ldg_mgmt_regs
         vc_slots_lo_r[v]  <= RESET_VC_SLOTS;
         vc_slots_hi_r[v]  <= RESET_VC_SLOTS;
       end else if (vc_write) begin
-        case (vc_register)
-          ADDR_VC_CFG[3:0]:       vc_cfg_r[v] <= i_apb_pwdata & MASK_VC_CFG;
-          ADDR_VC_THRESHOLD[3:0]: vc_threshold_r[v] <= i_apb_pwdata & MASK_VC_THRESHOLD;
-          ADDR_VC_SLOTS_LO[3:0]:  vc_slots_lo_r[v] <= i_apb_pwdata;
-          ADDR_VC_SLOTS_HI[3:0]:  vc_slots_hi_r[v] <= i_apb_pwdata;
-          default:                ;
-        endcase
+        if (field_select_r[FIELD_CFG]) begin
+          vc_cfg_r[v] <= write_data_r & MASK_VC_CFG;
+        end
+        if (field_select_r[FIELD_THRESHOLD]) begin
+          vc_threshold_r[v] <= write_data_r & MASK_VC_THRESHOLD;
+        end
+        if (field_select_r[FIELD_SLOTS_LO]) begin
+          vc_slots_lo_r[v] <= write_data_r;
+        end
+        if (field_select_r[FIELD_SLOTS_HI]) begin
+          vc_slots_hi_r[v] <= write_data_r;
+        end
       end
     end
   end
@@ -241,7 +353,7 @@ module ldg_mgmt_regs
   end
 
   // Commit
-  assign commit_write = user_write && word_address == ADDR_COMMIT && i_apb_pwdata[0];
+  assign commit_write = user_write_r && global_select_r[SELECT_COMMIT] && write_data_r[0];
   assign commit_done = commit_status_r == COMMIT_PENDING && i_result_valid && !i_result_refused;
   assign commit_refused = commit_status_r == COMMIT_PENDING &&
       ((i_result_valid && i_result_refused) || (!i_result_valid && !i_link_alive));
@@ -291,11 +403,11 @@ module ldg_mgmt_regs
 
     irq_clear = '0;
     irq_enable_nxt = irq_enable_r;
-    if (user_write && word_address == ADDR_IRQ_STATUS) begin
-      irq_clear = IRQ_BITS'(i_apb_pwdata & MASK_IRQ);
+    if (user_write_r && global_select_r[SELECT_IRQ_STATUS]) begin
+      irq_clear = IRQ_BITS'(write_data_r & MASK_IRQ);
     end
-    if (user_write && word_address == ADDR_IRQ_ENABLE) begin
-      irq_enable_nxt = IRQ_BITS'(i_apb_pwdata & MASK_IRQ);
+    if (user_write_r && global_select_r[SELECT_IRQ_ENABLE]) begin
+      irq_enable_nxt = IRQ_BITS'(write_data_r & MASK_IRQ);
     end
 
     // A new event wins over a clear in the same cycle
@@ -316,47 +428,42 @@ module ldg_mgmt_regs
 
   assign o_irq = irq_r;
 
-  // Read user registers
+  // Read user registers in the access phase
   always_comb begin
     read_data = '0;
-    case (word_address)
-      ADDR_ID:            read_data = RESET_ID;
-      ADDR_BUILD:         read_data = BUILD;
-      ADDR_LINK_CFG:      read_data = link_cfg_r;
-      ADDR_COMMIT_STATUS: read_data = 32'(commit_status_r);
-      ADDR_IRQ_STATUS:    read_data = 32'(irq_status_r);
-      ADDR_IRQ_ENABLE:    read_data = 32'(irq_enable_r);
-      ADDR_ERROR_CFG:     read_data = error_cfg_r;
-      ADDR_QUIET_CFG:     read_data = quiet_cfg_r;
-      ADDR_ACK_CFG:       read_data = ack_cfg_r;
-      ADDR_NACK_CFG:      read_data = nack_cfg_r;
-      ADDR_FCT_CFG:       read_data = fct_cfg_r;
-      ADDR_SLOT_CFG:      read_data = slot_cfg_r;
-      ADDR_BCAST_CFG:     read_data = bcast_cfg_r;
-      default: begin
-        if (lane_hit) begin
-          read_data = lane_cfg_r[lane_index];
-        end
-        for (int v = 0; v < VCS; v++) begin
-          if (vc_hit && vc_index == 3'(v)) begin
-            case (vc_register)
-              ADDR_VC_CFG[3:0]:       read_data = vc_cfg_r[v];
-              ADDR_VC_THRESHOLD[3:0]: read_data = vc_threshold_r[v];
-              ADDR_VC_SLOTS_LO[3:0]:  read_data = vc_slots_lo_r[v];
-              ADDR_VC_SLOTS_HI[3:0]:  read_data = vc_slots_hi_r[v];
-              default:                ;
-            endcase
-          end
-        end
+    if (global_select_r[SELECT_ID]) read_data |= RESET_ID;
+    if (global_select_r[SELECT_BUILD]) read_data |= BUILD;
+    if (global_select_r[SELECT_LINK_CFG]) read_data |= link_cfg_r;
+    if (global_select_r[SELECT_COMMIT_STATUS]) read_data |= 32'(commit_status_r);
+    if (global_select_r[SELECT_IRQ_STATUS]) read_data |= 32'(irq_status_r);
+    if (global_select_r[SELECT_IRQ_ENABLE]) read_data |= 32'(irq_enable_r);
+    if (global_select_r[SELECT_ERROR_CFG]) read_data |= error_cfg_r;
+    if (global_select_r[SELECT_QUIET_CFG]) read_data |= quiet_cfg_r;
+    if (global_select_r[SELECT_ACK_CFG]) read_data |= ack_cfg_r;
+    if (global_select_r[SELECT_NACK_CFG]) read_data |= nack_cfg_r;
+    if (global_select_r[SELECT_FCT_CFG]) read_data |= fct_cfg_r;
+    if (global_select_r[SELECT_SLOT_CFG]) read_data |= slot_cfg_r;
+    if (global_select_r[SELECT_BCAST_CFG]) read_data |= bcast_cfg_r;
+    for (int l = 0; l < MAX_LANES; l++) begin
+      if (lane_select_r[l]) read_data |= lane_cfg_r[l];
+    end
+    for (int v = 0; v < VCS; v++) begin
+      if (vc_select_r[v]) begin
+        if (field_select_r[FIELD_CFG]) read_data |= vc_cfg_r[v];
+        if (field_select_r[FIELD_THRESHOLD]) read_data |= vc_threshold_r[v];
+        if (field_select_r[FIELD_SLOTS_LO]) read_data |= vc_slots_lo_r[v];
+        if (field_select_r[FIELD_SLOTS_HI]) read_data |= vc_slots_hi_r[v];
       end
-    endcase
+    end
   end
 
   // Link register access
   // The timeout is taken one cycle early, because the flopped pready adds one.
+  // A busy link access is always in its access phase, so the end of the access
+  // is taken from flops alone.
   assign timed_out = (timer_r == TIMER_BITS'(LINK_TIMEOUT - 1));
   assign answer_match = i_answer_valid && (i_answer.tag == tag_r);
-  assign link_done = access && link_busy_r && (answer_match || timed_out);
+  assign link_done = link_busy_r && (answer_match || timed_out);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -396,8 +503,8 @@ module ldg_mgmt_regs
   assign o_access = access_r;
 
   // Complete the APB access from flops
-  // A user register completes in the first access cycle from data sampled in
-  // the setup phase, and a link register in the cycle after its answer.
+  // A user register completes in the first access cycle and reads through the
+  // registered selects. A link register completes in the cycle after its answer.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pready_r  <= 1'b0;
@@ -406,16 +513,14 @@ module ldg_mgmt_regs
     end else begin
       pready_r  <= (setup && !link_address) || link_done;
       pslverr_r <= link_done && !answer_match;
-      if (setup && !link_address) begin
-        prdata_r <= read_data;
-      end else if (link_done) begin
+      if (link_done) begin
         prdata_r <= answer_match ? i_answer.data : '0;
       end
     end
   end
 
-  assign o_apb_pready  = pready_r;
-  assign o_apb_prdata  = prdata_r;
+  assign o_apb_pready = pready_r;
+  assign o_apb_prdata = user_read_r ? read_data : prdata_r;
   assign o_apb_pslverr = pslverr_r;
 
   // Gather EDAC counts for the link-side statistics
@@ -444,6 +549,18 @@ module ldg_mgmt_regs
   assign o_edac_counts.fail = edac_fail_r;
 
 `ifndef SYNTHESIS
+  // The registered selects rely on a setup phase being followed by its access phase
+  a_apb_access_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access && $stable(
+      {i_apb_paddr, i_apb_pwrite, i_apb_pwdata}
+  ))
+  else $error("APB setup phase not followed by its access phase");
+
+  // A user access completes in its first access cycle
+  a_user_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) user_read_r |-> o_apb_pready)
+  else $error("user register access without pready");
+
   // APB completes only in the access phase
   a_pready_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pready |-> access)
