@@ -6,23 +6,35 @@ set user_period 10.4
 create_clock -name link_clk -period $link_period [get_ports i_link_clk]
 create_clock -name user_clk -period $user_period [get_ports i_user_clk]
 
+# Virtual I/O clocks
+# The devices on the other side of the ports launch and capture from their own
+# clock trees, which are taken to be as deep as this block's (1.1 ns at the slow
+# corner). Port delays are measured from these clocks rather than from the
+# ideal edge, so the 0.2 ns minimum input delay is not met with hold buffers
+# against this block's own insertion delay. Source latency is used because
+# network latency on a virtual clock is dropped once the clock tree is built.
+set io_insertion 1.0
+create_clock -name link_io_clk -period $link_period
+create_clock -name user_io_clk -period $user_period
+set_clock_latency -source $io_insertion [get_clocks {link_io_clk user_io_clk}]
+
 # Unrelated domains meet only in the buffer crossings and synchronizers
-set_clock_groups -asynchronous -group {link_clk} -group {user_clk}
+set_clock_groups -asynchronous -group {link_clk link_io_clk} -group {user_clk user_io_clk}
 
 # Link-side ports
 set link_inputs [get_ports {i_phy_rx_* i_link_rst_n}]
 set link_outputs [get_ports {o_phy_*}]
-set_input_delay -clock link_clk -max [expr 0.4 * $link_period] $link_inputs
-set_input_delay -clock link_clk -min 0.2 $link_inputs
-set_output_delay -clock link_clk -max [expr 0.4 * $link_period] $link_outputs
-set_output_delay -clock link_clk -min 0.2 $link_outputs
+set_input_delay -clock link_io_clk -max [expr 0.4 * $link_period] $link_inputs
+set_input_delay -clock link_io_clk -min 0.2 $link_inputs
+set_output_delay -clock link_io_clk -max [expr 0.4 * $link_period] $link_outputs
+set_output_delay -clock link_io_clk -min 0.2 $link_outputs
 
 # User-side ports
 set user_inputs [get_ports {i_tx_* i_rx_tready i_bc_* i_apb_* i_user_rst_n}]
 set user_outputs [get_ports {o_tx_tready o_rx_* o_bc_* o_apb_* o_irq}]
-set_input_delay -clock user_clk -max [expr 0.4 * $user_period] $user_inputs
-set_input_delay -clock user_clk -min 0.2 $user_inputs
-set_output_delay -clock user_clk -max [expr 0.4 * $user_period] $user_outputs
-set_output_delay -clock user_clk -min 0.2 $user_outputs
+set_input_delay -clock user_io_clk -max [expr 0.4 * $user_period] $user_inputs
+set_input_delay -clock user_io_clk -min 0.2 $user_inputs
+set_output_delay -clock user_io_clk -max [expr 0.4 * $user_period] $user_outputs
+set_output_delay -clock user_io_clk -min 0.2 $user_outputs
 
 set_load 0.01 [all_outputs]

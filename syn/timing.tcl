@@ -8,9 +8,10 @@ read_verilog $::env(TIMING_NETLIST)
 link_design $::env(TIMING_TOP)
 read_sdc $::env(TIMING_SDC)
 
-# Leave the reset nets to layout
-# They fan out unbuffered before placement, and layout buffers them as trees.
-set_false_path -from [get_ports {i_link_rst_n i_user_rst_n}]
+# Leave the reset trees to layout
+# The registered resets fan out unbuffered before placement, and layout buffers
+# them as trees.
+set_false_path -through [get_pins {u_link_reset/o_rst_n u_user_reset/o_rst_n}]
 
 # Report each clock's top paths, then the worst one in full
 foreach clock {link_clk user_clk} {
