@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Routing, DRC and slack of a finished layout run."""
+"""Routing, DRC, antennas and slack of a finished layout run."""
 
 import glob
 import os
@@ -7,13 +7,16 @@ import re
 import sys
 
 CORNERS = ("slow", "fast")
-CLOCKS = ("link_clk", "user_clk")
+CLOCKS = ("link_clk", "user_clk", "link_io_clk", "user_io_clk")
 CHECKS = ("setup", "hold")
 
 SLACK_LINE = re.compile(r"^slack (\S+) (\S+) (setup|hold) (-?\d+(?:\.\d+)?|none)$")
 NETS_LINE = re.compile(r"^nets (signal|unrouted) (\d+)$")
 VIOLATIONS_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 AREA_LINE = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
+ANTENNA_NETS_LINE = re.compile(r"\[INFO ANT-0002\] Found (\d+) net violations\.")
+ANTENNA_PINS_LINE = re.compile(r"\[INFO ANT-0001\] Found (\d+) pin violations\.")
+ANTENNA_NET = re.compile(r"^Net (\S+)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 
 
@@ -63,6 +66,25 @@ def route_violations(drc_path, route_log):
     return markers
 
 
+def antenna_violations(report_path, route_log):
+    """Nets and pins in violation at the flow's last antenna check, after repair."""
+    nets = [int(m.group(1)) for line in read_lines(route_log) for m in [ANTENNA_NETS_LINE.search(line)] if m]
+    pins = [int(m.group(1)) for line in read_lines(route_log) for m in [ANTENNA_PINS_LINE.search(line)] if m]
+    if not nets or not pins:
+        fail(f"no antenna check in {route_log}")
+
+    # The report lists each violating net with its pins, layers and ratios below it
+    listed = 0
+    for line in read_lines(report_path):
+        if ANTENNA_NET.match(line):
+            listed += 1
+        elif line.strip() and not line.startswith(" "):
+            fail(f"unparsed line in {report_path}: {line!r}")
+    if listed != nets[-1]:
+        fail(f"{route_log} ends at {nets[-1]} antenna nets, {report_path} lists {listed}")
+    return nets[-1], pins[-1]
+
+
 def design_area(log_path):
     """Area and utilization as the final stage reports them."""
     for line in reversed(read_lines(log_path)):
@@ -99,6 +121,8 @@ def main():
     slack, nets = layout_figures(os.path.join(reports, "6_ldg_layout.rpt"))
     violations = route_violations(os.path.join(reports, "5_route_drc.rpt"),
                                   os.path.join(logs, "5_2_route.log"))
+    antenna_nets, antenna_pins = antenna_violations(os.path.join(reports, "drt_antennas.log"),
+                                                    os.path.join(logs, "5_2_route.log"))
     area, utilization = design_area(os.path.join(logs, "6_report.log"))
     minutes = run_time(logs)
 
@@ -130,6 +154,10 @@ def main():
         errors.append(f"{nets['unrouted']} nets unrouted")
     if violations:
         errors.append(f"{violations} router DRC violations")
+
+    print(f"pnr: {antenna_nets} antenna violations on nets, {antenna_pins} on pins")
+    if antenna_nets or antenna_pins:
+        errors.append(f"{antenna_nets} nets and {antenna_pins} pins with antenna violations")
 
     print(f"pnr: design area {area:.0f} um^2, {utilization:.1f}% utilization")
     print(f"pnr: flow run time {minutes:.0f} min")
