@@ -740,6 +740,7 @@ module ldg_tb_top
   `include "ldg_tb_test_mlane.svh"
   `include "ldg_tb_test_loss.svh"
   `include "ldg_tb_test_qos.svh"
+  `include "ldg_tb_test_reset_cycle.svh"
 
   // Select and run the test
   string test_name;
@@ -775,6 +776,7 @@ module ldg_tb_top
   end
 
   task automatic finish_test();
+    check_reset_cycles();
     if (!failed) $display("TEST PASSED");
     $finish;
   endtask

@@ -1050,7 +1050,8 @@ for (genvar e = 0; e < ENDS; e++) begin : gen_loss_ports
   always @(posedge user_clk[e]) begin
     if (port_check) begin
       // Ports of an end whose user domain is in reset, or whose link domain has been in reset
-      // for four user cycles (the time to see it across the crossing), must be closed
+      // for four user cycles (the time to see it across the crossing), must be closed. The
+      // link domain's reset is its registered one, a link cycle after the port.
       if (user_reset_q || link_reset_seen[e] >= 4) begin
         if (tx_tready[e] != '0)
           fail($sformatf("end %s: o_tx_tready %b while %s domain is in reset", end_name(e),
@@ -1073,7 +1074,7 @@ for (genvar e = 0; e < ENDS; e++) begin : gen_loss_ports
       end
     end
     user_reset_q = !user_rst_n[e];
-    link_reset_seen[e] = link_rst_n[e] ? 0 : link_reset_seen[e] + 1;
+    link_reset_seen[e] = gen_end[e].u_dut.link_rst_n ? 0 : link_reset_seen[e] + 1;
   end
 
   for (genvar v = 0; v < VCS; v++) begin : g_vc
@@ -1880,14 +1881,15 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     sink_restart[reset_end] = 1'b1;
     repeat (19) user_edge(reset_end);
 
-    // Release with a read of ID and of a shadow register in the first user cycle after it
+    // Release, then read ID and a shadow register with a setup phase in the first cycle in
+    // which the logic is out of reset, one cycle after the port
     user_negedge(reset_end);
-    queue_first_access(reset_end, REG_ID, first);
-    queue_first_access(reset_end, 12'h030, second);
     user_edge(reset_end);
     user_rst_n[reset_end] <= 1'b1;
     released = now();
     user_negedge(reset_end);
+    queue_first_access(reset_end, REG_ID, first);
+    queue_first_access(reset_end, 12'h030, second);
     sink_restart[reset_end] = 1'b0;
     port_open_wait[reset_end] = 1'b1;
     wait_request(first, "first read after the user reset");
