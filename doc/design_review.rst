@@ -8,7 +8,8 @@ cases from row 17 on, a review of the first integrated build (its RTL,
 testbench, synthesis and timing) added the cases from row 23 on, and the
 top-level tests of the second integration added the cases from row 37 on, and
 those of the third the cases from row 42 on. The reset tests of the fourth
-added row 45. The table keeps each fault, its severity, the change made to
+added row 45, and a layout run of the LANES=1, VCS=1 build added rows 50 to
+52. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
@@ -506,3 +507,45 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        leaves A alone, which top_mlane_fail_change_l4_s1002 exercises with
        a stuck lane.
      - none (listed in Known issues)
+   * - 50
+     - Setup failed at the slow corner in layout (user clock, -0.311 ns).
+       The APB address was decoded in the access phase into the write
+       enable of every shadow register, and the input's 0.2 ns minimum
+       delay, measured from the ideal edge while the flops sat 1.1 ns down
+       the clock tree, made the flow put 5.5 ns of hold buffers on the path
+       from ``i_apb_paddr[6]`` to ``bcast_cfg_r``.
+     - high
+     - The address is decoded in the setup phase into registered selects,
+       and the write data is registered there as well, so the access phase
+       takes its write enable and read select from flops with no wait
+       state. The port delays are measured from virtual I/O clocks that
+       carry a 1.0 ns source latency for the clock trees of the devices on
+       the other side.
+     - mgmt unit tests, top_apb_smoke_l1, gls_rtl; ``make pnr`` for timing
+   * - 51
+     - ``i_link_rst_n`` reached ``drops_left_r`` of the transmit buffer's
+       read side through a long buffer chain (link clock +0.350 ns, the
+       thinnest margin), and at clock tree synthesis ``i_user_rst_n``
+       missed by 0.02 ns into ``o_bc_tx_ready`` through the gating that
+       closes the port in reset.
+     - high
+     - Each reset input is registered once in ``ldg_top``
+       (``ldg_reset_reg``), and the flop drives the domain's reset tree,
+       the other-domain reset ports of the buffers, the broadcast FIFOs and
+       the management crossings, and the closing of the ports. No output
+       depends on a reset input through logic. The logic enters and leaves
+       reset one cycle after the port, as the specification gives under
+       Resets.
+     - top_loss_user_reset_*, top_loss_link_reset_* and the other
+       single-domain reset tests (reset cycle checks at every edge);
+       ``make pnr`` for timing
+   * - 52
+     - A transfer offered in the cycle in which a reset input falls is
+       taken by logic that is not yet in reset, and an APB access whose
+       setup phase is sampled in the first cycle after the release is lost.
+     - low
+     - The specification gives the fate of a transfer at that edge and the
+       first edge at which an APB setup phase may be sampled. The user-reset
+       loss tests start their first reads one cycle later.
+     - top_loss_user_reset_* (first reads after the release), reset cycle
+       checks

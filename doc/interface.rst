@@ -77,6 +77,12 @@ The AXI ports, the broadcast port, APB and the interrupt run on
 ``i_user_clk``. Each reset must be held for at least four cycles of its own
 clock.
 
+Each reset input is registered once inside the block. That flop resets the
+logic of its domain, including the domain's side of every crossing, and closes
+the domain's ports, so no output depends on a reset input through logic. A
+domain therefore enters and leaves reset one cycle after its reset input, as
+given under Resets.
+
 Ports
 -----
 
@@ -1012,11 +1018,35 @@ Resets
 
 While either side of a buffer is in reset or being emptied after one, its AXI
 ports neither accept nor present a transfer (``tready`` and ``tvalid`` low).
-The ports of the user domain, the broadcast port included, are closed from the
-first clock edge at which ``i_user_rst_n`` is sampled low, so no transfer
-completes at that edge or at any later edge of the reset. A reset of the link
-domain closes them within the cycles given under VC buffers and Broadcast
-channel. A reset never moves a crossing pointer by itself. The two sides
+The table below gives the edges of a reset of one domain, counted from the
+first rising edge E at which its reset input is sampled low and the first
+rising edge R at which it is sampled high again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Event
+   * - E
+     - The reset flop takes the low value. The logic is not yet in reset, and a
+       transfer offered at the ports of the domain can still complete.
+   * - E + 1 to R
+     - The logic of the domain is reset. The user ports (``o_tx_tready``,
+       ``o_rx_tvalid``, ``o_bc_tx_ready`` and ``o_bc_rx_valid``) are low in
+       every cycle after E until the logic leaves reset, so no transfer
+       completes at E + 1 or at any later edge of the reset.
+   * - R + 1
+     - The logic runs. The first APB setup phase may be sampled at this edge.
+
+A transfer that completes at edge E is handled like every transfer that
+completed before the reset. A transmit beat joins its packet in the transmit
+buffer, where a whole packet is sent and a partly written one ends with an EEP
+frame. A receive beat taken at E has been delivered. A broadcast message
+accepted at E is in the transmit FIFO and is discarded with the rest of the
+FIFO. An APB access must not be in progress at E + 1 or at any later edge of
+the reset, because the registers that complete it are held in reset. A reset
+of the link domain closes the user ports within the cycles given under VC
+buffers and Broadcast channel, counted from its own edge E + 1. A reset never moves a crossing pointer by itself. The two sides
 re-base their pointers together by a handshake while the ports are closed, and
 the link side adds the discarded rows to the freed count. The first AXI
 transfer can happen in the first cycle after the ports open again.
@@ -1113,11 +1143,15 @@ states. If the link domain does not answer within 64 wait states (it is in reset
 the access completes with ``pslverr`` set on the next cycle and reads zero.
 
 ``o_apb_pready``, ``o_apb_prdata`` and ``o_apb_pslverr`` are driven from flops,
-so no path runs from an APB input to an APB output. A user-domain register is
-decoded and read in the setup phase, and the access completes in the first
-access cycle with the value that the register held in the setup cycle. A write
-takes effect at the end of that access cycle. A link register completes in the
-cycle after the link domain's answer reaches the user domain.
+so no path runs from an APB input to an APB output. The address of a
+user-domain register is decoded in the setup phase into registered selects,
+and its write data is registered there too. The access completes in the first
+access cycle, which takes its write enable and read select from those flops. A
+read returns the value that the register holds in that access cycle, and a
+write takes effect at the end of it. The block relies on every setup phase
+being followed by its access phase with the same address, direction and data,
+as APB4 requires. A link register completes in the cycle after the link
+domain's answer reaches the user domain.
 
 .. list-table::
    :header-rows: 1

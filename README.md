@@ -185,9 +185,9 @@ with 70% sink readiness (`top_clean_l1`, `top_clean_l4`).
 `make synth SYNTH_PARAMS=LANES=8,VCS=8` the largest one. `make timing` (with
 the same `SYNTH_PARAMS`) times the netlist with OpenSTA at the slow corner
 (1.08 V, 125 C) before placement, with ideal clocks, and prints the cells of
-each unit, each clock's worst slack and its top paths. The reset ports are left
-out of timing, because their nets are buffered only in layout. The aim is 25%
-of each period as slack.
+each unit, each clock's worst slack and its top paths. The trees driven by the
+registered resets are left out of timing, because they are buffered only in
+layout. The aim is 25% of each period as slack.
 
 Both builds were synthesized and timed on this revision's RTL.
 
@@ -244,14 +244,23 @@ VDDARRAY! and VSS! straps on Metal4 to the TopMetal1 stripes. The flow stops
 after the grid is built if a supply shape is left unconnected
 (`syn/pdn_check.tcl`). Hold is repaired with a margin of 0.2 ns.
 
+Port delays are 40% of the period at most and 0.2 ns at least, measured from
+a virtual I/O clock of each domain (`link_io_clk`, `user_io_clk`) with a
+1.0 ns source latency. The latency stands for the clock tree of the device on
+the other side of the port, which is taken to be as deep as this block's. With
+ideal I/O edges, the flow had to meet the 0.2 ns minimum input delay against
+this block's own 1.1 ns clock insertion with hold buffers, and those buffers
+cost more than a nanosecond of setup on the APB inputs at the slow corner.
+
 After the flow's final report, `syn/final_report.tcl` writes the worst setup
-and hold slack of each clock at each corner from the flow's own timing, with
-OpenRCX parasitics, and counts the signal nets that carry no wire.
-`scripts/pnr_check.py` then fails the target unless every net is routed, the
-router's DRC report lists no violation, and all eight slacks are zero or more
-at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners. The SRAM
-macros have no -40 C library, so their fast corner is at -55 C. Antenna
-violations are reported by the flow and not checked. The routed netlist is
+and hold slack of each clock, the virtual ones included, at each corner from
+the flow's own timing, with OpenRCX parasitics, and counts the signal nets that
+carry no wire. `scripts/pnr_check.py` then fails the target unless every net is
+routed, the router's DRC report lists no violation, the flow's last antenna
+check after repair (`drt_antennas.log` and the route log) finds no violating
+net or pin, and all sixteen slacks are zero or more at the slow (1.08 V,
+125 C) and fast (1.32 V, -40 C) corners. The SRAM macros have no -40 C
+library, so their fast corner is at -55 C. The routed netlist is
 `results/ihp-sg13g2/ldg/base/6_final.v` under the work folder
 (`build/pnr_LANES1_VCS1`), and the target ends with `make gls` on it.
 
