@@ -816,6 +816,10 @@ package ldg_tb_pkg;
         8'h5C: begin
           nacks[tx_end]++;
           last_nack_time[tx_end] = now;
+
+          // A NACK moves the far window to its number, as an ACK does
+          ack_time[tx_end].push_back(now);
+          ack_seq[tx_end].push_back(int'(data[13:8]));
         end
         8'h7C: begin
           fcts[tx_end]++;
