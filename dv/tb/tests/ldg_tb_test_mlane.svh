@@ -2990,54 +2990,250 @@ task automatic test_mlane_takeover();
   check_credit_returned();
 endtask
 
-localparam int MLANE_NACK_LANE = 1;
+localparam int MLANE_STUCK_HOLD_LIMIT = 6000;
+localparam int MLANE_WRAP_ARM = 56;
+localparam int MLANE_WRAP_PAST = 64;
+localparam int MLANE_HOLD_PAST = 96;
+localparam int MLANE_CAUSE_WINDOW = 600;
+localparam int MLANE_EARLY_DAMAGE = 400;
+localparam int MLANE_ACK_REACH = CHANNEL_LATENCY + 16 + 30;
+localparam int MLANE_ACK_STALL = 100;
 
-// True when both ends send and receive on one lane map
-task automatic mlane_maps_are(input logic [7:0] map, output bit same);
-  mlane_status_t a;
-  mlane_status_t b;
-  mlane_status(END_A, a);
-  mlane_status(END_B, b);
-  same = a.tx_map == map && a.rx_map == map && b.tx_map == map && b.rx_map == map;
+typedef struct {
+  realtime sent;
+  int expected;
+  int recovery;
+} mlane_nack_t;
+
+typedef struct {
+  int starts;
+  int by_nack;
+  int by_switch;
+  int by_timeout;
+  int unexplained;
+  int causes;
+} mlane_replays_t;
+
+// Causes of replays at A: B's NACKs with a new recovery number, B's ACK moves, A's map switches
+bit mlane_cause_watch_on = 1'b0;
+mlane_nack_t mlane_cause_nacks[$];
+realtime mlane_cause_ack_moves[$];
+realtime mlane_cause_switches[$];
+int mlane_cause_last_ack = -1;
+int mlane_cause_stuck_lane = -1;
+mlane_nack_t mlane_window_acks[$];
+int mlane_cause_last_recovery = -1;
+logic [7:0] mlane_cause_last_map = '0;
+
+always @(posedge link_clk) begin
+  logic [31:0] word;
+  bit nack_seen;
+  if (mlane_cause_watch_on) begin
+    nack_seen = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      word = phy_tx_data[END_B][l];
+      if (phy_tx_quiet[END_B][l] || phy_tx_k[END_B][l] != 4'b0001 || crc8(word) != word[31:24])
+        continue;
+      if (word[7:0] == CODE_NACK && !nack_seen) begin
+        nack_seen = 1'b1;
+        if (int'(word[19:16]) != mlane_cause_last_recovery)
+          mlane_cause_nacks.push_back('{$realtime, int'(word[13:8]), int'(word[19:16])});
+        mlane_cause_last_recovery = int'(word[19:16]);
+      end
+      if (word[7:0] == CODE_ACK && int'(word[13:8]) != mlane_cause_last_ack) begin
+        mlane_cause_last_ack = int'(word[13:8]);
+        mlane_cause_ack_moves.push_back($realtime);
+      end
+      if (word[7:0] == CODE_ACK && l != mlane_cause_stuck_lane)
+        mlane_window_acks.push_back('{$realtime, int'(word[13:8]), 0});
+    end
+    if (env.link.tx_map[END_A] != mlane_cause_last_map) begin
+      mlane_cause_last_map = env.link.tx_map[END_A];
+      mlane_cause_switches.push_back($realtime);
+    end
+  end
+end
+
+task automatic mlane_start_cause_watch();
+  mlane_cause_nacks.delete();
+  mlane_cause_ack_moves.delete();
+  mlane_cause_switches.delete();
+  mlane_window_acks.delete();
+  mlane_cause_last_map = env.link.tx_map[END_A];
+  mlane_cause_watch_on = 1'b1;
 endtask
 
-// A lane stuck on an ACK or NACK word at A, the word repeated until the lane is disconnected
+// True when A has sent frame number as a replay since the time given
+function automatic bit mlane_replayed_since(input int number, input realtime since);
+  if (env.link.in_frame[END_A] && env.link.current[END_A].replay &&
+      env.link.current[END_A].seq == number && env.link.current[END_A].sof_time >= since)
+    return 1'b1;
+  for (int i = env.link.frames[END_A].size() - 1; i >= 0; i--) begin
+    if (env.link.frames[END_A][i].sof_time < since) break;
+    if (env.link.frames[END_A][i].replay && env.link.frames[END_A][i].seq == number) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// True while every lane of A's transmit map is up, that is neither quiet nor sending INIT words
+function automatic bit mlane_a_link_up();
+  logic [31:0] word;
+  for (int l = 0; l < LANES; l++) begin
+    if (!env.link.tx_map[END_A][l]) continue;
+    word = phy_tx_data[END_A][l];
+    if (phy_tx_quiet[END_A][l]) return 1'b0;
+    if (phy_tx_k[END_A][l] == 4'b0001 && word[7:0] == CODE_IDLE && word[15:8] != 8'h00) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Give every replay that A started since from a cause of its own: a NACK of B with a new
+// recovery number that names the first replayed frame, a switch of A's lane map, or an ACK
+// timeout. A NACK of B that only repeats the recovery number of the one before is no cause.
+// A replay that a NACK abandons before its first SOF leaves no trace at the port but still
+// counts, so RETRY is bounded by the causes rather than by the replays seen. A restart that
+// steps forward looks like an ACK moving the replay on and is not seen either.
+function automatic void mlane_count_replays(input realtime from, input bit print,
+                                            output mlane_replays_t count);
+  frame_record_t frame;
+  frame_record_t previous;
+  bit have_previous;
+  bit found;
+  bit acked;
+  bit nack_used[];
+  bit switch_used[];
+  realtime window;
+  realtime at;
+  count = '{default: 0};
+  nack_used = new[mlane_cause_nacks.size()];
+  switch_used = new[mlane_cause_switches.size()];
+  window = MLANE_CAUSE_WINDOW * LINK_PERIOD;
+  have_previous = 1'b0;
+  foreach (env.link.frames[END_A][i]) begin
+    frame = env.link.frames[END_A][i];
+    at = frame.sof_time;
+    // An ACK moves a replay on past acknowledged frames, so only a step back starts a new one
+    if (at >= from && frame.replay && (!have_previous || !previous.replay ||
+                                       (frame.seq - previous.seq + SEQ_COUNT) % SEQ_COUNT == 0 ||
+                                       (frame.seq - previous.seq + SEQ_COUNT) % SEQ_COUNT > 16)) begin
+      count.starts++;
+      found = 1'b0;
+      foreach (mlane_cause_nacks[n]) begin
+        if (!found && !nack_used[n] && mlane_cause_nacks[n].expected == frame.seq &&
+            mlane_cause_nacks[n].sent <= at && mlane_cause_nacks[n].sent + window >= at) begin
+          nack_used[n] = 1'b1;
+          found = 1'b1;
+          count.by_nack++;
+        end
+      end
+      foreach (mlane_cause_switches[s]) begin
+        if (!found && !switch_used[s] && mlane_cause_switches[s] <= at &&
+            mlane_cause_switches[s] + window >= at) begin
+          switch_used[s] = 1'b1;
+          found = 1'b1;
+          count.by_switch++;
+        end
+      end
+
+      // Take an ACK timeout when B moved its ACK at no time that could have reached A in time
+      if (!found) begin
+        acked = 1'b0;
+        foreach (mlane_cause_ack_moves[m])
+          if (mlane_cause_ack_moves[m] > at - (ACK_TIMEOUT - 100) * LINK_PERIOD &&
+              mlane_cause_ack_moves[m] <= at - CHANNEL_LATENCY * LINK_PERIOD)
+            acked = 1'b1;
+        if (!acked) begin
+          found = 1'b1;
+          count.by_timeout++;
+        end
+      end
+      if (!found) begin
+        count.unexplained++;
+        if (print)
+          $display("    replay from frame %0d at link cycle %0d has no cause of its own", frame.seq,
+                   link_cycles(0, at));
+      end
+    end
+    previous = frame;
+    have_previous = 1'b1;
+  end
+  foreach (mlane_cause_nacks[n]) if (mlane_cause_nacks[n].sent >= from) count.causes++;
+  foreach (mlane_cause_switches[s]) if (mlane_cause_switches[s] >= from) count.causes++;
+  count.causes += count.by_timeout;
+endfunction
+
+function automatic string mlane_replays_text(input mlane_replays_t count);
+  return $sformatf("%0d replays started by A: %0d on a NACK, %0d on a switch, %0d on a timeout, %0d with no cause, out of %0d causes",
+                   count.starts, count.by_nack, count.by_switch, count.by_timeout,
+                   count.unexplained, count.causes);
+endfunction
+
+// A lane above slot 0 stuck on an ACK or a NACK of B, held while A sends 64 frames and more
+// past the stuck number. The frame that brings the number back into A's window is damaged, so a
+// stuck word taken then would acknowledge, or replay past, a frame that B never received.
 task automatic test_mlane_stuck_ack();
   string word_name;
   bit nack;
   bit hit;
+  bit early;
+  bit early_done;
+  bit early_cancelled;
+  bit quiet_seen;
+  bit wrap_seen;
+  bit wrap_live;
+  bit wrap_armed[LANES];
   int lane;
+  int recovery_timeout;
+  int ack_gap;
+  int ack_timeout;
   int number;
   int target;
+  int ahead;
+  int past;
+  int most_past;
+  int past_at_quiet;
+  int past_at_hit;
+  int hit_lane;
   int frames_at_freeze;
-  int frames_at_drop;
+  int acked;
+  int longest_stall;
+  int longest_nack_wait;
+  int nack_index;
+  int nack_number;
   int hits_before[LANES];
   int delivered_before[ENDS];
-  int nacks_drawn;
-  bit same;
-  bit damaged;
+  int reference;
   logic [7:0] code;
   logic [7:0] all;
-  logic [7:0] narrower;
   logic [31:0] word;
   word_kind_e word_kind;
   realtime start;
+  realtime watch_from;
   realtime frozen_at;
-  realtime dropped_at;
+  realtime quiet_at;
+  realtime wrap_at;
+  realtime hit_at;
+  realtime room_since;
+  realtime stall_at;
+  bit room_waiting;
+  bit nack_waiting;
+  realtime nack_since;
+  realtime nack_stall_at;
+  int frames_seen;
   realtime damage_time;
   realtime hit_time;
   counters_t c;
-  int reference;
+  mlane_replays_t replays;
   if (!$value$plusargs("STUCK_WORD=%s", word_name)) word_name = "ACK";
   nack = word_name == "NACK";
   if (!nack && word_name != "ACK") fail($sformatf("+STUCK_WORD=%s, expected ACK or NACK", word_name));
+  if (!$value$plusargs("STUCK_LANE=%d", lane)) lane = LANES - 1;
+  if (lane < 1 || lane >= LANES)
+    fail($sformatf("+STUCK_LANE=%0d, expected a lane from 1 to %0d", lane, LANES - 1));
   code = nack ? CODE_NACK : CODE_ACK;
-  lane = 0;
   all = 8'((1 << LANES) - 1);
-  narrower = all & ~(8'(1) << lane);
 
-  // The stuck lane takes its words without rotation, so that the repeated word is the whole ACK
-  // or NACK as it was sent
+  // Take the stuck lane's words without rotation, so that the repeated word is whole
   u_link.set_rotation(BA, lane, 0);
   mlane_bring_up();
   mlane_print_skew();
@@ -3046,8 +3242,25 @@ task automatic test_mlane_stuck_ack();
   mlane_set_interval(255);
   raise_error_threshold();
 
-  // Every lane active and 1- to 4-byte packets on every VC both ways, so that every frame is
-  // one row of three words
+  // Shorten A's recovery timeout and B's ACK gap when asked, so that B sends more frame rows
+  // and more of its ACKs follow a frame in the slot above the stuck lane
+  if ($value$plusargs("RECOVERY_TIMEOUT_A=%d", recovery_timeout)) begin
+    mlane_keep_table();
+    apb_write(END_A, 12'h028, {4'd0, 12'(recovery_timeout), 8'd0, 8'd32});
+    mlane_commit_expect($sformatf("RECOVERY_TIMEOUT %0d at A", recovery_timeout), END_A,
+                        MLANE_COMMIT_DONE);
+  end
+  ack_gap = 8;
+  ack_timeout = ACK_TIMEOUT;
+  if ($value$plusargs("ACK_GAP_B=%d", ack_gap) | $value$plusargs("ACK_TIMEOUT_B=%d", ack_timeout)) begin
+    mlane_keep_table();
+    apb_write(END_B, 12'h024, {4'd0, 12'(ack_timeout), 8'd0, 8'(ack_gap)});
+    mlane_commit_expect($sformatf("ACK_GAP %0d and ACK_TIMEOUT %0d at B", ack_gap, ack_timeout),
+                        END_B, MLANE_COMMIT_DONE);
+  end
+
+  // Send 1- to 4-byte packets both ways, so that every frame is one row of three words and an
+  // ACK of B can take the last slot of a row
   env.cfg.length_min = 1;
   env.cfg.length_max = 4;
   env.cfg.gap_percent = 0;
@@ -3058,17 +3271,21 @@ task automatic test_mlane_stuck_ack();
   start = now();
   mlane_run(3000);
   clear_all_counters();
+  mlane_start_cause_watch();
+  watch_from = now();
 
-  // Freeze the lane at A on the next ACK or NACK, damaging SOFs from A to B to draw NACKs
+  // Freeze the lane at A on the next ACK or NACK, drawing NACKs with damaged SOFs from A to B
   $display("phase: lane %0d from B to A stuck on the next %s", lane, word_name);
   u_link.freeze_on(BA, lane, 32'h0000_00FF, 32'(code), 4'b0001);
   while (!u_link.frozen[BA][lane]) begin
-    if (link_cycles(start, now()) > 40000)
+    if (link_cycles(watch_from, now()) > 40000)
       fail($sformatf("no %s on lane %0d at A within 40000 link cycles", word_name, lane));
     if (nack) begin
-      for (int l = 1; l < LANES && !u_link.frozen[BA][lane]; l++) begin
+      for (int l = 0; l < LANES && !u_link.frozen[BA][lane]; l++) begin
+        if (l == lane) continue;
         inject(AB, l, INJECT_BURST, KIND_SOF, 0, 2, 500, hit, damage_time, hit_time);
-        if (hit) run_link(300);
+        for (int wait_cycles = 0; hit && wait_cycles < 300 && !u_link.frozen[BA][lane]; wait_cycles++)
+          run_link(1);
       end
     end else begin
       run_link(1);
@@ -3078,102 +3295,222 @@ task automatic test_mlane_stuck_ack();
   frames_at_freeze = env.link.new_frames[END_A];
   word = u_link.frozen_data[BA][lane];
   number = int'(word[13:8]);
+  ahead = (env.link.next_new_seq[END_A] - number + SEQ_COUNT) % SEQ_COUNT;
   word_kind = classify_word(word, u_link.frozen_k[BA][lane]);
   $display("  lane %0d froze at link cycle %0d on %08x (K %04b): %s, sequence number %0d%s", lane,
            link_cycles(0, frozen_at), word, u_link.frozen_k[BA][lane], word_kind.name(), number,
            pick(nack, $sformatf(", recovery number %0d", word[19:16]), ""));
+  $display("  A had sent %0d frames past the stuck number when the lane froze", ahead);
   if (u_link.frozen_k[BA][lane] != 4'b0001 || word[7:0] != code || crc8(word) != word[31:24] ||
       word[15:14] != 2'b00 || (!nack && word[23:16] != 8'h00) || (nack && word[23:20] != 4'h0))
     fail($sformatf("lane %0d froze on %08x, not a good %s word", lane, word, word_name));
 
-  // The port must repeat the word, K flags and all, with no code violation and no loss of lock
-  repeat (64) begin
+  // Hold the lane stuck while A moves on. Damage the SOF of the frame numbered one below the
+  // stuck number when A first sends it again, which puts the stuck number back in A's window.
+  // A stuck NACK is acted on only after a NACK with another recovery number, so the frame that
+  // A sends again on it is damaged as well, and B starts a new recovery for the same number.
+  target = (number + SEQ_COUNT - 1) % SEQ_COUNT;
+  most_past = ahead;
+  early = 1'b0;
+  early_done = !nack;
+  early_cancelled = 1'b0;
+  hit = 1'b0;
+  hit_lane = -1;
+  past_at_hit = 0;
+  quiet_seen = 1'b0;
+  past_at_quiet = 0;
+  wrap_seen = 1'b0;
+  wrap_live = 1'b0;
+  foreach (wrap_armed[l]) wrap_armed[l] = 1'b0;
+  longest_stall = 0;
+  longest_nack_wait = 0;
+  nack_waiting = 1'b0;
+  nack_index = mlane_cause_nacks.size();
+  room_waiting = 1'b0;
+  frames_seen = env.link.new_frames[END_A];
+  mlane_cause_stuck_lane = lane;
+  forever begin
     run_link(1);
     #1ps;
+    past = ahead + env.link.new_frames[END_A] - frames_at_freeze;
+    if (past > most_past) most_past = past;
+
+    // An ACK of B from a healthy lane that leaves A room must be followed by a new frame
+    while (mlane_window_acks.size() > 0 &&
+           mlane_window_acks[0].sent + MLANE_ACK_REACH * LINK_PERIOD <= now()) begin
+      acked = past - (env.link.next_new_seq[END_A] - mlane_window_acks[0].expected + SEQ_COUNT) %
+          SEQ_COUNT;
+      if (past - acked < 16 && !room_waiting) begin
+        room_waiting = 1'b1;
+        room_since = now();
+      end
+      void'(mlane_window_acks.pop_front());
+    end
+    if (env.link.new_frames[END_A] != frames_seen || !mlane_a_link_up()) room_waiting = 1'b0;
+    frames_seen = env.link.new_frames[END_A];
+    if (room_waiting && link_cycles(room_since, now()) > longest_stall) begin
+      longest_stall = int'(link_cycles(room_since, now()));
+      stall_at = room_since;
+    end
+
+    // A NACK of B with a new recovery number that names a frame in A's window must start a replay
+    while (nack_index < mlane_cause_nacks.size() &&
+           mlane_cause_nacks[nack_index].sent + MLANE_ACK_REACH * LINK_PERIOD <= now()) begin
+      if (!nack_waiting && mlane_a_link_up() &&
+          (env.link.next_new_seq[END_A] - mlane_cause_nacks[nack_index].expected + SEQ_COUNT) %
+          SEQ_COUNT <= 16) begin
+        nack_waiting = 1'b1;
+        nack_since = now();
+        nack_number = mlane_cause_nacks[nack_index].expected;
+      end
+      nack_index++;
+    end
+    if (nack_waiting && (!mlane_a_link_up() ||
+                         mlane_replayed_since(nack_number, nack_since - MLANE_ACK_REACH * LINK_PERIOD)))
+      nack_waiting = 1'b0;
+    if (nack_waiting && link_cycles(nack_since, now()) > longest_nack_wait) begin
+      longest_nack_wait = int'(link_cycles(nack_since, now()));
+      nack_stall_at = nack_since;
+    end
     if (phy_rx_data[END_A][lane] !== word || phy_rx_k[END_A][lane] !== 4'b0001 ||
-        phy_rx_cv[END_A][lane] !== 4'b0000 || phy_rx_lol[END_A][lane] !== 1'b0 ||
-        mlane_rx_word[END_A][lane] !== word)
+        phy_rx_cv[END_A][lane] !== 4'b0000 || phy_rx_lol[END_A][lane] !== 1'b0)
       fail($sformatf("lane %0d at A shows %08x K %04b CV %04b LOL %0d, expected the frozen %s %08x",
                      lane, phy_rx_data[END_A][lane], phy_rx_k[END_A][lane], phy_rx_cv[END_A][lane],
                      phy_rx_lol[END_A][lane], word_name, word));
-  end
-  $display("  lane %0d at A repeats %08x with K 0001", lane, word);
 
-  // Damage the frame just before the stuck number when A next sends it, which is when the
-  // repeated word falls inside A's window and would acknowledge it. A NACK is acted on again
-  // only after one with another recovery number, so B is made to start a new recovery first.
-  if (nack) begin
-    hit = 1'b0;
-    for (int l = 1; l < LANES && !hit; l++)
-      inject(AB, l, INJECT_BURST, KIND_SOF, 0, 2, 500, hit, damage_time, hit_time);
-    if (!hit) fail("no SOF from A to B to damage after the freeze");
-  end
-  target = (number + 63) % 64;
-  for (int l = 0; l < LANES; l++) begin
-    hits_before[l] = u_link.hits[AB][l];
-    if (l == MLANE_NACK_LANE) continue;
-    wait_fault_idle(AB, l);
-    u_link.burst(AB, l, 2, KIND_SOF, 0, 32'h00FF_00FF, {8'h00, 8'(target), 8'h00, CODE_SOF});
-  end
-  $display("  SOF of frame %0d from A to B armed for damage on every lane but lane %0d", target,
-           MLANE_NACK_LANE);
+    // Note the disconnect at A and the frame that brings the stuck number back
+    if (!quiet_seen && phy_tx_quiet[END_A][lane]) begin
+      quiet_seen = 1'b1;
+      quiet_at = now();
+      past_at_quiet = past;
+    end
+    if (!wrap_seen && past >= MLANE_WRAP_PAST) begin
+      wrap_seen = 1'b1;
+      wrap_at = now();
+      wrap_live = !quiet_seen;
+    end
 
-  // B's ACKs take slot 0 of a row, so the stuck lane either replaces them or, above them,
-  // outranks them, and A's window would wait for the lane to be dropped. Damage a data word
-  // from A to B every 100 cycles, so that B's NACKs (whole rows) move A on instead.
-  nacks_drawn = 0;
-  forever begin
-    mlane_maps_are(narrower, same);
-    if (same) break;
-    if (u_link.fault_idle[AB][MLANE_NACK_LANE] &&
-        link_cycles(frozen_at, now()) < MLANE_SETTLE_WAIT) begin
-      u_link.burst(AB, MLANE_NACK_LANE, 2, KIND_DATA);
-      nacks_drawn++;
+    // Damage the first frame that A sends again on the stuck NACK, so that B starts a new
+    // recovery for the same number while the stuck NACK still names a frame in A's window
+    if (nack && !early) begin
+      for (int l = 0; l < LANES; l++) begin
+        hits_before[l] = u_link.hits[AB][l];
+        if (!u_link.fault_idle[AB][l]) continue;
+        u_link.burst(AB, l, 2, KIND_SOF, 0, 32'h00FF_00FF, {8'h00, 8'(number), 8'h00, CODE_SOF});
+      end
+      early = 1'b1;
     end
-    if (link_cycles(frozen_at, now()) > MLANE_SETTLE_WAIT) begin
-      report_link_state();
-      fail($sformatf("lane %0d not dropped at both ends within %0d link cycles of the freeze",
-                     lane, MLANE_SETTLE_WAIT));
+    for (int l = 0; l < LANES && !early_done; l++) begin
+      if (u_link.hits[AB][l] != hits_before[l]) begin
+        $display("  SOF of frame %0d, sent again on the stuck NACK, damaged on lane %0d %0d link cycles after the freeze",
+                 number, l, link_cycles(frozen_at, u_link.hit_time[AB][l]));
+        early_done = 1'b1;
+      end
     end
-    run_link(100);
+    if (!early_done && link_cycles(frozen_at, now()) >= MLANE_EARLY_DAMAGE) begin
+      $display("  SOF of frame %0d not sent again within %0d link cycles of the freeze", number,
+               MLANE_EARLY_DAMAGE);
+      early_done = 1'b1;
+    end
+    if (early_done && early && !early_cancelled) begin
+      for (int l = 0; l < LANES; l++) u_link.cancel(AB, l);
+      early_cancelled = 1'b1;
+    end
+
+    // Arm every lane from A to B for the SOF of the target frame
+    if (past >= MLANE_WRAP_ARM && early_done && !hit && link_cycles(frozen_at, now()) >
+                                                              MLANE_EARLY_DAMAGE) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (wrap_armed[l]) continue;
+        if (u_link.fault_idle[AB][l]) begin
+          hits_before[l] = u_link.hits[AB][l];
+          u_link.burst(AB, l, 2, KIND_SOF, 0, 32'h00FF_00FF, {8'h00, 8'(target), 8'h00, CODE_SOF});
+          wrap_armed[l] = 1'b1;
+        end else begin
+          u_link.cancel(AB, l);
+        end
+      end
+    end
+    for (int l = 0; l < LANES && !hit; l++) begin
+      if (wrap_armed[l] && u_link.hits[AB][l] != hits_before[l]) begin
+        hit = 1'b1;
+        hit_lane = l;
+        hit_at = u_link.hit_time[AB][l];
+        past_at_hit = past;
+        for (int o = 0; o < LANES; o++) if (o != l) u_link.cancel(AB, o);
+      end
+    end
+    if (hit && most_past >= MLANE_HOLD_PAST && link_cycles(hit_at, now()) >= 400) break;
+    if (link_cycles(frozen_at, now()) > MLANE_STUCK_HOLD_LIMIT) break;
   end
-  u_link.cancel(AB, MLANE_NACK_LANE);
-  dropped_at = now();
-  $display("  %0d bursts on lane %0d from A to B while the lane was stuck", nacks_drawn,
-           MLANE_NACK_LANE);
-  frames_at_drop = env.link.new_frames[END_A];
-  damaged = 1'b0;
-  for (int l = 0; l < LANES; l++) begin
-    if (u_link.hits[AB][l] != hits_before[l] && u_link.hit_time[AB][l] < dropped_at) begin
-      damaged = 1'b1;
-      $display("  SOF of frame %0d damaged on lane %0d at link cycle %0d, %0d link cycles after the freeze",
-               target, l, link_cycles(0, u_link.hit_time[AB][l]), link_cycles(
-               frozen_at, u_link.hit_time[AB][l]));
-    end
-  end
-  $display("  lane %0d dropped at both ends by link cycle %0d, %0d link cycles after it froze, while A sent %0d new frames",
-           lane, link_cycles(0, dropped_at), link_cycles(frozen_at, dropped_at),
-           frames_at_drop - frames_at_freeze);
-  if (!damaged)
-    $display("  the stuck %s never fell inside A's window before the lane was dropped", word_name);
+
+  // Report how far A moved while the lane was stuck
+  $display("  lane %0d held stuck for %0d link cycles, while A sent %0d frames past the stuck number %0d, so A moved at least %0d past it",
+           lane, link_cycles(frozen_at, now()), most_past, number, most_past - 16);
+  if (quiet_seen)
+    $display("  lane %0d disconnected at A %0d link cycles after it froze, with A %0d frames past the stuck number",
+             lane, link_cycles(frozen_at, quiet_at), past_at_quiet);
+  else $display("  lane %0d not disconnected at A while it was stuck", lane);
+  if (wrap_seen)
+    $display("  A sent the 64th frame past the stuck number %0d link cycles after the freeze, %s",
+             link_cycles(frozen_at, wrap_at), pick(wrap_live, "with the lane still active at A",
+                                                  "after the lane was disconnected at A"));
+  if (hit)
+    $display("  SOF of frame %0d damaged on lane %0d at link cycle %0d, %0d frames past the stuck number",
+             target, hit_lane, link_cycles(0, hit_at), past_at_hit);
+  mlane_cause_stuck_lane = -1;
+  $display("  longest wait of A for a new frame after an ACK of B on another lane left it room: %0d link cycles%s",
+           longest_stall, pick(longest_stall > 0, $sformatf(" from link cycle %0d", link_cycles(0, stall_at)), ""));
+  expect_range("link cycles that A sent no new frame with room left by an ACK from a healthy lane",
+               longest_stall, 0, MLANE_ACK_STALL);
+  $display("  longest wait of A for a replay after a NACK of B with a new recovery number: %0d link cycles%s",
+           longest_nack_wait, pick(longest_nack_wait > 0, $sformatf(" from link cycle %0d", link_cycles(
+           0, nack_stall_at)), ""));
+  expect_range("link cycles that A started no replay on a NACK with a new recovery number",
+               longest_nack_wait, 0, MLANE_ACK_STALL);
+  mlane_count_replays(watch_from, 1'b1, replays);
+  $display("  while stuck: %s", mlane_replays_text(replays));
+  if (mlane_cause_nacks.size() > 0)
+    $display("  B sent %0d NACKs with a new recovery number, the last naming frame %0d",
+             mlane_cause_nacks.size(), mlane_cause_nacks[mlane_cause_nacks.size()-1].expected);
+  expect_equal("replays with no cause of their own while the lane was stuck", replays.unexplained, 0);
+  report_mismatches({"lane stuck on ", word_name, ", while stuck"});
+  if (!wrap_seen)
+    fail($sformatf("case not reached: A sent only %0d frames past the stuck number %0d in %0d link cycles with the lane stuck, 64 are needed",
+                   most_past, number, MLANE_STUCK_HOLD_LIMIT));
+  if (!hit)
+    fail($sformatf("SOF of frame %0d from A to B not damaged while lane %0d was stuck", target, lane));
+  if (past_at_hit < MLANE_WRAP_ARM)
+    fail($sformatf("SOF of frame %0d damaged only %0d frames past the stuck number", target,
+                   past_at_hit));
+  if (most_past < MLANE_HOLD_PAST)
+    fail($sformatf("A sent only %0d frames past the stuck number in %0d link cycles: its window stopped after the damaged frame %0d",
+                   most_past, MLANE_STUCK_HOLD_LIMIT, target));
+
+  // Release the lane and check that traffic still flows both ways
   u_link.stuck(BA, lane, 1'b0);
   for (int l = 0; l < LANES; l++) u_link.cancel(AB, l);
   for (int e = 0; e < ENDS; e++) delivered_before[e] = env.sb.delivered_total(e);
   mlane_run(1000);
   for (int e = 0; e < ENDS; e++)
     if (env.sb.delivered_total(e) == delivered_before[e])
-      fail($sformatf("no packet from %s delivered on the narrower lane set", end_name(e)));
+      fail($sformatf("no packet from %s delivered in 1000 link cycles after the lane was released",
+                     end_name(e)));
 
   // The lane comes back and rejoins, because the set is below its committed size
   mlane_expect_maps("stuck lane back", all, all, MLANE_REINIT_LIMIT + MLANE_SETTLE_WAIT);
   mlane_run(3000);
 
-  // Every packet delivered once and in order, and the counters of one stuck lane
+  // Every packet delivered once and in order, one disconnect, and a cause for every replay
   stop_traffic();
   wait_delivered({"lane stuck on ", word_name});
   mlane_stop_watch();
+  mlane_cause_watch_on = 1'b0;
   print_traffic(start);
   check_credit_returned();
+  mlane_count_replays(watch_from, 1'b1, replays);
+  $display("  whole run: %s", mlane_replays_text(replays));
+  expect_equal("replays with no cause of their own", replays.unexplained, 0);
   for (int e = 0; e < ENDS; e++) begin
     read_counters(e, c);
     print_counters(e, c);
@@ -3184,6 +3521,9 @@ task automatic test_mlane_stuck_ack();
       reference = lane_errors[e == END_B ? AB : BA][l] - lane_error_base[e == END_B ? AB : BA][l];
       expect_equal($sformatf("end %s RX_ERROR[%0d]", end_name(e), l), c.rx_error[l], reference);
     end
+    if (e == END_A)
+      expect_range("end A RETRY, at least one per replay seen and at most one per cause", c.retry,
+                   replays.starts, replays.causes);
     expect_equal($sformatf("end %s EDAC_FAIL", end_name(e)), c.edac_fail, 0);
     expect_equal($sformatf("end %s DROP_TX_RESET", end_name(e)), c.drop_tx_reset, 0);
     expect_equal($sformatf("end %s DROP_RX_RESET", end_name(e)), c.drop_rx_reset, 0);
