@@ -687,16 +687,21 @@ Tests
    * - ``mlane_stuck_ack``
      - LANES 4, one test with ``+STUCK_WORD=ACK`` and one with ``NACK``
      - ALIGN_INTERVAL 255, every lane active, 1- to 4-byte packets on every VC
-       both ways so that every frame is one row. Lane 0 from B to A freezes on
-       an ACK (or NACK) word, a data word from A to B is damaged every 100
-       cycles until the lane is dropped, and the frame that the repeated word
-       would acknowledge when it next falls inside A's window is damaged from
-       A to B
-     - the port repeats a good ACK (or NACK) word with its K flags, lane 0
-       dropped at both ends, packets delivered on the three remaining lanes,
-       lane 0 back in the active set, LANE_DISCONNECT one on lane 0 at each
-       end, RX_ERROR of every other lane as the reference, no drop counted,
-       every packet delivered once and in order
+       both ways so that every frame is one row of three words. Lane 3 from B
+       to A (or the lane named by ``+STUCK_LANE``) freezes on an ACK (or NACK)
+       word of B and stays frozen until A has sent 96 frames past the stuck
+       number, or for 6,000 cycles. The SOF of the frame one below the stuck
+       number is damaged from A to B when A sends it 64 frames later. For a
+       NACK, the frame that A sends again on the stuck NACK is damaged too
+     - the port repeats a good ACK (or NACK) word with its K flags, A sends
+       its 64th frame past the stuck number while the lane is frozen and then
+       reaches 96, A sends a new frame within 100 cycles of an ACK of B from
+       another lane that leaves it room, and starts a replay within 100
+       cycles of a NACK of B with a new recovery number that names a frame in
+       its window, every replay of A has a cause of its own, RETRY at A at
+       least the replays seen and at most the causes, LANE_DISCONNECT one on
+       the stuck lane at each end, RX_ERROR of every other lane as the
+       reference, no drop counted, every packet delivered once and in order
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -908,31 +913,56 @@ lane other than the failed one are compared in every trial.
 
 ``mlane_stuck_ack`` fixes the byte rotation of the stuck lane at 0 from the
 start, because a port that repeats a rotated word would show the receiver a
-mix of two sent words. The channel model then freezes the lane at the first
-ACK (or NACK) word presented at A's port, and the test checks for 64 cycles
-that the port repeats that word with K flags ``0001``, no code violation and
-no loss of lock. The stuck lane is lane 0. B places its ACKs in slot 0 of a
-row, so the stuck lane replaces every one of them (and a stuck lane above
-slot 0 would outrank them, because of two ACKs in one row only the higher
-slot is used). A's window would then wait for the lane to be dropped. The
-test therefore arms a burst on a data word from A to B on lane 1 every 100
-cycles while the lane is stuck, with ERROR_THRESHOLD raised to 255, so that
-B's NACKs, which fill whole rows, can move A on. The stuck word names the number X,
-and it falls inside A's window again when A next sends frame X - 1. The test
-damages that frame on the line, so that a design that takes the repeated
-word loses the frame and the scoreboard, the credit model or the watchdog
-fails the test. For a NACK the test first damages a SOF from A to B, so that
-B starts a new recovery and the stuck NACK carries a recovery number that
-differs from the last one. The test prints how many new frames A sent
-while the lane was stuck and whether the damaged frame was sent before the
-lane was dropped. When it was not, the repeated word never fell inside the
-window, and the run shows only that the lane was dropped and nothing was
-lost. That is the case in both ``top_mlane_stuck_ack_l4`` and
-``top_mlane_stuck_nack_l4``. B's ACKs do not reach A while the lane is stuck,
-so A sends few data words and the bursts that would draw NACKs seldom fire (A
-sent 20 new frames in the 601 cycles of the ACK test and none in the 676
-cycles of the NACK test), and the lane is dropped about 600 cycles after it
-froze.
+mix of two sent words. B sends a frame of one row in slots 0 to 2 and places
+an ACK that is due in the same row in slot 3, and an ACK with no frame in
+slot 0. The stuck lane is therefore lane 3 by default, the only slot above 0
+in which an ACK word is sure to come by. The channel model freezes the lane at
+the first ACK (or NACK) word presented at A's port, and the test checks in
+every cycle of the hold that the port repeats that word with K flags
+``0001``, no code violation and no loss of lock.
+
+The stuck word names the number X. A has at most 16 frames outstanding, so
+when A sends frame X - 1 of the next round, 64 frames past X, it has moved at
+least 48 past X and X lies inside its window again. The test counts the new
+frames that A sends from X on while the lane is frozen, prints the count at
+the disconnect of the lane at A (A's transmitter on the lane going quiet) and
+at the 64th frame, and fails when A has not sent 64 frames past X within
+6,000 cycles of the freeze. The SOF of that 64th frame is damaged on the line
+from A to B. A design that took the repeated word then would acknowledge, or
+for a NACK replay past, a frame that B never received, and A's window would
+stop, so the test also fails when A has not reached 96 frames past X by the
+end of the hold. For a NACK the test draws the NACK with a damaged SOF from A
+to B, then damages the first SOF that A sends again on it, so that B starts a
+new recovery for the same number. A design that takes repeats then sees the
+older recovery number on the stuck lane after each new one and acts on it
+again.
+
+A stuck word must not hide the good control words of the other lanes either.
+The test collects B's ACKs on the other lanes and its NACKs with a new
+recovery number from B's transmit port. Once such an ACK can have reached A
+(86 cycles after it was sent) and leaves A room for a new frame, A must send
+one within 100 cycles, and once such a NACK names a frame in A's window, A
+must start a replay from that frame within 100 cycles. Both waits are
+dropped while a lane of A's transmit map is quiet or sends INIT words,
+because A sends no frames while its link is down. Every replay that A starts
+is matched to a cause of its own: a NACK of B with a new recovery number,
+naming the first frame replayed and sent within 600 cycles before, a switch of
+A's transmit map within 600 cycles before, or an ACK timeout (no new ACK
+number from B that could have reached A in the 412 cycles before). RETRY at A
+must lie between the replays seen at the port and the number of causes,
+because a replay that a NACK abandons before its first SOF still counts.
+
+Both tests are listed as a known issue, because the design takes repeated
+control words. They fail at the end of the hold, when the stuck word in slot
+3 has hidden B's ACKs in slot 0 and, for a NACK, the new recovery number in the
+other slots of B's NACK rows, as if A kept only the control word of the highest
+slot of a row. In ``top_mlane_stuck_ack_l4`` A waits 240 cycles for a new frame
+after an ACK of B that left it room, and its window stays 16 frames past X
+until the missing-pair rule drops the lane, 311 cycles after the freeze. In
+``top_mlane_stuck_nack_l4`` A starts no replay on B's second recovery for 139
+cycles, until the lane is dropped 434 cycles after the freeze. The window
+therefore never reaches the stuck number while the lane is active, and the
+loss and the extra replay that the damaged frames aim at are not reached.
 
 The lane-set tests read LINK_STATUS at both ends every 64 cycles and fail when
 the transmit map of one end and the receive map of the other differ for more
