@@ -869,6 +869,9 @@ package ldg_tb_pkg;
       frame_count[tx_end]++;
       in_frame[tx_end] = 1'b1;
       after_quiet[tx_end] = (quiet_now[tx_end] & tx_map[tx_end]) != '0;
+
+      // A lane of the map that goes quiet in the SOF's own row loses a word of the frame too
+      frame.broken = after_quiet[tx_end];
       words[tx_end].push_back('{now, lane, frame.id, 0});
       crc[tx_end] = 16'hFFFF;
       for (int b = 0; b < 4; b++) crc[tx_end] = crc16_step(crc[tx_end], data[8*b+:8]);
