@@ -854,6 +854,10 @@ package ldg_tb_pkg;
         8'h5C: begin
           nacks[tx_end]++;
           last_nack_time[tx_end] = now;
+
+          // A NACK moves the far window to its number, as an ACK does
+          ack_time[tx_end].push_back(now);
+          ack_seq[tx_end].push_back(int'(data[13:8]));
         end
         8'h7C: begin
           fcts[tx_end]++;
@@ -903,6 +907,9 @@ package ldg_tb_pkg;
       frame_count[tx_end]++;
       in_frame[tx_end] = 1'b1;
       after_quiet[tx_end] = (quiet_now[tx_end] & tx_map[tx_end]) != '0;
+
+      // A lane of the map that goes quiet in the SOF's own row loses a word of the frame too
+      frame.broken = after_quiet[tx_end];
       words[tx_end].push_back('{now, lane, frame.id, 0});
       crc[tx_end] = 16'hFFFF;
       for (int b = 0; b < 4; b++) crc[tx_end] = crc16_step(crc[tx_end], data[8*b+:8]);
