@@ -957,17 +957,14 @@ number from B that could have reached A in the 412 cycles before). RETRY at A
 must lie between the replays seen at the port and the number of causes,
 because a replay that a NACK abandons before its first SOF still counts.
 
-Both tests are listed as a known issue, because the design takes repeated
-control words. They fail at the end of the hold, when the stuck word in slot
-3 has hidden B's ACKs in slot 0 and, for a NACK, the new recovery number in the
-other slots of B's NACK rows, as if A kept only the control word of the highest
-slot of a row. In ``top_mlane_stuck_ack_l4`` A waits 240 cycles for a new frame
-after an ACK of B that left it room, and its window stays 16 frames past X
-until the missing-pair rule drops the lane, 311 cycles after the freeze. In
-``top_mlane_stuck_nack_l4`` A starts no replay on B's second recovery for 139
-cycles, until the lane is dropped 434 cycles after the freeze. The window
-therefore never reaches the stuck number while the lane is active, and the
-loss and the extra replay that the damaged frames aim at are not reached.
+On a design that takes repeated control words both tests fail at the end of
+the hold, because the stuck word in slot 3 hides B's ACKs in slot 0 and, for a
+NACK, the new recovery number in the other slots of B's NACK rows. An earlier
+revision of this design did so: A waited 240 cycles for a new frame after an
+ACK of B that left it room, and started no replay on B's second recovery for
+139 cycles, until the missing-pair rule dropped the lane 311 and 434 cycles
+after the freeze. With repeats taken as lane errors both tests pass, and the
+lane is dropped within 20 cycles of the freeze.
 
 The lane-set tests read LINK_STATUS at both ends every 64 cycles and fail when
 the transmit map of one end and the receive map of the other differ for more
@@ -1267,9 +1264,8 @@ Limits of the testbench
   lane again as the cycle in which the lane comes up at that end. The lane
   state inside the receiver is not seen, so a pair that reaches the far end
   within three cycles of that is not counted as reached. A manual switch
-  lands within about five rows of its aim, and each offset gets ten tries, so
-  the two manual tests in the list miss a few offsets and are known issues of
-  the testbench. No trial of them found a mismatch.
+  aims with the delay seen most often and retries each offset until it is
+  reached, and the test fails if an offset from 1 to 20 rows is never hit.
 * The stall of a switch held for a frame-limit change is measured at LANES 8,
   from two active lanes to one and back. Other limit changes are covered by
   the lane-set unit tests and by the frame-limit rule of the link monitor, not
