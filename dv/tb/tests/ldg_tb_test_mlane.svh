@@ -2102,6 +2102,14 @@ function automatic longint mlane_common_delay(input int variant);
 endfunction
 bit mlane_reached[MLANE_JOIN_VARIANTS][3][64];
 
+// Aim correction in rows for each attempt at one offset: none for the first three, then one
+// and two rows to either side in turn
+function automatic int mlane_nudge(input int attempt);
+  int steps[4] = '{1, -1, 2, -2};
+  if (attempt < 3) return 0;
+  return steps[(attempt - 3) % 4];
+endfunction
+
 function automatic string mlane_variant_text(input int variant);
   return $sformatf("%s switch from %s", pick(variant < 2, "manual", "automatic"), pick(
                    variant % 2 == 0, "A (lane trails at B)", "B (lane leads at A)"));
@@ -2257,13 +2265,10 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   switch_at = link_cycles(0, mlane_pair_time[tx]);
   regular_at = link_cycles(0, mlane_pair_before[tx]);
   seen_offset = switch_at - regular_at - 2;
-  // A manual switch takes the delay seen most often, because its spread from trial to trial
-  // is wide and an average lies between the delays that occur
+  // Aim with the delay seen most often, because the delay from trial to trial takes a few
+  // distinct values and an average lies between them
   mlane_trigger_delays[variant].push_back(switch_at - trigger_at);
-  if (!automatic_switch) mlane_trigger_delay[variant] = mlane_common_delay(variant);
-  else if (mlane_trigger_seen[variant])
-    mlane_trigger_delay[variant] = (3 * mlane_trigger_delay[variant] + switch_at - trigger_at + 2) / 4;
-  else mlane_trigger_delay[variant] = switch_at - trigger_at;
+  mlane_trigger_delay[variant] = mlane_common_delay(variant);
   mlane_trigger_seen[variant] = 1'b1;
   // Let both lanes settle
   mlane_expect_maps(what, mlane_mask(switched, MLANE_ROLE_ACTIVE), mlane_mask(
@@ -2417,11 +2422,13 @@ task automatic test_mlane_join_switch();
       // until it is reached.
       for (int offset = 1; offset <= offsets + 2; offset++) begin
         attempts = 0;
+        // Aim a row or two to either side on later attempts, so that an offset is still
+        // reached when the delay in use is a row or two off for this position
         while (!mlane_reached[variant][target_pair][offset] &&
                attempts < (offset > offsets ? 2 : tries)) begin
           trial++;
+          mlane_join_trial(trial, variant, target_pair, offset + mlane_nudge(attempts), roles);
           attempts++;
-          mlane_join_trial(trial, variant, target_pair, offset, roles);
         end
         if (offset <= offsets)
           $display("  offset %0d at pair %0d: %s after %0d attempts", offset, target_pair, pick(
@@ -2460,7 +2467,8 @@ localparam int MLANE_AIM_FRAME = 0;
 localparam int MLANE_AIM_ALIGN = 1;
 localparam int MLANE_AIM_LSET = 2;
 localparam int MLANE_AIM_REPLAY = 3;
-localparam int MLANE_AIM_GROUPS = 4;
+localparam int MLANE_AIM_WORD = 4;
+localparam int MLANE_AIM_GROUPS = 5;
 localparam int MLANE_ALIGN_AIMS = 9;
 localparam int MLANE_LOCK_CYCLES = 300;
 
@@ -2587,6 +2595,24 @@ task automatic mlane_set_interval(input int interval);
                      mlane_outcome_text(outcome[e])));
   $display("phase: ALIGN_INTERVAL %0d at both ends", interval);
   mlane_run(3 * (interval + 2) + 200);
+
+  // Check that both ends read the interval back and send their regular pairs at it
+  for (int e = 0; e < ENDS; e++) begin
+    logic [31:0] value;
+    int pairs;
+    realtime first;
+    apb_read(e, REG_LINK_CFG, value);
+    if (int'(value[15:8]) != interval)
+      fail($sformatf("ALIGN_INTERVAL %0d: LINK_CFG at %s reads %08x", interval, end_name(e), value));
+    pairs = mlane_pairs[e];
+    while (mlane_pairs[e] == pairs) run_link(1);
+    first = mlane_pair_time[e];
+    pairs = mlane_pairs[e];
+    while (mlane_pairs[e] == pairs) run_link(1);
+    if (link_cycles(first, mlane_pair_time[e]) != interval + 2)
+      fail($sformatf("ALIGN_INTERVAL %0d: pairs from %s %0d link cycles apart, expected %0d",
+                     interval, end_name(e), link_cycles(first, mlane_pair_time[e]), interval + 2));
+  end
 endtask
 
 function automatic string mlane_aim_text(input int group, input int position, input int interval);
@@ -2605,9 +2631,17 @@ function automatic string mlane_aim_text(input int group, input int position, in
         default: return "answer reaching A";
       endcase
     end
-    default:
+    MLANE_AIM_REPLAY:
     return pick(position == 0, "replayed SOF", pick(position == 1, "middle of a replayed frame",
                                                      "second replayed frame"));
+    default: begin
+      case (position)
+        0: return "next data word";
+        1: return "next END word";
+        2: return "next ACK word";
+        default: return "next IDLE word";
+      endcase
+    end
   endcase
 endfunction
 
@@ -2631,9 +2665,54 @@ function automatic int mlane_aims(input int group);
     MLANE_AIM_FRAME: return 3;
     MLANE_AIM_ALIGN: return MLANE_ALIGN_AIMS;
     MLANE_AIM_LSET: return 4;
-    default: return 3;
+    MLANE_AIM_REPLAY: return 3;
+    default: return 4;
   endcase
 endfunction
+
+// Worst-figure columns: loss of lock, then a lane stuck on a data word, on a control word other
+// than IDLE, and on IDLE
+localparam int MLANE_COLUMNS = 4;
+
+function automatic int mlane_column(input int kind, input word_kind_e word_kind);
+  if (kind != MLANE_FAIL_STUCK) return 0;
+  if (word_kind == KIND_DATA) return 1;
+  if (word_kind == KIND_IDLE || word_kind == KIND_INIT) return 3;
+  return 2;
+endfunction
+
+function automatic string mlane_column_text(input int column);
+  case (column)
+    0: return "loss of lock";
+    1: return "stuck on data";
+    2: return "stuck on control";
+    default: return "stuck on IDLE";
+  endcase
+endfunction
+
+// Freeze pattern for one word kind as the port presents it: the sent word's bytes move up by
+// the lane's byte rotation, the rest of the port word coming from the word before. IDLE is
+// matched after another IDLE, so that the whole repeated word is IDLE.
+task automatic mlane_freeze_kind(input int direction, input int lane, input int position);
+  int rotation;
+  int shift;
+  logic [63:0] idle_pair;
+  logic [7:0] idle_k;
+  logic [7:0] code;
+  rotation = u_link.rotation[direction][lane];
+  shift = (4 - rotation) % 4;
+  if (position == 0) begin
+    u_link.freeze_on(direction, lane, '0, '0, 4'b0000);
+  end else if (position == 3) begin
+    idle_pair = {IDLE_WORD, IDLE_WORD} >> (8 * rotation);
+    idle_k = 8'b0001_0001 >> rotation;
+    u_link.freeze_on(direction, lane, '1, idle_pair[31:0], idle_k[3:0]);
+  end else begin
+    code = position == 1 ? CODE_END : CODE_ACK;
+    u_link.freeze_on(direction, lane, 32'h0000_00FF << (8 * shift), 32'(code) << (8 * shift),
+                     4'b0001 << shift);
+  end
+endtask
 
 // Wait for a word kind on one lane at a transmit port and return the cycle the channel takes it
 task automatic mlane_wait_sent(input int tx, input int lane, input logic [7:0] code,
@@ -2681,7 +2760,8 @@ string mlane_takeover_findings[$];
 // spare, and check the counters of the trial
 task automatic mlane_takeover_trial(input int trial, input int kind, input int interval,
                                     input int group, input int position,
-                                    inout int roles[TB_MAX_LANES], output longint takeover);
+                                    inout int roles[TB_MAX_LANES], output longint takeover,
+                                    output int column);
   int directions[TB_MAX_LANES];
   int swapped[TB_MAX_LANES];
   int active[$];
@@ -2700,6 +2780,9 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
   realtime fail_time;
   realtime damage_time;
   realtime hit_time;
+  realtime frozen_before;
+  logic [63:0] frozen_pair;
+  logic [7:0] frozen_k_pair;
   logic [31:0] word;
   logic [3:0] word_k;
   word_kind_e word_kind;
@@ -2717,7 +2800,8 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
   direction = trial % 2 == 0 ? AB : BA;
   tx = direction == AB ? END_A : END_B;
   rx = 1 - tx;
-  other = active[0] == lane ? active[1] : active[0];
+  // With one active lane the replay is drawn on the failing lane itself
+  other = active.size() < 2 ? lane : active[0] == lane ? active[1] : active[0];
   what = $sformatf("trial %0d", trial);
 
   // Start counting afresh, the lane checks included
@@ -2760,6 +2844,7 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
       aim = sent + (position % 2 == 1 ?
                     mlane_arrival[position < 2 ? AB : BA][lane] : 0);
     end
+    MLANE_AIM_WORD: aim = mlane_cycle() + 2;
     default: begin
       replays = env.link.replayed_frames[tx];
       inject(direction, other, INJECT_BURST, KIND_DATA, 0, 2, 3000, hit, damage_time, hit_time);
@@ -2779,16 +2864,40 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
   mlane_wait_cycle(aim);
   #1ps;
   mlane_arm_switch_watch();
-  if (kind == MLANE_FAIL_STUCK) u_link.stuck(direction, lane, 1'b1);
-  else u_link.lose_lock(direction, lane, MLANE_LOCK_CYCLES);
-  fail_cycle = mlane_cycle();
-  @(negedge link_clk);
-  #1ps;
-  word = mlane_rx_word[rx][lane];
-  word_k = mlane_rx_k[rx][lane];
-  word_kind = classify_word(word, word_k);
-  run_link(1);
-  fail_time = now();
+  if (group == MLANE_AIM_WORD) begin
+    // Stick the lane on the next word of the kind, the failure starting with its first repeat
+    frozen_before = u_link.frozen_time[direction][lane];
+    mlane_freeze_kind(direction, lane, position);
+    while (!(u_link.frozen[direction][lane] &&
+             u_link.frozen_time[direction][lane] != frozen_before)) begin
+      if (mlane_cycle() > aim + 20000) begin
+        report_link_state();
+        fail($sformatf("%s: no %s on lane %0d within 20000 link cycles", what, mlane_aim_text(
+                       group, position, interval), lane));
+      end
+      run_link(1);
+    end
+    fail_time = u_link.frozen_time[direction][lane] + LINK_PERIOD;
+    fail_cycle = link_cycles(0, fail_time);
+    frozen_pair = {2{u_link.frozen_data[direction][lane]}} >> (8 * ((4 - u_link.rotation[
+                  direction][lane]) % 4));
+    frozen_k_pair = {2{u_link.frozen_k[direction][lane]}} >> ((4 - u_link.rotation[direction][
+                    lane]) % 4);
+    word = frozen_pair[31:0];
+    word_k = frozen_k_pair[3:0];
+    word_kind = classify_word(word, word_k);
+  end else begin
+    if (kind == MLANE_FAIL_STUCK) u_link.stuck(direction, lane, 1'b1);
+    else u_link.lose_lock(direction, lane, MLANE_LOCK_CYCLES);
+    fail_cycle = mlane_cycle();
+    @(negedge link_clk);
+    #1ps;
+    word = mlane_rx_word[rx][lane];
+    word_k = mlane_rx_k[rx][lane];
+    word_kind = classify_word(word, word_k);
+    run_link(1);
+    fail_time = now();
+  end
   mlane_fail_time = fail_time;
   mlane_resume_seen[rx] = 1'b0;
   mlane_resume_armed[rx] = 1'b1;
@@ -2800,6 +2909,7 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
     fail($sformatf("%s: no new beat at %s within 20000 link cycles", what, end_name(rx)));
   end
   takeover = link_cycles(fail_time, mlane_resume_time[rx]);
+  column = mlane_column(kind, word_kind);
   mlane_switch_watch = 1'b0;
 
   // Print the trial and where its time went
@@ -2908,9 +3018,13 @@ task automatic test_mlane_takeover();
   int intervals[$];
   string text;
   logic [1:0] kinds;
-  logic [3:0] groups;
+  logic [4:0] groups;
+  logic [3:0] stuck_words;
   longint takeover;
-  longint worst[2][$];
+  int column;
+  longint worst[MLANE_COLUMNS][$];
+  string worst_trial[MLANE_COLUMNS][$];
+  bit column_run[MLANE_COLUMNS][$];
   longint worst_all;
   string worst_what;
   int trial;
@@ -2920,10 +3034,18 @@ task automatic test_mlane_takeover();
   if (!$value$plusargs("INTERVALS=%s", text)) text = "40,64,255";
   mlane_parse_list(text, intervals);
   if (!$value$plusargs("KINDS=%h", kinds)) kinds = 2'b11;
-  if (!$value$plusargs("AIMS=%h", groups)) groups = 4'hF;
+  if (!$value$plusargs("AIMS=%h", groups)) groups = 5'h1F;
+  if (!$value$plusargs("STUCK_WORDS=%h", stuck_words)) stuck_words = 4'h7;
   foreach (intervals[i])
     if (intervals[i] < 40 || intervals[i] > 255) fail($sformatf("ALIGN_INTERVAL %0d outside 40 to 255",
                                                             intervals[i]));
+
+  // An LSET exchange is aimed at by swapping the spare with a second active lane
+  if (LANES < 3 && groups[MLANE_AIM_LSET]) begin
+    groups[MLANE_AIM_LSET] = 1'b0;
+    $display("LSET aims left out: no second active lane to swap with the spare at LANES %0d",
+             LANES);
+  end
   env.cfg.length_min = 256;
   env.cfg.length_max = 256;
   env.cfg.gap_percent = 0;
@@ -2953,16 +3075,26 @@ task automatic test_mlane_takeover();
   worst_all = 0;
   foreach (intervals[i]) begin
     mlane_set_interval(intervals[i]);
+    for (int c = 0; c < MLANE_COLUMNS; c++) begin
+      worst[c].push_back(0);
+      worst_trial[c].push_back("");
+      column_run[c].push_back(1'b0);
+    end
     for (int kind = 0; kind < 2; kind++) begin
-      worst[kind].push_back(0);
       if (!kinds[kind]) continue;
       $display("phase: %s, ALIGN_INTERVAL %0d", pick(kind == MLANE_FAIL_STUCK, "stuck lanes",
                                                      "loss of lock"), intervals[i]);
       for (int group = 0; group < MLANE_AIM_GROUPS; group++) begin
-        if (!groups[group]) continue;
+        if (!groups[group] || (group == MLANE_AIM_WORD && kind != MLANE_FAIL_STUCK)) continue;
         for (int position = 0; position < mlane_aims(group); position++) begin
-          mlane_takeover_trial(trial, kind, intervals[i], group, position, roles, takeover);
-          if (takeover > worst[kind][i]) worst[kind][i] = takeover;
+          if (group == MLANE_AIM_WORD && !stuck_words[position]) continue;
+          mlane_takeover_trial(trial, kind, intervals[i], group, position, roles, takeover,
+                               column);
+          column_run[column][i] = 1'b1;
+          if (takeover > worst[column][i]) begin
+            worst[column][i] = takeover;
+            worst_trial[column][i] = $sformatf("trial %0d", trial);
+          end
           if (takeover > worst_all) begin
             worst_all  = takeover;
             worst_what = $sformatf("trial %0d", trial);
@@ -2973,12 +3105,15 @@ task automatic test_mlane_takeover();
     end
   end
 
-  // Worst figures
+  // Worst figures by failure and stuck word
   $display("takeover, worst in link cycles (limit %0d):", MLANE_TAKEOVER_LIMIT);
-  foreach (intervals[i])
-    $display("  ALIGN_INTERVAL %3d: loss of lock %s, stuck lane %s", intervals[i], pick(
-             kinds[0], $sformatf("%0d", worst[0][i]), "not run"), pick(
-             kinds[1], $sformatf("%0d", worst[1][i]), "not run"));
+  foreach (intervals[i]) begin
+    text = "";
+    for (int c = 0; c < MLANE_COLUMNS; c++)
+      text = {text, $sformatf("%s%s %s", pick(c == 0, "", ", "), mlane_column_text(c), pick(
+              column_run[c][i], $sformatf("%0d (%s)", worst[c][i], worst_trial[c][i]), "not run"))};
+    $display("  ALIGN_INTERVAL %3d: %s", intervals[i], text);
+  end
   $display("  worst of %0d trials: %0d link cycles (%s)", trial, worst_all, worst_what);
   if (mlane_takeover_findings.size() > 0)
     fail($sformatf("%0d findings in %0d trials, worst takeover %0d link cycles, the first: %s",
