@@ -668,7 +668,10 @@ Tests
        joining lane is active, at most four replays per end after a takeover
        (the specification gives no count)
    * - ``mlane_takeover``
-     - LANES 3, 4, 5 and 8
+     - LANES 2, 3, 4, 5 and 8. At LANES 2 (one active lane and the spare)
+       ``+INTERVALS=40,255``, and the LSET aims are left out. The IDLE test
+       at LANES 4 runs only the stuck-on-IDLE trials (``+KINDS=2 +AIMS=10
+       +STUCK_WORDS=8``)
      - VC 0 backlogged both ways with 256-byte packets, the highest lane a
        hot spare. For ALIGN_INTERVAL 40, 64 and 255 in turn (committed at
        both ends at once), and for loss of lock and for a stuck lane, one
@@ -678,15 +681,20 @@ Tests
        rows before the next ALIGN pair, the LSET request of a manual swap at
        A leaving A and reaching B and the answer leaving B and reaching A, and
        a replay (its first SOF, the middle of its first frame and its second
-       frame) after a burst on another lane. The failing lane and direction
+       frame) after a burst on another lane. Three more trials stick the lane
+       on the next data word, END word and ACK word at its receiving port
+       (``+STUCK_WORDS``, IDLE as a fourth). The failing lane and direction
        change from trial to trial, and the failed lane comes back as the
        spare before the next trial
      - takeover of every trial against 312 link cycles, with the worst per
-       interval and failure kind printed, the failed lane replaced by the
-       spare at both ends and back as the spare, LANE_DISCONNECT one at each
-       end on the failed lane and zero elsewhere, RX_ERROR of every other lane
-       as the reference, a swap commit done or refused, nothing lost. RETRY
-       is printed and not compared, because the specification gives no count
+       interval for loss of lock and for a lane stuck on a data word, a
+       control word and IDLE printed, LINK_CFG read back and the spacing of
+       the regular pairs sent by each end equal to the interval, the failed
+       lane replaced by the spare at both ends and back as the spare,
+       LANE_DISCONNECT one at each end on the failed lane and zero
+       elsewhere, RX_ERROR of every other lane as the reference, a swap
+       commit done or refused, nothing lost. RETRY is printed and not
+       compared, because the specification gives no count
    * - ``mlane_stuck_ack``
      - LANES 4, one test with ``+STUCK_WORD=ACK`` and one with ``NACK``
      - ALIGN_INTERVAL 255, every lane active, 1- to 4-byte packets on every VC
@@ -903,6 +911,13 @@ an ALIGN pair from the transmit port to the receiving port, because a lane
 that has locked again may have another byte rotation. It then fails the lane
 in the cycle in which the aimed word reaches the receiving port. A stuck lane
 freezes on that word, whatever its kind, and loss of lock starts after it.
+The trials on a chosen word kind instead arm the channel model to freeze on
+the next port word that holds it. The port word is the sent word moved by the
+lane's byte rotation, so the pattern is rotated the same way, and IDLE is
+matched only after another IDLE, so that the repeated word is a whole IDLE
+word. Such a failure starts one cycle after the frozen word, with its first
+repeat. A trial is counted under the kind of word that the receiver sees
+repeated.
 Clock correction can move a lane's delay by one word after the timing, so a
 failure can land one word off its aim. Every trial
 prints the kind of word that was at the port, the takeover time, and the
@@ -990,9 +1005,12 @@ delays measured in the trial before. The offset and pair that a trial actually
 reached are what counts, and a pair that reaches the far end within three
 cycles of the lane coming up is not counted. The delay from a COMMIT write to
 the switching pair varies between trials, by about 5 rows at LANES=4 and by
-more than 20 at LANES=8. For a manual switch the test therefore takes the
-delay seen most often so far, not an average, and aims each offset again
-until it is reached, up to 60 times. It prints, for each offset, whether it
+more than 20 at LANES=8, and the delay of a takeover also takes a few distinct
+values. The test therefore takes the delay seen most often so far, not an
+average, and aims each offset again until it is reached, up to 60 times. From
+the fourth attempt at an offset it aims one and two rows to either side in
+turn, so that an offset is still reached when the common delay is a row or two
+off for that position. It prints, for each offset, whether it
 was reached and after how many attempts.
 
 A priority change is not held to that target, because the scheduling rules

@@ -2760,8 +2760,8 @@ string mlane_takeover_findings[$];
 // spare, and check the counters of the trial
 task automatic mlane_takeover_trial(input int trial, input int kind, input int interval,
                                     input int group, input int position,
-                                    inout int roles[TB_MAX_LANES], output longint takeover,
-                                    output int column);
+                                    input bit judge_idle, inout int roles[TB_MAX_LANES],
+                                    output longint takeover, output int column);
   int directions[TB_MAX_LANES];
   int swapped[TB_MAX_LANES];
   int active[$];
@@ -2781,6 +2781,7 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
   realtime damage_time;
   realtime hit_time;
   realtime frozen_before;
+  longint quiet_cycle;
   logic [63:0] frozen_pair;
   logic [7:0] frozen_k_pair;
   logic [31:0] word;
@@ -2894,14 +2895,30 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
     #1ps;
     word = mlane_rx_word[rx][lane];
     word_k = mlane_rx_k[rx][lane];
-    word_kind = classify_word(word, word_k);
     run_link(1);
     fail_time = now();
+
+    // Take a stuck lane's kind from the repeated word as the receiver realigns it, which is
+    // a mix of two sent words when the lane has a byte rotation
+    if (kind == MLANE_FAIL_STUCK) begin
+      @(negedge link_clk);
+      #1ps;
+      word = mlane_rx_word[rx][lane];
+      word_k = mlane_rx_k[rx][lane];
+    end
+    word_kind = classify_word(word, word_k);
   end
   mlane_fail_time = fail_time;
   mlane_resume_seen[rx] = 1'b0;
   mlane_resume_armed[rx] = 1'b1;
-  while (!mlane_resume_seen[rx] && link_cycles(fail_time, now()) < 20000) run_link(1);
+  quiet_cycle = -1;
+  while (!mlane_resume_seen[rx] && link_cycles(fail_time, now()) < 20000) begin
+    run_link(1);
+    #1ps;
+
+    // Note the disconnect at R, seen as its transmitter going quiet on the failed lane
+    if (quiet_cycle < 0 && phy_tx_quiet[rx][lane]) quiet_cycle = link_cycles(fail_time, now());
+  end
   mlane_resume_armed[rx] = 1'b0;
   mlane_track_on = 1'b0;
   if (!mlane_resume_seen[rx]) begin
@@ -2930,8 +2947,13 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
            what, pick(kind == MLANE_FAIL_STUCK, "stuck lane", "loss of lock"), lane, pick(
            direction == AB, "A to B", "B to A"), mlane_aim_text(group, position, interval),
            fail_cycle, word_kind.name(), takeover, MLANE_TAKEOVER_LIMIT);
-  $display("    first new word sent +%0d%s", link_cycles(fail_time, mlane_resume_sent[rx]), text);
-  if (takeover > MLANE_TAKEOVER_LIMIT)
+  $display("    %s quiet on lane %0d +%0d, first new word sent +%0d%s", end_name(rx), lane,
+           quiet_cycle, link_cycles(fail_time, mlane_resume_sent[rx]), text);
+
+  // A lane stuck on IDLE is judged only where the IDLE trials are asked for
+  if (column == 3 && !judge_idle)
+    $display("    stuck on IDLE: printed only, judged with +STUCK_WORDS including IDLE");
+  else if (takeover > MLANE_TAKEOVER_LIMIT)
     mlane_takeover_findings.push_back($sformatf(
                                       "%s: takeover %0d link cycles, limit %0d",
                                       what,
@@ -3050,6 +3072,10 @@ task automatic test_mlane_takeover();
   env.cfg.length_max = 256;
   env.cfg.gap_percent = 0;
   env.cfg.ready_percent = 100;
+
+  // Leave gaps in the offered traffic when asked, so that an active lane carries runs of IDLE
+  if ($value$plusargs("GAP_PERCENT=%d", env.cfg.gap_percent))
+    $display("traffic offered with %0d%% gaps", env.cfg.gap_percent);
   mlane_bring_up();
   mlane_print_skew();
   mlane_open_vc0();
@@ -3088,8 +3114,8 @@ task automatic test_mlane_takeover();
         if (!groups[group] || (group == MLANE_AIM_WORD && kind != MLANE_FAIL_STUCK)) continue;
         for (int position = 0; position < mlane_aims(group); position++) begin
           if (group == MLANE_AIM_WORD && !stuck_words[position]) continue;
-          mlane_takeover_trial(trial, kind, intervals[i], group, position, roles, takeover,
-                               column);
+          mlane_takeover_trial(trial, kind, intervals[i], group, position, stuck_words[3], roles,
+                               takeover, column);
           column_run[column][i] = 1'b1;
           if (takeover > worst[column][i]) begin
             worst[column][i] = takeover;
