@@ -670,8 +670,9 @@ Tests
    * - ``mlane_takeover``
      - LANES 2, 3, 4, 5 and 8. At LANES 2 (one active lane and the spare)
        ``+INTERVALS=40,255``, and the LSET aims are left out. The IDLE test
-       at LANES 4 runs only the stuck-on-IDLE trials (``+KINDS=2 +AIMS=10
-       +STUCK_WORDS=8``)
+       at LANES 4 runs only the stuck-on-IDLE trials at eight points of the
+       interval (``+KINDS=2 +AIMS=10 +STUCK_WORDS=8 +WORD_STEPS=8``), with
+       traffic offered with 60% gaps (``+GAP_PERCENT=60``)
      - VC 0 backlogged both ways with 256-byte packets, the highest lane a
        hot spare. For ALIGN_INTERVAL 40, 64 and 255 in turn (committed at
        both ends at once), and for loss of lock and for a stuck lane, one
@@ -683,12 +684,13 @@ Tests
        a replay (its first SOF, the middle of its first frame and its second
        frame) after a burst on another lane. Three more trials stick the lane
        on the next data word, END word and ACK word at its receiving port
-       (``+STUCK_WORDS``, IDLE as a fourth). The failing lane and direction
+       after a regular pair (``+STUCK_WORDS``, IDLE as a fourth). The failing lane and direction
        change from trial to trial, and the failed lane comes back as the
        spare before the next trial
      - takeover of every trial against 312 link cycles, with the worst per
        interval for loss of lock and for a lane stuck on a data word, a
-       control word and IDLE printed, LINK_CFG read back and the spacing of
+       control word and IDLE printed. A lane stuck on IDLE is held to the
+       limit only in the IDLE test, and elsewhere printed only, LINK_CFG read back and the spacing of
        the regular pairs sent by each end equal to the interval, the failed
        lane replaced by the spare at both ends and back as the spare,
        LANE_DISCONNECT one at each end on the failed lane and zero
@@ -917,7 +919,67 @@ lane's byte rotation, so the pattern is rotated the same way, and IDLE is
 matched only after another IDLE, so that the repeated word is a whole IDLE
 word. Such a failure starts one cycle after the frozen word, with its first
 repeat. A trial is counted under the kind of word that the receiver sees
-repeated.
+repeated. Each trial also prints the cycle in which the receiving end's
+transmitter goes quiet on the failed lane, which is its disconnect.
+
+With the seeds of the test list, ``make test`` measures these worst
+takeovers, in link cycles against the limit of 312. The IDLE column of the
+sweeps counts the aimed trials that left the lane repeating IDLE, which are
+printed only. The IDLE test has only that column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - ALIGN_INTERVAL
+     - Loss of lock
+     - Stuck on data
+     - Stuck on a control word
+     - Stuck on IDLE
+   * - ``top_mlane_takeover_l2``
+     - 40, 255
+     - 249, 248
+     - 268, 257
+     - 249, 232
+     - 272, 706
+   * - ``top_mlane_takeover_l3``
+     - 40, 64, 255
+     - 310, 301, 299
+     - 325, 309, 318
+     - 241, 220, 231
+     - 264, 354, 679
+   * - ``top_mlane_takeover_l4``
+     - 40, 64, 255
+     - 305, 298, 307
+     - 320, 298, 310
+     - 208, 265, 324
+     - none
+   * - ``top_mlane_takeover_l5``
+     - 40, 64, 255
+     - 307, 280, 305
+     - 309, 313, 310
+     - 207, 197, 194
+     - 231, 275, 619
+   * - ``top_mlane_takeover_l8``
+     - 40, 64, 255
+     - 291, 283, 292
+     - 290, 279, 290
+     - 186, 182, 310
+     - 257, 260, 557
+   * - ``top_mlane_takeover_idle_l4``
+     - 40, 64, 255
+     - 
+     - 
+     - 
+     - 284, 314, 673
+
+Every figure above 312 that is held to the limit comes from a failure during
+a manual lane-set exchange (an LSET aim). The end that sees the failure sends
+its automatic request only once its own manual request has been answered, or
+once the far end's ALIGN rows name the set that it has just accepted, so the
+request leaves about 100 cycles later than the budget allows. The stuck-on-IDLE
+figures grow with the interval because the ALIGN rule alone finds such a
+lane.
 Clock correction can move a lane's delay by one word after the timing, so a
 failure can land one word off its aim. Every trial
 prints the kind of word that was at the port, the takeover time, and the

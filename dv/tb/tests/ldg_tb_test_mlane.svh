@@ -2636,10 +2636,14 @@ function automatic string mlane_aim_text(input int group, input int position, in
                                                      "second replayed frame"));
     default: begin
       case (position)
-        0: return "next data word";
-        1: return "next END word";
-        2: return "next ACK word";
-        default: return "next IDLE word";
+        1: return $sformatf("next END word after row %0d", mlane_word_step * period /
+                            mlane_word_steps);
+        2: return $sformatf("next ACK word after row %0d", mlane_word_step * period /
+                            mlane_word_steps);
+        3: return $sformatf("next IDLE word after row %0d", mlane_word_step * period /
+                            mlane_word_steps);
+        default: return $sformatf("next data word after row %0d", mlane_word_step * period /
+                                  mlane_word_steps);
       endcase
     end
   endcase
@@ -2752,6 +2756,9 @@ task automatic mlane_wait_lset(input int sender, input bit answer, output longin
   end
 endtask
 
+// Trials on one stuck word are spread over the ALIGN interval, the freeze armed at step of steps
+int mlane_word_step = 0;
+int mlane_word_steps = 1;
 int mlane_swap_outcome;
 bit mlane_swap_done;
 string mlane_takeover_findings[$];
@@ -2845,7 +2852,11 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
       aim = sent + (position % 2 == 1 ?
                     mlane_arrival[position < 2 ? AB : BA][lane] : 0);
     end
-    MLANE_AIM_WORD: aim = mlane_cycle() + 2;
+    MLANE_AIM_WORD: begin
+      aim = link_cycles(0, mlane_pair_time[tx]) + mlane_arrival[direction][lane] +
+          mlane_word_step * period / mlane_word_steps;
+      while (aim < mlane_cycle() + 2) aim += period;
+    end
     default: begin
       replays = env.link.replayed_frames[tx];
       inject(direction, other, INJECT_BURST, KIND_DATA, 0, 2, 3000, hit, damage_time, hit_time);
@@ -3058,6 +3069,7 @@ task automatic test_mlane_takeover();
   if (!$value$plusargs("KINDS=%h", kinds)) kinds = 2'b11;
   if (!$value$plusargs("AIMS=%h", groups)) groups = 5'h1F;
   if (!$value$plusargs("STUCK_WORDS=%h", stuck_words)) stuck_words = 4'h7;
+  if (!$value$plusargs("WORD_STEPS=%d", mlane_word_steps)) mlane_word_steps = 1;
   foreach (intervals[i])
     if (intervals[i] < 40 || intervals[i] > 255) fail($sformatf("ALIGN_INTERVAL %0d outside 40 to 255",
                                                             intervals[i]));
@@ -3114,18 +3126,21 @@ task automatic test_mlane_takeover();
         if (!groups[group] || (group == MLANE_AIM_WORD && kind != MLANE_FAIL_STUCK)) continue;
         for (int position = 0; position < mlane_aims(group); position++) begin
           if (group == MLANE_AIM_WORD && !stuck_words[position]) continue;
-          mlane_takeover_trial(trial, kind, intervals[i], group, position, stuck_words[3], roles,
-                               takeover, column);
-          column_run[column][i] = 1'b1;
-          if (takeover > worst[column][i]) begin
-            worst[column][i] = takeover;
-            worst_trial[column][i] = $sformatf("trial %0d", trial);
+          for (int step = 0; step < (group == MLANE_AIM_WORD ? mlane_word_steps : 1); step++) begin
+            mlane_word_step = step;
+            mlane_takeover_trial(trial, kind, intervals[i], group, position, stuck_words[3], roles,
+                                 takeover, column);
+            column_run[column][i] = 1'b1;
+            if (takeover > worst[column][i]) begin
+              worst[column][i] = takeover;
+              worst_trial[column][i] = $sformatf("trial %0d", trial);
+            end
+            if (takeover > worst_all) begin
+              worst_all  = takeover;
+              worst_what = $sformatf("trial %0d", trial);
+            end
+            trial++;
           end
-          if (takeover > worst_all) begin
-            worst_all  = takeover;
-            worst_what = $sformatf("trial %0d", trial);
-          end
-          trial++;
         end
       end
     end
