@@ -922,8 +922,8 @@ repeat. A trial is counted under the kind of word that the receiver sees
 repeated. Each trial also prints the cycle in which the receiving end's
 transmitter goes quiet on the failed lane, which is its disconnect.
 
-With the seeds of the test list, ``make test`` measures these worst
-takeovers, in link cycles against the limit of 312. The IDLE column of the
+With the seeds of the test list, the tests of ``make test`` measure these
+worst takeovers, in link cycles against the limit of 312. The IDLE column of the
 sweeps counts the aimed trials that left the lane repeating IDLE, which are
 printed only. The IDLE test has only that column.
 
