@@ -122,6 +122,11 @@ The PHY keeps 10-bit symbol alignment but not word alignment, so a received
 word may start at any byte of a sent word. Its elastic buffer may drop or
 repeat one word of an ALIGN pair and nothing else.
 
+When the far transmitter goes quiet, the PHY must assert ``i_phy_rx_lol``
+within 64 link cycles after the first quiet bit reaches its input. The
+hot-spare takeover after a far end goes quiet depends on this bound (see
+Takeover budget). A PHY that takes longer adds its excess to that takeover.
+
 AXI4-Stream ports (user clock)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -510,7 +515,8 @@ pair, because the far end numbers its words from the start of the run (see Lane
 errors and disconnection). A word repeated by the PHY in such a run is then
 not a missing pair.
 
-NACK words are sent as a whole lane row, the same word on every active lane.
+NACK words are sent as a whole lane row, the same word on every active lane,
+and while the link is down on every hot lane as well (see Failure handling).
 LSET words are sent as whole lane rows on every active and hot lane. ACK and
 FCT words take one slot of a lane row like frame words.
 
@@ -975,11 +981,15 @@ manual commits must win over the other's, because two manual requests that
 tie in full are both refused.
 
 When an automatic request that takes an active lane out of the set wins over
-an automatic request that names the same table (after the mirror image), the
-winning end commits its own request at once, as if it had been accepted, and
-refuses the other. The winning request beats the far end's own request there
-too, or meets none, and is accepted there at once because it takes an active
-lane out, so both ends commit the table under the winner's tag. A request that
+a manual request of the far end, or over an automatic request that names the
+same table (after the mirror image), the winning end commits its own request
+at once, as if it had been accepted, and refuses the other. The winning
+request beats the far end's own request there too (by rule 1 against a manual
+one), or meets none, and is accepted there at once because it takes an active
+lane out, so both ends commit the table under the winner's tag. If the far end
+has meanwhile replaced its manual request by an automatic request of its own,
+the two automatic requests are settled by rules 2 to 5 at both ends alike, and
+a winning far request replaces the early commit as below. A request that
 only adds lanes waits for its accept as usual, because the far end may hold
 it until the lanes are deskewed there. The winning end keeps its request pending, and repeats it, until
 the far end accepts it, and such a pending request does not hold replays. A
@@ -1049,10 +1059,14 @@ wait behind one in progress, only the newest is carried out.
 Failure handling
 ~~~~~~~~~~~~~~~~
 
-While an active lane is down and no LSET is pending, the end that sees it
-sends an automatic request that replaces the lane with the lowest hot spare
-that is up and deskewed at that end, which takes over the failed lane's
-direction, or drops it when there is none.
+While an active lane is down and no automatic request of this end is
+pending, the end that sees it sends an automatic request that replaces the
+lane with the lowest hot spare that is up and deskewed at that end, which
+takes over the failed lane's direction, or drops it when there is none. A
+manual request of this end that is still pending (a commit waiting for its
+answer) does not hold the failure request back. The automatic request
+replaces it, an answer to the manual request's tag is then ignored, and the
+commit completes as refused, as after a lost collision.
 The failed lane becomes a hot spare. The far end accepts such a request at
 once. A lane that comes back becomes a hot spare, or rejoins the active set in both
 directions when the set is below the committed size, which is the number of active lanes
@@ -1068,10 +1082,13 @@ lane in use works. After an automatic switch the transmitter replays from A.
 
 While the link is down (an active lane in the transmit direction is not up),
 the transmitter sends no frame, ACK or FCT. It sends LSET rows and the first
-NACK row due after the link went down, on the lanes of the map in force that
-are up. The NACK tells the far end the expected number before the switch, so
-its replay after the switch starts with the first frame lost and does not
-resend frames that have arrived. Later NACKs wait until the link is up again,
+NACK row due after the link went down, on the lanes of the map in force and
+the hot spares that are up. The far end takes a NACK from any lane of its
+receive set, as it takes LSET words. The NACK tells the far end the expected
+number before the switch, so its replay after the switch starts with the
+first frame lost and does not resend frames that have arrived. The hot spares
+carry it when the map in force has no lane left, for example at one active
+lane. Later NACKs wait until the link is up again,
 because each frame that the failed lane damages starts a recovery of its own,
 and every NACK with a new recovery number would restart the far end's replay
 from the same frame.
@@ -1494,6 +1511,13 @@ Where requests meet
    * - active lane fails while a commit is waiting or warming up
      - the automatic request goes first, and the commit goes on against the
        table that it leaves
+   * - active lane fails while the request of a commit is pending
+     - the automatic request replaces the commit's request, and the commit
+       completes as refused
+   * - automatic request that takes a lane out meets a manual request of the
+       far end
+     - the automatic request wins at both ends, and its sender commits it at
+       once (see Lane sets)
 
 Error outcomes
 --------------
@@ -1582,9 +1606,10 @@ is 280 link cycles so that channel and traffic variation stay inside the
      - Far end quiet
    * - failure at R's PHY port to the lane disconnect at R
      - 4
-     - data word: the later of 35 and ``FRAME_ROWS_K + 13``. Control word
-       other than IDLE: 19. IDLE: see below
-     - loss of signal in the PHY, then 4
+     - data word: the later of 35 and ``FRAME_ROWS_K + 13``, and
+       ``FRAME_WORDS + 4`` at K 1 (below). Control word other than IDLE: 19.
+       IDLE: see below
+     - loss of signal in the PHY (64 at most, see PHY interface), then 4
    * - automatic request sent by R (three LSET rows at R's PHY port)
      - 7
      - 7
@@ -1618,22 +1643,36 @@ is 280 link cycles so that channel and traffic variation stay inside the
    * - total at ``LANES`` 4, K 3
      - 217
      - 248 (data), 232 (control word)
-     - 217 plus loss of signal
+     - 281
    * - total at ``LANES`` 2, K 1
      - 229
-     - 272 (data), 244 (control word)
-     - 229 plus loss of signal
+     - 293 (data), 244 (control word)
+     - 293
 
-Two rules keep the middle stages to one crossing of the channel each way. R
-sends NACK rows while its link is down, so S knows E before it switches and
-its replay starts with the first frame lost (see Failure handling). S commits
-at once whether it accepts R's request or wins a collision with its own
-request for the same failure (see Lane sets). Without the second rule a
-master bit at S made S wait for R's accept of S's own request, about 130
-cycles more.
+Three totals are above the aim of 280 cycles: a lane stuck on a data word at
+K 1 and a far end that goes quiet, at the full 64 cycles of loss of signal.
+They keep 19 cycles or more inside the limit.
+
+Three rules keep the middle stages to one crossing of the channel each way.
+R sends NACK rows while its link is down, on its hot spares too, so S knows E
+before it switches and its replay starts with the first frame lost (see
+Failure handling). S commits at once whether it accepts R's request or wins a
+collision with its own request, against a request for the same failure or a
+manual request (see Lane sets). A pending manual request does not hold back
+the failure request of its end. Without the last two rules a failure during a
+commit made S wait for R's accept of S's own request, about 130 cycles more.
 
 A lane stuck on IDLE is found by the ALIGN rule only, after up to
 ``2 * ALIGN_INTERVAL + 9`` words, so its takeover meets the limit only for
 ``ALIGN_INTERVAL`` up to 45. A lane stuck on a data word needs traffic
 across it, which is when a takeover matters. The first frame that the stuck
-word damages fails within ``FRAME_ROWS_K + 10`` cycles.
+word damages fails within ``FRAME_ROWS_K + 10`` cycles when K is 2 or more.
+
+At K 1 every word of S's transmit direction crosses the stuck lane, so the END
+and the next SOF are hidden as well, and recovery starts only when the frame
+grows past ``FRAME_WORDS``, although the frame limit at K 1 is 32 words. The
+stage then takes ``FRAME_WORDS + 4`` cycles (68 at ``LANES`` 2, 4 and 8, 67 at
+``LANES`` 3 and 7, 64 at ``LANES`` 5 and 6). The receiver does not check frames
+against the frame limit of the map in force, because a frame taken before a
+switch that lowers the limit, and every replay of it, keeps its longer length
+after the switch.
