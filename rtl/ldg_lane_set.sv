@@ -118,6 +118,7 @@ module ldg_lane_set
   logic idle;
   logic auto_wanted;
   logic auto_request;
+  logic request_replaced;
   field_t auto_role;
   field_t auto_dir;
   logic restore_clear;
@@ -284,6 +285,7 @@ module ldg_lane_set
       .i_set_warm(set_warm_r),
       .i_synced(synced_r),
       .i_pending(pending_r),
+      .i_request_automatic(request_automatic_r),
       .i_job(job_r),
       .i_warm_map(warm_map_r),
       .i_saved_role(saved_role_r),
@@ -326,6 +328,7 @@ module ldg_lane_set
       .i_answer_in(answer_in),
       .i_answer_accept(answer_accept),
       .i_request_lost(request_lost),
+      .i_request_replaced(request_replaced),
       .i_switch_event(switch_event),
       .o_job_request(job_request),
       .o_job_request_warm(job_request_warm),
@@ -369,8 +372,11 @@ module ldg_lane_set
       .o_frame_limit_rows(o_frame_limit_rows)
   );
 
-  assign o_table_role  = role_r;
-  assign o_table_dir   = dir_r;
+  // A failure request takes the place of a pending manual request
+  assign request_replaced = auto_request && pending_r && !request_automatic_r;
+
+  assign o_table_role = role_r;
+  assign o_table_dir = dir_r;
   assign o_replay_hold = request_hold || switch_busy;
 
   // The far end's ALIGN registers are read as levels

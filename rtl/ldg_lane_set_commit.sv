@@ -36,6 +36,7 @@ module ldg_lane_set_commit
     input logic i_answer_in,
     input logic i_answer_accept,
     input logic i_request_lost,
+    input logic i_request_replaced,
     input logic i_switch_event,
 
     // Request of the commit
@@ -227,8 +228,9 @@ module ldg_lane_set_commit
     job_request_dir = held_live;
 
     // Step the commit on the fate of its own request
-    // A lost collision counts as a refusal like an answer does.
-    if (job_r && (i_answer_in || i_request_lost) && !i_request_automatic) begin
+    // A lost collision, or a failure request that took its place, counts as a
+    // refusal like an answer does.
+    if (job_r && (i_answer_in || i_request_lost || i_request_replaced) && !i_request_automatic) begin
       if (job_step_r == JOB_REQUEST) begin
         if (i_answer_accept && i_request_warm) begin
           job_step_nxt   = JOB_WARMING;

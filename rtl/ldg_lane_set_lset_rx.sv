@@ -241,8 +241,9 @@ module ldg_lane_set_lset_rx
         far_warm_nxt = rx_warm;
         far_accepted_nxt = 1'b0;
 
-        // Report a win over the far end's request for the same table
-        request_won = same_failure;
+        // Report a win over the far end's request for the same table, or over
+        // its manual request, which the own automatic request beats there too
+        request_won = same_failure || (i_request_automatic && !rx_automatic);
       end else begin
         request_lost = i_pending;
         if (join_wait) begin

@@ -22,6 +22,7 @@ module ldg_lane_set_policy
     input logic i_set_warm,
     input logic i_synced,
     input logic i_pending,
+    input logic i_request_automatic,
 
     // Commit in progress and its restore
     input logic i_job,
@@ -106,6 +107,7 @@ module ldg_lane_set_policy
   logic rejoin_wanted;
   logic auto_wanted;
   logic idle;
+  logic manual_pending;
 
   assign up = i_lane_active & i_deskewed;
 
@@ -173,6 +175,7 @@ module ldg_lane_set_policy
   // this only from the warm-up table in force, which leaves its active set
   // below the committed size.
   assign idle = !i_pending && i_synced;
+  assign manual_pending = i_pending && !i_request_automatic && i_synced;
   assign fail_wanted = (down != '0) && usable(fail_role, fail_dir);
   assign restore_wanted = i_restore_due && usable(
       restore_role, restore_dir
@@ -181,7 +184,11 @@ module ldg_lane_set_policy
       (spares != '0) && usable(
       fail_role, fail_dir
   );
-  assign auto_wanted = idle && (fail_wanted || restore_wanted || rejoin_wanted);
+  // Replace a pending manual request by a failure request
+  // The commit waiting for that answer would otherwise hold the takeover for a
+  // whole LSET round trip. The commit is then refused.
+  assign auto_wanted = (idle && (fail_wanted || restore_wanted || rejoin_wanted)) ||
+      (manual_pending && fail_wanted);
 
   // Drop a restore once it is requested or no longer needed
   assign o_restore_clear = (auto_wanted && !i_lset_valid && !fail_wanted && restore_wanted) ||

@@ -974,7 +974,8 @@ module ldg_lane_set_tb
     expect_table("automatic beats manual", expected, '0);
     expect_answers("automatic beats manual", manual_end, done_before, 1);
     if (auto_switch_count[0] == 0 || auto_switch_count[1] == 0) fail("no automatic switch");
-    if (refuse_sent[manual_end] != 0) fail("automatic beats manual: automatic request refused");
+    // The manual end replaces its request by a failure request of its own once
+    // its lane goes quiet, so either automatic request may lose to the other
     if (refuse_sent[auto_end] == 0) fail("automatic beats manual: manual request not refused");
     broken[manual_end][0] = 1'b0;
   endtask
@@ -1304,6 +1305,56 @@ module ldg_lane_set_tb
     if (done_count[1] + refused_count[1] != 1) fail("failure during change: commit answer");
   endtask
 
+  // A lane from end 0 to end 1 fails while end 1 waits for the answer to its
+  // own commit. End 1 sees the failure at once and its failure request takes
+  // the place of the commit's request, so end 0 switches one crossing later
+  // whether or not it has already accepted the commit.
+  task automatic case_fail_in_commit(int delay);
+    field_t manual = spare_table();
+    field_t expected = spare_table();
+    string step;
+    int sent;
+    int failed;
+    int switched;
+    int answers;
+    step = $sformatf("failure %0d cycles after a commit's request", delay);
+    reset_all();
+    setup_spare({step, ", setup"});
+    manual[LANES-2] = ROLE_HOT;
+    manual[LANES-1] = ROLE_ACTIVE;
+    answers = done_count[1] + refused_count[1];
+
+    // Wait for the request to leave, then break lane 0 towards end 1
+    commit_at(1, manual, '0);
+    sent = cycle;
+    while (!(lset_ready[1] && lset_words[1][0][9:8] == LSET_REQUEST && !lset_words[1][0][10])) begin
+      @(posedge clk);
+      if (cycle - sent > 2000) fail({step, ": the commit sent no request"});
+    end
+    repeat (delay) @(posedge clk);
+    broken[0][0] = 1'b1;
+    failed = cycle;
+
+    // End 0 stops sending on lane 0 within one crossing of the request
+    switched = -1;
+    while (switched < 0 && cycle - failed < 2000) begin
+      @(posedge clk);
+      if (!tx_map[0][0]) switched = cycle - failed;
+    end
+    $display("lane_set_tb: %s: end 0 left lane 0 after %0d cycles", step, switched);
+    if (switched < 0 || switched > max_delay + 30) begin
+      fail($sformatf("%s: end 0 left lane 0 after %0d cycles, limit %0d", step, switched,
+                     max_delay + 30));
+    end
+    settle(step);
+    if (lane_role[0][0] == ROLE_ACTIVE) fail({step, ": the failed lane is still active"});
+    if (done_count[1] + refused_count[1] != answers + 1) fail({step, ": commit not answered once"});
+    $display("lane_set_tb: %s: commit %s", step, done_count[1] > 0 ? "done" : "refused");
+    broken[0][0] = 1'b0;
+    wait_lanes_up({step, ", repair"}, map_t'(1));
+    settle({step, ", lane back"});
+  endtask
+
   task automatic case_two_lanes();
     field_t roles = fill_roles(ROLE_ACTIVE);
     field_t expected = fill_roles(ROLE_HOT);
@@ -1443,6 +1494,7 @@ module ldg_lane_set_tb
       case_rejoin_fail();
       case_rejoin_joint();
       case_fail_during_change();
+      for (int delay = 0; delay <= 150; delay += 30) case_fail_in_commit(delay);
       case_equal_masters_same();
       case_equal_masters_differ();
       case_random(40);
