@@ -105,14 +105,16 @@ Lane-set models
 
 The file ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end. A manual commit is carried out in steps, as in the specification: a warm-up request when the table powers a cold lane, the committed table once the lane is up, and an automatic request that puts the lane back when the warm-up fails.
 
-The file holds four models, chosen by the constants ``COMMITS``, ``REJOIN`` and ``MASTER_AT_0``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the others removed.
+The file holds five models, chosen by the constants ``COMMITS``, ``REJOIN``, ``MASTER_AT_0`` and ``FAIL_IN_COMMIT``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the others removed.
 
 * The commit model (``COMMITS`` true) starts with lane 1 a hot spare or a cold spare, and has one manual commit at either end and no lane failure.
 * The failure model (``COMMITS`` false) starts with lane 1 a hot spare, and has one lane failure and one repair and no manual commit.
 * The master failure model is the failure model with the master bit set at end 0 (``MASTER_AT_0`` true). There two automatic requests made for one failure have a winner whatever their tags, and the winner commits its own request at once and keeps it pending until the far end accepts it, sending it again under a new tag after a refusal. Its cover checks that this early commit is reached. The rule is in the failure model too, whose run does not check that it is reached. It applies only to a request that takes an active lane out, so the rejoin model does not reach it.
 * The rejoin model (``COMMITS`` false, ``REJOIN`` true) starts as after lane 1 was dropped from a set of two: lane 1 is a hot spare that is down at both ends and the committed size is 2. Lane 1 comes up and rejoins, lane 0 may fail in both directions, nothing is repaired, and one row is in flight per direction. With two rows in flight, or with lane 1 failing as well, it did not finish within five minutes.
 
-A single model with a lane failure during a commit, or the failure model with the rejoin start added, did not finish its liveness check within five minutes (see What the lane-set models leave out).
+* The fail-in-commit model (``COMMITS`` false, ``FAIL_IN_COMMIT`` true) starts with lane 1 a hot spare and has one manual commit, then one lane failure at any moment, no repair, and one row in flight per direction. With two rows in flight it did not finish within five minutes. A failure request may replace the commit's pending manual request, and an automatic request that takes an active lane out and beats a manual request of the far end is committed at once. Its covers check that both are reached and the lanes settle. When the far end had already accepted the replaced request it keeps that table's committed size, so the invariant on tables compares sizes only in runs without a replacement.
+
+A single model with a lane failure during a commit from a cold spare, with a repair, or the failure model with the rejoin start added, did not finish its liveness check within five minutes (see What the lane-set models leave out).
 
 Rows travel in one bounded channel per direction, two rows deep. A row is a request (tag, table, automatic bit, warm-up bit), an accept, a refuse or ALIGN (TX map and tag of the set in force). A row is sent on several lanes at once and arrives if one copy can cross. The copy is decided when the row is sent: the lane must be up at both ends and sound in that direction, and for LSET rows it must be active or hot at both ends. Any row in flight can be lost. Rows keep their order across lanes, because deskew releases every lane of the receive set together. A model with an independent channel per lane would not be valid for the RTL.
 
@@ -126,13 +128,13 @@ quantity                      link            model
 lanes                         1 to 8          2
 roles                         4               3 (off behaves as cold)
 directions                    3               both only
-rows in flight                line rate       2 per direction, 1 in the rejoin model
+rows in flight                line rate       2 per direction, 1 in the rejoin and fail-in-commit models
 request tag                   8 bits          modulo 4, absolute
 master bits                   either          equal (the reset value) at both ends, or
                                               set at end 0 in the master failure model
-lane failures                 any number      1 in the failure and rejoin models, none from a cold spare
+lane failures                 any number      1 in the failure, rejoin and fail-in-commit models, none from a cold spare
 repairs                       any number      1 in the failure model
-manual commits                any number      1 in the commit model
+manual commits                any number      1 in the commit and fail-in-commit models
 start tables                  any             lane 1 hot spare, cold in the commit model, down in the rejoin model
 ============================  ==============  ======================================
 
@@ -147,7 +149,7 @@ A request starts with a new tag, and the request is repeated until an accept or 
 
 On accept the receiver commits the table, and the requester commits it when the accept arrives. A commit powers every active and hot lane at once. The transmitter takes the new map at its next ALIGN rows. The receiver takes a map from every ALIGN row it receives.
 
-While an active lane is down and nothing is pending, the end that sees it sends an automatic request. The failed lane becomes a hot spare, and the lowest hot spare that is up and deskewed at that end becomes active. When a hot lane is up and deskewed and the active set is below the committed size, an automatic request makes it active again, unless a commit of this end is in progress or the table in force is a warm-up table. Only a manual commit sets the committed size.
+While an active lane is down and no automatic request of its own is pending, the end that sees it sends an automatic request, which takes the place of a pending manual request. The failed lane becomes a hot spare, and the lowest hot spare that is up and deskewed at that end becomes active. When a hot lane is up and deskewed and the active set is below the committed size, an automatic request makes it active again, unless a commit of this end is in progress or the table in force is a warm-up table. Only a manual commit sets the committed size.
 
 Properties
 ~~~~~~~~~~

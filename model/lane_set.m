@@ -27,6 +27,11 @@ const
   -- this start as well did not finish within five minutes.
   REJOIN: false;
 
+  -- Start with a hot spare, allow one manual commit and then one lane
+  -- failure, with no repair, so that a failure meets a commit's request.
+  -- Checked as its own run with COMMITS false.
+  FAIL_IN_COMMIT: false;
+
   -- LSET rows go on every active and hot lane. Set it false for the variant
   -- in which they go on active lanes only, which fails its liveness check.
   LSET_ON_HOT: true;
@@ -121,6 +126,8 @@ var
   cold_start: boolean;
   joints: boolean;      -- two automatic requests were both accepted
   early: boolean;       -- a winner committed its own automatic request at once
+  early_manual: boolean; -- the same, over a manual request of the far end
+  replaced: boolean;    -- a failure request took the place of a commit's request
 
 -- Helpers
 
@@ -410,6 +417,8 @@ begin
   calm := false;
   joints := false;
   early := false;
+  early_manual := false;
+  replaced := false;
 end;
 
 procedure rejoin_start();
@@ -458,7 +467,7 @@ ruleset e: Peer; first: Role; second: Role do
   -- Lanes that are cold in force and powered in the table warm up first as
   -- hot spares. A lane outside them that the table makes active must be up.
   rule "manual commit"
-    COMMITS & manual < MAX_MANUAL & faults = 0 & repairs = 0
+    (COMMITS | FAIL_IN_COMMIT) & manual < MAX_MANUAL & faults = 0 & repairs = 0
     & !side[e].pending & side[e].synced & side[e].job = JobNone & !side[e].restore_due
     & !(side[e].held & !side[e].hold_over)
     & (first = Active | second = Active) & first != Cold
@@ -550,9 +559,10 @@ endruleset;
 
 ruleset e: Peer do
   -- Replace a failed active lane with the lowest hot spare that is up, or
-  -- drop it. Either way the failed lane becomes a hot spare.
+  -- drop it. Either way the failed lane becomes a hot spare. A pending
+  -- manual request gives way, and its commit is refused.
   rule "automatic request on an active lane down"
-    !side[e].pending & side[e].synced
+    (!side[e].pending | !side[e].auto) & side[e].synced
     & exists l: Lane do side[e].table[l] = Active & !side[e].up[l] endexists
   ==>
   var
@@ -577,6 +587,10 @@ ruleset e: Peer do
 
     -- A request that leaves no active lane is not sent
     if active_count(t) > 0 then
+      if side[e].pending then
+        replaced := true;
+        clear_request(e, false);
+      endif;
       start_request(e, t, true, false);
     endif;
   end;
@@ -674,15 +688,18 @@ begin
     if !far_wins then
       record_answer(f, row.tag, false);
 
-      -- A win over an automatic request for the same table that takes an
-      -- active lane out commits at once, because the far end accepts the
-      -- winning request when it arrives. The request stays pending, and is
-      -- repeated, until that accept.
-      if row.auto & side[f].auto & theirs = mine & !side[f].confirm
+      -- A win over a manual request, or over an automatic request for the
+      -- same table, that takes an active lane out commits at once, because
+      -- the far end accepts the winning request when it arrives. The request
+      -- stays pending, and is repeated, until that accept.
+      if side[f].auto & (!row.auto | theirs = mine) & !side[f].confirm
          & exists l: Lane do
              side[f].table[l] = Active & side[f].request[l] != Active
            endexists then
         early := true;
+        if !row.auto then
+          early_manual := true;
+        endif;
         commit(f, side[f].request, true, false, side[f].tag);
         side[f].confirm := true;
       endif;
@@ -908,9 +925,12 @@ invariant "receive map within powered lanes"
     !side[e].rx_map[l] | side[e].powered[l]
   endforall endforall;
 
+-- A failure request that replaced a commit's request the far end had already
+-- accepted leaves the far end with the committed size of that commit, so the
+-- sizes are compared only in runs without such a replacement
 invariant "tables agree when no request is pending"
   side[0].pending | side[1].pending
-  | (same_table(side[0].table, side[1].table) & side[0].size = side[1].size);
+  | (same_table(side[0].table, side[1].table) & (side[0].size = side[1].size | replaced));
 
 function settled(): boolean;
 begin
@@ -982,6 +1002,14 @@ cover "two automatic requests both accepted"
 cover "collision winner commits its automatic request at once"
   early & settled();
 -- End of the covers of early
+
+-- Covers of failcommit
+cover "failure request takes the place of a commit's request"
+  replaced & settled();
+
+cover "failure request beats a manual request and commits at once"
+  early_manual & settled();
+-- End of the covers of failcommit
 
 -- Covers of rejoin
 cover "automatic request held for a joining lane"

@@ -75,22 +75,27 @@ variant() {
 
 check retry "$root/model/retry.m" ""
 
-variant lane_set_commits "failures rejoin early joint" COMMITS=true
+variant lane_set_commits "failures rejoin early joint failcommit" COMMITS=true
 check lane_set_commits "$build/lane_set_commits.m" ""
 
-variant lane_set_failures "commits rejoin early" COMMITS=false
+variant lane_set_failures "commits rejoin early failcommit" COMMITS=false
 check lane_set_failures "$build/lane_set_failures.m" ""
 
 # End 0 with the master bit, so that a collision winner commits at once
-variant lane_set_master "commits rejoin joint" COMMITS=false MASTER_AT_0=true
+variant lane_set_master "commits rejoin joint failcommit" COMMITS=false MASTER_AT_0=true
 check lane_set_master "$build/lane_set_master.m" ""
 
-variant lane_set_rejoin "commits failures early joint" COMMITS=false REJOIN=true MAX_REPAIRS=0 DEPTH=1
+variant lane_set_rejoin "commits failures early joint failcommit" COMMITS=false REJOIN=true MAX_REPAIRS=0 DEPTH=1
 check lane_set_rejoin "$build/lane_set_rejoin.m" ""
+
+# A failure while a commit's request is pending, from a hot spare, without
+# repairs
+variant lane_set_fail_commit "commits rejoin joint failures" COMMITS=false FAIL_IN_COMMIT=true MAX_REPAIRS=0 DEPTH=1
+check lane_set_fail_commit "$build/lane_set_fail_commit.m" ""
 
 # LSET rows on active lanes only must fail to settle. Its covers are left
 # out, because one that is not hit would end the run before the liveness check.
-variant lane_set_active_only "commits failures rejoin early joint" COMMITS=false LSET_ON_HOT=false
+variant lane_set_active_only "commits failures rejoin early joint failcommit" COMMITS=false LSET_ON_HOT=false
 check lane_set_active_only "$build/lane_set_active_only.m" \
   'liveness property "requests answered and lanes settled once faults stop" violated'
 
