@@ -348,8 +348,10 @@ module ldg_link_tx_out
             default: out_words_r[0] <= i_lset_words[2];
           endcase
         end
+        // Send the NACK of a link that is down on the hot spares too
+        // At one active lane the map in force may have no lane up.
         SELECT_NACK: begin
-          out_mode_r <= MODE_NACK;
+          out_mode_r <= i_link_up ? MODE_NACK : MODE_LSET;
           out_words_r[0] <= make_nack(i_nack_seq, i_nack_recovery);
         end
         SELECT_ACK: out_words_r[0] <= make_ack(i_ack_seq);

@@ -401,10 +401,12 @@ module ldg_mlane_rx
           (code inside {CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS});
       crc_good[lane] = crc8_ok(row_word_r[lane]);
 
-      // Link control from map lanes, LSET from every lane of the set
-      crc_bad[lane] = checked[lane] && !crc_good[lane] && (row_map_r[lane] || lset_scope[lane]);
+      // Link control from map lanes, LSET and NACK from every lane of the set
+      // A far end whose link is down sends its NACK on its hot spares as well.
+      crc_bad[lane] = checked[lane] && !crc_good[lane] &&
+          (row_map_r[lane] || lset_scope[lane] || (code == CODE_NACK));
       is_ack[lane] = checked[lane] && crc_good[lane] && row_map_r[lane] && (code == CODE_ACK);
-      is_nack[lane] = checked[lane] && crc_good[lane] && row_map_r[lane] && (code == CODE_NACK);
+      is_nack[lane] = checked[lane] && crc_good[lane] && (code == CODE_NACK);
       is_fct[lane] = checked[lane] && crc_good[lane] && row_map_r[lane] && (code == CODE_FCT);
       is_lset_header[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET);
       is_lset_roles[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET_ROLES);
