@@ -1062,8 +1062,11 @@ Failure handling
 While an active lane is down and no automatic request of this end is
 pending, the end that sees it sends an automatic request that replaces the
 lane with the lowest hot spare that is up and deskewed at that end, which
-takes over the failed lane's direction, or drops it when there is none. A
-manual request of this end that is still pending (a commit waiting for its
+takes over the failed lane's direction, or drops it when there is none.
+The failed lane becomes a hot spare. The far end accepts such a request at
+once.
+
+A manual request of this end that is still pending (a commit waiting for its
 answer) does not hold the failure request back. The automatic request
 replaces it, an answer to the manual request's tag is then ignored, and the
 commit completes as refused, as after a lost collision. A far end that had
@@ -1071,8 +1074,8 @@ already accepted the manual request keeps the committed size of its table, so
 the two ends can hold different committed sizes until the next manual commit.
 Their tables agree, and the end with the larger size later rejoins a hot spare
 that the other end accepts.
-The failed lane becomes a hot spare. The far end accepts such a request at
-once. A lane that comes back becomes a hot spare, or rejoins the active set in both
+
+A lane that comes back becomes a hot spare, or rejoins the active set in both
 directions when the set is below the committed size, which is the number of active lanes
 in the last table agreed by a manual request without the warm-up bit. While a commit
 warms up lanes, a lane is not rejoined, so that the warm-up set is not taken
