@@ -10,8 +10,8 @@ top-level tests of the second integration added the cases from row 37 on, and
 those of the third the cases from row 42 on. The reset tests of the fourth
 added row 45. Tracing the hot-spare takeover and a stuck lane added rows 51
 to 56, from failing seeds, the lane-set model and reasoning, and the fix of
-row 49. The review of the changed specification sections by a reviewer
-outside the work has not been held yet. The table keeps each fault, its severity, the change made to
+row 49. A review of those specification changes by a reviewer outside the
+work added rows 60 to 63. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
@@ -646,3 +646,60 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - medium
      - None. Listed in Known issues and in the takeover budget.
      - none
+   * - 60
+     - At K 1 a lane stuck on a data word just after a SOF hides the END
+       and the next SOF, so the receiver starts recovery only when the frame
+       grows past ``FRAME_WORDS`` (the 65th word at ``LANES`` 2), although
+       the frame limit is 32. The budget stage ``FRAME_ROWS_K + 13`` (47) is
+       then about 68, and the stuck-data takeover about 293 cycles, above
+       the aim of 280.
+     - medium
+     - None to the RTL. A check against the frame limit of the map in force
+       would raise recovery for every frame taken before a switch that
+       lowers the limit, and for every replay of it, which keep their
+       longer length. The budget takes ``FRAME_WORDS + 4`` at K 1 and
+       states the 293-cycle total as above the aim and inside 312.
+     - top_mlane_one_active_l2 (lane 0 stuck on the word after a SOF that
+       follows an ALIGN pair: drop at 77 cycles against the stage's 68,
+       takeover 294 against the budget's 293, inside 312). The extra cycles
+       are not traced and are listed in Known issues.
+   * - 61
+     - A lane fails while a manual request of the end that sees it is
+       pending. Failure handling waited for that request, the far end's
+       automatic request then beat the manual one, and the far end waited
+       for the accept of its own request. At ``LANES`` 4 and K 3 the first
+       beat came about 338 cycles after the failure.
+     - medium
+     - A failure request replaces a pending manual request of its end, and
+       the commit is refused. An automatic request that takes an active
+       lane out and beats a manual request of the far end is committed at
+       once, as against an automatic request for the same table. If the far
+       end had already accepted the replaced request, the two ends can hold
+       different committed sizes afterwards, while their tables agree.
+     - laneset unit tests (case_fail_in_commit, failure 0 to 150 cycles
+       after the request, 90-cycle bound that fails without the fix),
+       lane-set model (fail-in-commit model), top_mlane_fail_in_commit_l4
+       (178 to 184 cycles against the budget's aim of 280, 292 at the
+       failure 0 cycles after the request without the fix)
+   * - 62
+     - At ``LANES`` 2 with one active lane, R's transmit map holds only the
+       failed lane, so R's NACK rows sent while its link is down reach no
+       lane, S replays from A and a duplicate frame of 34 rows adds about
+       34 cycles to the loss-of-lock takeover.
+     - low
+     - While the link is down the NACK row goes on the hot spares as well,
+       and the receiver takes a NACK from any lane of its receive set, as
+       it takes LSET words.
+     - top_mlane_one_active_l2 (B's NACK seen on lane 1, replay starts at
+       B's E, no duplicate, takeover 183 cycles)
+   * - 63
+     - The far-end-quiet takeover was budgeted as 217 plus loss of signal
+       with no bound on the PHY's loss-of-signal time, so the 312-cycle
+       limit could not be checked for that failure.
+     - low
+     - The PHY interface requires ``i_phy_rx_lol`` within 64 link cycles of
+       the far transmitter going quiet, which gives 281 cycles at K 3 and
+       293 at K 1. The testbench PHY asserts it about one cycle after the
+       quiet word arrives.
+     - none beyond the existing quiet-lane tests, which use the
+       testbench PHY and do not exercise a slow loss of signal

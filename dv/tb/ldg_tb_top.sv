@@ -823,6 +823,7 @@ module ldg_tb_top
   `LDG_TB_TEST(mlane_join_switch)
   `LDG_TB_TEST(mlane_takeover)
   `LDG_TB_TEST(mlane_stuck_ack)
+  `include "ldg_tb_test_takeover2.svh"
   `LDG_TB_TEST(loss_edac_correct)
   `LDG_TB_TEST(loss_edac_fail)
   `LDG_TB_TEST(loss_rx_stall)
