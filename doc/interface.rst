@@ -1657,7 +1657,8 @@ is 280 link cycles so that channel and traffic variation stay inside the
      - 293
 
 Three totals are above the aim of 280 cycles: a lane stuck on a data word at
-K 1 and a far end that goes quiet, at the full 64 cycles of loss of signal.
+K 1, and a far end that goes quiet at K 3 and at K 1 with the full 64 cycles
+of loss of signal.
 They keep 19 cycles or more inside the limit.
 
 Three rules keep the middle stages to one crossing of the channel each way.
@@ -1666,8 +1667,9 @@ before it switches and its replay starts with the first frame lost (see
 Failure handling). S commits at once whether it accepts R's request or wins a
 collision with its own request, against a request for the same failure or a
 manual request (see Lane sets). A pending manual request does not hold back
-the failure request of its end. Without the last two rules a failure during a
-commit made S wait for R's accept of S's own request, about 130 cycles more.
+the failure request of its end. Without the last two rules a master bit at S,
+or a failure during a commit, made S wait for R's accept of S's own request, a
+whole LSET round trip more.
 
 A lane stuck on IDLE is found by the ALIGN rule only, after up to
 ``2 * ALIGN_INTERVAL + 9`` words, so its takeover meets the limit only for
