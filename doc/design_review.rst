@@ -651,18 +651,19 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        and the next SOF, so the receiver starts recovery only when the frame
        grows past ``FRAME_WORDS`` (the 65th word at ``LANES`` 2), although
        the frame limit is 32. The budget stage ``FRAME_ROWS_K + 13`` (47) is
-       then about 68, and the stuck-data takeover about 293 cycles, above
-       the aim of 280.
+       then longer, and the stuck-data takeover above the aim of 280.
      - medium
      - None to the RTL. A check against the frame limit of the map in force
        would raise recovery for every frame taken before a switch that
        lowers the limit, and for every replay of it, which keep their
-       longer length. The budget takes ``FRAME_WORDS + 4`` at K 1 and
-       states the 293-cycle total as above the aim and inside 312.
+       longer length. The budget takes ``FRAME_WORDS + 13`` at K 1 (77 at
+       ``LANES`` 2, the 13 cycles being the receive pipeline and the
+       disconnect as at larger K, where an estimate of ``FRAME_WORDS + 4``
+       left them out) and states the 302-cycle total as above the aim and
+       inside 312.
      - top_mlane_one_active_l2 (lane 0 stuck on the word after a SOF that
-       follows an ALIGN pair: drop at 77 cycles against the stage's 68,
-       takeover 294 against the budget's 293, inside 312). The extra cycles
-       are not traced and are listed in Known issues.
+       follows an ALIGN pair: recovery start at 75 cycles and drop at 77,
+       takeover 294 against the budget's 302, inside 312)
    * - 61
      - A lane fails while a manual request of the end that sees it is
        pending. Failure handling waited for that request, the far end's

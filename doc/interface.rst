@@ -1614,7 +1614,7 @@ is 280 link cycles so that channel and traffic variation stay inside the
    * - failure at R's PHY port to the lane disconnect at R
      - 4
      - data word: the later of 35 and ``FRAME_ROWS_K + 13``, and
-       ``FRAME_WORDS + 4`` at K 1 (below). Control word other than IDLE: 19.
+       ``FRAME_WORDS + 13`` at K 1 (below). Control word other than IDLE: 19.
        IDLE: see below
      - loss of signal in the PHY (64 at most, see PHY interface), then 4
    * - automatic request sent by R (three LSET rows at R's PHY port)
@@ -1653,13 +1653,13 @@ is 280 link cycles so that channel and traffic variation stay inside the
      - 281
    * - total at ``LANES`` 2, K 1
      - 229
-     - 293 (data), 244 (control word)
+     - 302 (data), 244 (control word)
      - 293
 
 Three totals are above the aim of 280 cycles: a lane stuck on a data word at
 K 1, and a far end that goes quiet at K 3 and at K 1 with the full 64 cycles
 of loss of signal.
-They keep 19 cycles or more inside the limit.
+They keep 10 cycles or more inside the limit.
 
 Three rules keep the middle stages to one crossing of the channel each way.
 R sends NACK rows while its link is down, on its hot spares too, so S knows E
@@ -1680,8 +1680,10 @@ word damages fails within ``FRAME_ROWS_K + 10`` cycles when K is 2 or more.
 At K 1 every word of S's transmit direction crosses the stuck lane, so the END
 and the next SOF are hidden as well, and recovery starts only when the frame
 grows past ``FRAME_WORDS``, although the frame limit at K 1 is 32 words. The
-stage then takes ``FRAME_WORDS + 4`` cycles (68 at ``LANES`` 2, 4 and 8, 67 at
-``LANES`` 3 and 7, 64 at ``LANES`` 5 and 6). The receiver does not check frames
+stage then takes ``FRAME_WORDS + 13`` cycles (77 at ``LANES`` 2, 4 and 8, 76
+at ``LANES`` 3 and 7, 73 at ``LANES`` 5 and 6), of which 13 are the receive
+pipeline up to the recovery start and the disconnect that follows it, as in
+``FRAME_ROWS_K + 13``. The receiver does not check frames
 against the frame limit of the map in force, because a frame taken before a
 switch that lowers the limit, and every replay of it, keeps its longer length
 after the switch.

@@ -1,8 +1,8 @@
 // Takeover tests: one active lane with a hot spare, and a failure during a commit
 
 localparam int TAKEOVER2_BUDGET_LOCK_K1 = 229;
-localparam int TAKEOVER2_BUDGET_STUCK_K1 = 293;
-localparam int TAKEOVER2_DETECT_STUCK_K1 = FRAME_WORDS + 4;
+localparam int TAKEOVER2_BUDGET_STUCK_K1 = 302;
+localparam int TAKEOVER2_DETECT_STUCK_K1 = FRAME_WORDS + 13;
 
 // Aim of the takeover budget, which a failure during a commit must meet like any loss of lock
 localparam int TAKEOVER2_AIM = 280;
