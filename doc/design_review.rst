@@ -15,7 +15,7 @@ and exact RETRY counts, and the proofs of the receiver's sequence acceptance
 added rows 50 to 53 and 60 to 65. The changed specification of the takeover
 and the stuck-lane rules was then given, with the requirements, to a
 reviewer outside the work, whose findings are rows 66 to 68 (which replace
-the data-run rule of row 56 and fix row 59) and the rows after 71. A layout
+the data-run rule of row 56 and fix row 59) and rows 72 to 75. A layout
 run of the LANES=1, VCS=1 build added rows 69 to 71. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
@@ -831,3 +831,59 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        loss tests start their first reads one cycle later.
      - top_loss_user_reset_* (first reads after the release), reset cycle
        checks
+   * - 72
+     - At K 1 a lane stuck on a data word just after a SOF hides the END
+       and the next SOF, so the receiver starts recovery only when the frame
+       grows past ``FRAME_WORDS`` (the 65th word at ``LANES`` 2), although
+       the frame limit is 32. The budget stage ``FRAME_ROWS_K + 13`` (47) is
+       then longer, and the stuck-data takeover above the aim of 280.
+     - medium
+     - Row 66 finds a lane stuck on a data word by its run of 16 equal
+       words, 19 cycles after it sticks at every K, so the stage no longer
+       waits for the frame to fail. A check against the frame limit of the
+       map in force was not added, because a frame taken before a switch
+       that lowers the limit, and every replay of it, keeps its longer
+       length.
+     - top_mlane_one_active_l2 (lane 0 stuck on the word after a SOF that
+       follows an ALIGN pair), lane unit tests (case_stuck_run on a data
+       word)
+   * - 73
+     - A lane fails while a manual request of the end that sees it is
+       pending. Failure handling waited for that request, the far end's
+       automatic request then beat the manual one, and the far end waited
+       for the accept of its own request. At ``LANES`` 4 and K 3 the first
+       beat came about 338 cycles after the failure.
+     - medium
+     - A failure request replaces a pending manual request of its end, and
+       the commit is refused. An automatic request that takes an active
+       lane out and beats a manual request of the far end is committed at
+       once, as against an automatic request for the same table. If the far
+       end had already accepted the replaced request, the two ends can hold
+       different committed sizes afterwards, while their tables agree.
+     - laneset unit tests (case_fail_in_commit, failure 0 to 150 cycles
+       after the request, 90-cycle bound that fails without the fix),
+       lane-set model (fail-in-commit model), top_mlane_fail_in_commit_l4
+       (178 to 184 cycles against the budget's aim of 280, 292 at the
+       failure 0 cycles after the request without the fix)
+   * - 74
+     - At ``LANES`` 2 with one active lane, R's transmit map holds only the
+       failed lane, so R's NACK rows sent while its link is down reach no
+       lane, S replays from A and a duplicate frame of 34 rows adds about
+       34 cycles to the loss-of-lock takeover.
+     - low
+     - While the link is down the NACK row goes on the hot spares as well,
+       and the receiver takes a NACK from any lane of its receive set, as
+       it takes LSET words.
+     - top_mlane_one_active_l2 (B's NACK seen on lane 1, replay starts at
+       B's E, no duplicate, takeover 183 cycles)
+   * - 75
+     - The far-end-quiet takeover was budgeted as 217 plus loss of signal
+       with no bound on the PHY's loss-of-signal time, so the 312-cycle
+       limit could not be checked for that failure.
+     - low
+     - The PHY interface requires ``i_phy_rx_lol`` within 64 link cycles of
+       the far transmitter going quiet, which gives 281 cycles at K 3 and
+       293 at K 1. The testbench PHY asserts it about one cycle after the
+       quiet word arrives.
+     - none beyond the existing quiet-lane tests, which use the
+       testbench PHY and do not exercise a slow loss of signal

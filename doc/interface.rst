@@ -128,6 +128,11 @@ The PHY keeps 10-bit symbol alignment but not word alignment, so a received
 word may start at any byte of a sent word. Its elastic buffer may drop or
 repeat one word of an ALIGN pair and nothing else.
 
+When the far transmitter goes quiet, the PHY must assert ``i_phy_rx_lol``
+within 64 link cycles after the first quiet bit reaches its input. The
+hot-spare takeover after a far end goes quiet depends on this bound (see
+Takeover budget). A PHY that takes longer adds its excess to that takeover.
+
 AXI4-Stream ports (user clock)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -550,7 +555,8 @@ pair, because the far end numbers its words from the start of the run (see Lane
 errors and disconnection). A word repeated by the PHY in such a run is then
 not a missing pair.
 
-NACK words are sent as a whole lane row, the same word on every active lane.
+NACK words are sent as a whole lane row, the same word on every active lane,
+and while the link is down on every hot lane as well (see Failure handling).
 LSET words are sent as whole lane rows on every active and hot lane. ACK and
 FCT words take one slot of a lane row like frame words.
 
@@ -1015,11 +1021,15 @@ manual commits must win over the other's, because two manual requests that
 tie in full are both refused.
 
 When an automatic request that takes an active lane out of the set wins over
-an automatic request that names the same table (after the mirror image), the
-winning end commits its own request at once, as if it had been accepted, and
-refuses the other. The winning request beats the far end's own request there
-too, or meets none, and is accepted there at once because it takes an active
-lane out, so both ends commit the table under the winner's tag. A request that
+a manual request of the far end, or over an automatic request that names the
+same table (after the mirror image), the winning end commits its own request
+at once, as if it had been accepted, and refuses the other. The winning
+request beats the far end's own request there too (by rule 1 against a manual
+one), or meets none, and is accepted there at once because it takes an active
+lane out, so both ends commit the table under the winner's tag. If the far end
+has meanwhile replaced its manual request by an automatic request of its own,
+the two automatic requests are settled by rules 2 to 5 at both ends alike, and
+a winning far request replaces the early commit as below. A request that
 only adds lanes waits for its accept as usual, because the far end may hold
 it until the lanes are deskewed there. The winning end keeps its request pending, and repeats it, until
 the far end accepts it, and such a pending request does not hold replays. A
@@ -1089,12 +1099,23 @@ wait behind one in progress, only the newest is carried out.
 Failure handling
 ~~~~~~~~~~~~~~~~
 
-While an active lane is down and no LSET is pending, the end that sees it
-sends an automatic request that replaces the lane with the lowest hot spare
-that is up and deskewed at that end, which takes over the failed lane's
-direction, or drops it when there is none.
+While an active lane is down and no automatic request of this end is
+pending, the end that sees it sends an automatic request that replaces the
+lane with the lowest hot spare that is up and deskewed at that end, which
+takes over the failed lane's direction, or drops it when there is none.
 The failed lane becomes a hot spare. The far end accepts such a request at
-once. A lane that comes back becomes a hot spare, or rejoins the active set in both
+once.
+
+A manual request of this end that is still pending (a commit waiting for its
+answer) does not hold the failure request back. The automatic request
+replaces it, an answer to the manual request's tag is then ignored, and the
+commit completes as refused, as after a lost collision. A far end that had
+already accepted the manual request keeps the committed size of its table, so
+the two ends can hold different committed sizes until the next manual commit.
+Their tables agree, and the end with the larger size later rejoins a hot spare
+that the other end accepts.
+
+A lane that comes back becomes a hot spare, or rejoins the active set in both
 directions when the set is below the committed size, which is the number of active lanes
 in the last table agreed by a manual request without the warm-up bit. While a commit
 warms up lanes, a lane is not rejoined, so that the warm-up set is not taken
@@ -1108,10 +1129,13 @@ lane in use works. After an automatic switch the transmitter replays from A.
 
 While the link is down (an active lane in the transmit direction is not up),
 the transmitter sends no frame, ACK or FCT. It sends LSET rows and the first
-NACK row due after the link went down, on the lanes of the map in force that
-are up. The NACK tells the far end the expected number before the switch, so
-its replay after the switch starts with the first frame lost and does not
-resend frames that have arrived. Later NACKs wait until the link is up again,
+NACK row due after the link went down, on the lanes of the map in force and
+the hot spares that are up. The far end takes a NACK from any lane of its
+receive set, as it takes LSET words. The NACK tells the far end the expected
+number before the switch, so its replay after the switch starts with the
+first frame lost and does not resend frames that have arrived. The hot spares
+carry it when the map in force has no lane left, for example at one active
+lane. Later NACKs wait until the link is up again,
 because each frame that the failed lane damages starts a recovery of its own,
 and every NACK with a new recovery number would restart the far end's replay
 from the same frame.
@@ -1570,6 +1594,13 @@ Where requests meet
    * - active lane fails while a commit is waiting or warming up
      - the automatic request goes first, and the commit goes on against the
        table that it leaves
+   * - active lane fails while the request of a commit is pending
+     - the automatic request replaces the commit's request, and the commit
+       completes as refused
+   * - automatic request that takes a lane out meets a manual request of the
+       far end
+     - the automatic request wins at both ends, and its sender commits it at
+       once (see Lane sets)
 
 Error outcomes
 --------------
@@ -1659,7 +1690,7 @@ is 280 link cycles so that channel and traffic variation stay inside the
    * - failure at R's PHY port to the lane disconnect at R
      - 4
      - 19, whatever the word
-     - loss of signal in the PHY, then 4
+     - loss of signal in the PHY (64 at most, see PHY interface), then 4
    * - automatic request sent by R (three LSET rows at R's PHY port)
      - 7
      - 7
@@ -1693,19 +1724,26 @@ is 280 link cycles so that channel and traffic variation stay inside the
    * - total at ``LANES`` 4, K 3
      - 217
      - 232
-     - 217 plus loss of signal
+     - 281
    * - total at ``LANES`` 2, K 1
      - 229
      - 244
-     - 229 plus loss of signal
+     - 293
 
-Two rules keep the middle stages to one crossing of the channel each way. R
-sends NACK rows while its link is down, so S knows E before it switches and
-its replay starts with the first frame lost (see Failure handling). S commits
-at once whether it accepts R's request or wins a collision with its own
-request for the same failure (see Lane sets). Without the second rule a
-master bit at S made S wait for R's accept of S's own request, about 130
-cycles more.
+Three totals are above the aim of 280 cycles: a lane stuck on a data word at
+K 1, and a far end that goes quiet at K 3 and at K 1 with the full 64 cycles
+of loss of signal.
+They keep 10 cycles or more inside the limit.
+
+Three rules keep the middle stages to one crossing of the channel each way.
+R sends NACK rows while its link is down, on its hot spares too, so S knows E
+before it switches and its replay starts with the first frame lost (see
+Failure handling). S commits at once whether it accepts R's request or wins a
+collision with its own request, against a request for the same failure or a
+manual request (see Lane sets). A pending manual request does not hold back
+the failure request of its end. Without the last two rules a master bit at S,
+or a failure during a commit, made S wait for R's accept of S's own request, a
+whole LSET round trip more.
 
 A stuck lane is found by its run of 16 equal words on every word kind, IDLE
 and data included, so the stuck-lane column holds for every
