@@ -31,7 +31,11 @@ The specification of everything seen at the ports and registers is
   link-reset flag, comma alignment in any byte position, error counting over a
   programmable window, disconnection on threshold, loss of lock, a stuck lane
   or a far-end restart, quiet time and reinitialization, and one-way lanes
-  whose unused direction goes quiet once they are up.
+  whose unused direction goes quiet once they are up. Data words are
+  scrambled per lane and IDLE and INIT words alternate, so a run of 16 equal
+  words marks a stuck lane whatever it is stuck on and whatever the ALIGN
+  interval, and a repeated control word is damaged, so a stuck lane never
+  hands a second copy of an ACK or NACK to the retry layer.
 - Multi-lane layer: striping over any number of active lanes through a
   word-interleaved banked gearbox, ALIGN pairs carrying the lane map at an
   interval of at least 40 rows (smaller settings are taken as 40), per-lane
@@ -43,7 +47,10 @@ The specification of everything seen at the ports and registers is
   with the far end by the LSET handshake, with repeats, collisions settled by
   the master bit or, with equal master bits, by table and tag, automatic
   requests on a lane failure, automatic requests that add a lane held until
-  the lane is deskewed at the accepting end, a LANE_TABLE register with the
+  the lane is deskewed at the accepting end, an automatic request that takes
+  a lane out committed at once when it wins a collision, NACK rows on the
+  lanes and hot spares that are up while the link is down, a LANE_TABLE
+  register with the
   table in force, one-commit promotion of a cold spare or change of direction
   through a warm-up step, and a switch that lowers the frame limit held until
   the frames taken before it have left.
@@ -64,7 +71,12 @@ The specification of everything seen at the ports and registers is
 - Broadcast channel whose crossing FIFOs re-base after a reset of either
   domain, APB4 registers with shadow commit and outputs driven from flops,
   saturating statistics, a drop count for every packet that a reset of
-  either domain at either end loses, and a level interrupt.
+  either domain at either end loses, also when a second link reset comes
+  while the counts of the first are being made, and a level interrupt. The
+  APB address is decoded in the setup phase into registered selects.
+- Each domain's reset input is registered once, and that flop drives the
+  domain's reset tree and the closing of its ports, so no output depends
+  combinationally on a reset input.
 
 ## Build and test
 
@@ -291,21 +303,27 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| CI takes 19 minutes on the unloaded 8 cores and 31 minutes on the loaded ones, against the ten-minute aim | the nine top-level builds and their line and user coverage dominate. The two device instances are generated twice in each top-level build, because the tests reach into the RAM models by hierarchical path, which Verilator's hierarchical mode does not allow. A 2-core machine has not been timed on this revision (see Build and test) |
-| the retry-window proof took 1,119 s of its 1,200 s time-out in the last clean-clone run | the machine was loaded by a layout run and three syntheses; the run before it took 282 s for all proofs. On a slower or busier machine the proof could reach its time-out, which fails CI |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
-| `top_mlane_hot_spare_l4_s1003`, `top_mlane_hot_spare_l4_s1005`, `top_mlane_hot_spare_l3_s2002` and `top_mlane_hot_spare_l5_s2004` fail (xfail) | at these seeds the takeover after loss of lock or a stuck lane takes 313 to 334 link cycles against the 312 of the target. The listed seed of `top_mlane_hot_spare_l4` gives 308 and 301. Not traced |
-| a stuck lane repeats its last word until it is disconnected, and a repeated ACK or NACK can be taken again | found by reasoning, not tested. An old ACK that a stuck lane repeats is ignored while it lies behind the retry window, but if A moves on by 48 frames or more before the lane is disconnected (two ALIGN intervals, so with short frames and a long ALIGN_INTERVAL) the ACK falls inside the window again and would acknowledge frames the far end may not have received. A repeated NACK with an older recovery number would cause a needless replay |
-| `top_mlane_join_manual_l4` and `top_mlane_join_manual_l8` fail (xfail) | the testbench aims a manual switch at a row offset after the joining lane's ALIGN pair and lands within about 5 rows of it, so ten tries miss some offsets (12 at LANES=4, 6, 14, 17, 18 and 20 at LANES=8). No trial found an error |
-| the specification does not say from which instant the 24 cycles of the ACK rule count at the far end of a link reset, nor which data rows the far end decodes after its first lane loses lock | the loss tests count them from the far end's first loss of lock and apply them to data rows too, so the far end's DROP_TX_RESET and its open VCs are ranges over that window |
-| drop counts at resets that overlap are not all made | when both domains of one end are reset at overlapping times, or a second link reset comes while the counts of the first are still being made, some lost packets are not counted. A packet that the receiver had already ended with a counted error end counts again if a reset empties it before that beat is taken. The specification states these limits (Lost packets), and no test provokes them |
-| RETRY is checked against a range in every test, never an exact value | the link monitor does not model replays |
+| drop counts at resets of both domains of one end that overlap are not all made | some lost packets are not counted, as Lost packets in the specification states. No test provokes it |
+| a packet with an uncorrectable row and an error end of the receiver can count one fewer in DROP_RX_RESET | when a reset empties the buffer after the uncorrectable row was read and before the discard reached the receiver's error end row, or when that row's sideband is itself uncorrectable. Specified in Lost packets and tested by `vc_rx_own_end_*`; a fix would need the link side to know the kind of packet end at the user side's read position |
+| an error end that commits after its VC is zeroed by a user-domain reset counts twice | found by reasoning, not demonstrated (design review row 65). The window is the cycle or two that an error end waits in the receiver's queue |
+| counts made before a second link reset are cleared by it | after two link resets 40 link cycles or more apart, DROP_TX_RESET and DROP_RX_RESET hold only the counts not yet made when the second began, as Lost packets specifies. Software that must see every loss reads the counters before a second reset |
+| only `top_loss_link_window_a_l4` puts ACKs into the last 24 cycles before the far end's loss of lock | the other link-reset tests destroy those ACKs so that the far end's DROP_TX_RESET is one value, and that test keeps the range the specification allows |
+| RETRY keeps a range in `top_bursts_*`, `top_seq_wrap_l1`, `top_recovery_time_*` and `top_qos_stats_l4`, and for a fault that reaches two frames | the replay model of the testbench predicts the directed retry tests exactly (doc/verification.rst lists them) |
+| a SOF hit by a lane error is recognised only by the payload words or END that follow it outside a frame | if every later word of that frame is damaged too, or a silent byte error turns the SOF into an undamaged data word, a receiver in recovery starts no new recovery and RECOVERY_TIMEOUT repeats the NACK. Found by reasoning, not tested |
+| RETRY counts a replay at its first row | a replay whose frames are all acknowledged before that row counts nothing, and a replay held behind a pending lane-set switch counts only when the switch is done. Found by reasoning, not tested |
+| a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | recovery can then take up to one ALIGN interval longer. Found by reasoning, not tested |
+| a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
+| the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
+| if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
+| the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
+| `ldg_lane.sv` is 799 lines, past the house style's split at about 600 lines of logic | it grew with the scrambler and the stuck-lane rules. Its receive word checks and its scrambler are the seams for a split |
+| the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
+| the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
 | after a lane-set switch made while the link is down, frames taken before it leave with the frame limit they were taken with, up to 64 words on one lane | they are already numbered and in the retry buffer. The retry recovery time of such a frame is not measured. The link monitor allows the old limit until a new frame has ended at the new limit, and does not check that a switch made with the link up holds new frames until its switching ALIGN pair is out |
 | the stall target for a live change names lane-set and reservation changes, and priority changes are measured the same way | `top_qos_live_l4` holds a change of reservations and priorities in one commit to 156 cycles. Its priority-only steps are held to the wait the scheduling rules allow instead, a looser bound |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
-| the lane-set models leave out a lane failure during a commit, and the transmit queue, and the rejoin model is cut to one failing lane, no repair and one row in flight | a model with both did not finish its liveness check within five minutes, so `make model` checks a commit model, a failure model and a rejoin model (see doc/model.rst); the unit tests cover the combination. The hold of a switch that changes the frame limit is covered by the lane-set unit tests only |
 | `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes |
 | the RTL is not simulated from unknown values | Icarus cannot read it (`inside` and constant functions that fill arrays), and Verilator has two states. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values instead |
-| `make pnr` has not passed | the layout run of the LANES=1, VCS=1 build, on the RTL before this revision's changes to the reset drop counts and the lane sets, did not finish, so the routed figures (router DRC, unrouted nets, slack with OpenRCX parasitics) and the netlist test of the routed netlist are not measured. It was stopped in the first iteration of detailed routing to free the machine for the final test run, because it could not finish before this revision was landed. A first attempt failed in global routing, with congestion between two receive-buffer macros that the flow's placer had put pin edge to pin edge, and the macros are now placed by `syn/macro_place.tcl`. In the second run global routing left no overflow on 59,005 nets, and the flow's timing after global routing gave 0.009 ns of worst setup slack and 0.200 ns of worst hold slack (margin 0.2 ns) over both corners, with no antenna violation. The setup margin is thin. In an OpenSTA run on the placed design, before clock tree synthesis, every failing setup path started at a reset port: `i_link_rst_n` reaches the scheduler and the lanes through the commit valid of `ldg_cdc_bundle`, and `i_user_rst_n` reaches `o_rx_tkeep`, `o_rx_tuser`, `o_bc_rx_valid` and `o_tx_tready` through combinational gating that closes the ports in reset |
