@@ -16,7 +16,8 @@ added rows 50 to 53 and 60 to 65. The changed specification of the takeover
 and the stuck-lane rules was then given, with the requirements, to a
 reviewer outside the work, whose findings are rows 66 to 68 (which replace
 the data-run rule of row 56 and fix row 59) and rows 72 to 75. A layout
-run of the LANES=1, VCS=1 build added rows 69 to 71. The table keeps each fault, its severity, the change made to
+run of the LANES=1, VCS=1 build added rows 69 to 71. Registering the reset inputs
+showed the two testbench faults of rows 76 and 77. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
@@ -887,3 +888,33 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        quiet word arrives.
      - none beyond the existing quiet-lane tests, which use the
        testbench PHY and do not exercise a slow loss of signal
+   * - 76
+     - With the link reset registered inside the block, the double-reset
+       test still took the port level as the reset that A's counters see at
+       the next edge. The drop counts made in the cycle before the logic
+       entered the second reset reached the counters and were cleared with
+       them, but the test filed them as made after the second reset began.
+       At a 40-cycle gap two DROP_RX_RESET counts were missing from its sum
+       (121 against 123 lost packets).
+     - low
+     - Testbench fault, no change to the design. The test sums the counts
+       against A's registered link reset and skips the registered tail of
+       the first reset.
+     - top_loss_double_reset_l4, top_loss_double_reset_40_l4,
+       top_loss_double_reset_150_l4, top_loss_double_reset_400_l4
+   * - 77
+     - The first read after a link reset was queued at the first user
+       falling edge after the port was released. Where a user rising edge
+       fell between the release and that falling edge, the setup phase was
+       sampled at the third user edge that saw the port high, outside the
+       bin of ``cg_reset_access``. The one-cycle reset register moved the
+       release phase of end B so that ``b_x_link`` was no longer hit.
+     - low
+     - Testbench fault, no change to the design. The test releases the port
+       at a link edge where the user clock is high, so the setup phase is
+       sampled at the second user edge that sees the port high, and it
+       fails when the setup phase lands on any other edge.
+     - top_loss_link_reset_b_l4, top_loss_bcast_link_reset_b_l1,
+       top_loss_link_drops_b_l1 (``cg_reset_access.x_end_domain.b_x_link``
+       hit by all three), and every other test of ``loss_link_reset`` and
+       ``loss_far_reset``

@@ -1777,6 +1777,7 @@ endfunction
 task automatic loss_reset_case(input bit link_domain, input int reset_end, input bit mid_frame,
                                input bit far_check);
   int other;
+  int setup_edge;
   int off_line;
   int own_low;
   int own_high;
@@ -1915,19 +1916,28 @@ task automatic loss_reset_case(input bit link_domain, input int reset_end, input
     env.link.reset(other);
 
     // Release with a read of a link register in the first user cycle after the reset
+    // The port is released at a link edge where the user clock is high, so the next user edge
+    // is a falling one. The read queued there is driven at the first rising edge that sees the
+    // port high and sampled as a setup phase at the second. Without this choice a user edge can
+    // fall between the release and the queue, which pushes the setup phase to the third.
     while (link_cycles(asserted, now()) < 150) run_link(1);
-    fork
-      begin
-        @(posedge link_clk);
-        link_rst_n[reset_end] <= 1'b1;
-      end
-      begin
-        @(posedge link_clk);
-        user_negedge(reset_end);
-        queue_first_access(reset_end, REG_LINK_STATUS, first);
-      end
-    join
+    do @(posedge link_clk); while (user_clk[reset_end] !== 1'b1);
+    link_rst_n[reset_end] <= 1'b1;
+    user_negedge(reset_end);
+    queue_first_access(reset_end, REG_LINK_STATUS, first);
     released = now();
+
+    // Count the user edges up to the sampled setup phase
+    setup_edge = 0;
+    do begin
+      user_edge(reset_end);
+      setup_edge++;
+    end while (!(apb_psel[reset_end] && !apb_penable[reset_end]) && setup_edge < 4);
+    if (setup_edge != 2)
+      env.mismatches.push_back($sformatf(
+                               "setup phase of the first read after the link reset sampled at user edge %0d, expected 2",
+                               setup_edge
+                               ));
     port_open_wait[reset_end] = 1'b1;
     wait_request(first, "first read after the link reset");
     $display("  LINK_STATUS read in the first user cycle after the link reset: pslverr %0d, data %08x",
@@ -2459,6 +2469,7 @@ task automatic test_loss_double_reset();
   int made_rx_before;
   int made_tx_after;
   int made_rx_after;
+  bit first_ended;
   bit second_begun;
   bit sampling;
   logic [31:0] tx_before;
@@ -2499,20 +2510,23 @@ task automatic test_loss_double_reset();
   released = now();
 
   // Sum the drop counts that reach A's counters in each link cycle out of reset
-  // The sample is taken at the falling edge, where the reset level is the one the
-  // counters see at the next rising edge. The counts of the cycle before the second
-  // reset's edge are made and then lost with the clear, so they count as made before it.
+  // The sample is taken at the falling edge on A's registered link reset, which trails
+  // the port by one cycle and is the level the counters see at the next rising edge. The
+  // counts of the cycle before that edge are made and then lost with the clear, so they
+  // count as made before it. The first reset's registered tail is skipped.
   made_tx_before = 0;
   made_rx_before = 0;
   made_tx_after = 0;
   made_rx_after = 0;
+  first_ended = 1'b0;
   second_begun = 1'b0;
   sampling = 1'b1;
   fork
     while (sampling) begin
       @(negedge link_clk);
-      if (!link_rst_n[END_A]) begin
-        second_begun = 1'b1;
+      if (gen_end[END_A].u_dut.link_rst_n) first_ended = 1'b1;
+      if (!gen_end[END_A].u_dut.link_rst_n) begin
+        if (first_ended) second_begun = 1'b1;
       end else if (second_begun) begin
         made_tx_after += int'(gen_end[END_A].u_dut.events.drop_tx_reset);
         made_rx_after += int'(gen_end[END_A].u_dut.events.drop_rx_reset);
