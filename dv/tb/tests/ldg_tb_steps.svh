@@ -49,9 +49,17 @@ class steps_c;
     while (!u_link.damage_seen[direction][lane]) begin
       if (link_cycles(start, now()) > max_wait) begin
         u_link.cancel(direction, lane);
-        bench.run_link(2);
-        hit = 1'b0;
-        return;
+
+        // Let a word hit just before the cancel reach the port, so that its damage is measured
+        // as this fault's and never taken for the next one's
+        start = now();
+        while (!u_link.damage_seen[direction][lane] && link_cycles(start, now()) < 128)
+          bench.run_link(1);
+        if (!u_link.damage_seen[direction][lane]) begin
+          hit = 1'b0;
+          return;
+        end
+        break;
       end
       bench.run_link(1);
     end

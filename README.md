@@ -171,22 +171,25 @@ tests, the runner counted 540 s for conversion, 4,908 s for compilation and
 ## Measured results
 
 Each figure is printed by the named test, which fails when its limit is
-missed unless the test is listed under Known issues. All of them run in
-`make test`, and the figures are from the clean-clone run above.
+missed unless the test is listed under Known issues. Every test runs in
+`make test`, and the figures are from the clean-clone run of Build and test.
 
-| figure | target | measured | test |
+| figure | target | measured | make target and test |
 |---|---|---|---|
-| recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 227 over 66 frame positions, PHY-detected and CRC-only | `top_recovery_time_l1` |
-| same, LANES=4 with lane skew | 234 link cycles | worst 215 over 990 damaged words | `top_recovery_time_l4` |
-| same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 222 over 790 damaged words | `top_mlane_recovery_l4` |
-| single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 376 at LANES=1, 385 at LANES=4 | `top_reinit_l1`, `top_mlane_hot_spare_l4` |
-| payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `top_mlane_throughput_l4` |
-| same with both directions backlogged | 90% | 91.0% each way | `top_mlane_throughput_both_l4` |
-| hot-spare takeover after loss of lock and after a stuck lane, LANES=4 | 312 link cycles | 308 and 301 (313 to 334 at four swept seeds, see Known issues) | `top_mlane_hot_spare_l4` |
-| stall of a backlogged VC across live changes, more than without the change, LANES=4 | 156 link cycles | 69 (reservations), 18 (reservations and priorities in one commit), 5 (lane sets) | `top_qos_live_l4` |
-| stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 31 | `top_mlane_limit_stall_l8` |
-| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.6% | `top_mlane_throughput_l8` (known issue) |
-| one-row frames, 16-byte packets, LANES=4 | none | 0.115 frames per link cycle (11.5% of the line rate), bound by the 16-frame retry window | `top_qos_throughput_l4` |
+| recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 225 over 66 frame positions, PHY-detected and CRC-only | `make test`: `top_recovery_time_l1` |
+| same, LANES=4 with lane skew | 234 link cycles | worst 212 over 566 damaged words | `make test`: `top_recovery_time_l4` |
+| same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | RECOVERY_L4 | `make test`: `top_mlane_recovery_l4` |
+| same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 210 (four lanes), 198 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
+| single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 362 at LANES=1, 391 at LANES=4 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_l4` |
+| payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `make test`: `top_mlane_throughput_l4` |
+| same with both directions backlogged | 90% | 90.8% each way | `make test`: `top_mlane_throughput_both_l4` |
+| hot-spare takeover, LANES=4, loss of lock and a stuck lane, five seeds | 312 link cycles | 157 to 191 (loss of lock), 177 to 207 (stuck lane) | `make test`: `top_mlane_hot_spare_l4`, `top_mlane_hot_spare_l4_s1003`, `_l4_s1005`, `_l3_s2002`, `_l5_s2004` |
+| hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | TAKEOVER_SWEEP | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
+| takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 188 during a commit | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
+| stall of a backlogged VC across live changes, more than without the change, LANES=4 | 156 link cycles | 88 (reservations), 20 (reservations and priorities in one commit), 6 (lane sets) | `make test`: `top_qos_live_l4` |
+| stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 28 | `make test`: `top_mlane_limit_stall_l8` |
+| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.6% | `make test`: `top_mlane_throughput_l8` (known issue) |
+| one-row frames, 16-byte packets, LANES=4 | none | 0.115 frames per link cycle (11.5% of the line rate), bound by the 16-frame retry window | `make test`: `top_qos_throughput_l4` |
 
 The random-traffic tests deliver 83 to 88% of the line rate at LANES 1 and 4
 with 70% sink readiness (`top_clean_l1`, `top_clean_l4`).
@@ -201,31 +204,40 @@ each unit, each clock's worst slack and its top paths. The trees driven by the
 registered resets are left out of timing, because they are buffered only in
 layout. The aim is 25% of each period as slack.
 
-Both builds were synthesized and timed on this revision's RTL.
+The default build was synthesized and timed on this revision's RTL before
+its last lane-set, NACK and test changes, which touch a few hundred cells of
+the lane set and the multi-lane receiver. The LANES=8, VCS=8 figures are from
+the previous revision, before the scrambler, the stuck-lane rules, the
+registered resets and the module splits, and were not measured again.
 
 | build | cells | area, SRAM macros included | link clock, 12.8 ns | user clock, 10.4 ns |
 |---|---|---|---|---|
-| default | 123,811 | 4.88 mm2 | 4.24 ns slack (33.1%) | 2.65 ns slack (25.5%) |
-| LANES=8, VCS=8 | 250,501 | 9.39 mm2 | 3.37 ns slack (26.3%) | 2.65 ns slack (25.5%) |
+| default | 129,852 | 4.96 mm2 | 3.51 ns slack (27.4%) | 2.65 ns slack (25.5%) |
+| LANES=8, VCS=8 (previous revision) | 250,501 | 9.39 mm2 | 3.37 ns slack (26.3%) | 2.65 ns slack (25.5%) |
 
-The worst user-clock path of both builds is the read access of the receive
-buffer's two-port SRAM macro (7.41 ns at the slow corner) into the register
-ahead of its decoder. The worst link-clock path of both builds runs from the
-transmit buffer's read state into the framer's drop count of a link reset. The scheduler's pick is formed from
-eligibility terms registered a cycle ahead, and no path into it is among the
-ten worst of either build.
+The worst user-clock path is the read access of the receive buffer's
+two-port SRAM macro (7.41 ns at the slow corner) into the register ahead of
+its decoder. The worst link-clock path runs from the transmit buffer's read
+state into the drop count of a link reset in the transmitter's loss-counting
+unit. The scheduler's pick is formed from eligibility terms registered a
+cycle ahead, and no path into it is among the ten worst.
 
 Cells of each unit in the default build, submodules included
 (`make timing`):
 
 | unit | cells | unit | cells |
 |---|---|---|---|
-| `ldg_mlane_rx` | 26,572 | `ldg_link_tx` | 17,899 |
-| `ldg_vc_tx_buf` | 16,990 | `ldg_mgmt` | 16,255 |
-| `ldg_vc_rx_buf` | 15,922 | `ldg_link_rx` | 9,584 |
-| `ldg_mlane_tx` | 5,272 | `ldg_sched` | 5,095 |
-| `ldg_lane`, four | 4,430 | `ldg_lane_set` | 2,600 |
-| `ldg_bcast` | 1,706 | `ldg_retry_buf` | 1,409 |
+| `ldg_mlane_rx` | 26,593 | `ldg_link_tx` | 18,174 |
+| `ldg_vc_tx_buf` | 17,297 | `ldg_mgmt` | 16,460 |
+| `ldg_vc_rx_buf` | 16,750 | `ldg_link_rx` | 9,503 |
+| `ldg_mlane_tx` | 5,736 | `ldg_sched` | 5,483 |
+| `ldg_lane`, four | 7,861 | `ldg_lane_set` | 2,707 |
+| `ldg_bcast` | 1,706 | `ldg_retry_buf` | 1,501 |
+
+The split of the lane set, the retry receiver and the retry transmitter
+into modules of one job each kept their cell counts within 2% in unit-level
+Yosys counts. The four lanes grew from 4,430 to 7,861 cells with the
+scrambler and the stuck-lane rules.
 
 The transmit gearbox is 3,942 cells and the receive row former, its gearbox
 included, 7,331, against 16,605 and 32,345 for the flop-array gearboxes they
@@ -278,17 +290,26 @@ library, so their fast corner is at -55 C. The routed netlist is
 
 ### Proofs, coverage and mutants
 
-`make formal` proves the round-robin arbiter, the retry window and the
-transmit credit unbounded, and the asynchronous FIFO with unrelated clocks and
-resets of either side bounded at 24 steps. [doc/verification.rst](doc/verification.rst)
-lists each property and its assumptions. The last clean-clone run took 1,119 s
-for the proofs beside the tests on the loaded machine, and the run before it
-282 s on the unloaded one.
+`make formal` proves six units: the round-robin arbiter, the retry window
+(k-induction), the transmit credit, the retry receiver's sequence acceptance
+(every frame handed to the receive buffer is the next in sequence, none is
+handed twice, and ACK and NACK never cover a frame not handed on, for any
+stream of frames with duplicates, gaps, wrap, damage and link resets) and the
+scheduler's babbling bound (an isolated channel never starts a frame past its
+reservation, and an eligible channel that is not isolated is passed over by at
+most VCS - 1 frames of its own key), all unbounded, and the asynchronous FIFO
+with unrelated clocks and resets of either side bounded at 24 steps.
+[doc/verification.rst](doc/verification.rst) lists each property, its
+assumptions and sizes. Each property is also a concurrent assertion that runs
+in the unit tests. In the clean-clone run the proofs took 18 s (arbiter), 22 s
+(retry window, 1,119 s with the earlier engine), 35 s (sequence acceptance),
+194 s (scheduler), 370 s (credit) and 414 s (FIFO) beside the tests, against
+a time-out of 1,200 s each.
 
 `make coverage` counts each line and branch of the RTL once for its module,
 covered when any instance in any build reached it, and leaves out the
-behavioural SRAM models. The clean-clone run reached 99.3% of the lines (3,477
-of 3,503) and 99.0% of the branches (4,098 of 4,141). The test plan's cases are
+behavioural SRAM models. The clean-clone run reached 99.3% of the lines (3,843
+of 3,869) and 99.1% of the branches (4,548 of 4,589). The test plan's cases are
 covergroups in `dv/tb/ldg_tb_cover.sv`, sampled at the ports of both devices
 and in the testbench's models, and the run hit all 129 of their bins.
 
