@@ -225,11 +225,8 @@ replaced.
 from the same `syn/config.mk` and `syn/constraints.sdc` as `make synth`. The
 default build synthesizes to 123,811 cells, past the 40,000 at which the
 layout may be done at a reduced size, so `make pnr` lays out LANES=1, VCS=1
-(`PNR_PARAMS`), the smallest build of the whole top level. It synthesized to
-49,169 cells on the RTL of the layout run and still holds the five SRAM
-macros of the buffers. In
-`make pnr` on 8 cores shared with other jobs, the stages from synthesis to
-global routing took 51 minutes.
+(`PNR_PARAMS`), the smallest build of the whole top level. It still holds the
+five SRAM macros of the buffers.
 
 The die is sized for 35% core utilization, macros included. The macros are
 placed by `syn/macro_place.tcl` in a row along the bottom edge and a row
@@ -263,6 +260,45 @@ net or pin, and all sixteen slacks are zero or more at the slow (1.08 V,
 library, so their fast corner is at -55 C. The routed netlist is
 `results/ihp-sg13g2/ldg/base/6_final.v` under the work folder
 (`build/pnr_LANES1_VCS1`), and the target ends with `make gls` on it.
+
+The last `make pnr` of this revision, on 8 cores shared with other jobs, had
+not finished when these figures were taken. It was in detailed routing, in
+which no stage checks timing again, so the slacks below are the flow's own
+after global routing (worst over both corners for each check), and the routed
+figures, the antenna check after repair and the netlist test are not yet
+measured.
+
+| figure | value |
+|---|---|
+| die area | 5.20 mm2 |
+| core area | 5.01 mm2 |
+| utilization after global routing | 37.8%, macros included |
+| cells after global routing | 59,891, five macros and 2,283 hold buffers included |
+| synthesis cells | 51,211 |
+| link clock setup, slow corner | +0.52 ns |
+| user clock setup, slow corner | +2.29 ns |
+| link I/O clock setup (outputs), slow corner | +5.51 ns |
+| user I/O clock setup (outputs), slow corner | +0.17 ns |
+| link clock hold, fast corner | +0.18 ns |
+| user clock hold, fast corner | +0.20 ns |
+| link I/O clock hold, fast corner | +0.50 ns |
+| user I/O clock hold, fast corner | +0.49 ns |
+| global routing antenna check | 0 nets, 0 pins |
+| stage times | synthesis 2 min, floorplan 1 min, placement 22 min, clock tree 2 min, global routing 14 min |
+
+The APB inputs reach only the flops that register the setup phase, each
+reset input reaches only its reset flop, and no output depends on a reset
+input through logic. The worst link-clock path runs
+from the registered link reset through the scheduler's isolation logic to
+`o_bc_isolated`. The worst user-side path runs from the registered user reset
+through its buffer tree and the broadcast FIFO's closing gate to
+`o_bc_tx_ready`. Of its 7.1 ns arrival, 3.0 ns are four buffers of the reset
+tree, which the flow sized for load rather than speed because the path met.
+
+The flow's checks after global routing also list seven pins over their
+maximum slew, six of them SRAM macro clock pins at up to 0.87 ns against the
+macro library's 0.38 ns, and 550 clock-tree leaf buffers over a fanout of 8.
+`scripts/pnr_check.py` checks neither.
 
 ### Proofs, coverage and mutants
 
