@@ -262,11 +262,12 @@ library, so their fast corner is at -55 C. The routed netlist is
 (`build/pnr_LANES1_VCS1`), and the target ends with `make gls` on it.
 
 The last `make pnr` of this revision, on 8 cores shared with other jobs, had
-not finished when these figures were taken. It was in detailed routing, in
-which no stage checks timing again, so the slacks below are the flow's own
-after global routing (worst over both corners for each check), and the routed
-figures, the antenna check after repair and the netlist test are not yet
-measured.
+routed every net with no router DRC violation, and its antenna check after
+repair found no violation (75 diodes inserted), but it was still in the final
+report when these figures were taken. The slacks below are therefore the
+flow's own after global routing (worst over both corners for each check), and
+the slacks with OpenRCX parasitics and the netlist test of the routed netlist
+are not yet measured.
 
 | figure | value |
 |---|---|
@@ -283,8 +284,9 @@ measured.
 | user clock hold, fast corner | +0.20 ns |
 | link I/O clock hold, fast corner | +0.50 ns |
 | user I/O clock hold, fast corner | +0.49 ns |
-| global routing antenna check | 0 nets, 0 pins |
-| stage times | synthesis 2 min, floorplan 1 min, placement 22 min, clock tree 2 min, global routing 14 min |
+| router DRC violations | 0 |
+| antenna violations after repair | 0 nets, 0 pins |
+| stage times | synthesis 2 min, floorplan 1 min, placement 22 min, clock tree 2 min, global routing 14 min, detailed routing 133 min |
 
 The APB inputs reach only the flops that register the setup phase, each
 reset input reaches only its reset flop, and no output depends on a reset
