@@ -17,7 +17,8 @@ and the stuck-lane rules was then given, with the requirements, to a
 reviewer outside the work, whose findings are rows 66 to 68 (which replace
 the data-run rule of row 56 and fix row 59) and rows 72 to 75. A layout
 run of the LANES=1, VCS=1 build added rows 69 to 71. Registering the reset inputs
-showed the two testbench faults of rows 76 and 77. The table keeps each fault, its severity, the change made to
+showed the two testbench faults of rows 76 and 77, and the final runs of the
+takeover sweeps and the recovery sweep added rows 78 to 81. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
@@ -918,3 +919,58 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        top_loss_link_drops_b_l1 (``cg_reset_access.x_end_domain.b_x_link``
        hit by all three), and every other test of ``loss_link_reset`` and
        ``loss_far_reset``
+   * - 78
+     - A lane of end B's receive direction sticks just as B's accept of a
+       manual swap leaves B (ALIGN_INTERVAL 64, trial 74 of the takeover
+       sweep). B has already switched to the swap and holds every automatic
+       request until A's switching ALIGN pair arrives, so its request goes
+       out about 129 cycles after the failure against 26 in the takeover
+       budget. It then loses to A's own request for the same failure, which
+       B accepts, and the first resent beat reaches B 327 (LANES=3) and 314
+       (LANES=4) link cycles after the failure, against 312.
+     - medium
+     - None yet. The failure policy would have to send its automatic request
+       while the end waits for the far end's switch that follows a manual
+       swap it has accepted, as it already does for its own pending request.
+       Listed in Known issues.
+     - top_mlane_takeover_l3 and top_mlane_takeover_l4 (known issue)
+   * - 79
+     - The takeover sweep at LANES=5 stops on the testbench's credit check
+       (limit 117 rows above the rows it counted, one more than a region).
+       The link model charged a cut copy of frame 54 that it saw as broken by
+       its 55 words (11 rows), while the receiver dropped that copy and stored
+       the 60-word replay (12 rows), so the model's count of rows received is
+       one short. The receiver's limit is exactly the rows read plus the
+       region.
+     - low
+     - Testbench fault, not yet fixed. The model must not charge a broken
+       copy by its word count when a replay of that number follows.
+     - top_mlane_takeover_l5 (known issue)
+   * - 80
+     - The recovery sweep withdrew a fault whose wait ran out after it had
+       already hit a word in the channel. That word reached the port after
+       the next fault was armed and was taken as the next fault's damage, so
+       a recovery was measured from a word 26 cycles older than the one that
+       caused it (239 link cycles at LANES=4, where the damaged frame was
+       resent in 205).
+     - low
+     - Testbench fault, no change to the design. A fault whose wait runs out
+       now waits up to 128 link cycles for a word it hit to reach the port
+       and is measured as a hit if one does, so no marked word is in flight
+       when the next fault is armed.
+     - top_mlane_recovery_l4, top_recovery_time_l1, top_recovery_time_l4,
+       top_single_errors_l1, top_bursts_l1, top_bursts_l4_s23,
+       top_bursts_l4_s24
+   * - 81
+     - The manual join-switch sweeps aimed a switch at a row offset after the
+       joining lane's ALIGN pair and landed within about five rows of it, so
+       ten tries missed some offsets (12 at LANES=4, 6, 14, 17, 18 and 20 at
+       LANES=8) and the sweep did not reach what it claimed to sweep.
+     - low
+     - Testbench fault, no change to the design. The sweeps aim with the
+       delay seen most often and retry each offset until it is reached, and
+       fail if an offset from 1 to 20 rows is never hit. The takeover join
+       sweeps aim the same way.
+     - top_mlane_join_manual_l4, top_mlane_join_manual_l8,
+       top_mlane_join_manual_b_l8, top_mlane_join_takeover_l4,
+       top_mlane_join_takeover_l8

@@ -75,6 +75,12 @@ fills ``tkeep`` below the last byte and on beats without ``tlast`` with random
 bits, which the specification allows. Each sink drops ``tready`` at random with
 a probability set per test.
 
+Every top-level test also checks the reset edges of both ends
+(``ldg_tb_test_reset_cycle.svh``): at every edge the logic of a domain enters
+and leaves reset one edge after its reset port, and the user ports are closed
+while the user logic is in reset. The port checks of the link-reset tests
+count from the registered link reset.
+
 Reference model
 ~~~~~~~~~~~~~~~
 

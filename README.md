@@ -285,32 +285,44 @@ library, so their fast corner is at -55 C. The routed netlist is
 `results/ihp-sg13g2/ldg/base/6_final.v` under the work folder
 (`build/pnr_LANES1_VCS1`), and the target ends with `make gls` on it.
 
-The last `make pnr` of this revision, on 8 cores shared with other jobs, had
-routed every net with no router DRC violation, and its antenna check after
-repair found no violation (75 diodes inserted), but it was still in the final
-report when these figures were taken. The slacks below are therefore the
-flow's own after global routing (worst over both corners for each check), and
-the slacks with OpenRCX parasitics and the netlist test of the routed netlist
-are not yet measured.
+The last `make pnr`, on 8 cores shared with other jobs, laid out this
+revision's reset and APB changes (before its lane, lane-set and retry-layer
+changes) and did not pass. It routed every net with no router DRC violation
+and no antenna violation after repair (75 diodes inserted), and setup is met
+at both corners, but four hold slacks with OpenRCX parasitics are slightly
+negative, so `scripts/pnr_check.py` stops the target and `make gls` was not
+run on the routed netlist.
 
 | figure | value |
 |---|---|
 | die area | 5.20 mm2 |
 | core area | 5.01 mm2 |
-| utilization after global routing | 37.8%, macros included |
-| cells after global routing | 59,891, five macros and 2,283 hold buffers included |
+| utilization | 38%, macros included |
+| instances | 59,966, five macros, 2,283 hold buffers and 75 diodes included |
 | synthesis cells | 51,211 |
-| link clock setup, slow corner | +0.52 ns |
-| user clock setup, slow corner | +2.29 ns |
-| link I/O clock setup (outputs), slow corner | +5.51 ns |
-| user I/O clock setup (outputs), slow corner | +0.17 ns |
-| link clock hold, fast corner | +0.18 ns |
-| user clock hold, fast corner | +0.20 ns |
-| link I/O clock hold, fast corner | +0.50 ns |
-| user I/O clock hold, fast corner | +0.49 ns |
+| signal nets, unrouted | 59,738, none |
 | router DRC violations | 0 |
 | antenna violations after repair | 0 nets, 0 pins |
-| stage times | synthesis 2 min, floorplan 1 min, placement 22 min, clock tree 2 min, global routing 14 min, detailed routing 133 min |
+| link clock setup, slow and fast corner | +2.060 ns, +6.618 ns |
+| user clock setup, slow and fast corner | +2.462 ns, +4.267 ns |
+| link I/O clock setup, slow and fast corner | +6.454 ns, +7.697 ns |
+| user I/O clock setup, slow and fast corner | +2.104 ns, +5.068 ns |
+| link clock hold, slow and fast corner | +0.100 ns, +0.075 ns |
+| user clock hold, slow and fast corner | -0.067 ns, -0.038 ns |
+| link I/O clock hold, slow and fast corner | +0.852 ns, -0.039 ns |
+| user I/O clock hold, slow and fast corner | +0.707 ns, -0.091 ns |
+| stage times | synthesis 2 min, floorplan 1 min, placement 22 min, clock tree 2 min, global routing 14 min, detailed routing 133 min, about 3 hours to the final report |
+
+The worst hold paths are `o_apb_pready` (-0.091 ns) and `o_phy_tx_data[9]`
+(-0.039 ns) at the fast corner, where the 1.0 ns source latency of the I/O
+clocks sets a 0.8 ns output hold requirement that the shorter real clock tree
+at the fast corner does not meet, and the write of the transmit buffer into
+its SRAM macro at the slow corner (-0.067 ns), from routed clock skew at the
+macro. Global routing had met hold with its 0.2 ns margin, and no later stage
+repairs timing. Clock tree synthesis reported an insertion delay of 1.6 to
+2.15 ns at the slow corner against the 1.0 ns that the I/O clocks assume, so
+the next run should take the I/O latency from the measured insertion delay or
+raise `HOLD_SLACK_MARGIN`.
 
 The APB inputs reach only the flops that register the setup phase, each
 reset input reaches only its reset flop, and no output depends on a reset
@@ -318,8 +330,7 @@ input through logic. The worst link-clock path runs
 from the registered link reset through the scheduler's isolation logic to
 `o_bc_isolated`. The worst user-side path runs from the registered user reset
 through its buffer tree and the broadcast FIFO's closing gate to
-`o_bc_tx_ready`. Of its 7.1 ns arrival, 3.0 ns are four buffers of the reset
-tree, which the flow sized for load rather than speed because the path met.
+`o_bc_tx_ready`. These paths are from the flow's timing after global routing.
 
 The flow's checks after global routing also list seven pins over their
 maximum slew, six of them SRAM macro clock pins at up to 0.87 ns against the
@@ -355,6 +366,9 @@ The mutation table `dv/mutants.tsv` holds 30 deliberate one-line faults, drawn
 with `shuf` across the units. 28 run in `make mutants` and each is killed by
 its test. Two are waived as equivalent, with the reason in the table. Rows
 whose lines were rewritten have left the table and been replaced by new draws.
+Rows whose lines moved with their code into the split modules keep their old
+and new text at the new file and line, as the table's header lists, and
+every one was run again in the clean-clone run.
 The Murphi models (`make model`, outside CI) are described in
 [doc/model.rst](doc/model.rst).
 
@@ -362,6 +376,12 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
+| `make pnr` fails on hold at LANES=1, VCS=1 | routing, router DRC and antennas are clean and setup is met at both corners, but the worst hold slack is -0.091 ns (`o_apb_pready`, fast corner), with -0.067 ns on the transmit buffer's SRAM write at the slow corner (see Layout). The netlist test of the routed netlist was not run. One layout run was made on the registered resets and the setup-phase APB decode, and it laid out the RTL before this revision's lane, lane-set and retry-layer changes |
+| six SRAM macro clock pins exceed the library's maximum slew (up to 0.87 ns against 0.38 ns), and 550 clock-tree leaf buffers exceed a fanout of 8 in the layout | `scripts/pnr_check.py` checks neither |
+| `top_mlane_takeover_l3` and `top_mlane_takeover_l4` fail (xfail) | a lane that sticks just as the far end's accept of a manual swap leaves takes 327 (LANES=3) and 314 (LANES=4) link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
+| `top_mlane_takeover_l5` fails (xfail) | the testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
+| the takeover after loss of lock reaches 303 to 309 link cycles at LANES 3 and 4 with ALIGN_INTERVAL 40 and 255 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`) |
+| the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at resets of both domains of one end that overlap are not all made | some lost packets are not counted, as Lost packets in the specification states. No test provokes it |
 | a packet with an uncorrectable row and an error end of the receiver can count one fewer in DROP_RX_RESET | when a reset empties the buffer after the uncorrectable row was read and before the discard reached the receiver's error end row, or when that row's sideband is itself uncorrectable. Specified in Lost packets and tested by `vc_rx_own_end_*`; a fix would need the link side to know the kind of packet end at the user side's read position |
