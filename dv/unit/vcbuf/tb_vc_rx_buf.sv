@@ -741,6 +741,59 @@ module tb_vc_rx_buf #(
     return (packet.length + ROW_BYTES - 1) / ROW_BYTES;
   endfunction
 
+  // Stall every sink, fill the output FIFO of one VC with a packet and store two more behind
+  // it, the first of middle_rows and part of a row
+  task automatic store_behind_full_fifo(input int middle_rows, input int stored_beyond,
+                                        input string what, output int vc, output int base_read,
+                                        output int base_committed);
+    int waited;
+    drain(40000);
+    vc = $urandom_range(VCS - 1);
+    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
+    base_read = rows_read(vc);
+    base_committed = rows_committed[vc];
+    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
+    forced_length[vc].push_back(middle_rows * ROW_BYTES + $urandom_range(ROW_BYTES, 1));
+    forced_length[vc].push_back(ROW_BYTES + $urandom_range(ROW_BYTES, 1));
+    only_vc = vc;
+    sender_enable = 1'b1;
+    waited = 0;
+    while (rows_committed[vc] < base_committed + OUTPUT_FIFO_BEATS + stored_beyond || rows_read(
+        vc
+    ) != base_read + OUTPUT_FIFO_BEATS) begin
+      @(posedge link_clk);
+      waited++;
+      if (waited > 20000) fail($sformatf("VC %0d did not %s", vc, what));
+    end
+    sender_enable = 1'b0;
+    only_vc = -1;
+  endtask
+
+  // Stall every sink, fill the output FIFO of one VC with a packet and store the first frame
+  // of a long one behind it, with no abandoned frames, then pause the sender
+  task automatic store_first_frame_behind_full_fifo(output int vc, output int base_committed,
+                                                    output int saved_abandon_percent);
+    int waited;
+    drain(40000);
+    saved_abandon_percent = abandon_percent;
+    abandon_percent = 0;
+    vc = $urandom_range(VCS - 1);
+    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
+    base_committed = rows_committed[vc];
+    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
+    forced_length[vc].push_back(4 * FRAME_ROWS * ROW_BYTES);
+    only_vc = vc;
+    sender_enable = 1'b1;
+    waited = 0;
+    while (!(packet_open[vc] && rows_committed[vc] > base_committed + OUTPUT_FIFO_BEATS)) begin
+      @(posedge link_clk);
+      waited++;
+      if (waited > 20000) fail($sformatf("VC %0d did not store the first frame", vc));
+    end
+    sender_enable = 1'b0;
+    sender_pause  = 1'b1;
+  endtask
+
   // Damage the sideband of a packet's last row and of the next packet's first row
   // With flush set, a word of the first packet's second row is damaged too,
   // so that both boundary rows meet the flush while the user stalls.
@@ -753,31 +806,11 @@ module tb_vc_rx_buf #(
     int flushed_to;
     int base_read;
     int base_committed;
-    int waited;
     packet_t first;
     packet_t second;
 
     // Send a packet that fills the output FIFO, then the two packets to damage
-    drain(40000);
-    vc = $urandom_range(VCS - 1);
-    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
-    base_read = rows_read(vc);
-    base_committed = rows_committed[vc];
-    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
-    forced_length[vc].push_back(2 * ROW_BYTES + $urandom_range(ROW_BYTES, 1));
-    forced_length[vc].push_back(ROW_BYTES + $urandom_range(ROW_BYTES, 1));
-    only_vc = vc;
-    sender_enable = 1'b1;
-    waited = 0;
-    while (rows_committed[vc] < base_committed + OUTPUT_FIFO_BEATS + 5 || rows_read(
-        vc
-    ) != base_read + OUTPUT_FIFO_BEATS) begin
-      @(posedge link_clk);
-      waited++;
-      if (waited > 20000) fail($sformatf("VC %0d did not take the boundary case packets", vc));
-    end
-    sender_enable = 1'b0;
-    only_vc = -1;
+    store_behind_full_fifo(2, 5, "take the boundary case packets", vc, base_read, base_committed);
     found = 0;
     foreach (expected[vc][i]) begin
       if (!found && i + 2 < expected[vc].size() && expected[vc][i].first_row == base_committed) begin
@@ -833,31 +866,11 @@ module tb_vc_rx_buf #(
     int base_committed;
     int popped_base;
     int damaged_row;
-    int waited;
     bit found;
     packet_t damaged;
 
     // Fill the output FIFO with one packet, then store the packet to damage and one more
-    drain(40000);
-    vc = $urandom_range(VCS - 1);
-    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
-    base_read = rows_read(vc);
-    base_committed = rows_committed[vc];
-    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
-    forced_length[vc].push_back(3 * ROW_BYTES + $urandom_range(ROW_BYTES, 1));
-    forced_length[vc].push_back(ROW_BYTES + $urandom_range(ROW_BYTES, 1));
-    only_vc = vc;
-    sender_enable = 1'b1;
-    waited = 0;
-    while (rows_committed[vc] < base_committed + OUTPUT_FIFO_BEATS + 6 || rows_read(
-        vc
-    ) != base_read + OUTPUT_FIFO_BEATS) begin
-      @(posedge link_clk);
-      waited++;
-      if (waited > 20000) fail($sformatf("VC %0d did not store the damage case packets", vc));
-    end
-    sender_enable = 1'b0;
-    only_vc = -1;
+    store_behind_full_fifo(3, 6, "store the damage case packets", vc, base_read, base_committed);
     found = 1'b0;
     foreach (expected[vc][i]) begin
       if (!found && i + 2 < expected[vc].size() && expected[vc][i].first_row == base_committed) begin
@@ -960,24 +973,7 @@ module tb_vc_rx_buf #(
 
     // Fill the output FIFO with one packet, then store the first frame of a long one
     // No other error end may close the long packet first.
-    drain(40000);
-    saved_abandon_percent = abandon_percent;
-    abandon_percent = 0;
-    vc = $urandom_range(VCS - 1);
-    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
-    base_committed = rows_committed[vc];
-    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
-    forced_length[vc].push_back(4 * FRAME_ROWS * ROW_BYTES);
-    only_vc = vc;
-    sender_enable = 1'b1;
-    waited = 0;
-    while (!(packet_open[vc] && rows_committed[vc] > base_committed + OUTPUT_FIFO_BEATS)) begin
-      @(posedge link_clk);
-      waited++;
-      if (waited > 20000) fail($sformatf("VC %0d did not store the first frame", vc));
-    end
-    sender_enable = 1'b0;
-    sender_pause  = 1'b1;
+    store_first_frame_behind_full_fifo(vc, base_committed, saved_abandon_percent);
     do @(posedge link_clk); while (send_busy);
     if (!packet_open[vc]) fail($sformatf("VC %0d packet closed before its error end", vc));
     first_row = rows_committed[vc] - packet_sent_rows[vc];
@@ -1056,24 +1052,7 @@ module tb_vc_rx_buf #(
     int saved_abandon_percent;
 
     // Fill the output FIFO with one packet, then store the first frame of a long one
-    drain(40000);
-    saved_abandon_percent = abandon_percent;
-    abandon_percent = 0;
-    vc = $urandom_range(VCS - 1);
-    for (int v = 0; v < VCS; v++) sink_stalled[v] = 1'b1;
-    base_committed = rows_committed[vc];
-    forced_length[vc].push_back(OUTPUT_FIFO_BEATS * ROW_BYTES);
-    forced_length[vc].push_back(4 * FRAME_ROWS * ROW_BYTES);
-    only_vc = vc;
-    sender_enable = 1'b1;
-    waited = 0;
-    while (!(packet_open[vc] && rows_committed[vc] > base_committed + OUTPUT_FIFO_BEATS)) begin
-      @(posedge link_clk);
-      waited++;
-      if (waited > 20000) fail($sformatf("VC %0d did not store the first frame", vc));
-    end
-    sender_enable = 1'b0;
-    sender_pause  = 1'b1;
+    store_first_frame_behind_full_fifo(vc, base_committed, saved_abandon_percent);
     do @(posedge link_clk); while (send_busy);
     if (!packet_open[vc]) fail($sformatf("VC %0d packet closed before its error end", vc));
 
