@@ -577,8 +577,11 @@ of 32 words. ALIGN words are not written, and the first word after an ALIGN run
 is marked. All lanes of the receive set are read together, and they are
 released together at the marked words. Marks up to 18 words apart are absorbed,
 which covers 16 words of skew widened by an ALIGN word dropped on one lane and
-one repeated on another. A lane that reaches its mark more than 18 words away
-from the others has a lane error, and it is realigned at its next ALIGN pair.
+one repeated on another. Skew is counted at the PHY port between the cycles in
+which the lanes complete the same sent word, so a lane that the PHY presents
+rotated counts one word later. A lane that reaches its mark more than 18 words
+away from the others has a lane error, and it is realigned at its next ALIGN
+pair.
 
 A lane that joins a running set is taken in at an ALIGN pair whose mark it
 reaches within 18 words of the marks of the set, and whose tag (the low four
@@ -630,8 +633,9 @@ buffer before the replay starts, so it is not lost.
 
 When frames are outstanding and A has not moved for ``ACK_TIMEOUT`` cycles,
 the transmitter sends again every frame from A, starting at the next frame
-boundary. The count of those cycles starts again when A moves and when a
-replay starts. An automatic lane-set switch also replays every frame from A.
+boundary. The count runs only while frames are outstanding and the link is
+up. It starts again when A moves, and is held while a replay waits or runs, so
+it starts again once the replay has sent its last frame. An automatic lane-set switch also replays every frame from A.
 
 RETRY counts at the transmitting end, once for every replay that its
 transmitter starts, whatever the cause: a NACK acted on, the ACK timeout or an
@@ -677,7 +681,9 @@ as an ACK timeout.
 
 While in recovery the receiver drops every frame except duplicates, which it
 acknowledges again as usual, repeats its NACK every
-``NACK_REPEAT`` cycles with the same recovery number, and leaves recovery when
+``NACK_REPEAT`` cycles with the same recovery number, timed from the start of
+the recovery (a repeat that waits for another row leaves late and does not
+move the next), and leaves recovery when
 a good frame numbered E is accepted. It starts a new recovery (the next
 recovery number) when a frame numbered E arrives damaged, when a damaged SOF
 arrives, or when ``RECOVERY_TIMEOUT`` cycles pass without frame E. A SOF
@@ -717,15 +723,16 @@ Broadcast frames use no credit.
 
 The receiver advertises a cumulative credit limit, modulo 4,096, in FCT words.
 The limit equals the rows freed since the last link reset plus
-``RX_REGION_ROWS - 1``, where rows freed are rows read by the user, rows
-discarded by a flush and rows of accepted frames that were not stored. One row
+``RX_REGION_ROWS - 1``, where rows freed are rows read by the user (rows that
+the port's output queue of four beats has taken from the buffer, so the limit
+can run four rows ahead of the beats taken at the port), rows discarded by a flush and rows of accepted frames that were not stored. One row
 of each region is held back for an error end. After a link reset the rows still
 held in the buffer count as negative freed rows, so the first limit is
 ``RX_REGION_ROWS - 1`` minus the rows held.
 
 The receiver sends FCT for a VC when its limit has moved by ``FRAME_ROWS`` or
-more since the last FCT it sent for that VC, and each VC once every
-``FCT_REFRESH`` cycles. Right after a link reset it sends FCT for every VC.
+more since the last FCT it sent for that VC, and every VC, lowest first, once
+every ``FCT_REFRESH + 1`` cycles. Right after a link reset it sends FCT for every VC.
 
 The transmitter keeps the rows sent per VC, modulo 4,096, from zero at a link
 reset, and a limit of zero until the first FCT. It starts a frame on a VC only
@@ -939,8 +946,11 @@ the direction of a lane that is not active is ignored and read as both. The
 table of roles and directions in force is agreed with the far end by LSET.
 
 A request is the LSET word with a new tag, then the roles word and the
-directions word, and it is repeated every 64 cycles until it is answered. The
-far end accepts a manual request if every lane that it must receive on is up
+directions word, and it is repeated every 64 cycles until it is answered. An
+accept or a refusal is sent in the same three words, the LSET word with the
+request's tag followed by the roles and directions words of the answering end's
+table in force. The receiver of an answer does not check the table words, but
+takes no answer without them. The far end accepts a manual request if every lane that it must receive on is up
 and deskewed, and refuses it otherwise. It answers a repeated tag again with
 the same answer. The table in a request is written from the sender's side, and
 the receiver applies its mirror image (a lane outbound at one end is inbound at
@@ -989,8 +999,9 @@ switching ALIGN rows with the limit it was taken with, as a replay does. Such fr
 any frame taken after the switch, which takes the new limit.
 
 ALIGN words name the lane set in force by the low four bits of the tag of
-the request that set it up. A new request takes the next tag whose low four
-bits differ from those of the set in force. An end sends no request of its own
+the request that set it up. A new request takes the next tag after this end's
+last request, after 0 following a link reset of this end, whose low four bits
+differ from those of the set in force. An end sends no request of its own
 until the far end's ALIGN rows name the set it has committed, so an answer
 still in flight can't be overtaken by a new request, and older ALIGN rows can't
 be taken for the new set.
@@ -1230,10 +1241,10 @@ its frames were acknowledged.
 
 At a reset of the far end's link domain, the 24 cycles count back from the
 first link cycle in which ``i_phy_rx_lol`` is asserted on a lane of this end's
-receive set. From that cycle on this end decodes no further row from the far
-end, so an ACK or a data row whose words had not all reached the PHY port by
-then is not taken, and one completed within the 24 cycles before it may or may
-not be.
+receive set. From the cycle in which a lane loses lock this end takes no word
+of that lane, so a row that misses it is damaged in that slot, while an ACK on
+a lane still in lock can still be taken. One completed within the 24 cycles
+before the first loss of lock may or may not be taken.
 
 At a reset of this end's own link domain, every transmit packet accepted at a
 port whose end frame is not acknowledged counts once in DROP_TX_RESET. This
@@ -1456,7 +1467,7 @@ domain's answer reaches the user domain.
    * - 0x100
      - LINK_STATUS
      - RO, link
-     - 0
+     - TX map of the reset table in [15:8], 0 elsewhere
      - [7:0] lanes ACTIVE, [15:8] TX map, [23:16] RX map, [24] link up
    * - 0x104
      - LANE_STATE
@@ -1543,7 +1554,10 @@ RW registers at 0x008 to 0x0FF other than IRQ_ENABLE are shadows. Writing them
 changes nothing until a commit. IRQ_ENABLE takes effect at once. A commit
 written while the link domain is in reset completes as refused. A commit that
 is refused by the far end leaves the lane roles and directions as they were,
-and every other setting of the commit is applied. RC counters are 32-bit, saturate at 0xFFFF_FFFF and clear when
+and every other setting of the commit is applied. Every setting of a commit
+other than the lane roles and directions acts from the cycle in which the
+commit reaches the link side, before the far end answers and whatever it
+answers. RC counters are 32-bit, saturate at 0xFFFF_FFFF and clear when
 written with any value. A counter event in the same link cycle as the clear is
 counted after it.
 
@@ -1663,7 +1677,8 @@ Targets
      - lane ACTIVE again
      - 2,343 link cycles (30 us)
    * - live lane-set or reservation change
-     - longest gap in delivery of a backlogged VC
+     - longest gap in delivery of a backlogged VC, less the longest gap that
+       the same traffic has without the change
      - 
      - 156 link cycles (2 us)
 

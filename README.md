@@ -183,7 +183,7 @@ missed unless the test is listed under Known issues. Every test runs in
 | hot-spare takeover, LANES=4, loss of lock and a stuck lane, five seeds | 312 link cycles | 157 to 191 (loss of lock), 177 to 207 (stuck lane) | `make test`: `top_mlane_hot_spare_l4`, `top_mlane_hot_spare_l4_s1003`, `_l4_s1005`, `_l3_s2002`, `_l5_s2004` |
 | hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | worst 258 (LANES=2, 66 trials), 301 (LANES=8, 123 trials) and 239 (lanes stuck on IDLE, LANES=4, 24 trials); at LANES 3 and 4 every trial but one meets 312, and trial 74 takes 327 and 314 (known issue); the LANES=5 sweep is stopped by a testbench fault (known issue) | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
 | takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 188 during a commit | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
-| stall of a backlogged VC across live changes, more than without the change, LANES=4 | 156 link cycles | 88 (reservations), 20 (reservations and priorities in one commit), 6 (lane sets) | `make test`: `top_qos_live_l4` |
+| longest gap in delivery of a backlogged VC across live changes, less the longest gap that the same traffic has without the change, LANES=4 | 156 link cycles | 88 (reservations), 20 (reservations and priorities in one commit), 6 (lane sets) | `make test`: `top_qos_live_l4` |
 | stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 28 | `make test`: `top_mlane_limit_stall_l8` |
 | payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.6% | `make test`: `top_mlane_throughput_l8` (known issue) |
 | one-row frames, 16-byte packets, LANES=4 | none | 0.115 frames per link cycle (11.5% of the line rate), bound by the 16-frame retry window | `make test`: `top_qos_throughput_l4` |
