@@ -527,6 +527,9 @@ module tb_retry #(
   bit early_nack = 1'b0;
   seq_t early_nack_seq = '0;
   recovery_t early_nack_recovery = '0;
+  bit early_ack = 1'b0;
+  seq_t early_ack_seq = '0;
+  recovery_t nack_recovery_seen = '0;
   int drop_nack = 0;
   int drop_fct = 0;
   int grp_ready_percent = 85;
@@ -1035,6 +1038,10 @@ module tb_retry #(
     cycle++;
     if (cycle > longint'(CYCLE_LIMIT)) fail("cycle watchdog expired");
 
+    // Track the last recovery number that reached the transmitter
+    if (!rst_n || link_reset) nack_recovery_seen = '0;
+    else if (rx_nack.valid) nack_recovery_seen = rx_nack.recovery;
+
     if (!rst_n) begin
       // nothing
     end else if (link_reset) begin
@@ -1307,6 +1314,10 @@ module tb_retry #(
       if (early_nack) begin
         rx_nack <= '{1'b1, early_nack_seq, early_nack_recovery};
         early_nack = 1'b0;
+      end
+      if (early_ack) begin
+        rx_ack <= '{1'b1, early_ack_seq};
+        early_ack = 1'b0;
       end
       if (rev_latency < 40) rev_latency = 40;
       else if (rev_latency > 60) rev_latency = 60;
@@ -1903,6 +1914,84 @@ module tb_retry #(
     $display("[%0d] first frame dropped at the emptying, its packet counted once", cycle);
   endtask
 
+  // Check that the transmitter's window, E and RETRY are as expected
+  task automatic check_window_kept(string name, seq_t oldest, seq_t next, seq_t expected_seq,
+                                   int retries_before, int replayed_before);
+    for (int waited = 0; waited < 100; waited++) begin
+      @(negedge clk);
+      if (u_link_tx.u_issue.replay_active_r) fail($sformatf("%s started a replay", name));
+    end
+    if (u_link_tx.u_window.oldest_r != oldest) begin
+      fail($sformatf("%s: A is %0d, expected %0d", name, u_link_tx.u_window.oldest_r, oldest));
+    end
+    if (u_link_tx.u_window.next_r != next) begin
+      fail($sformatf("%s: N is %0d, expected %0d", name, u_link_tx.u_window.next_r, next));
+    end
+    if (u_link_rx.u_seq.expected_r != expected_seq) begin
+      fail($sformatf("%s: E is %0d, expected %0d", name, u_link_rx.u_seq.expected_r, expected_seq));
+    end
+    if (retries != retries_before) fail($sformatf("%s counted in RETRY", name));
+    if (frames_replayed != replayed_before) fail($sformatf("%s replayed a frame", name));
+    $display("[%0d] %s: A %0d, N %0d, E %0d, no replay", cycle, name, oldest, next, expected_seq);
+  endtask
+
+  // NACKs that lie outside the window with frames outstanding
+  // The receiver's ACKs are held back, so that six frames stay unacknowledged
+  // after the receiver has accepted them.
+  task automatic ignored_nacks();
+    seq_t base;
+    seq_t expected_seq;
+    int   retries_before;
+    int   replayed_before;
+    bit   generating;
+
+    // Send six one-frame packets and hold back their ACKs
+    $display("[%0d] NACKs outside the window with six frames outstanding", cycle);
+    generating  = generate_on;
+    generate_on = 1'b0;
+    wait_idle();
+    wait_cycles(300);
+    wait_idle();
+    base = seq_t'(highest_new + 1);
+    ack_base = base;
+    ack_pass_span = 0;
+    for (int packet = 0; packet < 6; packet++) make_packet(packet % VCS, 7);
+    `WAIT_WHILE(u_link_rx.u_seq.expected_r != seq_t'(base + seq_t'(6)), 2000,
+                "six frames not accepted")
+    wait_cycles(100);
+    expected_seq = seq_t'(base + seq_t'(6));
+    retries_before = retries;
+    replayed_before = frames_replayed;
+    check_window_kept("held ACKs", base, expected_seq, expected_seq, retries_before,
+                      replayed_before);
+
+    // Send a NACK with a new recovery number and the number E + 30
+    early_nack_seq = seq_t'(expected_seq + seq_t'(30));
+    early_nack_recovery = nack_recovery_seen + recovery_t'(1);
+    early_nack = 1'b1;
+    $display("[%0d] NACK %0d, recovery %0d", cycle, early_nack_seq, early_nack_recovery);
+    check_window_kept("NACK E + 30", base, expected_seq, expected_seq, retries_before,
+                      replayed_before);
+
+    // Send ACK(A + 2) and NACK(A + 1) with a new recovery number in one row
+    early_ack_seq = seq_t'(base + seq_t'(2));
+    early_nack_seq = seq_t'(base + seq_t'(1));
+    early_nack_recovery = nack_recovery_seen + recovery_t'(1);
+    early_ack = 1'b1;
+    early_nack = 1'b1;
+    $display("[%0d] ACK %0d and NACK %0d, recovery %0d, in one row", cycle, early_ack_seq,
+             early_nack_seq, early_nack_recovery);
+    check_window_kept("NACK A + 1 after ACK A + 2", seq_t'(base + seq_t'(2)), expected_seq,
+                      expected_seq, retries_before, replayed_before);
+
+    // Deliver the receiver's last ACK and go back to normal traffic
+    early_ack_seq = expected_seq;
+    early_ack = 1'b1;
+    ack_pass_span = -1;
+    wait_idle();
+    generate_on = generating;
+  endtask
+
   initial begin
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1929,6 +2018,14 @@ module tb_retry #(
     wait_cycles(3000);
     if (delivered == 0) fail("no packet delivered on a clean link");
     if (retries != 0) fail("replay on a clean link");
+
+    // Run the ignored NACKs alone when asked
+    if ($test$plusargs("ignored_nacks")) begin
+      ignored_nacks();
+      $display("frames new %0d, replayed %0d, replays %0d", frames_new, frames_replayed, retries);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Single faults on the forward channel
     forward_fault(FWD_DAMAGE_PAYLOAD, "damaged payload row");
@@ -2114,6 +2211,8 @@ module tb_retry #(
     check_ends_retired("drained link");
     $display("packet ends: %0d returned, %0d retired at their ACK or a reset, %0d cut",
              held_returned, held_retired, held_cut);
+
+    ignored_nacks();
 
     first_on_open_packet();
     reset_on_open_packet();
