@@ -111,14 +111,18 @@ module ldg_link_tx_window
   ))
   else $error("ACK outside the window moved A");
 
-  // Fresh NACKs carry the receiver's number, which never leaves the window
+  // Ignore a NACK outside the window that the ACK of its row leaves
+  // A NACK outside the window can still carry a new recovery number, as when it shares
+  // a row with a later ACK, so it is judged by its number alone.
+  logic nack_outside;
+  logic nack_replay;
+  assign nack_outside = i_rx_nack.valid && !in_window(i_rx_nack.seq, after_ack, next_r);
+  assign nack_replay  = trigger_nxt || (soft_trigger_nxt && !timed_out && !i_auto_switched);
+
   a_nack_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
-      i_rx_nack.valid && (i_rx_nack.recovery != last_recovery_r) |->
-      in_window(
-      i_rx_nack.seq, after_ack, next_r
-  ))
-  else $error("fresh NACK %0d outside the window", i_rx_nack.seq);
+      !nack_outside || (oldest_nxt == after_ack && !nack_replay))
+  else $error("NACK %0d outside the window moves A or starts a replay", i_rx_nack.seq);
 
 `endif
 
