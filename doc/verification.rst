@@ -1407,11 +1407,16 @@ one-expression immediate assertions, which is the form Yosys reads.
      - unbounded (``abc pdr``)
    * - ``ldg_link_tx_window``
      - at most 16 frames are outstanding, the oldest frame moves forward only
-       and never past the newest, only a NACK with a new recovery number
-       cuts a frame, and a window without progress is replayed at most
+       and never past the newest, and only a NACK with a new recovery number
+       cuts a frame. An ACK outside the window leaves A and N unless a NACK
+       of its row cuts. A NACK that is ignored, because it lies outside the
+       window that the ACK of its row leaves or carries the last recovery
+       number, leaves A where that ACK put it, leaves N, and cuts nothing. A
+       replay at a frame boundary needs the ACK timeout or an automatic
+       switch, and a window without progress is replayed at most
        ACK_TIMEOUT + 1 cycles after its last change
-     - ACK and NACK numbers inside the window, a frame numbered only into a
-       free slot, ACK_TIMEOUT fixed at 0 to 15
+     - a frame numbered only into a free slot, ACK_TIMEOUT fixed at 0 to 15.
+       ACK and NACK carry any number and recovery number in any cycle
      - unbounded (k-induction, depth 20)
    * - ``ldg_link_tx_credit``, 2 VCs
      - credit never goes negative or past the receive region, and a VC whose
@@ -1466,18 +1471,22 @@ one-expression concurrent assertions, so the proof reads and proves them too.
 Run alone by ``scripts/formal.sh``, which ``make formal`` calls for each
 proof, it took 4 s on the loaded machine.
 
-The retry-window proof runs k-induction in ``smtbmc`` with yices. Its
-harness keeps its own copy of the last recovery number to tell a fresh NACK
-from a stale one, and induction has to know that this copy equals the unit's
-register, so the harness asserts that equality as well. The equality is proved
-together with the four properties and is not assumed anywhere, so the
-properties and assumptions in the table are exactly those that ``abc pdr``
-proved before, and none is weaker. Induction closes at depth 17, because a
-window without progress can run ACK_TIMEOUT + 1 cycles, up to 16, before the
-timeout property is decided. The proof uses depth 20 to leave a margin. It
-takes 5 s at a load average of about 30 on 8 cores, where ``abc pdr`` took
-191 s on the same machine while its load rose from idle to about 20
-(``scripts/formal.sh``, as ``make formal`` runs it).
+The retry-window proof runs k-induction in ``smtbmc`` with yices. ACK and
+NACK numbers are not assumed to lie in the window, so the old ACKs of a stuck
+lane and the NACK that shares a row with a later ACK are covered. The harness
+judges each ACK and NACK against the window that the unit showed in the cycle
+before, the ACK first, and keeps its own copy of the last recovery number to
+tell a fresh NACK from a stale one. Induction has to know that this copy equals
+the unit's register, so the harness asserts that equality as well. It is
+proved with the other properties and assumed nowhere. The proof also reads the
+unit's own concurrent assertions (``a_window_size``, ``a_forward``,
+``a_fresh_nack``, ``a_ack_window``, ``a_nack_window`` and ``a_nack_stale``),
+which state the same rules on its next-state signals in the one-expression
+form, and proves them too. Induction closes at depth 17, because a window
+without progress can run ACK_TIMEOUT + 1 cycles, up to 16, before the timeout
+property is decided. The proof uses depth 20 to leave a margin. Run alone by
+``scripts/formal.sh``, which ``make formal`` calls for each proof, it took 6 s
+to 12 s at load averages of 40 to 48 on 8 cores.
 
 The scheduler proof states its two properties as the specification's rules
 (see Babbling isolation and Frame scheduler in the interface specification):
@@ -1499,15 +1508,16 @@ The scheduler proof states its two properties as the specification's rules
   At most VCS - 1 passes are counted, and no pass goes to a VC with a worse
   key. A broadcast frame is not a pass, because broadcast always goes first.
 
-The arbiter's grant properties, the retry window size, the credit bound,
-the FIFO's closed ports in reset and the receiver's sequence properties are
-also concurrent assertions in the RTL, so they are checked in every
-simulation. So are the scheduler's reservation and waiting bound
-(``a_reservation_kept`` and ``a_wait_bound`` in ``ldg_sched``), which the
-sched unit tests and every top-level test check. The arbiter's waiting
-bound, the window's progress and stale-NACK properties, and the FIFO's
-order are checked only by these proofs and, for the FIFO, by the
-scoreboard of its unit test with random clock ratios and resets.
+The arbiter's grant properties, the retry window's size, forward motion,
+fresh-NACK and ignored ACK and NACK properties, the credit bound, the FIFO's
+closed ports in reset and the receiver's sequence properties are also
+concurrent assertions in the RTL, so they are checked in every simulation. So
+are the scheduler's reservation and waiting bound (``a_reservation_kept`` and
+``a_wait_bound`` in ``ldg_sched``), which the sched unit tests and every
+top-level test check. The arbiter's waiting bound, the window's ACK timeout
+properties, which count waiting cycles in the harness, and the FIFO's order
+are checked only by these proofs and, for the FIFO, by the scoreboard of its
+unit test with random clock ratios and resets.
 
 Netlist test
 ------------

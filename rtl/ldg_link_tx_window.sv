@@ -92,11 +92,27 @@ module ldg_link_tx_window
   assign o_soft_trigger = soft_trigger_r;
 
 `ifndef SYNTHESIS
+  // Keep each assertion to one expression on the next-state signals, because the
+  // window proof reads them and Yosys takes no implication.
+
   // Never more than a retry buffer of frames outstanding
   a_window_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seq_t'(next_r - oldest_r) <= seq_t'(RETRY_SLOTS))
   else $error("more than %0d frames outstanding", RETRY_SLOTS);
+
+  // A moves forward only, never past N
+  a_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset) in_window(
+      oldest_nxt, oldest_r, next_r
+  ))
+  else $error("A moves from %0d to %0d outside the window", oldest_r, oldest_nxt);
+
+  // Only a NACK with a new recovery number cuts the frame in progress
+  a_fresh_nack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      !trigger_nxt || (i_rx_nack.valid && i_rx_nack.recovery != last_recovery_r))
+  else $error("frame cut without a fresh NACK");
 
   // Ignore an ACK outside the window
   // A stuck lane repeats its last word until two ALIGN positions pass without a pair,
@@ -106,10 +122,8 @@ module ldg_link_tx_window
 
   a_ack_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
-      ack_outside && !nack_acts |=> $stable(
-      oldest_r
-  ))
-  else $error("ACK outside the window moved A");
+      !ack_outside || nack_acts || oldest_nxt == oldest_r)
+  else $error("ACK %0d outside the window moves A", i_rx_ack.seq);
 
   // Ignore a NACK outside the window that the ACK of its row leaves
   // A NACK outside the window can still carry a new recovery number, as when it shares
@@ -123,6 +137,13 @@ module ldg_link_tx_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
       !nack_outside || (oldest_nxt == after_ack && !nack_replay))
   else $error("NACK %0d outside the window moves A or starts a replay", i_rx_nack.seq);
+
+  // Ignore a NACK with the last recovery number
+  a_nack_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      !(i_rx_nack.valid && i_rx_nack.recovery == last_recovery_r) ||
+      (oldest_nxt == after_ack && !nack_replay))
+  else $error("NACK %0d with the last recovery number moves A or starts a replay", i_rx_nack.seq);
 
 `endif
 

@@ -337,7 +337,8 @@ macro library's 0.38 ns, and 550 clock-tree leaf buffers over a fanout of 8.
 ### Proofs, coverage and mutants
 
 `make formal` proves six units: the round-robin arbiter, the retry window
-(k-induction), the transmit credit, the retry receiver's sequence acceptance
+(k-induction, for ACK and NACK numbers of any value), the transmit credit, the
+retry receiver's sequence acceptance
 (every frame handed to the receive buffer is the next in sequence, none is
 handed twice, and ACK and NACK never cover a frame not handed on, for any
 stream of frames with duplicates, gaps, wrap, damage and link resets) and the
