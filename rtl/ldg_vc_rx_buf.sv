@@ -75,6 +75,7 @@ module ldg_vc_rx_buf
   logic user_rebase;
   logic user_rebase_r;
   logic user_rebase_start;
+  logic user_link_down;
   logic link_ack;
   logic link_open;
   logic link_flush;
@@ -90,7 +91,12 @@ module ldg_vc_rx_buf
   count_t [VCS-1:0] ends_lost;
   count_t [VCS-1:0] drops_found;
   count_t [VCS-1:0] ends_taken;
+  logic user_ends_valid;
+  logic user_ends_pending;
+  logic user_offer_taken;
   logic ends_valid;
+  logic offer_taken_r;
+  logic use_taken;
   logic link_seen_r;
   count_t [VCS-1:0] drops_left_r;
   logic [VCS-1:0] drop_made;
@@ -126,11 +132,13 @@ module ldg_vc_rx_buf
       .i_rst_n       (i_user_rst_n),
       .i_link_rst_n  (i_link_rst_n),
       .i_ack         (link_ack),
+      .i_hold        (user_ends_pending),
       .o_req         (user_req),
       .o_open        (user_open),
       .o_up          (user_up),
       .o_rebase      (user_rebase),
-      .o_rebase_start(user_rebase_start)
+      .o_rebase_start(user_rebase_start),
+      .o_link_down   (user_link_down)
   );
 
   ldg_vc_session_link u_session_link (
@@ -308,10 +316,13 @@ module ldg_vc_rx_buf
       .i_up               (user_up),
       .i_rebase           (user_rebase),
       .i_rebase_start     (user_rebase_start),
+      .i_link_down        (user_link_down),
       .i_visible          (user_visible),
       .o_retired          (user_retired),
       .o_ends_taken       (ends_taken),
-      .o_ends_valid       (ends_valid),
+      .o_ends_valid       (user_ends_valid),
+      .i_offer_taken      (user_offer_taken),
+      .o_ends_pending     (user_ends_pending),
       .o_ram_rd_en        (ram_rd_en),
       .o_ram_rd_addr      (ram_rd_addr),
       .o_ram_rd_capture   (ram_rd_capture),
@@ -345,19 +356,61 @@ module ldg_vc_rx_buf
     end
   end
 
+  // Cross the offer of the held count and its taken flag
+  // The offer's synchronizer runs through a link-domain reset, so that the
+  // taken flag, which that reset keeps, still sees a withdrawn offer. The
+  // taken flag reads as set while the user domain is in reset, so that no
+  // offer is raised before the flag is known.
+  ldg_sync #(
+      .WIDTH(1),
+      .STAGES(2),
+      .RESET_VALUE(1'b0)
+  ) u_ends_valid_sync (
+      .i_clk  (i_link_clk),
+      .i_rst_n(1'b1),
+      .i_data (user_ends_valid),
+      .o_data (ends_valid)
+  );
+
+  ldg_sync #(
+      .WIDTH(1),
+      .STAGES(2),
+      .RESET_VALUE(1'b1)
+  ) u_offer_taken_sync (
+      .i_clk  (i_user_clk),
+      .i_rst_n(i_user_rst_n),
+      .i_data (offer_taken_r),
+      .o_data (user_offer_taken)
+  );
+
+  // Take an offered count once
+  // The flag is set at the settle start that takes the offer and dropped
+  // when the offer is seen withdrawn. A reset of this domain keeps it, and at
+  // power-up the user side, reset too, withdraws its offer.
+  always_ff @(posedge i_link_clk) begin
+    if (!ends_valid) begin
+      offer_taken_r <= 1'b0;
+    end else if (link_settle_start) begin
+      offer_taken_r <= 1'b1;
+    end
+  end
+
   // Count the packets emptied by a reset
   // Packets stored minus packet ends taken at the port or ended at an
   // uncorrectable row, per VC, plus each packet stored while the VC is being
-  // emptied. The user side holds its count from its re-base until the port
+  // emptied. The user side offers its count from its re-base until the port
   // opens, which is after the settle start, and vouches for it after a
   // link-domain reset. After a user-domain reset this side does, having been
-  // open since the last settle start.
+  // open since the last settle start. An offer already taken stands for no
+  // ends, because no port opened since.
   // The difference falls below zero only where an uncorrectable row and the
   // receiver's own error end both closed a packet and the user side could
   // not see the error end, which then stands for no packet at all.
+  assign use_taken = !(ends_valid && offer_taken_r);
+
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
-      ends_lost[v]   = ends_emptied[v] - ends_taken[v];
+      ends_lost[v]   = ends_emptied[v] - (use_taken ? ends_taken[v] : '0);
       drops_found[v] = ends_lost[v][CREDIT_BITS-1] ? '0 : ends_lost[v];
     end
   end
@@ -422,6 +475,13 @@ module ldg_vc_rx_buf
         link_settle_start && (ends_valid || link_seen_r) |->
         (ends_lost[v] + count_t'(REGION_ROWS)) <= count_t'(2 * REGION_ROWS + 8))
     else $error("VC %0d lost %0d packet ends against the region", v, ends_lost[v]);
+
+    // Held count stays put around the cycle that takes it
+    a_ends_taken_stable :
+    assert property (@(posedge i_link_clk) disable iff (!i_link_rst_n)
+        link_settle_start && (ends_valid || link_seen_r) && use_taken |->
+        $stable(ends_taken[v]) ##1 $stable(ends_taken[v]))
+    else $error("VC %0d held count changed as the link side took it", v);
 
     // The count left never wraps, even with the counts of two resets
     a_drops_left_bound :

@@ -19,12 +19,15 @@ module ldg_vc_rx_read
     input logic i_up,
     input logic i_rebase,
     input logic i_rebase_start,
+    input logic i_link_down,
 
     // Crossing counts and state read by the link side
     input  logic [VCS-1:0][COUNT_BITS-1:0] i_visible,
     output logic [VCS-1:0][COUNT_BITS-1:0] o_retired,
     output logic [VCS-1:0][COUNT_BITS-1:0] o_ends_taken,
     output logic                           o_ends_valid,
+    input  logic                           i_offer_taken,
+    output logic                           o_ends_pending,
 
     // RAM read, its output registered and then decoded two cycles after the address
     output logic                                     o_ram_rd_en,
@@ -92,7 +95,9 @@ module ldg_vc_rx_read
   logic [VCS-1:0] end_made;
   logic [VCS-1:0] own_end_dropped;
   logic session_open_r;
+  logic ends_pending_r;
   logic ends_valid_r;
+  logic offer;
 
   // Arbitration
   logic [VCS-1:0] request;
@@ -334,32 +339,54 @@ module ldg_vc_rx_read
         ends_taken_r[v] <= ends_taken_r[v] + count_t'(end_taken[v]) + count_t'(end_made[v]) -
             count_t'(own_end_dropped[v]);
       end
-      if (i_rebase_start) begin
-        ends_taken_held_r[v] <= ends_taken_r[v];
-      end
     end
   end
 
-  // Mark the held count valid after a re-base that cut an open session
+  // Hold the count at each re-base, but never over an offered count
+  // A re-base after a reset of this domain alone keeps the count that a
+  // reset of the link domain left on offer, because its session never
+  // opened since.
+  always_ff @(posedge i_clk) begin
+    if (i_rebase_start && !ends_pending_r && !ends_valid_r) begin
+      ends_taken_held_r <= ends_taken_r;
+    end
+  end
+
+  // Offer the held count after a re-base that cut an open session
   // Only a link-domain reset re-bases an open session with this side out of
   // reset. After a reset of this side the link side vouches for the count.
+  // The link side takes the offer at its settle start, which a reset of this
+  // domain can't foresee, so the offer is kept through that reset and
+  // withdrawn only where both domains are in reset. A new offer is raised
+  // once the link side has dropped its taken flag of the last one, and the
+  // request waits for it.
+  assign offer = i_rst_n && i_rebase && session_open_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_rebase) begin
       session_open_r <= 1'b0;
-      ends_valid_r   <= 1'b0;
-    end else if (i_rebase) begin
-      session_open_r <= 1'b0;
-      if (session_open_r) begin
-        ends_valid_r <= 1'b1;
-      end
     end else if (i_open) begin
       session_open_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n && i_link_down) begin
+      ends_pending_r <= 1'b0;
       ends_valid_r   <= 1'b0;
+    end else if (offer) begin
+      ends_pending_r <= 1'b1;
+    end else if (ends_pending_r && !i_offer_taken) begin
+      ends_pending_r <= 1'b0;
+      ends_valid_r   <= 1'b1;
+    end else if (i_rst_n && i_open) begin
+      ends_valid_r <= 1'b0;
     end
   end
 
   assign o_ends_taken = ends_taken_held_r;
   assign o_ends_valid = ends_valid_r;
+  assign o_ends_pending = ends_pending_r;
 
   // Fill the output FIFOs
   always_comb begin
@@ -407,6 +434,11 @@ module ldg_vc_rx_read
   a_closed_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_rx_tvalid == '0)
   else $error("receive port valid in reset");
+
+  // Held count changes only while none is offered
+  a_offer_idle :
+  assert property (@(posedge i_clk) offer |-> !ends_pending_r && !ends_valid_r)
+  else $error("held count reloaded while offered to the link side");
 
   // Error ends wait only in a closed port
   a_pending_closed :

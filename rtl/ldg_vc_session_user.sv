@@ -7,11 +7,13 @@ module ldg_vc_session_user #(
     input  logic i_rst_n,
     input  logic i_link_rst_n,
     input  logic i_ack,
+    input  logic i_hold,
     output logic o_req,
     output logic o_open,
     output logic o_up,
     output logic o_rebase,
-    output logic o_rebase_start
+    output logic o_rebase_start,
+    output logic o_link_down
 );
 
   localparam int LOW_BITS = $clog2(LOW_CYCLES + 1);
@@ -33,8 +35,10 @@ module ldg_vc_session_user #(
   logic link_in_reset;
 
   // Synchronize the link side's acknowledge and reset
-  // Both reset to "link open" so that no re-base starts from a value seen
-  // while this side was in reset.
+  // The acknowledge resets to "link open" so that no re-base starts from a
+  // value seen while this side was in reset. The reset synchronizer runs
+  // through this side's reset, so that o_link_down tells a reset of both
+  // domains, as at power-up, from a reset of this domain alone.
   ldg_sync #(
       .WIDTH(1),
       .STAGES(2),
@@ -52,10 +56,12 @@ module ldg_vc_session_user #(
       .RESET_VALUE(1'b1)
   ) u_link_reset_sync (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(1'b1),
       .i_data (!i_link_rst_n),
       .o_data (link_in_reset)
   );
+
+  assign o_link_down = link_in_reset;
 
   // Hold the request low long enough for the link side to see it
   always_ff @(posedge i_clk) begin
@@ -75,7 +81,7 @@ module ldg_vc_session_user #(
     state_nxt = state_r;
     case (state_r)
       USER_DOWN: begin
-        if (!ack && !link_in_reset && low_done) begin
+        if (!ack && !link_in_reset && low_done && !i_hold) begin
           state_nxt = USER_UP;
         end
       end

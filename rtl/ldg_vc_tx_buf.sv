@@ -62,6 +62,7 @@ module ldg_vc_tx_buf
   logic user_rebase;
   logic user_rebase_r;
   logic user_rebase_start;
+  logic user_link_down;
   logic link_ack;
   logic link_open;
   logic link_flush;
@@ -78,7 +79,11 @@ module ldg_vc_tx_buf
   count_t [VCS-1:0] user_retired;
   logic [VCS-1:0][REGION_ROWS-1:0] last_flags;
   count_t [VCS-1:0] ends_held;
-  logic ends_valid;
+  logic user_ends_valid;
+  logic user_ends_pending;
+  logic user_offer_taken;
+  logic link_ends_valid;
+  logic link_offer_taken;
   count_t [VCS-1:0] ends_unwritten;
 
   // RAM ports
@@ -108,11 +113,13 @@ module ldg_vc_tx_buf
       .i_rst_n       (i_user_rst_n),
       .i_link_rst_n  (i_link_rst_n),
       .i_ack         (link_ack),
+      .i_hold        (user_ends_pending),
       .o_req         (user_req),
       .o_open        (user_open),
       .o_up          (),
       .o_rebase      (user_rebase),
-      .o_rebase_start(user_rebase_start)
+      .o_rebase_start(user_rebase_start),
+      .o_link_down   (user_link_down)
   );
 
   ldg_vc_session_link u_session_link (
@@ -155,6 +162,7 @@ module ldg_vc_tx_buf
       .i_open           (user_open),
       .i_rebase         (user_rebase),
       .i_rebase_start   (user_rebase_start),
+      .i_link_down      (user_link_down),
       .i_tx_tvalid      (i_tx_tvalid),
       .o_tx_tready      (o_tx_tready),
       .i_tx_tdata       (i_tx_tdata),
@@ -165,7 +173,9 @@ module ldg_vc_tx_buf
       .o_written        (user_written),
       .o_last_flags     (last_flags),
       .o_ends_held      (ends_held),
-      .o_ends_valid     (ends_valid),
+      .o_ends_valid     (user_ends_valid),
+      .i_offer_taken    (user_offer_taken),
+      .o_ends_pending   (user_ends_pending),
       .o_ends_unwritten (ends_unwritten),
       .o_ram_wr_en      (ram_wr_en),
       .o_ram_wr_addr    (ram_wr_addr),
@@ -199,6 +209,33 @@ module ldg_vc_tx_buf
         .o_dst_count(user_retired[v])
     );
   end
+
+  // Cross the offer of held ends and its taken flag
+  // The offer's synchronizer runs through a link-domain reset, so that the
+  // taken flag, which that reset keeps, still sees a withdrawn offer. The
+  // taken flag reads as set while the user domain is in reset, so that no
+  // offer is raised before the flag is known.
+  ldg_sync #(
+      .WIDTH(1),
+      .STAGES(2),
+      .RESET_VALUE(1'b0)
+  ) u_ends_valid_sync (
+      .i_clk  (i_link_clk),
+      .i_rst_n(1'b1),
+      .i_data (user_ends_valid),
+      .o_data (link_ends_valid)
+  );
+
+  ldg_sync #(
+      .WIDTH(1),
+      .STAGES(2),
+      .RESET_VALUE(1'b1)
+  ) u_offer_taken_sync (
+      .i_clk  (i_user_clk),
+      .i_rst_n(i_user_rst_n),
+      .i_data (link_offer_taken),
+      .o_data (user_offer_taken)
+  );
 
   // Encode the row
   ldg_row_enc #(
@@ -278,7 +315,8 @@ module ldg_vc_tx_buf
       .i_written       (link_written),
       .i_last_flags    (last_flags),
       .i_ends_held     (ends_held),
-      .i_ends_valid    (ends_valid),
+      .i_ends_valid    (link_ends_valid),
+      .o_offer_taken   (link_offer_taken),
       .i_ends_unwritten(ends_unwritten),
       .o_retired       (link_retired),
       .i_link_reset    (i_link_reset),

@@ -28,6 +28,7 @@ module ldg_vc_tx_read
     input  logic [VCS-1:0][REGION_ROWS-1:0] i_last_flags,
     input  logic [VCS-1:0][ COUNT_BITS-1:0] i_ends_held,
     input  logic                            i_ends_valid,
+    output logic                            o_offer_taken,
     input  logic [VCS-1:0][ COUNT_BITS-1:0] i_ends_unwritten,
     output logic [VCS-1:0][ COUNT_BITS-1:0] o_retired,
 
@@ -408,20 +409,24 @@ module ldg_vc_tx_read
   end
 
   // Take the ends held at a re-base once
-  // The user side keeps its ends from the last re-base of an open session
+  // The user side offers its ends from the last re-base of an open session
   // until the ports open again, so a second reset of this domain before then
-  // would find the same ends again. Kept through this domain's reset, and
-  // first read at the settle start after power-up, where the user side,
-  // reset too, has no ends to give.
+  // would find the same ends again. The offer arrives through a
+  // synchronizer, and the taken flag is dropped only when the offer is seen
+  // withdrawn, after which the user side may raise the next one. Neither is
+  // reset by this domain's reset. At power-up the user side, reset too,
+  // withdraws its offer, which clears the flag.
   assign take_ends = i_settle_start && i_ends_valid && !ends_taken_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_settle_start) begin
-      ends_taken_r <= 1'b1;
-    end else if (i_open) begin
+    if (!i_ends_valid) begin
       ends_taken_r <= 1'b0;
+    end else if (i_settle_start) begin
+      ends_taken_r <= 1'b1;
     end
   end
+
+  assign o_offer_taken = ends_taken_r;
 
   // Load the packets lost to a reset
   // After a reset of this domain, every packet held and not retired, at the
@@ -501,6 +506,19 @@ module ldg_vc_tx_read
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         outstanding_r[v] <= count_t'(RETRY_SLOTS))
     else $error("VC %0d has %0d ends sent and unacknowledged", v, outstanding_r[v]);
+
+    // Held ends stay put around the cycle that takes them
+    a_ends_held_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take_ends |-> $stable(i_ends_held[v]) ##1 $stable(i_ends_held[v]))
+    else $error("VC %0d held ends changed as the link side took them", v);
+
+    // Packets with no row written stay put around the cycle that takes them
+    a_ends_unwritten_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        mark_orphans && !i_ends_valid && link_seen_r |->
+        $stable(i_ends_unwritten[v]) ##1 $stable(i_ends_unwritten[v]))
+    else $error("VC %0d unwritten ends changed as the link side took them", v);
 
     // Never more ends retired than held
     a_drops_bound :

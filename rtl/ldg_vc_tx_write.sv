@@ -18,6 +18,7 @@ module ldg_vc_tx_write
     input logic i_open,
     input logic i_rebase,
     input logic i_rebase_start,
+    input logic i_link_down,
 
     // AXI4-Stream ports
     input  logic [VCS-1:0]                           i_tx_tvalid,
@@ -33,6 +34,8 @@ module ldg_vc_tx_write
     output logic [VCS-1:0][REGION_ROWS-1:0] o_last_flags,
     output logic [VCS-1:0][ COUNT_BITS-1:0] o_ends_held,
     output logic                            o_ends_valid,
+    input  logic                            i_offer_taken,
+    output logic                            o_ends_pending,
     output logic [VCS-1:0][ COUNT_BITS-1:0] o_ends_unwritten,
 
     // RAM write
@@ -78,7 +81,9 @@ module ldg_vc_tx_write
   logic [VCS-1:0][COUNT_BITS-1:0] ends_written_r;
   logic [VCS-1:0][COUNT_BITS-1:0] ends_held;
   logic [VCS-1:0][COUNT_BITS-1:0] ends_held_r;
+  logic ends_pending_r;
   logic ends_valid_r;
+  logic offer;
 
   // Packets that a reset of this domain cuts before any row is written
   logic [VCS-1:0][COUNT_BITS-1:0] starts_r;
@@ -328,31 +333,56 @@ module ldg_vc_tx_write
   // Only a link-domain reset re-bases an open session with this side out of
   // reset. The link side subtracts the ends it retired and counts the rest
   // as dropped.
+  assign offer = i_rst_n && i_rebase && session_open_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_rebase) begin
       session_open_r <= 1'b0;
-      ends_valid_r   <= 1'b0;
-      ends_held_r    <= '0;
-    end else if (i_rebase) begin
-      session_open_r <= 1'b0;
-      if (session_open_r) begin
-        ends_valid_r <= 1'b1;
-        ends_held_r  <= ends_held;
-      end
     end else if (i_open) begin
       session_open_r <= 1'b1;
-      ends_valid_r   <= 1'b0;
     end
   end
 
-  assign o_ends_held  = ends_held_r;
+  always_ff @(posedge i_clk) begin
+    if (offer) begin
+      ends_held_r <= ends_held;
+    end
+  end
+
+  // Offer the held ends to the link side
+  // The link side takes them at its settle start, which a reset of this
+  // domain can't foresee, so the offer is kept through that reset and
+  // withdrawn only where both domains are in reset. A new offer is raised
+  // once the link side has dropped its taken flag of the last one, and the
+  // request waits for it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n && i_link_down) begin
+      ends_pending_r <= 1'b0;
+      ends_valid_r   <= 1'b0;
+    end else if (offer) begin
+      ends_pending_r <= 1'b1;
+    end else if (ends_pending_r && !i_offer_taken) begin
+      ends_pending_r <= 1'b0;
+      ends_valid_r   <= 1'b1;
+    end else if (i_rst_n && i_open) begin
+      ends_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_ends_held = ends_held_r;
   assign o_ends_valid = ends_valid_r;
+  assign o_ends_pending = ends_pending_r;
 
 `ifndef SYNTHESIS
   // Ports closed in reset
   a_closed_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_tx_tready == '0)
   else $error("transmit port ready in reset");
+
+  // Held ends change only while none are offered
+  a_offer_idle :
+  assert property (@(posedge i_clk) offer |-> !ends_pending_r && !ends_valid_r)
+  else $error("held ends reloaded while offered to the link side");
 
   // Skid buffers never overflow
   for (genvar v = 0; v < VCS; v++) begin : g_check
