@@ -1201,6 +1201,47 @@ module tb_vc_rx_buf #(
     fail("ports did not open");
   endtask
 
+  // Reset the user domain a number of link cycles after a link-domain reset ends
+  // The time of the first user edge that samples the reset is kept, and so
+  // is every settle start of the link side, to place the one against the
+  // other.
+  realtime user_reset_time;
+  realtime link_release_time;
+  realtime settle_times[$];
+  bit user_reset_done;
+
+  always @(posedge link_clk) begin
+    if (link_rst_n && u_dut.link_settle_start) settle_times.push_back($realtime);
+  end
+
+  task automatic user_reset_after_link(int cycles_after);
+    user_reset_done = 1'b0;
+    wait (!link_rst_n);
+    wait (link_rst_n);
+    @(posedge link_clk);
+    link_release_time = $realtime;
+    repeat (cycles_after) @(posedge link_clk);
+    @(posedge user_clk);
+    user_rst_n <= 1'b0;
+    @(posedge user_clk);
+    user_reset_time = $realtime;
+    repeat (3 + $urandom_range(20)) @(posedge user_clk);
+    user_rst_n <= 1'b1;
+    @(posedge user_clk);
+    user_reset_done = 1'b1;
+  endtask
+
+  // Link cycles from the first settle start after the link reset to the user reset
+  // Negative when the user reset came first.
+  function automatic int user_reset_from_settle();
+    foreach (settle_times[i]) begin
+      if (settle_times[i] > link_release_time) begin
+        return $floor((user_reset_time - settle_times[i]) / 12.8);
+      end
+    end
+    return -1000;
+  endfunction
+
   string mode;
   int seed;
   bit trace;
@@ -1509,6 +1550,62 @@ module tb_vc_rx_buf #(
       drain(40000);
       $display("second link domain resets: %0d packets, %0d cut, %0d lost", delivered_packets,
                cut_packets, lost_packets);
+    end
+
+    if (mode == "link_then_user") begin
+      // A reset of the user domain 2 to 30 link cycles after a reset of the
+      // link domain ends, so that its edge falls before, in and after the
+      // cycle in which the link side starts to settle. The sinks stall from
+      // before the link reset and the far end sends nothing after it, so the
+      // counts are those of the link-domain reset alone.
+      automatic int early_rounds = 0;
+      automatic int near_rounds = 0;
+      automatic int late_rounds = 0;
+      for (int offset = 2; offset <= 30; offset++) begin
+        automatic int seen_before;
+        automatic int expected_before;
+        automatic int from_settle;
+        drain(40000);
+        for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
+        short_packets = 1'b1;
+        sender_enable = 1'b1;
+        repeat (REGION_ROWS * VCS * 2 + 200) @(posedge link_clk);
+        sender_enable = 1'b0;
+        short_packets = 1'b0;
+
+        seen_before = seen_rx_drops;
+        expected_before = expected_rx_drops;
+        settle_times.delete();
+        fork
+          user_reset_after_link(offset);
+        join_none
+        pulse_link_reset();
+        wait (!u_dut.user_open);
+        @(posedge user_clk);
+        model_link_reset(-1, 1'b0);
+        wait (user_reset_done);
+        wait_open(4000);
+        from_settle = user_reset_from_settle();
+        if (from_settle < -1) early_rounds++;
+        else if (from_settle <= 1) near_rounds++;
+        else late_rounds++;
+        $display("user reset %0d link cycles after a link reset, %0d from the settle start: %0d packets emptied",
+                 offset, from_settle, expected_rx_drops - expected_before);
+        if (expected_rx_drops == expected_before) begin
+          fail("the link reset emptied no packet, so the case was not reached");
+        end
+        check_drops($sformatf("user reset %0d link cycles after a link reset", offset));
+        if (seen_rx_drops - seen_before != expected_rx_drops - expected_before) begin
+          fail("counts of this round differ from its losses");
+        end
+        for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
+      end
+      drain(40000);
+      $display("user resets after link resets: %0d before the settle start, %0d around it, %0d after",
+               early_rounds, near_rounds, late_rounds);
+      if (early_rounds == 0 || near_rounds == 0 || late_rounds == 0) begin
+        fail("the user resets did not fall before, around and after the settle start");
+      end
     end
 
     if (mode == "reset_overlap" || mode == "all") begin

@@ -757,6 +757,49 @@ module tb_vc_tx_buf #(
     return 1'b0;
   endfunction
 
+  // Reset the user domain a number of link cycles after a link-domain reset ends
+  // The time of the first user edge that samples the reset is kept, and so
+  // is every settle start of the link side, to place the one against the
+  // other.
+  realtime user_reset_time;
+  realtime link_release_time;
+  realtime settle_times[$];
+  bit user_reset_done;
+
+  always @(posedge link_clk) begin
+    if (link_rst_n && u_dut.link_settle_start) settle_times.push_back($realtime);
+  end
+
+  task automatic user_reset_after_link(int cycles_after);
+    user_reset_done = 1'b0;
+    wait (!link_rst_n);
+    wait (link_rst_n);
+    @(posedge link_clk);
+    link_release_time = $realtime;
+    repeat (cycles_after) @(posedge link_clk);
+    @(posedge user_clk);
+    user_rst_n <= 1'b0;
+    allow_loss();
+    @(posedge user_clk);
+    user_reset_time = $realtime;
+    repeat (3 + $urandom_range(20)) @(posedge user_clk);
+    user_rst_n <= 1'b1;
+    wait_rebase(20000);
+    restart_rows();
+    user_reset_done = 1'b1;
+  endtask
+
+  // Link cycles from the first settle start after the link reset to the user reset
+  // Negative when the user reset came first.
+  function automatic int user_reset_from_settle();
+    foreach (settle_times[i]) begin
+      if (settle_times[i] > link_release_time) begin
+        return $floor((user_reset_time - settle_times[i]) / 12.8);
+      end
+    end
+    return -1000;
+  endfunction
+
   string mode;
   int seed;
   bit trace;
@@ -988,6 +1031,59 @@ module tb_vc_tx_buf #(
       window_model = 1'b0;
       $display("second link domain resets: %0d packets, %0d lost", delivered_packets,
                lost_packets);
+    end
+
+    if (mode == "link_then_user") begin
+      // A reset of the user domain 2 to 30 link cycles after a reset of the
+      // link domain in mid-traffic ends, so that its edge falls before, in
+      // and after the cycle in which the link side starts to settle. The
+      // sources start no packet after the link reset, so the user reset loses
+      // at most a packet that was waiting at its port when the ports opened.
+      automatic int early_rounds = 0;
+      automatic int near_rounds = 0;
+      automatic int late_rounds = 0;
+      window_model  = 1'b1;
+      short_packets = 1'b1;
+      for (int offset = 2; offset <= 30; offset++) begin
+        automatic int losses;
+        automatic int seen_at_reset;
+        automatic int drops_before;
+        automatic int from_settle;
+        framer_enable = 1'b0;
+        run_traffic(REGION_ROWS * VCS * 2, 1'b0);
+        framer_enable = 1'b1;
+        run_traffic(5 + $urandom_range(10), 1'b0);
+        for (int vc = 0; vc < VCS; vc++) source_enable[vc] = 1'b0;
+
+        settle_times.delete();
+        fork
+          user_reset_after_link(offset);
+        join_none
+        drops_before = expected_drops;
+        reset_link_domain(seen_at_reset);
+        losses = take_link_losses();
+        expected_drops += losses;
+        restart_rows();
+        wait (user_reset_done);
+        wait_open(2000);
+        drain(20000);
+        from_settle = user_reset_from_settle();
+        if (from_settle < -1) early_rounds++;
+        else if (from_settle <= 1) near_rounds++;
+        else late_rounds++;
+        $display("user reset %0d link cycles after a link reset, %0d from the settle start: %0d lost to the link reset, %0d to the user reset",
+                 offset, from_settle, losses, expected_drops - drops_before - losses);
+        if (losses == 0) fail("the link reset lost no packet, so the case was not reached");
+        check_drops($sformatf("user reset %0d link cycles after a link reset", offset));
+      end
+      short_packets = 1'b0;
+      drain(20000);
+      window_model = 1'b0;
+      $display("user resets after link resets: %0d before the settle start, %0d around it, %0d after",
+               early_rounds, near_rounds, late_rounds);
+      if (early_rounds == 0 || near_rounds == 0 || late_rounds == 0) begin
+        fail("the user resets did not fall before, around and after the settle start");
+      end
     end
 
     if (seen_drops != expected_drops) begin
