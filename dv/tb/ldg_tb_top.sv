@@ -854,6 +854,7 @@ module ldg_tb_top
   `LDG_TB_TEST(loss_far_reset)
   `LDG_TB_TEST(loss_error_end)
   `LDG_TB_TEST(loss_double_reset)
+  `LDG_TB_TEST(loss_link_user_reset)
   `LDG_TB_TEST(qos_throughput)
   `LDG_TB_TEST(qos_babble)
   `LDG_TB_TEST(qos_live)

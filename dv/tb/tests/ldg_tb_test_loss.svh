@@ -2600,3 +2600,115 @@ task automatic test_loss_double_reset();
   run_link(200);
   check_both(clean_expectation(), clean_expectation());
 endtask
+
+// A link-domain reset of A with both sinks stalled, then a user-domain reset of A a given number
+// of link cycles after the link reset ends, around the cycle in which A's buffers start to
+// settle. The user reset finds A's buffers already emptied, so A's counts are those of the link
+// reset alone, and every packet lost is a whole packet held in A's buffers.
+task automatic test_loss_link_user_reset();
+  int after;
+  int lost[ENDS];
+  bit user_reset_done;
+  longint cycles_taken;
+  realtime start;
+  realtime released;
+  realtime user_reset_time;
+  realtime tx_settle_time;
+  realtime rx_settle_time;
+  counters_t c[ENDS];
+  if (!$value$plusargs("USER_RESET_AFTER=%d", after)) after = 10;
+  test_rng = new(env.cfg.seed, 32'h508);
+  bring_up();
+  env.sb.loss = new(LANES);
+  clear_all_counters();
+  start = now();
+  env.cfg.length_min = 1;
+  env.cfg.length_max = 4 * FRAME_WORDS;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 0;
+  set_traffic(END_A, -1);
+  set_traffic(END_B, -1);
+  port_check = 1'b1;
+
+  // Fill both buffers at both ends, then let the last frames be acknowledged
+  $display("phase: both sinks stalled until the buffers fill");
+  run_link(8000);
+  env.cfg.pause[END_A] = 1'b1;
+  env.cfg.pause[END_B] = 1'b1;
+  run_link(1500);
+  for (int e = 0; e < ENDS; e++)
+  for (int v = 0; v < VCS; v++)
+  foreach (env.sb.expected[e][v][i]) env.sb.loss.mark(e, v, env.sb.expected[e][v][i].number);
+
+  // Note the first settle starts of A's buffers and the edge at which A's user logic enters reset
+  user_reset_done = 1'b0;
+  user_reset_time = 0;
+  tx_settle_time = 0;
+  rx_settle_time = 0;
+  fork
+    begin
+      wait (!link_rst_n[END_A]);
+      wait (link_rst_n[END_A]);
+      while (user_reset_time == 0 || tx_settle_time == 0 || rx_settle_time == 0) begin
+        @(posedge link_clk);
+        if (tx_settle_time == 0 && gen_end[END_A].u_dut.u_vc_tx_buf.link_settle_start)
+          tx_settle_time = $realtime;
+        if (rx_settle_time == 0 && gen_end[END_A].u_dut.u_vc_rx_buf.link_settle_start)
+          rx_settle_time = $realtime;
+      end
+    end
+    begin
+      wait (!gen_end[END_A].u_dut.user_rst_n);
+      user_edge(END_A);
+      user_reset_time = $realtime;
+    end
+    begin
+      wait (!link_rst_n[END_A]);
+      wait (link_rst_n[END_A]);
+      repeat (after) @(posedge link_clk);
+      user_reset_stalled(END_A);
+      user_reset_done = 1'b1;
+    end
+  join_none
+
+  $display("phase: link-domain reset of A at link cycle %0d, a user-domain reset of A %0d link cycles after it ends",
+           link_cycle, after);
+  enable_checks(1'b0);
+  sink_withdraw_ok[END_A] = 1'b1;
+  link_reset_once(END_A, 1'b1);
+  released = now();
+
+  // No APB access of A may be in progress at its user reset
+  wait (user_reset_done);
+  wait_link_up(20000, cycles_taken);
+  run_link(RESET_COUNT_CYCLES + 1000);
+  $display("  A's user logic entered reset %0d link cycles after the link reset ended, %0d after the transmit buffer's first settle start and %0d after the receive buffer's",
+           link_cycles(released, user_reset_time), link_cycles(tx_settle_time, user_reset_time),
+           link_cycles(rx_settle_time, user_reset_time));
+  enable_checks(1'b1);
+  for (int e = 0; e < ENDS; e++) loss_counters(e, c[e]);
+
+  // Release everything, then compare the counts with the packets that never arrived
+  env.cfg.ready_percent = 100;
+  env.cfg.pause[END_A] = 1'b0;
+  env.cfg.pause[END_B] = 1'b0;
+  port_check = 1'b0;
+
+  // Packets sent after the resets show the lost ones as missing
+  run_link(3000);
+  finish_traffic("a link reset of A, then a user reset of A", start);
+  for (int e = 0; e < ENDS; e++) begin
+    lost[e] = env.sb.loss.total_missing(e) + env.sb.loss.total_error_ended(e);
+    $display("  packets of end %s lost: %0d", end_name(e), lost[e]);
+  end
+  if (lost[END_A] == 0 || lost[END_B] == 0)
+    env.mismatches.push_back("the resets lost no packet of one end, so the case was not reached");
+  expect_equal("end A DROP_TX_RESET", c[END_A].drop_tx_reset, lost[END_A]);
+  expect_equal("end A DROP_RX_RESET", c[END_A].drop_rx_reset, lost[END_B]);
+  expect_equal("end B DROP_TX_RESET", c[END_B].drop_tx_reset, 0);
+  expect_equal("end B DROP_RX_RESET", c[END_B].drop_rx_reset, 0);
+  report_mismatches("counts of a link reset followed by a user reset");
+  clear_all_counters();
+  run_link(200);
+  check_both(clean_expectation(), clean_expectation());
+endtask
