@@ -1322,10 +1322,14 @@ packet that the first reset cut at its port counts at the first reset only,
 and its error end beat is presented once the ports open after the second.
 Counts of a reset of the user domain are kept the same way through a reset of
 the link domain that begins after the ports have opened again, and are lost
-if it begins before then.
+if it begins before then. Counts of a reset of the link domain are kept
+through a reset of the user domain that begins after it, whether the ports
+have opened again or not.
 
 Where the resets of the two domains overlap, the buffers are emptied as for a
-reset of the link domain, and the packets lost are not all counted.
+reset of the link domain, and the packets lost are not all counted. A reset of
+the user domain that begins within four user clock cycles after a reset of the
+link domain ends counts as overlapping it.
 
 Registers
 ---------

@@ -267,6 +267,14 @@ counters must equal the counts made after the second reset began, and B
 counts nothing. With a gap of 100 cycles or more the test also prints the
 two counters read halfway between the resets.
 
+``loss_link_user_reset`` stalls both sinks in the same way, resets A's link
+domain and then A's user domain 4 to 24 link cycles after the link reset ends
+(``+USER_RESET_AFTER``), so that A's user logic enters reset before, in or
+after the cycle in which A's buffers start to settle. The user reset finds
+A's buffers already emptied, so A's DROP_TX_RESET and DROP_RX_RESET must equal
+A's and B's lost packets, and B counts nothing. The test prints where the user
+reset fell against the first settle start of each of A's buffers.
+
 At a user-domain reset the resetting end must count in DROP_TX_RESET exactly
 the packets of its own that are lost. Only the packet open at each transmit
 port and the three packets accepted last before the reset may be lost, and on
@@ -821,6 +829,13 @@ Tests
        DROP_RX_RESET after it equal to the lost packets of A and of B, the
        counters equal to the counts made after the second reset began,
        nothing counted at B, packets after the resets delivered
+   * - ``loss_link_user_reset``
+     - LANES 4
+     - both sinks stalled until every buffer is full, then a link-domain
+       reset of A and a user-domain reset of A 4 to 24 link cycles after it
+       ends (``+USER_RESET_AFTER``)
+     - A's DROP_TX_RESET and DROP_RX_RESET equal to the lost packets of A and
+       of B, nothing counted at B, packets after the resets delivered
    * - ``qos_throughput``
      - LANES 4
      - VC 0 of A backlogged with 256-byte packets, then VC 0 both ways, then
@@ -1294,6 +1309,15 @@ Limits of the testbench
   row is decoded. The link-reset tests destroy the ACKs of the resetting
   end's last 64 cycles, so that the far end's DROP_TX_RESET is one value, and
   only ``top_loss_link_window_a_l4`` keeps ACKs in the undecided cycles.
+* A two-state simulation cannot show a flop that samples a changing value
+  across the crossing. The held drop counts that the link side of each VC
+  buffer takes from the user side are checked instead by assertions that
+  they stay stable in the link cycles around the one that takes them
+  (``a_ends_held_stable``, ``a_ends_unwritten_stable``,
+  ``a_ends_taken_stable``) and that the user side never reloads them while
+  they are on offer (``a_offer_idle``). The unit tests ``vc_tx_link_user_*``
+  and ``vc_rx_link_user_*`` sweep a user-domain reset over the link side's
+  settle start after a link-domain reset.
 * A NACK also moves the window of the transmitter, and the reset tests take
   only ACKs as acknowledgements. They run without injected errors, so a NACK
   near a reset is not expected.
