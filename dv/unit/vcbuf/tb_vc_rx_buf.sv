@@ -1202,9 +1202,10 @@ module tb_vc_rx_buf #(
   endtask
 
   // Reset the user domain a number of link cycles after a link-domain reset ends
-  // The time of the first user edge that samples the reset is kept, and so
-  // is every settle start of the link side, to place the one against the
-  // other.
+  // With in_reset set the cycles count from the start of the link reset
+  // instead, so that the two resets overlap. The time of the first user edge
+  // that samples the reset is kept, and so is every settle start of the link
+  // side, to place the one against the other.
   realtime user_reset_time;
   realtime link_release_time;
   realtime settle_times[$];
@@ -1214,10 +1215,10 @@ module tb_vc_rx_buf #(
     if (link_rst_n && u_dut.link_settle_start) settle_times.push_back($realtime);
   end
 
-  task automatic user_reset_after_link(int cycles_after);
+  task automatic user_reset_after_link(int cycles_after, bit in_reset = 1'b0);
     user_reset_done = 1'b0;
     wait (!link_rst_n);
-    wait (link_rst_n);
+    if (!in_reset) wait (link_rst_n);
     @(posedge link_clk);
     link_release_time = $realtime;
     repeat (cycles_after) @(posedge link_clk);
@@ -1555,9 +1556,10 @@ module tb_vc_rx_buf #(
     if (mode == "link_then_user") begin
       // A reset of the user domain 2 to 30 link cycles after a reset of the
       // link domain ends, so that its edge falls before, in and after the
-      // cycle in which the link side starts to settle. The sinks stall from
-      // before the link reset and the far end sends nothing after it, so the
-      // counts are those of the link-domain reset alone.
+      // cycle in which the link side starts to settle, and then 1 to 3 link
+      // cycles into it. The sinks stall from before the link reset and the
+      // far end sends nothing after it, so the counts are those of the
+      // link-domain reset alone.
       automatic int early_rounds = 0;
       automatic int near_rounds = 0;
       automatic int late_rounds = 0;
@@ -1598,6 +1600,41 @@ module tb_vc_rx_buf #(
         if (seen_rx_drops - seen_before != expected_rx_drops - expected_before) begin
           fail("counts of this round differ from its losses");
         end
+        for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
+      end
+
+      // Overlapping resets may count fewer packets than they lose, never more
+      for (int offset = 1; offset <= 3; offset++) begin
+        automatic int seen_before;
+        automatic int expected_before;
+        automatic int losses;
+        automatic int made;
+        drain(40000);
+        for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
+        short_packets = 1'b1;
+        sender_enable = 1'b1;
+        repeat (REGION_ROWS * VCS * 2 + 200) @(posedge link_clk);
+        sender_enable = 1'b0;
+        short_packets = 1'b0;
+        seen_before = seen_rx_drops;
+        expected_before = expected_rx_drops;
+        fork
+          user_reset_after_link(offset, 1'b1);
+        join_none
+        pulse_link_reset();
+        wait (!u_dut.user_open);
+        @(posedge user_clk);
+        model_link_reset(-1, 1'b0);
+        wait (user_reset_done);
+        wait_open(4000);
+        repeat (700) @(posedge link_clk);
+        losses = expected_rx_drops - expected_before;
+        made = seen_rx_drops - seen_before;
+        $display("user reset %0d link cycles into a link reset: %0d packets emptied, %0d counted",
+                 offset, losses, made);
+        if (made > losses) fail($sformatf("overlapping resets counted %0d packets of %0d emptied",
+                                          made, losses));
+        expected_rx_drops = expected_before + made;
         for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b0;
       end
       drain(40000);

@@ -758,9 +758,10 @@ module tb_vc_tx_buf #(
   endfunction
 
   // Reset the user domain a number of link cycles after a link-domain reset ends
-  // The time of the first user edge that samples the reset is kept, and so
-  // is every settle start of the link side, to place the one against the
-  // other.
+  // With in_reset set the cycles count from the start of the link reset
+  // instead, so that the two resets overlap. The time of the first user edge
+  // that samples the reset is kept, and so is every settle start of the link
+  // side, to place the one against the other.
   realtime user_reset_time;
   realtime link_release_time;
   realtime settle_times[$];
@@ -770,10 +771,10 @@ module tb_vc_tx_buf #(
     if (link_rst_n && u_dut.link_settle_start) settle_times.push_back($realtime);
   end
 
-  task automatic user_reset_after_link(int cycles_after);
+  task automatic user_reset_after_link(int cycles_after, bit in_reset = 1'b0);
     user_reset_done = 1'b0;
     wait (!link_rst_n);
-    wait (link_rst_n);
+    if (!in_reset) wait (link_rst_n);
     @(posedge link_clk);
     link_release_time = $realtime;
     repeat (cycles_after) @(posedge link_clk);
@@ -1036,9 +1037,10 @@ module tb_vc_tx_buf #(
     if (mode == "link_then_user") begin
       // A reset of the user domain 2 to 30 link cycles after a reset of the
       // link domain in mid-traffic ends, so that its edge falls before, in
-      // and after the cycle in which the link side starts to settle. The
-      // sources start no packet after the link reset, so the user reset loses
-      // at most a packet that was waiting at its port when the ports opened.
+      // and after the cycle in which the link side starts to settle, and then
+      // 1 to 3 link cycles into it. The sources start no packet after the
+      // link reset, so the user reset loses at most a packet that was waiting
+      // at its port when the ports opened.
       automatic int early_rounds = 0;
       automatic int near_rounds = 0;
       automatic int late_rounds = 0;
@@ -1075,6 +1077,34 @@ module tb_vc_tx_buf #(
                  offset, from_settle, losses, expected_drops - drops_before - losses);
         if (losses == 0) fail("the link reset lost no packet, so the case was not reached");
         check_drops($sformatf("user reset %0d link cycles after a link reset", offset));
+      end
+
+      // Overlapping resets may count fewer packets than they lose, never more
+      for (int offset = 1; offset <= 3; offset++) begin
+        automatic int losses;
+        automatic int seen_at_reset;
+        automatic int made;
+        framer_enable = 1'b0;
+        run_traffic(REGION_ROWS * VCS * 2, 1'b0);
+        framer_enable = 1'b1;
+        run_traffic(5 + $urandom_range(10), 1'b0);
+        for (int vc = 0; vc < VCS; vc++) source_enable[vc] = 1'b0;
+        fork
+          user_reset_after_link(offset, 1'b1);
+        join_none
+        reset_link_domain(seen_at_reset);
+        losses = take_link_losses();
+        restart_rows();
+        wait (user_reset_done);
+        wait_open(2000);
+        repeat (700) @(posedge link_clk);
+        made = seen_drops - seen_at_reset;
+        $display("user reset %0d link cycles into a link reset: %0d lost, %0d counted", offset,
+                 losses, made);
+        if (made > losses) fail($sformatf("overlapping resets counted %0d packets of %0d lost", made,
+                                          losses));
+        expected_drops += made;
+        drain(20000);
       end
       short_packets = 1'b0;
       drain(20000);
