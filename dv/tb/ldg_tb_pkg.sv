@@ -594,6 +594,46 @@ package ldg_tb_pkg;
     int position;
   } word_record_t;
 
+  // An ACK or NACK word of one lane row, with the lanes that carry it
+  typedef struct {
+    realtime sent;
+    bit nack;
+    int number;
+    int recovery;
+    logic [TB_MAX_LANES-1:0] lanes;
+  } window_word_t;
+
+  // What a transmitter keeps of the far receiver: A and the last recovery number received
+  typedef struct {
+    int ack;
+    int recovery;
+  } far_window_t;
+
+  // Whether a number lies in the window from A to N, both included
+  function automatic bit in_window(input int oldest, input int next_new, input int number);
+    return (number - oldest + SEQ_COUNT) % SEQ_COUNT <= (next_new - oldest + SEQ_COUNT) % SEQ_COUNT;
+  endfunction
+
+  // Apply the ACK and the NACK of one lane row to a transmitter's window, the ACK first. A NACK
+  // is acted on only with a new recovery number and a number in the window that the ACK left,
+  // and its recovery number is kept either way.
+  function automatic far_window_t window_row(input far_window_t window, input bit has_ack,
+                                             input int ack, input bit has_nack, input int nack,
+                                             input int recovery, input int next_new);
+    if (has_ack && in_window(window.ack, next_new, ack)) window.ack = ack;
+    if (has_nack) begin
+      if (recovery != window.recovery && in_window(window.ack, next_new, nack)) window.ack = nack;
+      window.recovery = recovery;
+    end
+    return window;
+  endfunction
+
+  // Highest lane of a set, which carries the highest slot of its row
+  function automatic int top_lane(input logic [TB_MAX_LANES-1:0] set);
+    for (int l = TB_MAX_LANES - 1; l >= 0; l--) if (set[l]) return l;
+    return -1;
+  endfunction
+
   // Link-word model of both transmitters: frames, credit, ACK and NACK
   class link_model_c;
     int lanes;
@@ -622,14 +662,16 @@ package ldg_tb_pkg;
     int fct_vc[ENDS][$];
     int fct_limit[ENDS][$];
 
-    // Acknowledgement state, ACKs arrive after the channel latency unless damaged
+    // Acknowledgement state: ACK and NACK words by sender, taken after the channel latency
+    // unless damaged, and the A and last recovery number that each transmitter holds
     int last_ack[ENDS];
     bit ack_seen[ENDS];
     int known_ack[ENDS];
-    realtime ack_time[ENDS][$];
-    int ack_seq[ENDS][$];
+    int known_recovery[ENDS];
+    window_word_t window_words[ENDS][$];
     int max_outstanding[ENDS];
     int acks_killed[ENDS];
+    int resets[ENDS];
 
     logic [7:0] quiet_now[ENDS];
     logic [7:0] tx_map[ENDS];
@@ -688,9 +730,10 @@ package ldg_tb_pkg;
       fct_limit[1-tx_end].delete();
       last_ack[1-tx_end] = 0;
       ack_seen[1-tx_end] = 1'b0;
-      known_ack[tx_end]  = 0;
-      ack_time[1-tx_end].delete();
-      ack_seq[1-tx_end].delete();
+      known_ack[tx_end] = 0;
+      known_recovery[tx_end] = 0;
+      window_words[1-tx_end].delete();
+      resets[tx_end]++;
       acks_killed[1-tx_end] = 0;
       max_outstanding[tx_end] = 0;
       new_frames[tx_end] = 0;
@@ -724,26 +767,101 @@ package ldg_tb_pkg;
       end
     endfunction
 
+    // Apply the rows of ACK and NACK words of the far end that can have arrived by now. Of
+    // each kind the word in the highest slot of a row is used. N is taken from the frames seen
+    // sent, which a number of a word sent by the far receiver never passes.
     function void deliver_acks(input int tx_end, input realtime now);
       int source;
+      realtime row;
+      window_word_t word;
+      far_window_t window;
+      bit has_ack;
+      bit has_nack;
+      int ack;
+      int nack;
+      int recovery;
+      int ack_lane;
+      int nack_lane;
       source = 1 - tx_end;
-      while (ack_time[source].size() > 0 &&
-             ack_time[source][0] + CHANNEL_LATENCY * LINK_PERIOD <= now) begin
-        known_ack[tx_end] = ack_seq[source].pop_front();
-        void'(ack_time[source].pop_front());
+      while (window_words[source].size() > 0 &&
+             window_words[source][0].sent + CHANNEL_LATENCY * LINK_PERIOD <= now) begin
+        row = window_words[source][0].sent;
+        has_ack = 1'b0;
+        has_nack = 1'b0;
+        ack = 0;
+        nack = 0;
+        recovery = 0;
+        ack_lane = -1;
+        nack_lane = -1;
+        while (window_words[source].size() > 0 && window_words[source][0].sent == row) begin
+          word = window_words[source].pop_front();
+          if (word.lanes == '0) continue;
+          if (word.nack && top_lane(word.lanes) > nack_lane) begin
+            has_nack = 1'b1;
+            nack = word.number;
+            recovery = word.recovery;
+            nack_lane = top_lane(word.lanes);
+          end
+          if (!word.nack && top_lane(word.lanes) > ack_lane) begin
+            has_ack = 1'b1;
+            ack = word.number;
+            ack_lane = top_lane(word.lanes);
+          end
+        end
+        window = '{known_ack[tx_end], known_recovery[tx_end]};
+        window = window_row(window, has_ack, ack, has_nack, nack, recovery, next_new_seq[tx_end]);
+        known_ack[tx_end] = window.ack;
+        known_recovery[tx_end] = window.recovery;
       end
     endfunction
 
-    // Forget an ACK that the channel damaged on its way
-    function void kill_ack(input int sender, input realtime sent);
-      foreach (ack_time[sender][i]) begin
-        if (ack_time[sender][i] == sent) begin
-          ack_time[sender].delete(i);
-          ack_seq[sender].delete(i);
+    // Record an ACK or NACK word sent on one lane. The copies of a NACK row share one record.
+    function void add_window_word(input int sender, input int lane, input logic [31:0] data,
+                                  input realtime sent);
+      window_word_t word;
+      int last;
+      word = '{sent, data[7:0] == 8'h5C, int'(data[13:8]), 0, '0};
+      if (word.nack) word.recovery = int'(data[19:16]);
+      last = window_words[sender].size() - 1;
+      if (word.nack && last >= 0 && window_words[sender][last].sent == sent &&
+          window_words[sender][last].nack && window_words[sender][last].number == word.number &&
+          window_words[sender][last].recovery == word.recovery) begin
+        window_words[sender][last].lanes[lane] = 1'b1;
+        return;
+      end
+      word.lanes[lane] = 1'b1;
+      window_words[sender].push_back(word);
+    endfunction
+
+    // Forget an ACK that the channel damaged on its way, on one lane or on any
+    function void kill_ack(input int sender, input realtime sent, input int lane = -1);
+      foreach (window_words[sender][i]) begin
+        if (window_words[sender][i].sent == sent && !window_words[sender][i].nack &&
+            (lane < 0 || window_words[sender][i].lanes[lane])) begin
+          window_words[sender][i].lanes = '0;
           acks_killed[sender]++;
           return;
         end
       end
+    endfunction
+
+    // Take the word that the channel put in place of the one sent on a lane, such as an ACK
+    // with another number and a good CRC-8
+    function void replace_word(input int sender, input int lane, input realtime sent,
+                               input logic [31:0] data, input logic [3:0] k);
+      window_word_t word;
+      int position;
+      position = window_words[sender].size();
+      for (int i = window_words[sender].size() - 1; i >= 0; i--) begin
+        if (window_words[sender][i].sent < sent) break;
+        if (window_words[sender][i].sent == sent) window_words[sender][i].lanes[lane] = 1'b0;
+        else position = i;
+      end
+      if (k != 4'b0001 || !(data[7:0] inside {8'h1C, 8'h5C}) || crc8(data) != data[31:24]) return;
+      word = '{sent, data[7:0] == 8'h5C, int'(data[13:8]), 0, '0};
+      if (word.nack) word.recovery = int'(data[19:16]);
+      word.lanes[lane] = 1'b1;
+      window_words[sender].insert(position, word);
     endfunction
 
     // A lane of the transmit map that is quiet inside a frame loses words, which a replay repairs
@@ -832,7 +950,12 @@ package ldg_tb_pkg;
 
       // Row-wide words appear once per lane
       if (code inside {8'h5C, 8'h9C, 8'hDC, 8'hF7}) begin
-        foreach (cycle_words[tx_end][i]) if (cycle_words[tx_end][i] == data) return;
+        foreach (cycle_words[tx_end][i]) begin
+          if (cycle_words[tx_end][i] == data) begin
+            if (code == 8'h5C) add_window_word(tx_end, lane, data, now);
+            return;
+          end
+        end
         cycle_words[tx_end].push_back(data);
       end
       if (!(code inside {8'hBC, 8'h3C, 8'hFD}) && crc8(data) != data[31:24]) begin
@@ -848,16 +971,12 @@ package ldg_tb_pkg;
           acks[tx_end]++;
           last_ack[tx_end] = int'(data[13:8]);
           ack_seen[tx_end] = 1'b1;
-          ack_time[tx_end].push_back(now);
-          ack_seq[tx_end].push_back(int'(data[13:8]));
+          add_window_word(tx_end, lane, data, now);
         end
         8'h5C: begin
           nacks[tx_end]++;
           last_nack_time[tx_end] = now;
-
-          // A NACK moves the far window to its number, as an ACK does
-          ack_time[tx_end].push_back(now);
-          ack_seq[tx_end].push_back(int'(data[13:8]));
+          add_window_word(tx_end, lane, data, now);
         end
         8'h7C: begin
           fcts[tx_end]++;
@@ -925,13 +1044,13 @@ package ldg_tb_pkg;
       new_frames[tx_end]++;
       current[tx_end] = frame;
 
-      // At most 16 frames unacknowledged, counting ACKs that can have arrived
+      // At most 16 frames unacknowledged, counting ACK and NACK rows that can have arrived
       deliver_acks(tx_end, now);
       distance = (frame.seq - known_ack[tx_end] + SEQ_COUNT) % SEQ_COUNT + 1;
       if (distance > max_outstanding[tx_end]) max_outstanding[tx_end] = distance;
       if (distance > 16)
         fail($sformatf(
-             "end %s sent frame %0d with %0d frames unacknowledged (last ACK %0d)",
+             "end %s sent frame %0d with %0d frames unacknowledged (A %0d)",
              end_name(
                  tx_end
              ),
