@@ -1200,26 +1200,63 @@ function automatic void sending_state(input int source_end, input realtime late_
   end
 endfunction
 
-// ACK and NACK words each end sends (both move the window of the far transmitter to the number
-// they carry), and when the lanes of each end go quiet and lose lock
-realtime watch_ack_time[ENDS][$];
-int watch_ack_seq[ENDS][$];
+// ACK and NACK rows each end sends, and when the lanes of each end go quiet and lose lock.
+// The far transmitter applies the rows by the window rules, so A after a row is found by
+// applying every kept row to the window held before the first of them. A link reset seen by
+// the link model starts both again.
+typedef struct {
+  realtime sent;
+  bit has_ack;
+  int ack;
+  bit has_nack;
+  int nack;
+  int recovery;
+  int next_new;
+} watch_row_t;
+
+watch_row_t watch_rows[ENDS][$];
+far_window_t watch_base[ENDS];
+int watch_resets[ENDS];
 realtime quiet_time[ENDS];
 realtime lol_first[ENDS];
 bit quiet_seen[ENDS];
 bit lol_seen[ENDS];
 
+// A after one more row, taking the highest slot of each kind as the transmitter does
+function automatic far_window_t watch_take(input far_window_t window, input watch_row_t row);
+  return window_row(window, row.has_ack, row.ack, row.has_nack, row.nack, row.recovery,
+                    row.next_new);
+endfunction
+
+// Number a row carries for the receiver that sent it: its expected number
+function automatic int watch_number(input watch_row_t row);
+  return row.has_nack ? row.nack : row.ack;
+endfunction
+
 for (genvar e = 0; e < ENDS; e++) begin : gen_loss_watch
   always @(posedge link_clk) begin
+    watch_row_t row;
+    logic [31:0] word;
+    if (env != null && env.link.resets[1-e] != watch_resets[e]) begin
+      watch_resets[e] = env.link.resets[1-e];
+      watch_rows[e].delete();
+      watch_base[e] = '{0, 0};
+    end
+    row = '{default: 0};
+    row.sent = $realtime;
+    row.next_new = env != null ? env.link.next_new_seq[1-e] : 0;
     for (int l = 0; l < LANES; l++) begin
+      word = phy_tx_data[e][l];
       if (phy_tx_quiet[e][l] === 1'b0 && phy_pd[e][l] === 1'b0 && phy_tx_k[e][l] == 4'b0001 &&
-          (phy_tx_data[e][l][7:0] == 8'h1C || phy_tx_data[e][l][7:0] == 8'h5C) &&
-          crc8(phy_tx_data[e][l]) == phy_tx_data[e][l][31:24]) begin
-        watch_ack_time[e].push_back($realtime);
-        watch_ack_seq[e].push_back(int'(phy_tx_data[e][l][13:8]));
-        if (watch_ack_time[e].size() > 256) begin
-          void'(watch_ack_time[e].pop_front());
-          void'(watch_ack_seq[e].pop_front());
+          crc8(word) == word[31:24]) begin
+        if (word[7:0] == CODE_ACK) begin
+          row.has_ack = 1'b1;
+          row.ack = int'(word[13:8]);
+        end
+        if (word[7:0] == CODE_NACK) begin
+          row.has_nack = 1'b1;
+          row.nack = int'(word[13:8]);
+          row.recovery = int'(word[19:16]);
         end
       end
       if (!quiet_seen[e] && phy_tx_quiet[e][l] !== 1'b0) begin
@@ -1230,6 +1267,11 @@ for (genvar e = 0; e < ENDS; e++) begin : gen_loss_watch
         lol_seen[e] = 1'b1;
         lol_first[e] = $realtime;
       end
+    end
+    if (row.has_ack || row.has_nack) begin
+      watch_rows[e].push_back(row);
+      if (watch_rows[e].size() > 256) watch_base[e] = watch_take(watch_base[e],
+                                                                 watch_rows[e].pop_front());
     end
   end
 end
@@ -1283,11 +1325,12 @@ task automatic stop_ack_hold(input int sender);
   if (u_link.hits[direction][l] != ack_hold_hits[sender][l])
     ack_held[sender].push_back(u_link.hit_time[direction][l]);
   foreach (ack_held[sender][k]) begin
-    for (int i = 0; i < watch_ack_time[sender].size(); i++) begin
-      if (watch_ack_time[sender][i] > ack_held[sender][k] - LINK_PERIOD / 2 &&
-          watch_ack_time[sender][i] < ack_held[sender][k] + LINK_PERIOD / 2) begin
-        watch_ack_time[sender].delete(i);
-        watch_ack_seq[sender].delete(i);
+    for (int i = 0; i < watch_rows[sender].size(); i++) begin
+      if (watch_rows[sender][i].has_ack &&
+          watch_rows[sender][i].sent > ack_held[sender][k] - LINK_PERIOD / 2 &&
+          watch_rows[sender][i].sent < ack_held[sender][k] + LINK_PERIOD / 2) begin
+        watch_rows[sender][i].has_ack = 1'b0;
+        if (!watch_rows[sender][i].has_nack) watch_rows[sender].delete(i);
         break;
       end
     end
@@ -1324,20 +1367,25 @@ function automatic realtime row_first_delay(input int sender);
   return (CHANNEL_LATENCY + skew_low) * LINK_PERIOD;
 endfunction
 
-// Last ACK of one end that the other took for certain (row complete there by sure_limit) and
-// the last it may have taken (row complete before max_limit, sent before the sender went quiet)
+// A of the far transmitter once it has taken every row of one end that was complete at its
+// port by sure_limit, and once it has taken every row complete before max_limit and sent
+// before the sender went quiet. Rows are taken in order, so any rows taken in between leave
+// A between the two.
 function automatic void acks_taken(input int sender, input realtime sure_limit,
                                    input realtime max_limit, output int ack_sure,
                                    output int ack_max);
   realtime complete;
+  far_window_t window;
+  window = watch_base[sender];
   ack_sure = -1;
-  ack_max  = -1;
-  foreach (watch_ack_time[sender][i]) begin
-    if (quiet_seen[sender] && watch_ack_time[sender][i] >= quiet_time[sender]) break;
-    complete = watch_ack_time[sender][i] + row_complete_delay(sender);
+  ack_max = -1;
+  foreach (watch_rows[sender][i]) begin
+    if (quiet_seen[sender] && watch_rows[sender][i].sent >= quiet_time[sender]) break;
+    complete = watch_rows[sender][i].sent + row_complete_delay(sender);
     if (complete >= max_limit) break;
-    ack_max = watch_ack_seq[sender][i];
-    if (complete <= sure_limit) ack_sure = watch_ack_seq[sender][i];
+    window = watch_take(window, watch_rows[sender][i]);
+    ack_max = window.ack;
+    if (complete <= sure_limit) ack_sure = window.ack;
   end
   if (ack_sure < 0 || ack_max < 0)
     fail($sformatf("no ACK of end %s recorded before the reset", end_name(sender)));
@@ -1445,13 +1493,14 @@ function automatic void far_end_state(input int source_end, output int low, outp
            end_name(acker), link_cycles(0, quiet_time[acker]), end_name(source_end),
            link_cycles(0, lol_first[source_end]), link_cycles(0, quiet_time[source_end]), skew_low,
            skew_high);
-  foreach (watch_ack_time[acker][i]) begin
-    if (watch_ack_time[acker][i] < quiet_time[acker] - (spread + ACK_TAKEN_CYCLES + 48) * LINK_PERIOD)
+  foreach (watch_rows[acker][i]) begin
+    if (watch_rows[acker][i].sent < quiet_time[acker] - (spread + ACK_TAKEN_CYCLES + 48) * LINK_PERIOD)
       continue;
-    if (watch_ack_time[acker][i] >= quiet_time[acker]) break;
-    $display("    ACK %0d sent by end %s at link cycle %0d%s", watch_ack_seq[acker][i],
-             end_name(acker), link_cycles(0, watch_ack_time[acker][i]),
-             pick(watch_ack_time[acker][i] <= sure_before, "", ", may be lost in deskew"));
+    if (watch_rows[acker][i].sent >= quiet_time[acker]) break;
+    $display("    %s %0d sent by end %s at link cycle %0d%s",
+             pick(watch_rows[acker][i].has_nack, "NACK", "ACK"), watch_number(watch_rows[acker][i]),
+             end_name(acker), link_cycles(0, watch_rows[acker][i].sent),
+             pick(watch_rows[acker][i].sent <= sure_before, "", ", may be lost in deskew"));
   end
 
   // Frames on the line past each ACK, and the last frame of each VC
@@ -1640,9 +1689,9 @@ function automatic void receive_state(input int receiver, input realtime reset_t
     stored_maybe[v].delete();
   end
   ack = -1;
-  foreach (watch_ack_time[receiver][i]) begin
-    if (watch_ack_time[receiver][i] >= reset_time) break;
-    ack = watch_ack_seq[receiver][i];
+  foreach (watch_rows[receiver][i]) begin
+    if (watch_rows[receiver][i].sent >= reset_time) break;
+    ack = watch_number(watch_rows[receiver][i]);
   end
   if (ack < 0) fail($sformatf("no ACK of end %s recorded before its reset", end_name(receiver)));
   foreach (env.link.frames[sender][i]) begin
