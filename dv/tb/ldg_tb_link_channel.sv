@@ -41,7 +41,8 @@ module ldg_tb_link_channel
     ACTION_STUCK,
     ACTION_CANCEL,
     ACTION_FREEZE,
-    ACTION_ROTATION
+    ACTION_ROTATION,
+    ACTION_REPLACE
   } action_e;
 
   typedef struct {
@@ -58,6 +59,7 @@ module ldg_tb_link_channel
 
   // Per lane direction, indexed [direction][lane]
   request_t requests[2][LANES];
+  logic [WORD_BITS-1:0] replace_data[2][LANES];
   bit request_valid[2][LANES];
   event request_event;
   phy_stats_t stats[2][LANES];
@@ -147,6 +149,14 @@ module ldg_tb_link_channel
     post(direction, lane, '{ACTION_FREEZE, 0, int'(k), KIND_ANY, 0, mask, value});
   endtask
 
+  // Put a given word and K flags in place of the next sent word whose masked bits match
+  task automatic replace(input int direction, input int lane, input logic [WORD_BITS-1:0] mask,
+                         input logic [WORD_BITS-1:0] value, input logic [WORD_BITS-1:0] data,
+                         input logic [WORD_BYTES-1:0] k);
+    replace_data[direction][lane] = data;
+    post(direction, lane, '{ACTION_REPLACE, int'(k), 0, KIND_ANY, 0, mask, value});
+  endtask
+
   // Fix the byte rotation a lane takes at its next lock (-1 draws it again)
   task automatic set_rotation(input int direction, input int lane, input int bytes);
     post(direction, lane, '{ACTION_ROTATION, bytes, 0, KIND_ANY, 0, '0, '0});
@@ -223,6 +233,9 @@ module ldg_tb_link_channel
           u_a_to_b.freeze_on(requests[A_TO_B][lane].mask, requests[A_TO_B][lane].value,
                              4'(requests[A_TO_B][lane].bits));
           ACTION_ROTATION: u_a_to_b.set_rotation(requests[A_TO_B][lane].count);
+          ACTION_REPLACE:
+          u_a_to_b.replace(requests[A_TO_B][lane].mask, requests[A_TO_B][lane].value,
+                           replace_data[A_TO_B][lane], 4'(requests[A_TO_B][lane].count));
           default: u_a_to_b.stuck(requests[A_TO_B][lane].count != 0);
         endcase
       end
@@ -245,6 +258,9 @@ module ldg_tb_link_channel
           u_b_to_a.freeze_on(requests[B_TO_A][lane].mask, requests[B_TO_A][lane].value,
                              4'(requests[B_TO_A][lane].bits));
           ACTION_ROTATION: u_b_to_a.set_rotation(requests[B_TO_A][lane].count);
+          ACTION_REPLACE:
+          u_b_to_a.replace(requests[B_TO_A][lane].mask, requests[B_TO_A][lane].value,
+                           replace_data[B_TO_A][lane], 4'(requests[B_TO_A][lane].count));
           default: u_b_to_a.stuck(requests[B_TO_A][lane].count != 0);
         endcase
       end

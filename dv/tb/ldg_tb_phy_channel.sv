@@ -30,7 +30,8 @@ module ldg_tb_phy_channel
   typedef enum int {
     FAULT_FLIP,
     FAULT_BURST,
-    FAULT_SILENT
+    FAULT_SILENT,
+    FAULT_REPLACE
   } fault_e;
 
   typedef struct packed {
@@ -81,6 +82,8 @@ module ldg_tb_phy_channel
   int fault_byte;
   logic [WORD_BITS-1:0] fault_mask;
   logic [WORD_BITS-1:0] fault_value;
+  logic [WORD_BITS-1:0] fault_data;
+  logic [WORD_BYTES-1:0] fault_k;
   int flip_words_left = 0;
   bit damage_pending = 1'b0;
   bit damage_report = 1'b0;
@@ -205,6 +208,19 @@ module ldg_tb_phy_channel
     fault_byte = byte_index;
   endfunction
 
+  // Send another word in place of the next one that matches, coded as valid symbols, as a
+  // multi-bit error that leaves a good control word with another value
+  function automatic void replace(input logic [WORD_BITS-1:0] mask,
+                                  input logic [WORD_BITS-1:0] value,
+                                  input logic [WORD_BITS-1:0] data,
+                                  input logic [WORD_BYTES-1:0] k);
+    if (!arm(FAULT_REPLACE, KIND_ANY, 0)) return;
+    fault_mask = mask;
+    fault_value = value & mask;
+    fault_data = data;
+    fault_k = k;
+  endfunction
+
   function automatic void cancel_fault();
     fault_armed = 1'b0;
   endfunction
@@ -281,6 +297,7 @@ module ldg_tb_phy_channel
   function automatic void transmit();
     line_word_t word;
     logic [WORD_BITS-1:0] data;
+    logic [WORD_BYTES-1:0] k;
     logic [LINE_BITS-1:0] flips;
     word_kind_e kind;
     bit valid;
@@ -290,6 +307,7 @@ module ldg_tb_phy_channel
 
     word = '0;
     data = i_tx_data;
+    k = i_tx_k;
     word.present = !(i_tx_quiet || i_tx_pd);
     if (!word.present) begin
       tx_rd = 1'b0;
@@ -321,6 +339,10 @@ module ldg_tb_phy_channel
             word.burst_words = 4'(fault_words);
             stats.words_burst += longint'(fault_words);
           end
+          FAULT_REPLACE: begin
+            data = fault_data;
+            k = fault_k;
+          end
           default: begin
             data[fault_byte*BYTE_BITS+:BYTE_BITS] ^= 8'(draw_below(255) + 1);
             word.mark[fault_byte] = 1'b1;
@@ -334,7 +356,7 @@ module ldg_tb_phy_channel
       rd = tx_rd;
       for (int i = 0; i < WORD_BYTES; i++) begin
         word.symbols[i*SYMBOL_BITS+:SYMBOL_BITS] =
-            encode(data[i*BYTE_BITS+:BYTE_BITS], i_tx_k[i], rd, valid);
+            encode(data[i*BYTE_BITS+:BYTE_BITS], k[i], rd, valid);
         word.rd_after[i] = rd;
         if (!valid) begin
           stats.invalid_k_sent++;
@@ -358,7 +380,7 @@ module ldg_tb_phy_channel
       end
     end
     word.data = data;
-    word.k = i_tx_k;
+    word.k = k;
     line[write_pointer] = word;
     write_pointer++;
   endfunction

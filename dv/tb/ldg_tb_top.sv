@@ -823,6 +823,7 @@ module ldg_tb_top
   `LDG_TB_TEST(seq_wrap)
   `LDG_TB_TEST(burst_lengths)
   `LDG_TB_TEST(ack_timeout)
+  `LDG_TB_TEST(ack_window)
   `LDG_TB_TEST(takeover_retry)
   `LDG_TB_TEST(recovery_hits)
   `LDG_TB_TEST(reinit)

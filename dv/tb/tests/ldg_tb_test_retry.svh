@@ -910,3 +910,223 @@ task automatic test_recovery_hits();
   finish_traffic("damage in recovery", start);
   check_both(expected_a, expected_b);
 endtask
+
+// ACK and NACK words that reach A with a good CRC-8 but that the window rules ignore, each put
+// by the channel in place of IDLE words of B, as a multi-bit error that CRC-8 misses. B sends
+// no frames and ACKs at most every 255 cycles, so its rows are mostly IDLE and A's window
+// often fills. Every case must leave A where the rules put it and start no replay.
+localparam int WINDOW_CASES = 5;
+localparam int WINDOW_ACK_GAP = 255;
+localparam int WINDOW_SAFE_CYCLES = 200;
+localparam int WINDOW_REPLAY_WATCH = 300;
+
+function automatic string window_case_name(input int index);
+  case (index)
+    0: return "ACK outside the window";
+    1: return "NACK outside the window with a new recovery number";
+    2: return "NACK inside the window with the last recovery number received";
+    3: return "ACK and, in a higher slot, a NACK behind the A that the ACK leaves";
+    default: return "NACK and, in a higher slot, an ACK that leaves the NACK behind A";
+  endcase
+endfunction
+
+function automatic logic [31:0] window_word(input logic [7:0] code, input int number,
+                                            input int recovery);
+  logic [31:0] word;
+  word = {8'h00, code == CODE_NACK ? 8'(recovery % 16) : 8'h00, 2'b00, 6'(number), code};
+  word[31:24] = crc8(word);
+  return word;
+endfunction
+
+// An IDLE word of B on a lane of its map, which the far end reads and then drops
+function automatic bit window_idle(input int lane);
+  logic [31:0] word;
+  word = phy_tx_data[END_B][lane];
+  return phy_tx_quiet[END_B][lane] === 1'b0 && phy_pd[END_B][lane] === 1'b0 &&
+      env.link.tx_map[END_B][lane] && phy_tx_k[END_B][lane] == 4'b0001 && word[7:0] == CODE_IDLE &&
+      word[31:16] == 16'h0000 && word[15:8] inside {8'h00, 8'h08};
+endfunction
+
+// Number after the newest frame of A that B has surely accepted: sent whole and new, its END
+// sent long enough ago to have crossed the channel and B's receive path
+function automatic int window_received();
+  frame_record_t frame;
+  for (int i = env.link.frames[END_A].size() - 1; i >= 0; i--) begin
+    frame = env.link.frames[END_A][i];
+    if (frame.replay || frame.broken || frame.end_kind < 1) continue;
+    if (frame.end_time + WINDOW_SAFE_CYCLES * LINK_PERIOD <= now()) return (frame.seq + 1) % SEQ_COUNT;
+  end
+  return -1;
+endfunction
+
+// Forge one case on the next row of B that suits it, then compare A in the link model with
+// the rules and check that A starts no replay
+task automatic window_case(input int index, inout int recovery);
+  logic [31:0] word[2];
+  int lanes[2];
+  int count;
+  int found;
+  int predicted;
+  int received;
+  int number;
+  int ack_number;
+  int expected;
+  int expected_recovery;
+  int naive;
+  int replayed_before;
+  int next_before;
+  int hits_before[2];
+  bit reached;
+  realtime sent;
+  far_window_t prior;
+  far_window_t later;
+  count = index >= 3 ? 2 : 1;
+  $display("phase: case %0d, %s", index, window_case_name(index));
+
+  // Wait for a row of B without ACK or NACK, with enough IDLE words, at a negative edge so that
+  // the fault takes the word sent at the next edge
+  found = 0;
+  for (int waited = 0; found < count; waited++) begin
+    if (waited > 20000) fail($sformatf("case %0d: no row of B found in 20000 link cycles", index));
+    @(negedge link_clk);
+    found = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (phy_tx_k[END_B][l] == 4'b0001 && phy_tx_data[END_B][l][7:0] inside {CODE_ACK, CODE_NACK}) begin
+        found = -LANES;
+        break;
+      end
+      if (found < count && window_idle(l)) begin
+        lanes[found] = l;
+        found++;
+      end
+    end
+    predicted = env.link.last_ack[END_B];
+    received = window_received();
+    if (!env.link.ack_seen[END_B]) found = 0;
+    if (index == 2 && (env.link.next_new_seq[END_A] - predicted + SEQ_COUNT) % SEQ_COUNT < 2)
+      found = 0;
+    if (index >= 3 && (received < 0 || received == predicted ||
+                       !in_window(predicted, env.link.next_new_seq[END_A], received)))
+      found = 0;
+  end
+
+  // Forge the words. A is expected at B's last ACK when the row arrives.
+  ack_number = received;
+  case (index)
+    0: begin
+      number = (predicted + SEQ_COUNT / 2) % SEQ_COUNT;
+      word[0] = window_word(CODE_ACK, number, 0);
+    end
+    1: begin
+      number = (predicted + SEQ_COUNT / 2) % SEQ_COUNT;
+      recovery = (recovery + 8) % 16;
+      word[0] = window_word(CODE_NACK, number, recovery);
+    end
+    2: begin
+      number = (predicted + 1) % SEQ_COUNT;
+      word[0] = window_word(CODE_NACK, number, recovery);
+    end
+    3: begin
+      number = predicted;
+      recovery = (recovery + 1) % 16;
+      word[0] = window_word(CODE_ACK, ack_number, 0);
+      word[1] = window_word(CODE_NACK, number, recovery);
+    end
+    default: begin
+      number = predicted;
+      recovery = (recovery + 1) % 16;
+      word[0] = window_word(CODE_NACK, number, recovery);
+      word[1] = window_word(CODE_ACK, ack_number, 0);
+    end
+  endcase
+  for (int i = 0; i < count; i++) begin
+    hits_before[i] = u_link.hits[BA][lanes[i]];
+    u_link.replace(BA, lanes[i], '0, '0, word[i], 4'b0001);
+  end
+  replayed_before = env.link.replayed_frames[END_A];
+  run_link(3);
+  for (int i = 0; i < count; i++) begin
+    if (u_link.hits[BA][lanes[i]] != hits_before[i] + 1)
+      fail($sformatf("case %0d: no word replaced on lane %0d from B to A", index, lanes[i]));
+    if (i == 0) sent = u_link.hit_time[BA][lanes[i]];
+    else if (u_link.hit_time[BA][lanes[i]] != sent)
+      fail($sformatf("case %0d: words replaced in different rows", index));
+    env.link.replace_word(END_B, lanes[i], sent, word[i], 4'b0001);
+    $display("  lane %0d from B to A carries %08x in place of an IDLE word sent at link cycle %0d",
+             lanes[i], word[i], link_cycles(0, sent));
+  end
+
+  // Take A just before and just after the link model applies the row
+  while (now() < sent + (CHANNEL_LATENCY - 1) * LINK_PERIOD) @(negedge link_clk);
+  env.link.deliver_acks(END_A, now());
+  prior = '{env.link.known_ack[END_A], env.link.known_recovery[END_A]};
+  next_before = env.link.next_new_seq[END_A];
+  @(negedge link_clk);
+  env.link.deliver_acks(END_A, now());
+  later = '{env.link.known_ack[END_A], env.link.known_recovery[END_A]};
+
+  // What the rules leave, and what taking every number in slot order would give
+  expected = prior.ack;
+  expected_recovery = index == 0 ? prior.recovery : recovery;
+  naive = number;
+  if (index >= 3) expected = ack_number;
+  if (index == 4) naive = ack_number;
+  case (index)
+    0, 1: reached = !in_window(prior.ack, next_before, number);
+    2: reached = in_window(prior.ack, next_before, number) && number != prior.ack &&
+        recovery == prior.recovery;
+    default:
+    reached = in_window(prior.ack, next_before, ack_number) && ack_number != prior.ack &&
+        number == prior.ack && recovery != prior.recovery;
+  endcase
+  $display("  before the row: A %0d, N %0d, last recovery number %0d (B's last ACK %0d)",
+           prior.ack, next_before, prior.recovery, predicted);
+  $display("  after the row: A %0d and recovery number %0d in the link model, %0d and %0d by the rules, A %0d when every number is taken in slot order%s",
+           later.ack, later.recovery, expected, expected_recovery, naive,
+           pick(naive != expected, "", ", the same"));
+  if (!reached) fail($sformatf("case %0d not reached: A %0d, N %0d when the row arrived", index,
+                               prior.ack, next_before));
+  if (later.ack != expected || later.recovery != expected_recovery)
+    fail($sformatf("case %0d: link model holds A %0d and recovery number %0d, the rules give %0d and %0d",
+                   index, later.ack, later.recovery, expected, expected_recovery));
+
+  // No replay may follow
+  run_link(WINDOW_REPLAY_WATCH);
+  expect_equal($sformatf("case %0d: frames that A replayed within %0d link cycles of the row",
+                         index, CHANNEL_LATENCY + WINDOW_REPLAY_WATCH),
+               env.link.replayed_frames[END_A] - replayed_before, 0);
+endtask
+
+task automatic test_ack_window();
+  int cases;
+  int recovery;
+  realtime start;
+  if (!$value$plusargs("WINDOW_CASES=%d", cases)) cases = (1 << WINDOW_CASES) - 1;
+  env.cfg.length_min = 4 * FRAME_WORDS;
+  env.cfg.length_max = 16 * FRAME_WORDS;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  bring_up();
+  commit_both(12'h024, {4'd0, 12'(ACK_TIMEOUT), 8'd0, 8'(WINDOW_ACK_GAP)});
+  $display("ACK_GAP set to %0d at both ends", WINDOW_ACK_GAP);
+  clear_all_counters();
+  start = now();
+  set_traffic(END_A, -1);
+  set_traffic(END_B, 0);
+  run_link(2000);
+  recovery = env.link.known_recovery[END_A];
+  for (int index = 0; index < WINDOW_CASES; index++) begin
+    if (!cases[index]) continue;
+    if (index >= 3 && LANES < 2) begin
+      $display("phase: case %0d, %s, left out: a row of one lane holds one word", index,
+               window_case_name(index));
+      continue;
+    end
+    window_case(index, recovery);
+    run_link(200);
+  end
+  report_mismatches("ACK and NACK words outside the rules");
+  finish_traffic("ACK window", start);
+  $display("  at most %0d frames of A unacknowledged", env.link.max_outstanding[END_A]);
+  check_both(clean_expectation(), clean_expectation());
+endtask
