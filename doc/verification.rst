@@ -140,6 +140,19 @@ unless a fault reached two frames (a burst over an END and the next SOF, for
 example), which gives one or two replays, because whether the second NACK
 joins the replay of the first depends on the cycle in which it arrives.
 
+``ack_window`` lets A send long packets to B, which sends no frames and
+acknowledges at most every 255 cycles (ACK_GAP), so that B's rows are mostly
+IDLE and A's window fills. The channel model then sends a chosen word with a
+good CRC-8 in place of an IDLE word of B, as a multi-bit error that CRC-8
+misses would. The cases are an ACK and a NACK with a new recovery number that
+name a frame 32 past A, a NACK inside the window that repeats the last
+recovery number received (the one of the NACK before, which A ignored), and at
+LANES 4 an ACK that moves A past frames that B has surely received together
+with a NACK that names the old A, in a higher and in a lower slot of the same
+row. The test checks that the monitor's A and recovery number after the row
+are those of the rules, that A replays nothing, and that RETRY stays zero. It
+prints the A that taking every number in slot order would give.
+
 ``recovery_hits`` places a second damaged word in a later frame while the
 receiver is surely in recovery, at payload word 1 to 8, to check that only a
 damaged SOF or frame E starts a new recovery there.
@@ -326,9 +339,18 @@ once per sequence number. A frame that lost words is charged as a full frame
 when it ends with EOF, and otherwise at its replay. Every FCT is checked so that its limit runs at most
 ``RX_REGION_ROWS - 1`` rows ahead of the rows sent. At the end of each test,
 after the traffic has drained, the last limit of every VC that carried traffic
-must be exactly ``RX_REGION_ROWS - 1`` ahead, so no credit has leaked. ACKs are
-taken to arrive 40 cycles after they were sent, unless the test destroyed
-them, and a new frame that would leave more than 16 frames unacknowledged
+must be exactly ``RX_REGION_ROWS - 1`` ahead, so no credit has leaked.
+
+The monitor also keeps the A of each transmitter, its oldest unacknowledged
+number, as the specification defines it. ACK and NACK words are kept per lane
+row as the far end sent them, and a row is taken 40 cycles after it was sent,
+without the words that the test destroyed and with those that it put in their
+place. Of each kind the word in the highest slot is used. The ACK moves A if
+its number lies in the window from A to N, and then the NACK moves A if its
+recovery number differs from the last one received and its number lies in the
+window that the ACK left. Every NACK's recovery number is kept. N is the next
+new number seen on the line. A link reset starts A and the recovery number
+at zero. A new frame that would leave more than 16 frames unacknowledged
 fails the test.
 
 Statistics
@@ -514,6 +536,13 @@ Tests
        ``ACK_TIMEOUT`` plus 190 cycles, three rounds
      - a replay by A seen on the line in each round, RETRY 3 at A and 0 at
        B, CRC8_ERR at A equal to the ACKs destroyed
+   * - ``ack_window``
+     - LANES 1 and 4
+     - A to B only, ACK_GAP 255, words of B replaced by an ACK and a NACK
+       outside the window, a NACK with the last recovery number and, at LANES
+       4, an ACK and a NACK in one row
+     - A in the monitor as the rules give, no replay by A, RETRY zero at both
+       ends
    * - ``recovery_hits``
      - LANES 1
      - packets of two full frames both ways, frame E damaged at payload word
@@ -1294,9 +1323,15 @@ Limits of the testbench
   row is decoded. The link-reset tests destroy the ACKs of the resetting
   end's last 64 cycles, so that the far end's DROP_TX_RESET is one value, and
   only ``top_loss_link_window_a_l4`` keeps ACKs in the undecided cycles.
-* A NACK also moves the window of the transmitter, and the reset tests take
-  only ACKs as acknowledgements. They run without injected errors, so a NACK
-  near a reset is not expected.
+* The reset tests find the A of the far transmitter at a reset by applying
+  the ACK and NACK rows sent before it with the window rules of the monitor.
+* The monitor takes the ACK and NACK words that the far end sent, minus those
+  that a test reports destroyed. A word lost on a stuck lane after it froze,
+  or a NACK destroyed in ``nack_hit``, is still applied, so the monitor's A can
+  run ahead of the transmitter's until the next word, and an overrun of the
+  window in that time is not seen. Rows are taken at the earliest arrival,
+  40 cycles after they were sent, which has the same effect for the few
+  cycles of skew, deskew and the receive path.
 * After a link-domain reset the AXI ports are checked closed only from the
   fourth user clock edge, and the sinks accept withdrawn beats from the reset
   until 140 link cycles after the ports open. The specification gives no

@@ -977,6 +977,7 @@ task automatic window_case(input int index, inout int recovery);
   int next_before;
   int hits_before[2];
   bit reached;
+  bit taken;
   realtime sent;
   far_window_t prior;
   far_window_t later;
@@ -990,19 +991,18 @@ task automatic window_case(input int index, inout int recovery);
     if (waited > 20000) fail($sformatf("case %0d: no row of B found in 20000 link cycles", index));
     @(negedge link_clk);
     found = 0;
+    taken = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      if (phy_tx_k[END_B][l] == 4'b0001 && phy_tx_data[END_B][l][7:0] inside {CODE_ACK, CODE_NACK}) begin
-        found = -LANES;
-        break;
-      end
-      if (found < count && window_idle(l)) begin
+      if (phy_tx_k[END_B][l] == 4'b0001 && phy_tx_data[END_B][l][7:0] inside {CODE_ACK, CODE_NACK})
+        taken = 1'b1;
+      else if (found < count && window_idle(l)) begin
         lanes[found] = l;
         found++;
       end
     end
     predicted = env.link.last_ack[END_B];
     received = window_received();
-    if (!env.link.ack_seen[END_B]) found = 0;
+    if (taken || !env.link.ack_seen[END_B]) found = 0;
     if (index == 2 && (env.link.next_new_seq[END_A] - predicted + SEQ_COUNT) % SEQ_COUNT < 2)
       found = 0;
     if (index >= 3 && (received < 0 || received == predicted ||
@@ -1101,7 +1101,7 @@ task automatic test_ack_window();
   int cases;
   int recovery;
   realtime start;
-  if (!$value$plusargs("WINDOW_CASES=%d", cases)) cases = (1 << WINDOW_CASES) - 1;
+  if (!$value$plusargs("CASE_MASK=%d", cases)) cases = (1 << WINDOW_CASES) - 1;
   env.cfg.length_min = 4 * FRAME_WORDS;
   env.cfg.length_max = 16 * FRAME_WORDS;
   env.cfg.gap_percent = 0;
