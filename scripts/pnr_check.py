@@ -9,8 +9,17 @@ import sys
 CORNERS = ("slow", "fast")
 CLOCKS = ("link_clk", "user_clk", "link_io_clk", "user_io_clk")
 CHECKS = ("setup", "hold")
+LINK_CLOCKS = ("link_clk", "link_io_clk")
+USER_CLOCKS = ("user_clk", "user_io_clk")
+CROSSINGS = tuple([(a, b) for a in LINK_CLOCKS for b in USER_CLOCKS] +
+                  [(a, b) for a in USER_CLOCKS for b in LINK_CLOCKS])
+
+# Crossings that the build must contain: the counts and arrays in both
+# directions, and the broadcast receive outputs from link-clock entries
+NEEDED_CROSSINGS = (("link_clk", "user_clk"), ("user_clk", "link_clk"), ("link_clk", "user_io_clk"))
 
 SLACK_LINE = re.compile(r"^slack (\S+) (\S+) (setup|hold) (-?\d+(?:\.\d+)?|none)$")
+CROSSING_LINE = re.compile(r"^crossing (\S+) (\S+) (\S+) (?:(-?\d+(?:\.\d+)?) (\S+)|none)$")
 NETS_LINE = re.compile(r"^nets (signal|unrouted) (\d+)$")
 VIOLATIONS_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 AREA_LINE = re.compile(r"^Design area (\d+(?:\.\d+)?) um\^2 (\d+(?:\.\d+)?)% utilization\.$")
@@ -33,8 +42,9 @@ def read_lines(path):
 
 
 def layout_figures(path):
-    """Slack per corner, clock and check, and the net counts."""
+    """Slack per corner, clock and check, crossing slack, and the net counts."""
     slack = {}
+    crossings = {}
     nets = {}
     for line in read_lines(path):
         match = SLACK_LINE.match(line)
@@ -42,12 +52,17 @@ def layout_figures(path):
             corner, clock, check, value = match.groups()
             slack[(corner, clock, check)] = value
             continue
+        match = CROSSING_LINE.match(line)
+        if match:
+            corner, source, destination, value, endpoint = match.groups()
+            crossings[(corner, source, destination)] = (value, endpoint)
+            continue
         match = NETS_LINE.match(line)
         if match:
             nets[match.group(1)] = int(match.group(2))
             continue
         fail(f"unparsed line in {path}: {line!r}")
-    return slack, nets
+    return slack, crossings, nets
 
 
 def route_violations(drc_path, route_log):
@@ -118,7 +133,7 @@ def main():
 
     # Read the flow's own figures
     print(f"pnr: reading reports under {reports}")
-    slack, nets = layout_figures(os.path.join(reports, "6_ldg_layout.rpt"))
+    slack, crossings, nets = layout_figures(os.path.join(reports, "6_ldg_layout.rpt"))
     violations = route_violations(os.path.join(reports, "5_route_drc.rpt"),
                                   os.path.join(logs, "5_2_route.log"))
     antenna_nets, antenna_pins = antenna_violations(os.path.join(reports, "drt_antennas.log"),
@@ -141,6 +156,25 @@ def main():
     extra = sorted(set(slack) - {(c, k, x) for c in CORNERS for k in CLOCKS for x in CHECKS})
     if extra:
         errors.append(f"unexpected slack entries {extra}")
+
+    # Check the bounded clock crossings at every corner
+    for corner in CORNERS:
+        for source, destination in CROSSINGS:
+            entry = crossings.get((corner, source, destination))
+            if entry is None:
+                fail(f"no crossing slack from {source} to {destination} at the {corner} corner")
+            value, endpoint = entry
+            if value is None:
+                print(f"pnr: {corner:4} {source:11} to {destination:11} crossing: no paths")
+                if (source, destination) in NEEDED_CROSSINGS:
+                    errors.append(f"no crossing path from {source} to {destination} at the {corner} corner")
+                continue
+            print(f"pnr: {corner:4} {source:11} to {destination:11} crossing worst slack {value} ns at {endpoint}")
+            if float(value) < 0:
+                errors.append(f"crossing slack {value} ns from {source} to {destination} at the {corner} corner")
+    extra = sorted(set(crossings) - {(c, s, d) for c in CORNERS for s, d in CROSSINGS})
+    if extra:
+        errors.append(f"unexpected crossing entries {extra}")
 
     # Check routing
     for name in ("signal", "unrouted"):

@@ -31,7 +31,11 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(MACROS),$(SRAM)/lib/$(m)_fast_1p32V_
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(MACROS),$(SRAM)/lib/$(m)_typ_1p20V_25C.lib)
 
 export CORNERS = slow fast
-export HOLD_SLACK_MARGIN = 0.2
+# Hold is repaired on global-route parasitics, and no later stage repairs it.
+# The margin covers the hold slack lost between those and the extracted
+# routed parasitics, which has been 0.29 ns at output ports (fast corner) and
+# 0.27 ns at an SRAM write (slow corner).
+export HOLD_SLACK_MARGIN = 0.4
 
 # Layout
 export CORE_UTILIZATION = 35
@@ -46,4 +50,7 @@ endif
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 export POST_PDN_TCL = $(SYN_DIR)/pdn_check.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_report.tcl
+# Fill without decap cells. The filler is placed after detailed routing, and a
+# decap cell's Metal1 then comes within 0.18 um of the router's Via1 landing
+# pad on the next cell's pin, which fails the kit's Metal1 space rule (M1.b).
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2

@@ -19,6 +19,28 @@ foreach corner_name $::env(CORNERS) {
   }
 }
 
+# Write the worst slack of every crossing between the link and user clocks
+set link_group {link_clk link_io_clk}
+set user_group {user_clk user_io_clk}
+foreach corner_name $::env(CORNERS) {
+  foreach {from_group to_group} [list $link_group $user_group $user_group $link_group] {
+    foreach from_clock $from_group {
+      foreach to_clock $to_group {
+        set path_ends [find_timing_paths -path_delay max -scenes $corner_name \
+          -from [get_clocks $from_clock] -to [get_clocks $to_clock] \
+          -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+        if { [llength $path_ends] == 0 } {
+          puts $report "crossing $corner_name $from_clock $to_clock none"
+        } else {
+          set slack [sta::format_time [[lindex $path_ends 0] slack] 3]
+          set endpoint [get_full_name [[lindex $path_ends 0] pin]]
+          puts $report "crossing $corner_name $from_clock $to_clock $slack $endpoint"
+        }
+      }
+    }
+  }
+}
+
 # Count signal nets that carry no wire
 set signal_nets 0
 set unrouted_nets 0
