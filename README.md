@@ -260,7 +260,14 @@ routing could not escape their pins. The power grid
 TopMetal2 stripes, with Metal5 stripes over each macro that join its VDD!,
 VDDARRAY! and VSS! straps on Metal4 to the TopMetal1 stripes. The flow stops
 after the grid is built if a supply shape is left unconnected
-(`syn/pdn_check.tcl`). Hold is repaired with a margin of 0.2 ns.
+(`syn/pdn_check.tcl`). Hold is repaired after global routing with a margin
+of 0.4 ns, because no later stage repairs it and the extracted parasitics of
+the routed layout have taken up to 0.29 ns of hold slack that global routing
+had counted. The filler is `sg13g2_fill_1` and `sg13g2_fill_2` alone,
+without the platform's decap cells. The filler is placed after detailed
+routing, and on a small block laid out with decap filler the kit's KLayout
+Metal1 deck flags M1.b (Metal1 space, 0.18 um) where a decap cell's Metal1
+meets the router's Via1 landing pad on the next cell's pin.
 
 Port delays are 40% of the period at most and 0.2 ns at least, measured from
 a virtual I/O clock of each domain (`link_io_clk`, `user_io_clk`) with a
@@ -270,6 +277,13 @@ ideal I/O edges, the flow had to meet the 0.2 ns minimum input delay against
 this block's own 1.1 ns clock insertion with hold buffers, and those buffers
 cost more than a nanosecond of setup on the APB inputs at the slow corner.
 
+Every path between the link and user domains, the virtual I/O clocks
+included, has a maximum delay of one user period (10.4 ns) with clock latency
+left out, and no hold check. This bounds the bits of each Gray count against
+each other and the flop arrays read across the crossing against the count that
+qualifies them, and it times `o_bc_rx_channel` and `o_bc_rx_data` from the
+link-clock broadcast FIFO entries that drive them, less the output delay.
+
 After the flow's final report, `syn/final_report.tcl` writes the worst setup
 and hold slack of each clock, the virtual ones included, at each corner from
 the flow's own timing, with OpenRCX parasitics, and counts the signal nets that
@@ -277,14 +291,19 @@ carry no wire. `scripts/pnr_check.py` then fails the target unless every net is
 routed, the router's DRC report lists no violation, the flow's last antenna
 check after repair (`drt_antennas.log` and the route log) finds no violating
 net or pin, and all sixteen slacks are zero or more at the slow (1.08 V,
-125 C) and fast (1.32 V, -40 C) corners. The SRAM macros have no -40 C
-library, so their fast corner is at -55 C. The routed netlist is
+125 C) and fast (1.32 V, -40 C) corners. The report also gives the worst
+slack of each clock pair across the crossing at each corner, and the check
+fails on a negative one, or on no path from `link_clk` to `user_clk`, from
+`user_clk` to `link_clk` or from `link_clk` to `user_io_clk`. The SRAM
+macros have no -40 C library, so their fast corner is at -55 C. The routed netlist is
 `results/ihp-sg13g2/ldg/base/6_final.v` under the work folder
 (`build/pnr_LANES1_VCS1`), and the target ends with `make gls` on it.
 
-The last `make pnr`, on 8 cores shared with other jobs, laid out this
-revision's reset and APB changes (before its lane, lane-set and retry-layer
-changes) and did not pass. It routed every net with no router DRC violation
+The last finished `make pnr`, on 8 cores shared with other jobs, laid out
+this revision's reset and APB changes (before its lane, lane-set and
+retry-layer changes) and did not pass. It was made before the crossing bounds
+above, with the crossings cut by an asynchronous clock group, and with a
+hold margin of 0.2 ns. It routed every net with no router DRC violation
 and no antenna violation after repair (75 diodes inserted), and setup is met
 at both corners, but four hold slacks with OpenRCX parasitics are slightly
 negative, so `scripts/pnr_check.py` stops the target and `make gls` was not
@@ -373,7 +392,7 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| `make pnr` fails on hold at LANES=1, VCS=1 | routing, router DRC and antennas are clean and setup is met at both corners, but the worst hold slack is -0.091 ns (`o_apb_pready`, fast corner), with -0.067 ns on the transmit buffer's SRAM write at the slow corner (see Layout). The netlist test of the routed netlist was not run. One layout run was made on the registered resets and the setup-phase APB decode, and it laid out the RTL before this revision's lane, lane-set and retry-layer changes |
+| `make pnr` fails on hold at LANES=1, VCS=1 | routing, router DRC and antennas are clean and setup is met at both corners, but the worst hold slack is -0.091 ns (`o_apb_pready`, fast corner), with -0.067 ns on the transmit buffer's SRAM write at the slow corner (see Layout). The netlist test of the routed netlist was not run. One layout run was made on the registered resets and the setup-phase APB decode, and it laid out the RTL before this revision's lane, lane-set and retry-layer changes, with the crossings unbounded and a 0.2 ns hold margin. No layout with the crossing bounds and the 0.4 ns hold margin has finished |
 | six SRAM macro clock pins exceed the library's maximum slew (up to 0.87 ns against 0.38 ns), and 550 clock-tree leaf buffers exceed a fanout of 8 in the layout | `scripts/pnr_check.py` checks neither |
 | `top_mlane_takeover_l3` and `top_mlane_takeover_l4` fail (xfail) | a lane that sticks just as the far end's accept of a manual swap leaves takes 327 (LANES=3) and 314 (LANES=4) link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
 | `top_mlane_takeover_l5` fails (xfail) | the testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
