@@ -716,12 +716,23 @@ whole rows there. A frame of w payload words takes ceil(w / ``LANES``) rows.
 Broadcast frames use no credit.
 
 The receiver advertises a cumulative credit limit, modulo 4,096, in FCT words.
-The limit equals the rows freed since the last link reset plus
-``RX_REGION_ROWS - 1``, where rows freed are rows read by the user, rows
-discarded by a flush and rows of accepted frames that were not stored. One row
-of each region is held back for an error end. After a link reset the rows still
-held in the buffer count as negative freed rows, so the first limit is
-``RX_REGION_ROWS - 1`` minus the rows held.
+Its count is the rows freed since the last link reset plus
+``RX_REGION_ROWS - 1``, less the error end rows that the receiver has written
+itself, where rows freed are rows read by the user, rows discarded by a flush
+and rows of accepted frames that were not stored. After a link reset the rows
+still held in the buffer, and the error end rows that the reset makes, count as
+negative freed rows. The limit is the highest count since the last link reset,
+and never below zero, so it never goes back. The first limit after a link reset
+is ``RX_REGION_ROWS - 1`` minus the rows held, error end rows included, or zero
+where the rows held fill the region.
+
+One row of each region is kept for an error end. An error end row that the
+receiver writes takes that row, and the count then stays below the limit until
+freed rows make up for it. While the count of a VC is below its limit, or an error
+end of that VC is still on its way to the buffer, a first frame that finds its
+packet open is refused like a damaged frame and comes again in the replay. The
+error end row of a link reset waits until its region has a free row, and
+frames on that VC are refused until it is written.
 
 The receiver sends FCT for a VC when its limit has moved by ``FRAME_ROWS`` or
 more since the last FCT it sent for that VC, and each VC once every
@@ -1281,10 +1292,12 @@ before the reset, and every packet with a frame stored while the buffer is kept
 empty. The buffer is kept empty while the user domain is in reset and on each
 VC until the first frame boundary after the reset ends, so a frame accepted
 after the reset ends and before the port opens may be delivered or emptied.
-The boundary is taken between the rows that have reached the buffer, so a
-first frame still being received there is dropped, and its packet counts here
-too. A packet whose first frames were emptied counts once here, and each of
-its later frames counts in DROP_CONTINUATION.
+The boundary is taken between the frames that have reached the buffer. A frame
+reaches it with its commit, a few cycles after the receiver takes it, so a
+frame still being received there or taken and not yet committed is dropped. A
+first frame dropped this way counts its packet here too. A packet whose first
+frames were emptied counts once here, and each of its later frames counts in
+DROP_CONTINUATION.
 
 A packet that the receiver has ended with an error end beat of its own, at a
 reset of the far end's link domain or at a first frame, is counted once in

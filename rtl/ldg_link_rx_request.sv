@@ -215,6 +215,17 @@ module ldg_link_rx_request
   ))
   else $error("FCT request changed VC before it was taken");
 
+  // The limit sent for a VC never goes back between link resets
+  credit_t sent_before;
+  credit_t rise;
+  assign sent_before = limit_of(last_sent_r, fct_vc_r);
+  assign rise = fct_limit_r - sent_before;
+
+  a_fct_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      i_fct_taken |-> !rise[CREDIT_BITS-1])
+  else $error("FCT for VC %0d went back from %0d to %0d", fct_vc_r, sent_before, fct_limit_r);
+
   // Taken only while requested
   a_taken_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)

@@ -42,6 +42,7 @@ module ldg_vc_rx_write
     output logic [VCS-1:0]                 o_visible_clear,
     output logic [VCS-1:0][COUNT_BITS-1:0] o_credit_limit,
     output logic [VCS-1:0]                 o_emptied,
+    output logic [VCS-1:0]                 o_end_room,
 
     // Packets emptied at a re-base, counted at the settle start
     input  logic                           i_settle_start,
@@ -57,6 +58,7 @@ module ldg_vc_rx_write
   localparam logic [ROW_BITS-1:0] LAST_ROW = ROW_BITS'(REGION_ROWS - 1);
   localparam logic [COUNT_BITS-1:0] REGION_COUNT = COUNT_BITS'(REGION_ROWS);
   localparam logic [COUNT_BITS-1:0] INITIAL_LIMIT = COUNT_BITS'(REGION_ROWS - 1);
+  localparam int SIGN_BIT = COUNT_BITS - 1;
 
   typedef logic [COUNT_BITS-1:0] count_t;
   typedef logic [ROW_BITS-1:0] row_t;
@@ -91,6 +93,15 @@ module ldg_vc_rx_write
   count_t [VCS-1:0] credit_base_r;
   count_t [VCS-1:0] discarded_r;
   count_t [VCS-1:0] freed;
+  count_t [VCS-1:0] credit_count;
+  count_t [VCS-1:0] limit_r;
+  count_t [VCS-1:0] held;
+  logic [VCS-1:0] end_room;
+  logic [VCS-1:0] end_room_r;
+  logic [VCS-1:0] packet_open_r;
+  logic [VCS-1:0] packet_open_nxt;
+  logic [VCS-1:0] reset_end_r;
+  logic [VCS-1:0] reset_end_commit;
 
   // Per-VC events
   logic [VCS-1:0] write_here;
@@ -348,31 +359,89 @@ module ldg_vc_rx_write
     end
   end
 
+  // Note a packet left open by the commits, as the retry receiver does
+  // The receiver ends such a packet with an error end row after a link reset.
+  always_comb begin
+    for (int v = 0; v < VCS; v++) begin
+      packet_open_nxt[v] = packet_open_r[v];
+      if (commit_here[v] && (tentative_nxt[v] != committed_r[v])) begin
+        packet_open_nxt[v] = !(tentative_end_r[v] || (write_here[v] && i_wr_last));
+      end
+      if (zero_here[v]) begin
+        packet_open_nxt[v] = 1'b0;
+      end
+      reset_end_commit[v] = reset_end_r[v] && commit_here[v] && (uncharged_nxt[v] != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      packet_open_r <= '0;
+      reset_end_r   <= '0;
+    end else begin
+      packet_open_r <= packet_open_nxt;
+      if (i_link_reset) begin
+        reset_end_r <= packet_open_nxt;
+      end else begin
+        reset_end_r <= reset_end_r & ~(zero_here | reset_end_commit);
+      end
+    end
+  end
+
   // Move the credit base
-  // A row written with no bytes is an error end made by the receiver. No
-  // frame paid for it, so its row is taken out of the limit when it commits.
+  // A row written with no bytes is an error end made by the receiver. No frame paid for it,
+  // so its row is taken out of the count when it commits. The error end rows of a link reset
+  // are taken out at the reset, because the limit starts again from there, and one that never
+  // comes because its VC was emptied first is put back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_base_r <= {VCS{INITIAL_LIMIT}};
     end else begin
       for (int v = 0; v < VCS; v++) begin
         if (i_link_reset) begin
-          credit_base_r[v] <= INITIAL_LIMIT - (commit_here[v] ? tentative_nxt[v] : committed_r[v]);
+          credit_base_r[v] <= INITIAL_LIMIT - (commit_here[v] ? tentative_nxt[v] : committed_r[v]) -
+              count_t'(packet_open_nxt[v]);
         end else begin
           credit_base_r[v] <= credit_base_r[v] +
               (free_here[v] ? count_t'(i_free_rows) : '0) -
-              (commit_here[v] ? count_t'(uncharged_nxt[v]) : '0) +
-              (zero_here[v] ? discarded_r[v] : '0);
+              (commit_here[v] ? count_t'(uncharged_nxt[v]) - count_t'(reset_end_commit[v]) : '0) +
+              (zero_here[v] ? discarded_r[v] + count_t'(reset_end_r[v]) : '0);
         end
       end
     end
   end
 
+  // Advertise the highest count since the last link reset
+  // The count falls by one when an error end row commits. The limit stays, so the row kept
+  // for an error end is taken until a row is freed, and the retry receiver refuses a frame
+  // that would need another one meanwhile. After a link reset the limit starts again from
+  // zero, which it keeps while the rows held fill the region.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
-      o_credit_limit[v] = credit_base_r[v] + freed[v];
+      logic [COUNT_BITS-1:0] ahead;
+      credit_count[v] = credit_base_r[v] + freed[v];
+      ahead = credit_count[v] - limit_r[v];
+      o_credit_limit[v] = (ahead != '0 && !ahead[SIGN_BIT]) ? credit_count[v] : limit_r[v];
+      held[v] = tentative_r[v] - freed[v];
+      end_room[v] = reset_end_r[v] ? (held[v] < REGION_COUNT) :
+          (o_credit_limit[v] == credit_count[v]);
     end
   end
+
+  // Tell the retry receiver a cycle later whether a row is kept for an error end
+  // The receiver covers the cycle in which an error end has committed and the count has not
+  // yet fallen.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_r <= {VCS{INITIAL_LIMIT}};
+      end_room_r <= '0;
+    end else begin
+      limit_r <= i_link_reset ? '0 : o_credit_limit;
+      end_room_r <= end_room;
+    end
+  end
+
+  assign o_end_room = end_room_r;
 
 `ifndef SYNTHESIS
   for (genvar v = 0; v < VCS; v++) begin : g_check
