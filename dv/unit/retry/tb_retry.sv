@@ -227,6 +227,7 @@ module tb_retry #(
   logic [5:0] free_rows;
   credit_t [VCS-1:0] credit_limit = '0;
   logic [VCS-1:0] emptied = '0;
+  logic [VCS-1:0] end_room = '0;
   logic bc_valid;
   logic [7:0] bc_channel;
   logic [63:0] bc_data;
@@ -376,6 +377,7 @@ module tb_retry #(
       .o_free_rows(free_rows),
       .i_credit_limit(credit_limit),
       .i_emptied(emptied),
+      .i_end_room(end_room),
       .o_bc_valid(bc_valid),
       .o_bc_channel(bc_channel),
       .o_bc_data(bc_data),
@@ -508,6 +510,12 @@ module tb_retry #(
   rx_row_t rx_pending[VCS][$];
   rx_row_t rx_committed[VCS][$];
   int freed[VCS];
+  int own_ends[VCS];
+  int model_limit[VCS];
+  bit model_open[VCS];
+  bit reset_end[VCS];
+  bit guard[VCS];
+  int fct_last[VCS];
   byte unsigned rx_packet[VCS][$];
   int read_percent[VCS];
   int max_occupancy = 0;
@@ -518,6 +526,7 @@ module tb_retry #(
   fwd_command_e fwd_command = FWD_NONE;
   longint unsigned fwd_blackout_until = 0;
   longint unsigned ack_blackout_until = 0;
+  longint unsigned nack_blackout_until = 0;
   longint unsigned fwd_last_due = 0;
   longint unsigned rev_last_due = 0;
   int fwd_latency = 50;
@@ -1255,7 +1264,7 @@ module tb_retry #(
       if (b_nack_taken) begin
         nacks_sent++;
         if (drop_nack > 0) drop_nack--;
-        else begin
+        else if (cycle >= nack_blackout_until) begin
           push_reverse('{REV_NACK, b_nack_seq, b_nack_recovery, '0, '0, 0});
         end
       end
@@ -1269,6 +1278,12 @@ module tb_retry #(
       end
       if (b_fct_taken) begin
         fcts_sent++;
+        if (fct_last[int'(b_fct_vc)] >= 0 &&
+            credit_t'(b_fct_limit - credit_t'(fct_last[int'(b_fct_vc)])) >= credit_t'(2048)) begin
+          fail($sformatf("FCT for VC %0d went back from %0d to %0d", b_fct_vc,
+                         fct_last[int'(b_fct_vc)], b_fct_limit));
+        end
+        fct_last[int'(b_fct_vc)] = int'(b_fct_limit);
         if (drop_fct > 0) drop_fct--;
         else begin
           push_reverse('{REV_FCT, '0, '0, b_fct_vc, b_fct_limit, 0});
@@ -1331,6 +1346,7 @@ module tb_retry #(
       if (wr_valid) begin
         rx_row_t r;
         vc = int'(wr_vc);
+        if (guard[vc]) fail($sformatf("row written to VC %0d after it was emptied", vc));
         for (int lane = 0; lane < LANES; lane++) r.data[lane] = wr_data[lane];
         r.last  = wr_last;
         r.bytes = int'(wr_bytes);
@@ -1340,20 +1356,54 @@ module tb_retry #(
         if (measure_armed && measure_replay_seen) measure_done();
       end
       if ((free_valid || bc_valid) && measure_armed && measure_replay_seen) measure_done();
+
+      // An error end row of the receiver is paid for by no frame, and one written at a link
+      // reset was taken out of the count at the reset
       if (commit) begin
         vc = int'(frame_vc);
-        while (rx_pending[vc].size() != 0) rx_committed[vc].push_back(rx_pending[vc].pop_front());
+        if (guard[vc]) fail($sformatf("frame committed on VC %0d after it was emptied", vc));
+        while (rx_pending[vc].size() != 0) begin
+          automatic rx_row_t r = rx_pending[vc].pop_front();
+          if (r.last && r.bytes == 0) begin
+            if (reset_end[vc]) reset_end[vc] = 1'b0;
+            else own_ends[vc]++;
+          end
+          model_open[vc] = !r.last;
+          rx_committed[vc].push_back(r);
+        end
       end
-      if (rewind) rx_pending[int'(frame_vc)].delete();
+      if (rewind) begin
+        if (guard[int'(frame_vc)]) fail($sformatf("VC %0d rewound after it was emptied", frame_vc));
+        rx_pending[int'(frame_vc)].delete();
+      end
       if (free_valid) freed[int'(free_vc)] += int'(free_rows);
 
-      // A link reset counts the rows still held as negative freed rows, and the receiver
-      // rewinds every uncommitted row itself
+      // Emptying a VC frees every row it holds
+      for (int v = 0; v < VCS; v++) begin
+        if (emptied[v]) begin
+          if (rx_pending[v].size() != 0) fail($sformatf("VC %0d emptied inside a frame", v));
+          freed[v] += rx_committed[v].size() + int'(reset_end[v]);
+          rx_committed[v].delete();
+          rx_packet[v].delete();
+          model_open[v] = 1'b0;
+          reset_end[v] = 1'b0;
+        end
+      end
+
+      // A link reset counts the rows still held, and the error end row that will close an open
+      // packet, as negative freed rows, and the receiver rewinds every uncommitted row itself
       if (link_reset) begin
-        for (int v = 0; v < VCS; v++) freed[v] = -rx_committed[v].size();
+        for (int v = 0; v < VCS; v++) begin
+          freed[v] = -rx_committed[v].size() - int'(model_open[v]);
+          own_ends[v] = 0;
+          reset_end[v] = model_open[v];
+          model_limit[v] = 0;
+          fct_last[v] = -1;
+        end
       end
       for (int v = 0; v < VCS; v++) begin
         automatic int occupancy = rx_pending[v].size() + rx_committed[v].size();
+        automatic int count;
         if (occupancy > max_occupancy) max_occupancy = occupancy;
         if (occupancy > REGION_ROWS) begin
           fail($sformatf("VC %0d holds %0d rows in a region of %0d", v, occupancy, REGION_ROWS));
@@ -1366,7 +1416,13 @@ module tb_retry #(
           for (int b = 0; b < r.bytes; b++) rx_packet[v].push_back(r.data[b/4][8*(b%4)+:8]);
           if (r.last) check_packet(v, r.error);
         end
-        credit_limit[v] <= credit_t'(freed[v] + REGION_ROWS - 1);
+
+        // The limit is the highest count since the link reset, and a row is kept for an error
+        // end while the count has caught up with it
+        count = freed[v] + REGION_ROWS - 1 - own_ends[v];
+        if (count > model_limit[v]) model_limit[v] = count;
+        credit_limit[v] <= credit_t'(model_limit[v]);
+        end_room[v] <= reset_end[v] ? occupancy < REGION_ROWS : model_limit[v] == count;
       end
       if (bc_valid) begin
         forever begin
@@ -1534,7 +1590,7 @@ module tb_retry #(
   // transmitter, so that the receiver can be given a sequence the
   // transmitter never makes.
   task automatic inject_frame(int vc, seq_t seq, bit first, logic [1:0] kind, int id,
-                              int first_byte, int bytes);
+                              int first_byte, int bytes, bit truncated = 1'b0);
     word_t sof;
     word_t payload[$];
     word_t end_word;
@@ -1578,7 +1634,7 @@ module tb_retry #(
         item.count++;
         index++;
       end
-      item.end_valid = index == words;
+      item.end_valid = index == words && !truncated;
       item.end_word  = end_word;
       push_forward(item);
     end
@@ -1903,6 +1959,306 @@ module tb_retry #(
     $display("[%0d] first frame dropped at the emptying, its packet counted once", cycle);
   endtask
 
+  // The buffer side of a VC with no frame in progress and no operation this cycle
+  function automatic bit buffer_idle(int vc);
+    return rx_pending[vc].size() == 0 && !(wr_valid && int'(wr_vc) == vc) &&
+        !((commit || rewind) && int'(frame_vc) == vc);
+  endfunction
+
+  // Empty a VC from a given cycle on, at the first cycle in which its buffer side is idle, as
+  // the buffer does, and give the rows it held then
+  task automatic empty_when_idle(int vc, longint unsigned from, output int held);
+    while (cycle < from || !buffer_idle(vc)) @(negedge clk);
+    held = rx_committed[vc].size();
+    emptied[vc] = 1'b1;
+    @(negedge clk);
+    emptied = '0;
+    guard[vc] = 1'b1;
+  endtask
+
+  // Check what a VC emptied by a sweep case counted and freed
+  task automatic check_emptied_case(string name, int vc, int rx_reset_before,
+                                    int continuation_before, int freed_before, int rx_reset_count,
+                                    int continuation_count, int rows_freed);
+    wait_cycles(fwd_latency + 80);
+    guard[vc] = 1'b0;
+    if (rx_reset_drops - rx_reset_before != rx_reset_count) begin
+      fail($sformatf("%s: DROP_RX_RESET moved by %0d, expected %0d", name,
+                     rx_reset_drops - rx_reset_before, rx_reset_count));
+    end
+    if (continuation_drops - continuation_before != continuation_count) begin
+      fail($sformatf("%s: DROP_CONTINUATION moved by %0d, expected %0d", name,
+                     continuation_drops - continuation_before, continuation_count));
+    end
+    if (freed[vc] - freed_before != rows_freed) begin
+      fail($sformatf("%s: %0d rows freed, expected %0d", name, freed[vc] - freed_before,
+                     rows_freed));
+    end
+    read_percent[vc] = 60;
+  endtask
+
+  // The end frame of a packet around the emptying of its VC
+  // The packet's first frame is stored, then the VC is emptied at a cycle swept across the
+  // arrival of the end frame. An end frame whose commit has reached the buffer is emptied with
+  // the packet. A later one, still in the receiver or in its operation queue, is not stored,
+  // its rows are freed and it counts in DROP_CONTINUATION.
+  task automatic end_frame_emptied();
+    int vc;
+    int id;
+    int first_bytes;
+    int end_bytes;
+    longint unsigned end_due;
+    int held;
+    int rx_reset_before;
+    int continuation_before;
+    int freed_before;
+    int dropped;
+    int emptied_whole;
+
+    vc = VCS - 1;
+    first_bytes = limit_rows * ROW_BYTES;
+    dropped = 0;
+    emptied_whole = 0;
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    for (int rows = 1; rows <= 2; rows++) begin
+      for (int offset = -4; offset <= 6; offset++) begin
+        id = next_id;
+        next_id++;
+        end_bytes = (rows - 1) * ROW_BYTES + random_range(1, ROW_BYTES);
+        link_reset_pulse();
+        read_percent[vc] = 0;
+        rx_reset_before = rx_reset_drops;
+        continuation_before = continuation_drops;
+        freed_before = freed[vc];
+
+        // Store the first frame, then send the end frame
+        inject_frame(vc, seq_t'(0), 1'b1, 2'b01, id, 0, first_bytes);
+        `WAIT_WHILE(rx_committed[vc].size() != limit_rows, 5000, "first frame not stored")
+        inject_frame(vc, seq_t'(1), 1'b0, 2'b10, id, first_bytes, end_bytes);
+        end_due = fwd_queue[fwd_queue.size()-1].due;
+
+        // Empty the VC around the cycle in which the END row reaches the receiver
+        empty_when_idle(vc, longint'(end_due) + longint'(offset), held);
+        if (held > limit_rows) emptied_whole++;
+        else dropped++;
+        if (verbose) begin
+          $display("[%0d] VC %0d emptied %0d cycles from the END row, %0d rows held", cycle, vc,
+                   offset, held);
+        end
+        check_emptied_case($sformatf("end frame of %0d rows, emptied %0d cycles from its END",
+                                     rows, offset), vc, rx_reset_before, continuation_before,
+                           freed_before, 0, (held > limit_rows) ? 0 : 1, limit_rows + rows);
+      end
+    end
+    $display("[%0d] end frame around the emptying: %0d emptied with its packet, %0d dropped and counted",
+             cycle, emptied_whole, dropped);
+  endtask
+
+  // An error end queued behind another VC's operation when its VC is emptied
+  // A first frame on a VC whose packet is open cuts a frame of another VC, so the rewind of
+  // that frame and the error end enter the queue together, and the VC is emptied while the
+  // rewind leaves. The error end must not reach the buffer, and it counts nothing, because
+  // the emptying counts its packet. The first frame is lost with the emptying and counts once.
+  task automatic error_end_emptied();
+    int vc;
+    int other;
+    int first_bytes;
+    int held;
+    int rx_reset_before;
+    int continuation_before;
+    int freed_before;
+
+    if (VCS < 2) begin
+      $display("[%0d] error end queued behind another VC's operation: not run, it needs two VCs",
+               cycle);
+      return;
+    end
+    vc = 0;
+    other = VCS - 1;
+    first_bytes = limit_rows * ROW_BYTES;
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    for (int rows = 1; rows <= 2; rows++) begin
+      $display("[%0d] VC %0d emptied with an error end queued, first frame of %0d rows", cycle, vc,
+               rows);
+      link_reset_pulse();
+      read_percent[vc] = 0;
+      rx_reset_before = rx_reset_drops;
+      continuation_before = continuation_drops;
+      freed_before = freed[vc];
+
+      // Open a packet, start a frame of another VC, and cut it with a first frame
+      inject_frame(vc, seq_t'(0), 1'b1, 2'b01, next_id, 0, first_bytes);
+      `WAIT_WHILE(rx_committed[vc].size() != limit_rows, 5000, "first frame not stored")
+      inject_frame(other, seq_t'(1), 1'b1, 2'b10, next_id + 1, 0, 3 * ROW_BYTES, 1'b1);
+      inject_frame(vc, seq_t'(1), 1'b1, 2'b10, next_id + 2, 0, rows * ROW_BYTES);
+      next_id += 3;
+      `WAIT_WHILE(!(u_link_rx.start && u_link_rx.u_store.first_open), 5000,
+                  "first frame on the open packet not started")
+
+      // Empty the VC in the next cycle, with the error end behind the rewind
+      empty_when_idle(vc, cycle + 1, held);
+      if (held != limit_rows) fail("error end reached the buffer before the emptying");
+      check_emptied_case($sformatf("error end queued at the emptying, first frame of %0d rows",
+                                   rows), vc, rx_reset_before, continuation_before, freed_before,
+                         1, 0, limit_rows + rows);
+    end
+  endtask
+
+  // The error end of a link reset around the emptying of its VC
+  // A packet is open at a link reset, and its VC is emptied at a cycle swept from the reset to
+  // the commit of the error end row. An error end that has reached the buffer counts its
+  // packet. One still in the receiver must not reach the buffer afterwards and counts nothing.
+  task automatic reset_end_emptied();
+    int vc;
+    int first_bytes;
+    int held;
+    int landed;
+    int rx_reset_before;
+    int continuation_before;
+    longint unsigned base;
+
+    vc = 0;
+    first_bytes = limit_rows * ROW_BYTES;
+    landed = 0;
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    for (int offset = 0; offset <= VCS + 3; offset++) begin
+      link_reset_pulse();
+      read_percent[vc] = 0;
+      inject_frame(vc, seq_t'(0), 1'b1, 2'b01, next_id, 0, first_bytes);
+      next_id++;
+      `WAIT_WHILE(rx_committed[vc].size() != limit_rows, 5000, "first frame not stored")
+      wait_cycles(4);
+      rx_reset_before = rx_reset_drops;
+      continuation_before = continuation_drops;
+
+      // Reset the link and empty the VC a swept number of cycles later
+      base = cycle;
+      link_reset = 1'b1;
+      link_up = 1'b0;
+      fork
+        begin
+          @(negedge clk);
+          link_reset = 1'b0;
+        end
+        empty_when_idle(vc, base + longint'(offset), held);
+      join
+      if (held > limit_rows) landed++;
+      if (verbose) $display("[%0d] VC %0d emptied %0d cycles after the link reset", cycle, vc, offset);
+
+      // The rows held at the reset and the error end row are freed by the emptying
+      check_emptied_case($sformatf("error end of a link reset, emptied %0d cycles after it",
+                                   offset), vc, rx_reset_before, continuation_before,
+                         -limit_rows - 1, (held > limit_rows) ? 1 : 0, 0, limit_rows + 1);
+      if (freed[vc] + REGION_ROWS - 1 - own_ends[vc] != REGION_ROWS - 1) begin
+        fail("credit count not back to the region less one after the emptying");
+      end
+      wait_cycles(150);
+      link_up = 1'b1;
+      wait_cycles(50);
+    end
+    $display("[%0d] error end of a link reset around the emptying: %0d of %0d landed first",
+             cycle, landed, VCS + 4);
+  endtask
+
+  // A first frame that needs a second error end row before a row is freed
+  // The row kept for an error end is taken by the first one until a row of the region is
+  // freed, so the receiver refuses the frame. After one row is read it takes the frame, and the
+  // far end then fills its credit with both error end rows unread.
+  task automatic second_error_end_refused();
+    int vc;
+    int first_bytes;
+    int ids[3];
+    int written_before;
+    int rx_reset_before;
+    int charged;
+    int fill_rows;
+    seq_t seq;
+    expect_t entry;
+
+    vc = 0;
+    first_bytes = limit_rows * ROW_BYTES;
+    for (int i = 0; i < 3; i++) ids[i] = next_id + i;
+    next_id += 3;
+    $display("[%0d] first frame needing a second error end row on VC %0d", cycle, vc);
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    nack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    link_reset_pulse();
+    read_percent[vc] = 0;
+    rx_reset_before = rx_reset_drops;
+
+    // Two packets cut by first frames, then a whole one
+    entry = '{default: 0};
+    entry.id = ids[0];
+    entry.bytes = first_bytes;
+    entry.expect_error = 1'b1;
+    entry.prefix_rows = limit_rows;
+    expected[vc].push_back(entry);
+    entry.id = ids[1];
+    entry.bytes = ROW_BYTES;
+    entry.prefix_rows = 1;
+    expected[vc].push_back(entry);
+    entry = '{default: 0};
+    entry.id = ids[2];
+    entry.bytes = ROW_BYTES - 1;
+    entry.prefix_rows = 1;
+    expected[vc].push_back(entry);
+
+    // The first error end takes the kept row
+    inject_frame(vc, seq_t'(0), 1'b1, 2'b01, ids[0], 0, first_bytes);
+    inject_frame(vc, seq_t'(1), 1'b1, 2'b01, ids[1], 0, ROW_BYTES);
+    `WAIT_WHILE(rx_committed[vc].size() != limit_rows + 2, 5000, "first two frames not stored")
+    wait_cycles(4);
+    if (end_room[vc]) fail("a row is still kept for an error end after the first one");
+
+    // The next first frame is refused
+    written_before = rx_rows_written[vc];
+    inject_frame(vc, seq_t'(2), 1'b1, 2'b10, ids[2], 0, ROW_BYTES - 1);
+    wait_cycles(fwd_latency + 40);
+    if (rx_rows_written[vc] != written_before) fail("frame needing a second error end row stored");
+    if (u_link_rx.u_seq.expected_r != seq_t'(2)) fail("frame needing a second error end row taken");
+
+    // Read one row, then the replay is taken with its error end
+    @(negedge clk);
+    read_percent[vc] = 100;
+    @(negedge clk);
+    read_percent[vc] = 0;
+    wait_cycles(4);
+    if (!end_room[vc]) fail("no row kept for an error end after a row was read");
+    inject_frame(vc, seq_t'(2), 1'b1, 2'b10, ids[2], 0, ROW_BYTES - 1);
+    `WAIT_WHILE(u_link_rx.u_seq.expected_r != seq_t'(3), 5000, "replayed frame not taken")
+    wait_cycles(10);
+
+    // Fill the credit that the limit gives, with both error end rows unread
+    charged = limit_rows + 2;
+    seq = seq_t'(3);
+    while (model_limit[vc] - charged > 0) begin
+      fill_rows = model_limit[vc] - charged;
+      if (fill_rows > limit_rows) fill_rows = limit_rows;
+      entry = '{default: 0};
+      entry.id = next_id;
+      entry.bytes = fill_rows * ROW_BYTES;
+      entry.prefix_rows = fill_rows;
+      expected[vc].push_back(entry);
+      inject_frame(vc, seq, 1'b1, 2'b10, next_id, 0, fill_rows * ROW_BYTES);
+      next_id++;
+      seq++;
+      charged += fill_rows;
+    end
+    `WAIT_WHILE(u_link_rx.u_seq.expected_r != seq, 20000, "filling frames not taken")
+    wait_cycles(10);
+    $display("[%0d] VC %0d holds %0d rows of %0d with two error end rows unread", cycle, vc,
+             rx_committed[vc].size(), REGION_ROWS);
+
+    // Everything comes out in order
+    read_percent[vc] = 100;
+    `WAIT_WHILE(expected[vc].size() != 0, 20000, "packets around the error ends not delivered")
+    read_percent[vc] = 60;
+    if (rx_reset_drops - rx_reset_before != 2) begin
+      fail($sformatf("DROP_RX_RESET moved by %0d, expected 2", rx_reset_drops - rx_reset_before));
+    end
+    $display("[%0d] second error end waited for a freed row, region never overfilled", cycle);
+  endtask
+
   initial begin
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1915,6 +2271,12 @@ module tb_retry #(
     verbose = $test$plusargs("verbose");
     for (int v = 0; v < VCS; v++) begin
       freed[v] = 0;
+      own_ends[v] = 0;
+      model_limit[v] = REGION_ROWS - 1;
+      model_open[v] = 1'b0;
+      reset_end[v] = 1'b0;
+      guard[v] = 1'b0;
+      fct_last[v] = -1;
       read_percent[v] = 60;
     end
     $display(
@@ -2118,6 +2480,10 @@ module tb_retry #(
     first_on_open_packet();
     reset_on_open_packet();
     first_frame_emptied();
+    end_frame_emptied();
+    error_end_emptied();
+    reset_end_emptied();
+    second_error_end_refused();
 
     $display("packets delivered %0d (%0d with an error end), broadcasts %0d", delivered,
              delivered_error, bc_delivered);
