@@ -74,6 +74,7 @@ module tb_vc_rx_buf #(
   logic [5:0] free_rows;
   logic [VCS-1:0][11:0] credit_limit;
   logic [VCS-1:0] emptied;
+  logic [VCS-1:0] end_room;
   logic [VCS-1:0] rx_tvalid;
   logic [VCS-1:0] rx_tready;
   logic [VCS-1:0][LANES*32-1:0] rx_tdata;
@@ -108,6 +109,7 @@ module tb_vc_rx_buf #(
       .i_free_rows    (free_rows),
       .o_credit_limit (credit_limit),
       .o_emptied      (emptied),
+      .o_end_room     (end_room),
       .o_rx_tvalid    (rx_tvalid),
       .i_rx_tready    (rx_tready),
       .o_rx_tdata     (rx_tdata),
@@ -351,7 +353,7 @@ module tb_vc_rx_buf #(
       open_counted[vc] = 1'b0;
       if (deferred[vc]) expected_rx_drops++;
       deferred[vc] = 1'b0;
-    end else if ($urandom_range(99) < abandon_percent) begin
+    end else if ($urandom_range(99) < abandon_percent && end_room[vc]) begin
       abandon(vc);
     end
   endtask
@@ -363,6 +365,7 @@ module tb_vc_rx_buf #(
   // its error end beat closes it in the model as before.
   task automatic abandon(int vc);
     bit cut_here;
+    if (!end_room[vc]) fail($sformatf("VC %0d has no row kept for an error end", vc));
     write_row(vc, packet_id[vc], 0, packet_length[vc], 1'b1, 1'b1);
     end_frame(vc, 1'b1);
     own_end_rows[vc][rows_committed[vc]] = 1'b1;
@@ -430,6 +433,24 @@ module tb_vc_rx_buf #(
 
   // Credit never offers more than the region
   int credit_check_hold;
+  logic [11:0] limit_before[VCS];
+  bit limit_known[VCS];
+
+  // The limit never goes back between link resets
+  always @(posedge link_clk) begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      if (!link_rst_n || link_reset) begin
+        limit_known[vc] = 1'b0;
+      end else begin
+        if (limit_known[vc] && 12'(credit_limit[vc] - limit_before[vc]) >= 12'h800) begin
+          fail($sformatf("VC %0d credit limit went back from %0d to %0d", vc, limit_before[vc],
+                         credit_limit[vc]));
+        end
+        limit_before[vc] = credit_limit[vc];
+        limit_known[vc]  = 1'b1;
+      end
+    end
+  end
 
   always @(posedge link_clk) begin
     if (credit_check_hold > 0) begin
@@ -1282,12 +1303,16 @@ module tb_vc_rx_buf #(
           committed_base[vc] = rows_committed[vc];
           popped_base[vc] = popped_rows[vc];
         end
+        // With the sinks stalled no error end is written, so that the row kept for one is free
+        // at the reset
         for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
+        abandon_percent = 0;
         sender_enable = 1'b1;
         repeat (300 + $urandom_range(300)) @(posedge user_clk);
         sender_enable = 1'b0;
         sender_pause  = 1'b1;
         do @(posedge link_clk); while (send_busy);
+        abandon_percent = 3;
         repeat (100) @(posedge link_clk);
         @(posedge link_clk);
         credit_check_hold = 4;
@@ -1302,19 +1327,22 @@ module tb_vc_rx_buf #(
         end
         // The receiver ends every open packet with an error end row
         for (int vc = 0; vc < VCS; vc++) begin
-          if (packet_open[vc]) begin
+          if (packet_open[vc] && !discard_continuation[vc]) begin
             abandon(vc);
             held[vc]++;
           end
         end
+        // The first limit is the region less one less the rows held, or zero when they fill it
         repeat (4) @(posedge link_clk);
         for (int vc = 0; vc < VCS; vc++) begin
-          if (credit_limit[vc] != 12'(REGION_ROWS - 1 - held[vc])) begin
+          int first_limit;
+          first_limit = (held[vc] < REGION_ROWS) ? REGION_ROWS - 1 - held[vc] : 0;
+          if (credit_limit[vc] != 12'(first_limit)) begin
             fail($sformatf(
                  "VC %0d limit %0d after link reset, expected %0d with %0d rows held",
                  vc,
                  credit_limit[vc],
-                 REGION_ROWS - 1 - held[vc],
+                 first_limit,
                  held[vc]
                  ));
           end
