@@ -324,7 +324,8 @@ only when the last limit that can have arrived, minus the rows sent on its VC,
 is at least ``FRAME_ROWS``. Rows are ``ceil(words / LANES)`` per frame, counted
 once per sequence number. A frame that lost words is charged as a full frame
 when it ends with EOF, and otherwise at its replay. Every FCT is checked so that its limit runs at most
-``RX_REGION_ROWS - 1`` rows ahead of the rows sent. At the end of each test,
+``RX_REGION_ROWS - 1`` rows ahead of the rows sent and never falls below the last limit of its
+VC since the last link reset. At the end of each test,
 after the traffic has drained, the last limit of every VC that carried traffic
 must be exactly ``RX_REGION_ROWS - 1`` ahead, so no credit has leaked. ACKs are
 taken to arrive 40 cycles after they were sent, unless the test destroyed
@@ -802,6 +803,19 @@ Tests
        intact, DROP_RX_RESET 1 at the receiver and zero at the sender,
        DROP_TX_RESET zero at both ends, no link error, full credit after both
        rounds
+   * - ``loss_user_reset`` with ``+TAIL``
+     - LANES 4, and 8 with VCS 8 and RX_FRAMES 2
+     - with B's sink stalled, a filler packet of one frame on VC 0 of A,
+       then a packet whose first frames use the credit A has left, so that
+       its end frame of 1 to 32 bytes waits. B's sink then runs, and B's user
+       domain is reset so that the end frame's END word reaches B's PHY port
+       7 to 21 link cycles after edge E, held 4 to 12 user cycles
+       (``+HOLD_LOW`` and ``+HOLD_HIGH`` split the lengths over three
+       tests), 135 rounds in all
+     - nothing of the cut packet delivered after the reset, DROP_RX_RESET 1
+       and DROP_CONTINUATION 0 or 1 at B in every round, both values seen
+       over the sweep, no drop count at A, no link error, the fillers and the
+       packets after the sweep delivered, every cut packet missing
    * - ``loss_error_end``
      - LANES 1 and 4
      - B's sink stalled. An uncorrectable first row of a three-frame packet,

@@ -1087,7 +1087,7 @@ package ldg_tb_pkg;
       return 1'b0;
     endfunction
 
-    // A credit limit may never run ahead of the region
+    // A credit limit may never run ahead of the region, nor go back before a link reset
     function void take_fct(input int sender, input int vc, input int limit, input realtime now);
       int credit;
       if (vc >= vcs) begin
@@ -1107,6 +1107,9 @@ package ldg_tb_pkg;
              charged[1-sender][vc],
              region_rows
              ));
+      if ((limit - latest_limit[sender][vc] + CREDIT_MODULO) % CREDIT_MODULO >= CREDIT_MODULO / 2)
+        fail($sformatf("end %s advertised limit %0d for vc %0d, below its earlier limit %0d",
+                       end_name(sender), limit, vc, latest_limit[sender][vc]));
       latest_limit[sender][vc] = limit;
       fct_time[sender].push_back(now);
       fct_vc[sender].push_back(vc);

@@ -2152,6 +2152,21 @@ function automatic int eof_frames_sent(input int source_end, input int number);
   return count;
 endfunction
 
+// Latest frame on the sender's line, from a given frame on, that ends a VC 0 packet with EOP
+// after its first frames. A frame of one word does not name its packet when it holds 1 to 3
+// bytes, so the frames before the packet are left out instead.
+function automatic bit end_frame_sent(input int source_end, input int number, input int first_id,
+                                      output frame_record_t frame);
+  for (int i = env.link.frames[source_end].size() - 1;
+       i >= 0 && i >= env.link.frames[source_end].size() - 4; i--) begin
+    frame = env.link.frames[source_end][i];
+    if (frame.id >= first_id && !frame.bcast && !frame.replay && !frame.first && frame.vc == 0 &&
+        frame.end_kind == 2 && (frame.words == 1 || frame_number(source_end, frame) == number))
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // Continuation frames after a user-domain reset of the receiver in the middle of a packet
 task automatic loss_continuation_case(input int reset_end);
   int sender;
@@ -2263,6 +2278,167 @@ task automatic loss_continuation_case(input int reset_end);
   finish_traffic("continuation frames", start);
 endtask
 
+// FCT_REFRESH at its reset value
+localparam int FCT_REFRESH_RESET = 256;
+
+// The end frame of a packet cut by a user-domain reset of the receiver
+// With the receiver's sink stalled, a filler packet of one frame takes whatever the
+// receiver's port holds back, and the sender then sends a packet whose first frames use the
+// credit it has left, so that its end frame, of 1 to 8 words, waits. The sink then runs, and
+// the end frame reaches the receiver's PHY port a swept number of link cycles after edge E of
+// a reset of the receiver's user domain, held for a swept number of user cycles. Nothing of the
+// packet may come out after the reset, and it counts once in DROP_RX_RESET. Its end frame
+// counts in DROP_CONTINUATION unless it was emptied with the first frames, which the
+// specification allows for a frame taken after the reset ends and before the port opens.
+task automatic loss_tail_case(input int reset_end);
+  int sender;
+  int number;
+  int frame_bytes;
+  int frame_rows;
+  int frames_before;
+  int credit;
+  int first_id;
+  int tail_bytes;
+  int offset_low;
+  int offset_high;
+  int hold_low;
+  int hold_high;
+  int rounds;
+  int dropped;
+  int emptied_whole;
+  int waited;
+  bit found;
+  realtime arrival;
+  realtime target;
+  realtime edge_e;
+  realtime start;
+  frame_record_t frame;
+  counters_t c;
+  sender = 1 - reset_end;
+  if (!$value$plusargs("OFFSET_LOW=%d", offset_low)) offset_low = 7;
+  if (!$value$plusargs("OFFSET_HIGH=%d", offset_high)) offset_high = 21;
+  if (!$value$plusargs("HOLD_LOW=%d", hold_low)) hold_low = 4;
+  if (!$value$plusargs("HOLD_HIGH=%d", hold_high)) hold_high = 12;
+  test_rng = new(env.cfg.seed, 32'h507);
+  bring_up();
+  env.sb.loss = new(LANES);
+  start = now();
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  port_check = 1'b1;
+  frame_bytes = 4 * env.link.frame_limit[sender];
+  frame_rows = env.link.frame_limit[sender] / LANES;
+  rounds = 0;
+  dropped = 0;
+  emptied_whole = 0;
+  $display("phase: end frames of end %s vc 0 reaching end %s %0d to %0d link cycles after E of its user-domain reset, held %0d to %0d user cycles",
+           end_name(sender), end_name(reset_end), offset_low, offset_high, hold_low, hold_high);
+
+  for (int hold = hold_low; hold <= hold_high; hold++) begin
+    for (int offset = offset_low; offset <= offset_high; offset++) begin
+      clear_all_counters();
+
+      // Send a filler frame to the stalled sink and wait for an FCT refresh
+      env.cfg.ready_percent = 0;
+      env.cfg.length_min = frame_bytes;
+      env.cfg.length_max = frame_bytes;
+      env.cfg.packets[sender][0] = env.sb.accepted[sender][0] + 1;
+      run_link(FCT_REFRESH_RESET + 2 * CHANNEL_LATENCY + 300);
+      credit = (env.link.known_limit[sender][0] - env.link.charged[sender][0] + CREDIT_MODULO) %
+          CREDIT_MODULO;
+      frames_before = credit / frame_rows;
+      if (frames_before < 1)
+        fail($sformatf("end %s has %0d rows of credit, less than a frame", end_name(sender),
+                       credit));
+
+      // Send a packet whose first frames use that credit
+      tail_bytes = test_rng.range(1, 32);
+      env.cfg.length_min = frames_before * frame_bytes + tail_bytes;
+      env.cfg.length_max = env.cfg.length_min;
+      number = env.sb.accepted[sender][0];
+      first_id = env.link.frame_count[sender];
+      env.cfg.packets[sender][0] = number + 1;
+      waited = 0;
+      while (eof_frames_sent(sender, number) < frames_before && waited < 20000) begin
+        run_link(1);
+        waited++;
+      end
+      run_link(CHANNEL_LATENCY + MAX_SKEW + 100);
+      if (eof_frames_sent(sender, number) != frames_before ||
+          end_frame_sent(sender, number, first_id, frame))
+        fail($sformatf("end %s sent %0d of the %0d first frames of packet %0d, or its end frame",
+                       end_name(sender), eof_frames_sent(sender, number), frames_before, number));
+
+      // Run the sink, which frees credit for the end frame, and note when its END word leaves
+      env.sb.loss.mark(sender, 0, number);
+      env.cfg.ready_percent = 100;
+      found = 1'b0;
+      waited = 0;
+      while (!found && waited < 5000) begin
+        run_link(1);
+        waited++;
+        found = end_frame_sent(sender, number, first_id, frame);
+      end
+      if (!found) fail($sformatf("end frame of packet %0d not sent", number));
+      arrival = frame.end_time + row_complete_delay(sender);
+      target = arrival - offset * LINK_PERIOD;
+
+      // Reset the receiver's user domain so that edge E falls on the target
+      sink_withdraw_ok[reset_end] = 1'b1;
+      do user_edge(reset_end); while (now() + USER_PERIOD < target);
+      user_rst_n[reset_end] <= 1'b0;
+      user_edge(reset_end);
+      edge_e = now();
+      user_negedge(reset_end);
+      sink_restart[reset_end] = 1'b1;
+      repeat (hold - 1) user_edge(reset_end);
+      user_rst_n[reset_end] <= 1'b1;
+      user_negedge(reset_end);
+      sink_restart[reset_end] = 1'b0;
+      run_link(100);
+      sink_withdraw_ok[reset_end] = 1'b0;
+
+      // The packet counts once, and its end frame at most once more
+      run_link(RESET_COUNT_CYCLES + 200);
+      read_counters(reset_end, c);
+      rounds++;
+      if (c.drop_continuation != 0) dropped++;
+      else emptied_whole++;
+      $display("  round %0d: packet %0d, end frame of %0d bytes at %0.1f link cycles after E, reset held %0d user cycles: DROP_RX_RESET %0d, DROP_CONTINUATION %0d",
+               rounds, number, tail_bytes, (arrival - edge_e) / LINK_PERIOD, hold,
+               c.drop_rx_reset, c.drop_continuation);
+      expect_equal($sformatf("end %s DROP_RX_RESET", end_name(reset_end)), c.drop_rx_reset, 1);
+      expect_range($sformatf("end %s DROP_CONTINUATION", end_name(reset_end)),
+                   c.drop_continuation, 0, 1);
+      expect_equal($sformatf("end %s DROP_TX_RESET", end_name(reset_end)), c.drop_tx_reset, 0);
+      expect_no_link_errors($sformatf("end %s", end_name(reset_end)), c);
+      read_counters(sender, c);
+      expect_equal($sformatf("end %s DROP_TX_RESET", end_name(sender)), c.drop_tx_reset, 0);
+      expect_equal($sformatf("end %s DROP_RX_RESET", end_name(sender)), c.drop_rx_reset, 0);
+      report_mismatches($sformatf("end frame %0d link cycles after E, reset held %0d", offset,
+                                  hold));
+    end
+  end
+  $display("  %0d rounds: end frame emptied with its packet in %0d, dropped and counted in %0d",
+           rounds, emptied_whole, dropped);
+  if (emptied_whole == 0 || dropped == 0)
+    fail("the sweep did not reach end frames on both sides of the emptying");
+
+  // The VC delivers again, and every cut packet went missing whole
+  env.cfg.length_min = 1;
+  env.cfg.length_max = 1100;
+  env.cfg.packets[sender][0] = env.sb.accepted[sender][0] + 4;
+  wait_delivered("packets after the sweep");
+  run_link(500);
+  expect_equal($sformatf("packets of end %s missing", end_name(sender)),
+               env.sb.loss.total_missing(sender), rounds);
+  expect_equal($sformatf("packets of end %s ended in error", end_name(sender)),
+               env.sb.loss.total_error_ended(sender), 0);
+  report_mismatches("end frames around a user-domain reset");
+  port_check = 1'b0;
+  finish_traffic("end frames around a user-domain reset", start);
+endtask
+
 task automatic test_loss_link_reset();
   int reset_end;
   if (!$value$plusargs("RESET_END=%d", reset_end)) reset_end = END_A;
@@ -2272,7 +2448,8 @@ endtask
 task automatic test_loss_user_reset();
   int reset_end;
   if (!$value$plusargs("RESET_END=%d", reset_end)) reset_end = END_A;
-  if ($test$plusargs("CONTINUATION")) loss_continuation_case(reset_end);
+  if ($test$plusargs("TAIL")) loss_tail_case(reset_end);
+  else if ($test$plusargs("CONTINUATION")) loss_continuation_case(reset_end);
   else loss_reset_case(1'b0, reset_end, 1'b0, 1'b0);
 endtask
 
