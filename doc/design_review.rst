@@ -211,7 +211,8 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        with the first bit, as after an EEP, and counts them.
      - top_loss_user_reset_a_l4 and top_loss_user_reset_b_l1 (user-domain
        reset with packets of up to 1,100 bytes, several frames each, in
-       flight)
+       flight), top_loss_tail_* (end frame swept around the zeroing, see
+       row 65)
    * - 20
      - No CRC protects the K character that tells EOF, EOP and EEP apart, so
        a two-bit error can turn EEP into EOP undetected.
@@ -736,11 +737,20 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        after the zeroing, so its packet counts both at the zeroing and in
        the receiver.
      - low
-     - None yet. Found by reasoning and not demonstrated. The window is the
-       cycle or two that an error end waits in the queue, and only a packet
-       open at the zeroing that the far end's reset or a first frame ends
-       at that moment is counted twice.
-     - none (listed in Known issues)
+     - Every operation that the receiver queues carries a one-bit count of
+       the emptyings of its VC, and one queued before the zeroing is dropped
+       as it leaves the queue, so nothing of it reaches the buffer. A
+       dropped frame frees its rows and counts as a continuation, or its
+       packet as lost when it has the first bit. A dropped error end counts
+       nothing, because the receiver counts its own error ends as they
+       leave the queue, and the zeroing counts the packet. The zeroing also
+       drops the VC's error end and rewind still to come after a link reset.
+       The same window let an end frame taken just before the zeroing out
+       as a packet of its own.
+     - retry_* (end frame, error end behind another VC's rewind, and error
+       end of a link reset, each swept around the zeroing) and
+       top_loss_tail_* (end frame swept around a user-domain reset at
+       LANES 4 and 8)
    * - 66
      - A healthy lane with a constant payload (all-zero 256-byte packets)
        carries runs of 32 equal data words. At LANES 1 a damaged SOF starts
