@@ -6,6 +6,7 @@ rtl/ldg_cdc_bundle.sv
 rtl/ldg_cdc_count.sv
 rtl/ldg_crc16_row.sv
 rtl/ldg_lane.sv
+rtl/ldg_lane_rx.sv
 rtl/ldg_lane_set.sv
 rtl/ldg_lane_set_commit.sv
 rtl/ldg_lane_set_lset_rx.sv

@@ -170,6 +170,28 @@ package ldg_pkg;
     return crc8_word(word) == word[31:24];
   endfunction
 
+  // Mask of one word, 32 steps of the scrambler from a state
+  function automatic word_t scramble_mask(logic [SCRAMBLE_BITS-1:0] state);
+    logic [SCRAMBLE_BITS-1:0] value;
+    word_t mask;
+    value = state;
+    for (int step = 0; step < WORD_BITS; step++) begin
+      mask[step] = value[SCRAMBLE_BITS-1] ^ value[SCRAMBLE_TAP];
+      value = {value[SCRAMBLE_BITS-2:0], mask[step]};
+    end
+    return mask;
+  endfunction
+
+  // State after those 32 steps
+  function automatic logic [SCRAMBLE_BITS-1:0] scramble_next(logic [SCRAMBLE_BITS-1:0] state);
+    logic [SCRAMBLE_BITS-1:0] value;
+    value = state;
+    for (int step = 0; step < WORD_BITS; step++) begin
+      value = {value[SCRAMBLE_BITS-2:0], value[SCRAMBLE_BITS-1] ^ value[SCRAMBLE_TAP]};
+    end
+    return value;
+  endfunction
+
   // CRC-16, polynomial 0x1021, initial 0xFFFF, MSB first, byte 0 of each word first
   localparam logic [15:0] CRC16_INIT = 16'hFFFF;
 

@@ -1,0 +1,402 @@
+// Ledger-MLI lane receive word path
+
+module ldg_lane_rx
+  import ldg_pkg::*;
+#(
+    parameter int LANE_INDEX = 0,
+    parameter logic [SCRAMBLE_BITS-1:0] SEED = SCRAMBLE_SEED
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // PHY
+    input logic [WORD_BITS-1:0] i_phy_rx_data,
+    input logic [BYTES_PER_WORD-1:0] i_phy_rx_k,
+    input logic [BYTES_PER_WORD-1:0] i_phy_rx_cv,
+    input logic i_phy_rx_lol,
+
+    // Lane state and configuration
+    input logic i_active,
+    input logic i_active_next,
+    input logic i_rx_unused,
+    input logic [7:0] i_align_interval,
+
+    // Multi-lane layer
+    output logic o_rx_valid,
+    output logic [WORD_BITS-1:0] o_rx_word,
+    output logic [BYTES_PER_WORD-1:0] o_rx_k,
+    output logic o_rx_damaged,
+
+    // Word classes for the handshake and the disconnect rules
+    output logic o_lol,
+    output logic o_init_good,
+    output init_step_e o_init_step,
+    output logic o_init_link_reset,
+    output logic o_word_ok,
+    output logic o_stuck
+);
+
+  localparam int BYTE_BITS = 8;
+  localparam int ROTATION_BITS = 2;
+  localparam int OFFSET_BITS = ROTATION_BITS + 1;
+  localparam int INTERVAL_BITS = 8;
+  localparam int ALIGN_COUNT_BITS = INTERVAL_BITS + 1;
+
+  // Equal words in a row that mark a stuck lane. A healthy lane sends two at most.
+  localparam int STUCK_RUN = 16;
+  localparam int RUN_COUNT_BITS = $clog2(STUCK_RUN + 1);
+
+  // ALIGN word fields
+  localparam int ALIGN_SECOND_BIT = 23;
+  localparam logic [INTERVAL_BITS:0] ALIGN_PAIR_WORDS = 2;
+
+  // Words allowed past the interval before a pair counts as missing
+  localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_SLACK = 4;
+
+  // A missing pair moves the reference to where it should have started, which
+  // leaves the current word at offset 2, so the next word is at offset 3.
+  localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_RESTART = 3;
+
+  localparam logic [LANE_BITS-1:0] LANE_NUMBER = LANE_BITS'(LANE_INDEX);
+
+  // INIT word fields
+  typedef struct packed {
+    logic [BYTE_BITS-1:0] crc;
+    logic [BYTE_BITS-LANE_BITS-1:0] reserved2;
+    logic [LANE_BITS-1:0] lane;
+    logic [3:0] reserved1;
+    logic alternate;
+    logic link_reset;
+    init_step_e step;
+    logic [BYTE_BITS-1:0] code;
+  } init_word_t;
+
+  // Input stage
+  word_t in_data_r;
+  kflags_t in_k_r;
+  kflags_t in_cv_r;
+  logic in_lol_r;
+  logic [WORD_BITS-1:BYTE_BITS] hist_data_r;
+  logic [BYTES_PER_WORD-1:1] hist_k_r;
+  logic [BYTES_PER_WORD-1:1] hist_cv_r;
+
+  // Comma alignment
+  logic [BYTES_PER_WORD-1:0] comma_at;
+  logic [ROTATION_BITS-1:0] comma_position;
+  logic [ROTATION_BITS-1:0] rotation_r;
+  logic [ROTATION_BITS-1:0] rotation_nxt;
+  logic [2*WORD_BITS-1:0] window_data;
+  logic [2*BYTES_PER_WORD-1:0] window_k;
+  logic [2*BYTES_PER_WORD-1:0] window_cv;
+  logic [OFFSET_BITS-1:0] window_offset;
+  word_t aligned_data;
+  kflags_t aligned_k;
+  kflags_t aligned_cv;
+
+  // Word checks
+  // A received INIT word may carry either alternation bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  init_word_t aligned_init;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BYTE_BITS-1:0] aligned_code;
+  logic known_code;
+  logic crc_good;
+  logic comma_code;
+  logic align_code;
+  logic idle_word;
+  logic init_shape;
+  logic word_error;
+  logic align_good;
+  logic init_good;
+  logic valid_nxt;
+  logic word_nxt;
+
+  // ALIGN pair tracking
+  logic align_armed_r;
+  logic align_last_r;
+  logic align_missed_r;
+  logic [ALIGN_COUNT_BITS-1:0] align_count_r;
+  logic [ALIGN_COUNT_BITS-1:0] align_limit;
+  logic pair_start;
+  logic pair_missing;
+  logic stuck_lane;
+
+  // Repeats and runs of equal words
+  word_t last_data_r;
+  kflags_t last_k_r;
+  kflags_t last_cv_r;
+  logic same_word;
+  logic repeat_error;
+  logic [RUN_COUNT_BITS-1:0] same_run_r;
+  logic [RUN_COUNT_BITS-1:0] same_run;
+  logic stuck_run;
+
+  // Descrambler and its restart after each ALIGN run
+  logic [SCRAMBLE_BITS-1:0] rx_scramble_r;
+  logic [SCRAMBLE_BITS-1:0] rx_scramble_from;
+  logic rx_run_r;
+  logic rx_run_second_r;
+  logic rx_slot_r;
+  logic [ALIGN_COUNT_BITS-1:0] rx_since_r;
+  logic rx_slot;
+  logic rx_restart;
+  word_t rx_mask;
+  word_t rx_plain;
+
+  // Receive outputs and classification
+  logic rx_valid_r;
+  word_t rx_word_r;
+  kflags_t rx_k_r;
+  logic rx_damaged_r;
+  logic stuck_r;
+  logic cls_lol_r;
+  logic cls_init_good_r;
+  init_step_e cls_init_step_r;
+  logic cls_link_reset_r;
+  logic cls_word_ok_r;
+
+  // Register the PHY word and keep one word of history
+  always_ff @(posedge i_clk) begin
+    in_data_r   <= i_phy_rx_data;
+    hist_data_r <= in_data_r[WORD_BITS-1:BYTE_BITS];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_k_r    <= '0;
+      in_cv_r   <= '0;
+      in_lol_r  <= 1'b1;
+      hist_k_r  <= '0;
+      hist_cv_r <= '0;
+    end else begin
+      in_k_r    <= i_phy_rx_k;
+      in_cv_r   <= i_phy_rx_cv;
+      in_lol_r  <= i_phy_rx_lol;
+      hist_k_r  <= in_k_r[BYTES_PER_WORD-1:1];
+      hist_cv_r <= in_cv_r[BYTES_PER_WORD-1:1];
+    end
+  end
+
+  // Find a comma in any byte, lowest byte first
+  always_comb begin
+    comma_position = '0;
+    for (int b = BYTES_PER_WORD - 1; b >= 0; b--) begin
+      comma_at[b] = in_k_r[b] && !in_cv_r[b] &&
+          ((in_data_r[b*BYTE_BITS+:BYTE_BITS] == K28_5) ||
+           (in_data_r[b*BYTE_BITS+:BYTE_BITS] == K28_1));
+      if (comma_at[b]) begin
+        comma_position = ROTATION_BITS'(b);
+      end
+    end
+  end
+
+  // Track the comma position outside ACTIVE and keep it in ACTIVE
+  always_comb begin
+    rotation_nxt = rotation_r;
+    if (in_lol_r) begin
+      rotation_nxt = '0;
+    end else if ((!i_active || i_rx_unused) && (|comma_at)) begin
+      rotation_nxt = comma_position;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rotation_r <= '0;
+    end else begin
+      rotation_r <= rotation_nxt;
+    end
+  end
+
+  // Rotate bytes so the comma lands in byte 0. Byte 0 of the previous word
+  // never reaches the aligned word, so it is not kept.
+  assign window_data = {in_data_r, hist_data_r, BYTE_BITS'(0)};
+  assign window_k = {in_k_r, hist_k_r, 1'b0};
+  assign window_cv = {in_cv_r, hist_cv_r, 1'b0};
+  assign window_offset = (rotation_r == '0) ? OFFSET_BITS'(BYTES_PER_WORD) :
+      OFFSET_BITS'(rotation_r);
+  assign aligned_data = window_data[window_offset*BYTE_BITS+:WORD_BITS];
+  assign aligned_k = window_k[window_offset+:BYTES_PER_WORD];
+  assign aligned_cv = window_cv[window_offset+:BYTES_PER_WORD];
+
+  // Classify the aligned word
+  assign aligned_init = init_word_t'(aligned_data);
+  assign aligned_code = aligned_init.code;
+  assign crc_good = (crc8_word(aligned_data) == aligned_init.crc);
+  assign comma_code = aligned_k[0] && (aligned_code == K28_5);
+  assign align_code = aligned_k[0] && (aligned_code == K28_1);
+  assign idle_word = (aligned_k == K_CONTROL) &&
+      ((aligned_data == WORD_IDLE) || (aligned_data == WORD_IDLE_ALTERNATE));
+
+  always_comb begin
+    unique case (aligned_code)
+      K28_5, K28_1, K27_7, K29_7, K28_0, K28_2, K28_3, K28_4, K28_6, K23_7: known_code = 1'b1;
+      default: known_code = 1'b0;
+    endcase
+  end
+
+  assign init_shape = comma_code && crc_good && (aligned_init.step != INIT_NONE) &&
+      (aligned_init.reserved1 == '0) && (aligned_init.reserved2 == '0);
+
+  assign word_error = (|aligned_cv) || (|aligned_k[BYTES_PER_WORD-1:1]) ||
+      (aligned_k[0] && !known_code) || (comma_code && !idle_word && !init_shape) ||
+      (align_code && !crc_good);
+
+  assign align_good = align_code && !word_error;
+  assign init_good = init_shape && !word_error && (aligned_init.lane == LANE_NUMBER);
+
+  // Compare with the word of the cycle before
+  // The transmitter never sends a control word other than IDLE and ALIGN twice
+  // in a row on one lane, so such a repeat is damaged and never decoded.
+  assign same_word = (aligned_data == last_data_r) && (aligned_k == last_k_r) &&
+      (aligned_cv == last_cv_r);
+  assign repeat_error = same_word && !word_error && (aligned_k == K_CONTROL) && !comma_code &&
+      !align_code;
+
+  // Pass a word up in ACTIVE while the PHY is locked. The next state is used so
+  // that no word is presented in the cycle after a disconnect.
+  assign valid_nxt = i_active_next && !in_lol_r;
+  assign word_nxt = valid_nxt && !i_rx_unused;
+
+  // Check for missing ALIGN pairs
+  assign align_limit = ALIGN_COUNT_BITS'(i_align_interval) + ALIGN_SLACK;
+  assign pair_start = align_good && !align_last_r;
+  assign pair_missing = word_nxt && align_armed_r && !pair_start && (align_count_r >= align_limit);
+
+  // Find a stuck lane by its run of equal words, whatever the word and the ALIGN interval
+  assign same_run = same_word ? ((same_run_r == RUN_COUNT_BITS'(STUCK_RUN)) ?
+      same_run_r : same_run_r + 1'b1) : RUN_COUNT_BITS'(1);
+  assign stuck_run = (same_run == RUN_COUNT_BITS'(STUCK_RUN));
+  assign stuck_lane = word_nxt && ((pair_missing && align_missed_r) || stuck_run);
+
+  always_ff @(posedge i_clk) begin
+    last_data_r <= aligned_data;
+    last_k_r    <= aligned_k;
+    last_cv_r   <= aligned_cv;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      same_run_r <= '0;
+    end else if (!word_nxt) begin
+      same_run_r <= '0;
+    end else begin
+      same_run_r <= same_run;
+    end
+  end
+
+  // Restart the descrambler where the sender restarted after an ALIGN run. A
+  // damaged word after a first ALIGN word stands in for the second, and a run
+  // lost to a burst is placed where it was due.
+  assign rx_slot = rx_run_r && !rx_run_second_r && word_error;
+  assign rx_restart = !align_good && (rx_slot_r || (rx_run_r && !rx_slot) ||
+      (!rx_run_r && (rx_since_r == ALIGN_COUNT_BITS'(i_align_interval) + ALIGN_PAIR_WORDS)));
+  assign rx_scramble_from = rx_restart ? SEED : rx_scramble_r;
+  assign rx_mask = scramble_mask(rx_scramble_from);
+  assign rx_plain = (aligned_k == K_DATA) ? aligned_data ^ rx_mask : aligned_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_scramble_r   <= SEED;
+      rx_run_r        <= 1'b0;
+      rx_run_second_r <= 1'b0;
+      rx_slot_r       <= 1'b0;
+      rx_since_r      <= '0;
+    end else if (align_good) begin
+      rx_run_r        <= 1'b1;
+      rx_run_second_r <= aligned_data[ALIGN_SECOND_BIT];
+      rx_slot_r       <= 1'b0;
+    end else begin
+      rx_scramble_r <= scramble_next(rx_scramble_from);
+      rx_run_r      <= 1'b0;
+      rx_slot_r     <= rx_slot;
+      if (rx_restart) begin
+        rx_since_r <= ALIGN_COUNT_BITS'(1);
+      end else if (rx_since_r != '1) begin
+        rx_since_r <= rx_since_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      align_armed_r  <= 1'b0;
+      align_last_r   <= 1'b0;
+      align_missed_r <= 1'b0;
+      align_count_r  <= '0;
+    end else if (!i_active_next) begin
+      align_armed_r  <= 1'b0;
+      align_last_r   <= 1'b0;
+      align_missed_r <= 1'b0;
+      align_count_r  <= '0;
+    end else if (word_nxt) begin
+      align_last_r <= align_good;
+      if (pair_start) begin
+        align_armed_r  <= 1'b1;
+        align_missed_r <= 1'b0;
+        align_count_r  <= ALIGN_COUNT_BITS'(1);
+      end else if (pair_missing) begin
+        align_missed_r <= 1'b1;
+        align_count_r  <= ALIGN_RESTART;
+      end else if (align_armed_r) begin
+        align_count_r <= align_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Present the word to the multi-lane layer
+  always_ff @(posedge i_clk) begin
+    rx_word_r <= rx_plain;
+    rx_k_r    <= aligned_k;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_valid_r       <= 1'b0;
+      rx_damaged_r     <= 1'b0;
+      stuck_r          <= 1'b0;
+      cls_lol_r        <= 1'b1;
+      cls_init_good_r  <= 1'b0;
+      cls_init_step_r  <= INIT_NONE;
+      cls_link_reset_r <= 1'b0;
+      cls_word_ok_r    <= 1'b0;
+    end else begin
+      rx_valid_r       <= word_nxt;
+      rx_damaged_r     <= word_nxt && (word_error || repeat_error || pair_missing);
+      stuck_r          <= stuck_lane;
+      cls_lol_r        <= in_lol_r;
+      cls_init_good_r  <= init_good && !in_lol_r;
+      cls_init_step_r  <= aligned_init.step;
+      cls_link_reset_r <= aligned_init.link_reset;
+      cls_word_ok_r    <= !word_error && !init_shape && !in_lol_r;
+    end
+  end
+
+  // Drive the outputs
+  assign o_rx_valid = rx_valid_r;
+  assign o_rx_word = rx_word_r;
+  assign o_rx_k = rx_k_r;
+  assign o_rx_damaged = rx_damaged_r;
+  assign o_lol = cls_lol_r;
+  assign o_init_good = cls_init_good_r;
+  assign o_init_step = cls_init_step_r;
+  assign o_init_link_reset = cls_link_reset_r;
+  assign o_word_ok = cls_word_ok_r;
+  assign o_stuck = stuck_r;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_repeat_damaged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_nxt && repeat_error |=> o_rx_damaged)
+  else $error("repeated control word not marked damaged");
+
+  a_scramble_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_scramble_r != '0)
+  else $error("descrambler state reached zero");
+
+  a_align_armed_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) align_armed_r |-> i_active)
+  else $error("ALIGN check armed outside ACTIVE");
+`endif
+
+endmodule
