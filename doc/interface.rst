@@ -336,32 +336,47 @@ same 32 output bits twice in a row, so a constant payload word never forms a
 run of two equal words on the line.
 
 The receiver runs the same register over the aligned words it receives, and
-descrambles every data word with it. It loads the seed for the word at which
-the transmitter did, which it finds by the first of these rules that applies
-to a word that is not a good ALIGN word (no lane error, good CRC-8):
+descrambles every data word with it. It loads the seed at the first word after
+each run of ALIGN slots (below), which is where the transmitter loaded it. When
+no slot has come, it also loads the seed at word 257, where the first word
+after a pair sent at the longest interval of 255 rows is due.
+Every other word steps the register once, and a good ALIGN word (no lane
+error, good CRC-8) neither steps nor loads it.
 
-1. The word before was a good ALIGN word with the second-word bit set, or it
-   was a good ALIGN word with that bit clear and this word has no lane error.
-2. The word before was a damaged word that directly followed a good ALIGN word
-   with the second-word bit clear. The damaged word took the place of the
+Words are numbered from the last load, which is word 0. The receiver expects
+the far end's next pair at word P, where P is the far end's ALIGN interval as
+the receiver measures it. A gap is the number of the first word of a run when
+that word is a good ALIGN word, the word before it has no lane error and the
+number is 255 or less. P is a gap that was measured twice in a row, and this
+end's own ``ALIGN_INTERVAL`` until then. Loss of lock clears the gaps measured
+but not P. A word is an ALIGN slot if it is one of these:
+
+1. A good ALIGN word.
+2. A damaged word directly after a good ALIGN word with the second-word bit
+   clear. It took the place of the pair's second word.
+3. A damaged word numbered P, when no slot has come since the load and a gap
+   of P or less was the last one measured. It took the place of the first word
+   of a lost pair.
+4. A damaged word directly after a slot of the third kind, in place of the lost
    pair's second word.
-3. No good ALIGN word has come since the last restart, and this is word
-   ``ALIGN_INTERVAL + 2`` after it (the restart word is word 0). Both ALIGN
-   words of the pair were lost, and this word is where the pair's first
-   follower was due.
 
-Every other word steps the register once. A good ALIGN word neither steps nor
-restarts it. Because the restart follows the end of an ALIGN run, an ALIGN word
-that the PHY drops or repeats changes nothing, and a damaged word damages no
-other word. These rules keep the receiver in step after any single damaged
-word and any burst of up to four words. When the PHY drops or repeats a word of
-the same pair that such a burst hits, rules 2 and 3 can restart one word early
-or late, and the data words of that lane are wrong until the next ALIGN run.
-Their frames then fail the CRC-16 check and are sent again, so nothing is lost,
+A lost pair is placed only after a gap of P or less, because a longer gap can
+mean that the far end has lengthened its interval and sends its pairs later
+than word P. Because a load follows the end of a run, an ALIGN word that the
+PHY drops or repeats changes nothing, and a damaged word damages no other word.
+These rules keep the receiver in step after any single damaged word, and after
+any burst of up to four words once a gap of P or less has been measured. When
+the PHY drops or repeats a word of the same pair that such a burst hits, the
+load can come one word early or late. The same happens when a damaged word
+falls on word P in the first interval after the far end lengthens its
+interval. The data words of that lane are then wrong until the next ALIGN run,
+and their frames fail the CRC-16 check and are sent again, so nothing is lost,
 but the recovery can take up to one ALIGN interval longer.
 
 The word passed to the multi-lane layer is the descrambled data word, or the
-control word as received.
+control word as received. A damaged word that is an ALIGN slot reads as K28.1,
+and a damaged word elsewhere never does, so that deskew takes exactly the
+slots out of the stream (see Deskew).
 
 Frames
 ------
@@ -475,24 +490,31 @@ lane or a fault. Because a repeat is damaged, a stuck lane never delivers a
 second copy of an ACK, NACK, FCT, LSET, SOF or END word to the layers above,
 however long it stays stuck.
 
-A pair starts at a good ALIGN word (no lane error, good CRC-8) that follows a
-word that is not a good ALIGN word. Words are numbered from the start of the
-last pair, which is word 0. The first word numbered ``ALIGN_INTERVAL + 4`` or
-higher that does not start a pair has the missing-pair error, and counting then
-goes on as if a pair had started at word ``ALIGN_INTERVAL + 2``. A word that
-has the missing-pair error and is damaged as well is one lane-error cycle.
+The missing-pair rule uses the word numbers, ALIGN slots and seed loads of
+Scrambling and alternation. It follows the far end's interval as this end
+measures it, and neither end's ``ALIGN_INTERVAL`` register, so the two ends
+may hold different values, and you may commit ``ALIGN_INTERVAL`` at one end
+alone. A pair is missing at the load after a run of slots that holds no good
+ALIGN word (a lost pair), and at the load at word 257 when no slot has come.
+That word has the missing-pair error. Word 257 follows the latest place of a
+pair sent at the longest legal interval, so a pair that arrives from a far end
+at any legal interval is never taken as missing. A word that has the
+missing-pair error and is damaged as well is one lane-error cycle.
 
 Deskew adds its own lane error to RX_ERROR (see Deskew), in a later cycle than
-the words of the lane. A lane whose ALIGN pair brings no K28.1 word at all,
-while another lane of the receive set brings its pair, gets one such error.
-These rules give the count of a burst:
+the words of the lane. A lane whose ALIGN pair brings no slot at all, while
+another lane of the receive set brings its pair, gets one such error. These
+rules give the count of a burst:
 
 * A burst that damages an ALIGN pair counts each damaged word, plus the
-  missing-pair error when no good ALIGN word of the pair is left and word
-  ``ALIGN_INTERVAL + 4`` is not damaged, plus one deskew error when the burst
-  also removed the K28.1 code of both ALIGN words and the receive set has
-  another lane. A damaged word after the burst (a disparity error found one
-  symbol late) counts like any other.
+  missing-pair error when no good ALIGN word of the pair is left and the load
+  after it is not damaged. A lost pair that the receiver places (slots of the
+  third and fourth kind) has its load where the pair's first follower was due.
+  One that it cannot place, because no gap has been measured since the lane
+  locked or the last one is longer than P, has its load at word 257 and gets
+  one deskew error as well when the receive set has another lane. A damaged
+  word after the burst (a disparity error found one symbol late) counts like
+  any other.
 * A burst that straddles an edge of the error window counts in RX_ERROR in
   full. The window only decides the disconnection, and each window compares
   its own part of the burst with ``ERROR_THRESHOLD``.
@@ -524,9 +546,13 @@ Scrambling and alternation). A payload that varies forms a run of 16 only if
 it follows the scrambler's own output on that lane, a chance of 2^-480 for
 random data.
 
-Missing ALIGN pairs at two ALIGN positions in a row are a stuck lane as well,
-found up to ``2 * ALIGN_INTERVAL + 9`` words after the failure. This rule finds
-a lane that fails with a changing pattern.
+Missing ALIGN pairs at two ALIGN positions in a row are a stuck lane as well.
+An ALIGN position is a missing pair, or word P + 2 when no slot has come since
+the load and the last gap measured is P or less, and a good ALIGN word ends the
+count. A pair that is only overdue at word P + 2 is not a lane error, because
+a far end that has lengthened its interval looks the same. This rule finds a
+lane that fails with a changing pattern up to 266 words after the failure when
+P is below 255, and up to 523 words after it otherwise.
 
 Multi-lane layer
 ----------------
@@ -573,9 +599,11 @@ Deskew
 ~~~~~~
 
 Each receiving lane that is active or hot writes its words into a deskew FIFO
-of 32 words. ALIGN words are not written, and the first word after an ALIGN run
-is marked. All lanes of the receive set are read together, and they are
-released together at the marked words. Marks up to 18 words apart are absorbed,
+of 32 words. ALIGN slots (see Scrambling and alternation) are not written, and
+the first word after a run of slots is marked. Any other damaged word is
+written in its place as a damaged word, whatever it reads, so a damaged word
+that reads as K28.1 does not shift its lane. All lanes of the receive set are
+read together, and they are released together at the marked words. Marks up to 18 words apart are absorbed,
 which covers 16 words of skew widened by an ALIGN word dropped on one lane and
 one repeated on another. A lane that reaches its mark more than 18 words away
 from the others has a lane error, and it is realigned at its next ALIGN pair.
@@ -588,7 +616,7 @@ that comes up between a regular pair and a switching pair sent a few rows later
 is not taken in at the wrong one of the two. It keeps its mark and joins at the
 switching pair or a later pair. Without a running set, a lane is taken in only
 if its tag equals the tag of every lower lane with a mark. A mark whose ALIGN
-words were all damaged carries no tag and is judged by its position alone. The set waits up to 18 words
+slots were all damaged carries no tag and is judged by its position alone. The set waits up to 18 words
 for the mark of a joining lane, but only for a lane that has already shown a
 mark since it came up, so a lane that trails the set can take until its second
 ALIGN pair to join. Rows of the set are delayed by the words waited, and the delay drains by

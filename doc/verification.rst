@@ -118,8 +118,9 @@ target is damaged as well. The word after the burst is damaged too (a late
 disparity error or a missing-pair error) when the lane-error reference
 counted more lane errors than that. A silent byte damages a frame only in its
 SOF, payload or END words, or in an IDLE word inside it. In a control word
-with a CRC-8 it drops that word, and in an ALIGN word it leaves the K28.1
-code, so deskew still takes the word out of the stream.
+with a CRC-8 it drops that word. An ALIGN word that it damages is an ALIGN
+slot of the receiving lane once the far end's interval has been measured, so
+deskew still takes the word out of the stream.
 
 The model then follows the receiver of each direction. A receiver that is not
 in recovery enters it at the first damaged frame, and the sender starts one
@@ -345,7 +346,9 @@ both ends are read over APB. ``RX_ERROR`` of each lane must equal the count of
 the lane-error reference at that port, which applies the lane-error rules of
 the specification to the received words (code violations, K flags outside
 byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8, missing
-ALIGN pairs, and the deskew error of a pair with no K28.1 word). The
+ALIGN pairs, and the deskew error of a pair with no ALIGN slot). It finds the
+ALIGN slots and measures the far end's interval from the received words as the
+specification says, starting from the receiving end's own ``ALIGN_INTERVAL``. The
 reference realigns the received words with the byte rotation of the channel
 model. It counts from the time the test has seen the lane ACTIVE until the
 lane loses lock. Other counters are compared with what the
@@ -1315,12 +1318,14 @@ Limits of the testbench
   matches the words seen is sent, which is usually its replay, because the
   END that follows the cut can belong to a later frame. Until then the
   credit check at each new frame allows the rows of the cut frame.
-* The lane-error reference assumes the sender's ALIGN rows every
-  ``ALIGN_INTERVAL`` rows per lane and the default ``ALIGN_INTERVAL``. It
-  gives a lane the deskew error of a pair with no K28.1 word when no K28.1
-  word arrives within ``ALIGN_INTERVAL + 3`` words of the last K28.1 word of
-  the run before, and it does not check that another lane of the receive set
-  brought its pair. It does not model the deskew error of a lane more than 18
+* The lane-error reference takes the sender's ``ALIGN_INTERVAL`` from the
+  test, which sets it for each end. It gives a lane the deskew error of a pair
+  with no ALIGN slot when no slot arrives within the sender's
+  ``ALIGN_INTERVAL + 3`` words of the last slot of the run before, and it does
+  not check that another lane of the receive set brought its pair. It keeps
+  the interval it has measured through a reset of the link domain, where the
+  lane layer starts again from its own setting, so tests that reset a link
+  domain keep both ends at one ``ALIGN_INTERVAL``. It does not model the deskew error of a lane more than 18
   words away from the others, which no test provokes.
 * CRC8_ERR is not compared after code violations, because the specification
   does not say whether a word that is already a lane error is also checked

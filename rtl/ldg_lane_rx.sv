@@ -48,14 +48,13 @@ module ldg_lane_rx
 
   // ALIGN word fields
   localparam int ALIGN_SECOND_BIT = 23;
-  localparam logic [INTERVAL_BITS:0] ALIGN_PAIR_WORDS = 2;
 
-  // Words allowed past the interval before a pair counts as missing
-  localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_SLACK = 4;
+  // Longest ALIGN interval, and where the follower of a pair sent at it is due
+  localparam logic [ALIGN_COUNT_BITS-1:0] INTERVAL_MAX = 255;
+  localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_BOUND = INTERVAL_MAX + 2;
 
-  // A missing pair moves the reference to where it should have started, which
-  // leaves the current word at offset 2, so the next word is at offset 3.
-  localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_RESTART = 3;
+  // Words of an ALIGN pair
+  localparam logic [ALIGN_COUNT_BITS-1:0] PAIR_WORDS = 2;
 
   localparam logic [LANE_BITS-1:0] LANE_NUMBER = LANE_BITS'(LANE_INDEX);
 
@@ -111,15 +110,34 @@ module ldg_lane_rx
   logic valid_nxt;
   logic word_nxt;
 
-  // ALIGN pair tracking
+  // ALIGN runs and lost pairs
+  logic damaged_word;
+  logic damaged_last_r;
+  logic slot;
+  logic slot_last_r;
+  logic first_last_r;
+  logic lost_first;
+  logic lost_last_r;
+  logic lost_run_r;
+  logic pair_due;
+  logic overdue;
+  logic run_end;
+  logic bound_end;
+  logic restart;
+  logic [ALIGN_COUNT_BITS-1:0] since_r;
   logic align_armed_r;
-  logic align_last_r;
   logic align_missed_r;
-  logic [ALIGN_COUNT_BITS-1:0] align_count_r;
-  logic [ALIGN_COUNT_BITS-1:0] align_limit;
-  logic pair_start;
   logic pair_missing;
   logic stuck_lane;
+
+  // Far end's ALIGN interval, measured between runs
+  logic measure;
+  logic [INTERVAL_BITS-1:0] gap_r;
+  logic gap_valid_r;
+  logic [INTERVAL_BITS-1:0] far_interval_r;
+  logic far_known_r;
+  logic [INTERVAL_BITS-1:0] expected_gap;
+  logic gap_trusted;
 
   // Repeats and runs of equal words
   word_t last_data_r;
@@ -131,17 +149,13 @@ module ldg_lane_rx
   logic [RUN_COUNT_BITS-1:0] same_run;
   logic stuck_run;
 
-  // Descrambler and its restart after each ALIGN run
+  // Descrambler
   logic [SCRAMBLE_BITS-1:0] rx_scramble_r;
   logic [SCRAMBLE_BITS-1:0] rx_scramble_from;
-  logic rx_run_r;
-  logic rx_run_second_r;
-  logic rx_slot_r;
-  logic [ALIGN_COUNT_BITS-1:0] rx_since_r;
-  logic rx_slot;
-  logic rx_restart;
   word_t rx_mask;
   word_t rx_plain;
+  word_t rx_word_nxt;
+  kflags_t rx_k_nxt;
 
   // Receive outputs and classification
   logic rx_valid_r;
@@ -258,11 +272,6 @@ module ldg_lane_rx
   assign valid_nxt = i_active_next && !in_lol_r;
   assign word_nxt = valid_nxt && !i_rx_unused;
 
-  // Check for missing ALIGN pairs
-  assign align_limit = ALIGN_COUNT_BITS'(i_align_interval) + ALIGN_SLACK;
-  assign pair_start = align_good && !align_last_r;
-  assign pair_missing = word_nxt && align_armed_r && !pair_start && (align_count_r >= align_limit);
-
   // Find a stuck lane by its run of equal words, whatever the word and the ALIGN interval
   assign same_run = same_word ? ((same_run_r == RUN_COUNT_BITS'(STUCK_RUN)) ?
       same_run_r : same_run_r + 1'b1) : RUN_COUNT_BITS'(1);
@@ -285,69 +294,129 @@ module ldg_lane_rx
     end
   end
 
-  // Restart the descrambler where the sender restarted after an ALIGN run. A
-  // damaged word after a first ALIGN word stands in for the second, and a run
-  // lost to a burst is placed where it was due.
-  assign rx_slot = rx_run_r && !rx_run_second_r && word_error;
-  assign rx_restart = !align_good && (rx_slot_r || (rx_run_r && !rx_slot) ||
-      (!rx_run_r && (rx_since_r == ALIGN_COUNT_BITS'(i_align_interval) + ALIGN_PAIR_WORDS)));
-  assign rx_scramble_from = rx_restart ? SEED : rx_scramble_r;
+  // Expect the far end's next pair where its measured interval puts it
+  // A gap longer than the estimate can mean that the far end has lengthened
+  // its interval, so a lost pair is placed only after a gap that fits it.
+  assign expected_gap = far_known_r ? far_interval_r : i_align_interval;
+  assign gap_trusted = gap_valid_r && (gap_r <= expected_gap);
+
+  // Take words as ALIGN slots
+  // Besides good ALIGN words, a damaged word stands in for the second word
+  // after a first word, and for a lost pair where its first word was due and
+  // in the word after that.
+  assign damaged_word = word_error || repeat_error;
+  assign pair_due = gap_trusted && !slot_last_r && (since_r == ALIGN_COUNT_BITS'(expected_gap));
+  assign lost_first = pair_due && damaged_word;
+  assign slot = align_good || (damaged_word && (first_last_r || lost_last_r || pair_due));
+
+  // Restart after each run of slots, and where a pair at the longest interval was due
+  assign run_end = slot_last_r && !slot;
+  assign bound_end = !slot_last_r && !slot && (since_r >= ALIGN_BOUND);
+  assign restart = run_end || bound_end;
+  assign pair_missing = word_nxt && align_armed_r && ((run_end && lost_run_r) || bound_end);
+
+  // Note a pair that has not come where it was expected. A longer interval
+  // at the far end looks the same, so this alone is not an error.
+  assign overdue = gap_trusted && !slot_last_r && !slot &&
+      (since_r == ALIGN_COUNT_BITS'(expected_gap) + PAIR_WORDS);
+
+  // Measure the gap from a restart to a clean run
+  assign measure = align_good && !slot_last_r && !damaged_last_r && (since_r != '0) &&
+      (since_r <= INTERVAL_MAX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_last_r    <= 1'b0;
+      first_last_r   <= 1'b0;
+      lost_last_r    <= 1'b0;
+      lost_run_r     <= 1'b0;
+      damaged_last_r <= 1'b0;
+      since_r        <= '0;
+    end else begin
+      slot_last_r    <= slot;
+      first_last_r   <= align_good && !aligned_data[ALIGN_SECOND_BIT];
+      lost_last_r    <= lost_first;
+      lost_run_r     <= slot && (lost_run_r || lost_first) && !align_good;
+      damaged_last_r <= damaged_word;
+      if (restart) begin
+        since_r <= ALIGN_COUNT_BITS'(1);
+      end else if (since_r != '1) begin
+        since_r <= since_r + 1'b1;
+      end
+    end
+  end
+
+  // Learn the far end's interval from two equal gaps in a row
+  // A switching pair ends one gap early, and a run of four leaves the next gap
+  // two words short, so a single gap is not taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r          <= '0;
+      gap_valid_r    <= 1'b0;
+      far_interval_r <= '0;
+      far_known_r    <= 1'b0;
+    end else if (in_lol_r) begin
+      gap_valid_r <= 1'b0;
+    end else if (measure) begin
+      gap_r       <= INTERVAL_BITS'(since_r);
+      gap_valid_r <= 1'b1;
+      if (gap_valid_r && (gap_r == INTERVAL_BITS'(since_r))) begin
+        far_interval_r <= INTERVAL_BITS'(since_r);
+        far_known_r    <= 1'b1;
+      end
+    end
+  end
+
+  // Descramble from the seed at each restart. A good ALIGN word does not step the register.
+  assign rx_scramble_from = restart ? SEED : rx_scramble_r;
   assign rx_mask = scramble_mask(rx_scramble_from);
   assign rx_plain = (aligned_k == K_DATA) ? aligned_data ^ rx_mask : aligned_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rx_scramble_r   <= SEED;
-      rx_run_r        <= 1'b0;
-      rx_run_second_r <= 1'b0;
-      rx_slot_r       <= 1'b0;
-      rx_since_r      <= '0;
-    end else if (align_good) begin
-      rx_run_r        <= 1'b1;
-      rx_run_second_r <= aligned_data[ALIGN_SECOND_BIT];
-      rx_slot_r       <= 1'b0;
-    end else begin
+      rx_scramble_r <= SEED;
+    end else if (!align_good) begin
       rx_scramble_r <= scramble_next(rx_scramble_from);
-      rx_run_r      <= 1'b0;
-      rx_slot_r     <= rx_slot;
-      if (rx_restart) begin
-        rx_since_r <= ALIGN_COUNT_BITS'(1);
-      end else if (rx_since_r != '1) begin
-        rx_since_r <= rx_since_r + 1'b1;
+    end
+  end
+
+  // Track missing pairs in ACTIVE, from the first good ALIGN word
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      align_armed_r  <= 1'b0;
+      align_missed_r <= 1'b0;
+    end else if (!i_active_next) begin
+      align_armed_r  <= 1'b0;
+      align_missed_r <= 1'b0;
+    end else if (word_nxt) begin
+      if (align_good) begin
+        align_armed_r  <= 1'b1;
+        align_missed_r <= 1'b0;
+      end else if (pair_missing || overdue) begin
+        align_missed_r <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      align_armed_r  <= 1'b0;
-      align_last_r   <= 1'b0;
-      align_missed_r <= 1'b0;
-      align_count_r  <= '0;
-    end else if (!i_active_next) begin
-      align_armed_r  <= 1'b0;
-      align_last_r   <= 1'b0;
-      align_missed_r <= 1'b0;
-      align_count_r  <= '0;
-    end else if (word_nxt) begin
-      align_last_r <= align_good;
-      if (pair_start) begin
-        align_armed_r  <= 1'b1;
-        align_missed_r <= 1'b0;
-        align_count_r  <= ALIGN_COUNT_BITS'(1);
-      end else if (pair_missing) begin
-        align_missed_r <= 1'b1;
-        align_count_r  <= ALIGN_RESTART;
-      end else if (align_armed_r) begin
-        align_count_r <= align_count_r + 1'b1;
-      end
+  // Give the multi-lane layer the K28.1 code in ALIGN slots only
+  // Deskew drops every K28.1 word and marks the word after a run, so a damaged
+  // word in a slot must read K28.1 and one elsewhere must not, or the lane
+  // would shift against the others.
+  always_comb begin
+    rx_word_nxt = rx_plain;
+    rx_k_nxt = aligned_k;
+    if (damaged_word && slot) begin
+      rx_word_nxt[BYTE_BITS-1:0] = CODE_ALIGN;
+      rx_k_nxt = K_CONTROL;
+    end else if (damaged_word && align_code) begin
+      rx_k_nxt[0] = 1'b0;
     end
   end
 
   // Present the word to the multi-lane layer
   always_ff @(posedge i_clk) begin
-    rx_word_r <= rx_plain;
-    rx_k_r    <= aligned_k;
+    rx_word_r <= rx_word_nxt;
+    rx_k_r    <= rx_k_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -397,6 +466,17 @@ module ldg_lane_rx
   a_align_armed_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) align_armed_r |-> i_active)
   else $error("ALIGN check armed outside ACTIVE");
+
+  a_align_code_in_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rx_valid && o_rx_k[0] && (o_rx_word[BYTE_BITS-1:0] == CODE_ALIGN) |-> $past(
+      slot
+  ))
+  else $error("K28.1 passed up outside an ALIGN slot");
+
+  a_far_interval_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) far_known_r |-> (far_interval_r != '0))
+  else $error("measured ALIGN interval of zero");
 `endif
 
 endmodule

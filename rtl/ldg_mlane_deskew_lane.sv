@@ -88,8 +88,9 @@ module ldg_mlane_deskew_lane
   logic overflow_r;
 
   // Classify the incoming word
-  // A K28.1 word is never written, even when damaged, because it can only be an ALIGN
-  // word and writing it would shift this lane against the others.
+  // The lane layer passes K28.1 only in the words that it takes as ALIGN words, damaged
+  // ones included. None is written, because writing one would shift this lane against the
+  // others.
   assign is_align = i_k[0] && (i_word[7:0] == CODE_ALIGN);
   assign align_good = is_align && !i_damaged && (i_k == K_CONTROL) && crc8_ok(i_word);
 

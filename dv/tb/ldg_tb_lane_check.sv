@@ -7,6 +7,7 @@ module ldg_tb_lane_check
     input logic i_enable,
     input logic i_deskewed_with_others,
     input int i_align_interval,
+    input int i_far_interval,
     input int i_rotation,
     input logic [31:0] i_rx_data,
     input logic [3:0] i_rx_k,
@@ -30,9 +31,7 @@ module ldg_tb_lane_check
   logic [3:0] previous_cv;
   bit previous_valid = 1'b0;
   longint unsigned word_index = 0;
-  longint unsigned pair_start = 0;
   bit pair_known = 1'b0;
-  bit last_align = 1'b0;
   longint unsigned run_start = 0;
   longint unsigned run_end = 0;
   bit run_known = 1'b0;
@@ -47,6 +46,19 @@ module ldg_tb_lane_check
   logic [3:0] last_cv;
   bit last_known = 1'b0;
   int run_length = 0;
+
+  // ALIGN slots, numbered from the last seed load, with the far end's interval as measured
+  localparam int ALIGN_BOUND = 257;
+  bit slot_last = 1'b0;
+  bit first_last = 1'b0;
+  bit lost_last = 1'b0;
+  bit lost_run = 1'b0;
+  bit damaged_last = 1'b0;
+  int since = 0;
+  int gap = 0;
+  bit gap_valid = 1'b0;
+  int far = 0;
+  bit far_known = 1'b0;
 
   initial begin
     trace = $test$plusargs("LANE_TRACE");
@@ -97,7 +109,15 @@ module ldg_tb_lane_check
     bit run_missing;
     bit same;
     bit repeat_word;
-    longint unsigned since_pair;
+    bit damaged;
+    bit expected_known;
+    int expected;
+    bit trusted;
+    bit due;
+    bit lost_first;
+    bit slot;
+    bit run_over;
+    bit bound;
 
     // Count from the test's enable until loss of lock or a run of equal words, which
     // disconnect the lane
@@ -117,7 +137,12 @@ module ldg_tb_lane_check
       counting = 1'b0;
       previous_valid = 1'b0;
       pair_known = 1'b0;
-      last_align = 1'b0;
+      slot_last = 1'b0;
+      first_last = 1'b0;
+      lost_last = 1'b0;
+      lost_run = 1'b0;
+      damaged_last = 1'b0;
+      gap_valid = 1'b0;
       run_known = 1'b0;
       last_run = 1'b0;
       last_known = 1'b0;
@@ -134,18 +159,6 @@ module ldg_tb_lane_check
       if (previous_valid || shift == 0) begin
         word_index++;
         is_align = k == 4'b0001 && data[7:0] == 8'h3C && cv == '0 && crc8(data) == data[31:24];
-        missing  = 1'b0;
-        since_pair = word_index - pair_start;
-        if (is_align) begin
-          if (!last_align) begin
-            pair_start = word_index;
-            pair_known = 1'b1;
-          end
-        end else if (pair_known && word_index - pair_start >= longint'(i_align_interval + 4)) begin
-          missing = 1'b1;
-          missing_pairs++;
-          pair_start += longint'(i_align_interval + 2);
-        end
         // A control word other than K28.5 and K28.1 equal to the word before is a repeat
         same = last_known && data == last_data && k == last_k && cv == last_cv;
         repeat_word = same && k == 4'b0001 && !word_error(data, k, cv) &&
@@ -156,10 +169,39 @@ module ldg_tb_lane_check
         last_k = k;
         last_cv = cv;
         last_known = 1'b1;
+
+        // Take the word as an ALIGN slot or not, and find the seed loads. A
+        // damaged word stands in for a pair's second word after a good first
+        // word, and for a lost pair where its first word was due.
+        damaged = repeat_word || word_error(data, k, cv);
+        expected = far_known ? far : i_align_interval;
+        trusted = gap_valid && gap <= expected;
+        due = trusted && !slot_last && since == expected;
+        lost_first = due && damaged;
+        slot = is_align || (damaged && (first_last || lost_last || due));
+        run_over = slot_last && !slot;
+        bound = !slot_last && !slot && since >= ALIGN_BOUND;
+        missing = pair_known && ((run_over && lost_run) || bound);
+        if (missing) missing_pairs++;
+        if (is_align && !slot_last && !damaged_last && since > 0 && since <= 255) begin
+          if (gap_valid && gap == since) begin
+            far = since;
+            far_known = 1'b1;
+          end
+          gap = since;
+          gap_valid = 1'b1;
+        end
+        if (is_align) pair_known = 1'b1;
         if (missing || repeat_word || word_error(data, k, cv))
-          count($sformatf("%s word %08x k %04b cv %04b, %0d words after the pair at %0d",
+          count($sformatf("%s word %08x k %04b cv %04b, word %0d after the seed load",
                           missing ? "missing pair at" : (repeat_word ? "repeated" : "damaged"),
-                          data, k, cv, since_pair, word_index - since_pair));
+                          data, k, cv, since));
+        lost_run = slot && (lost_run || lost_first) && !is_align;
+        slot_last = slot;
+        first_last = is_align && !data[23];
+        lost_last = lost_first;
+        damaged_last = damaged;
+        since = (run_over || bound) ? 1 : ((since < 511) ? since + 1 : since);
         if (run_length == STUCK_RUN && counting) begin
           if (trace)
             $display("  %s: link cycle %0d, run of %0d equal words, the lane disconnects", name,
@@ -167,19 +209,19 @@ module ldg_tb_lane_check
           stuck_seen = 1'b1;
           counting   = 1'b0;
         end
-        last_align = is_align;
 
-        // Deskew marks a lane after any K28.1 word, damaged or not. A pair
-        // with none leaves the lane without a mark, which is a deskew error
-        // in a later cycle when other lanes release. The lane is then out of
-        // the deskewed set until its next K28.1 word.
+        // Deskew marks a lane after every run of ALIGN slots, which the lane
+        // layer passes up as K28.1 words. A pair without a slot leaves the
+        // lane without a mark, which is a deskew error in a later cycle when
+        // other lanes release. The lane is then out of the deskewed set until
+        // its next run.
         //
-        // The next pair is due ALIGN_INTERVAL + 1 words after the last word
-        // of a run, whatever the PHY dropped or repeated, and a run of four
-        // (switching ALIGN rows right after a pair) is followed by a pair
-        // that late. Wait from the end of the run, so that a pair that comes
-        // after word ALIGN_INTERVAL + 4 of the run is not taken as missing.
-        is_run = k[0] && data[7:0] == 8'h3C;
+        // The far end's next pair is due its ALIGN_INTERVAL + 1 words after
+        // the last word of a run, whatever the PHY dropped or repeated, and a
+        // run of four (switching ALIGN rows right after a pair) is followed by
+        // a pair that late. Wait from the end of the run, so that a pair that
+        // comes after word ALIGN_INTERVAL + 4 of the run is not taken as missing.
+        is_run = slot;
         run_missing = 1'b0;
         if (is_run) begin
           if (!last_run) run_start = word_index;
@@ -189,7 +231,7 @@ module ldg_tb_lane_check
           if (last_run && trace && word_index - run_start != 2)
             $display("  %s: link cycle %0d, ALIGN run of %0d words at word %0d", name, link_cycles(
                      0, $realtime), word_index - run_start, run_start);
-          if (run_known && word_index - run_end >= longint'(i_align_interval + 3)) begin
+          if (run_known && word_index - run_end >= longint'(i_far_interval + 3)) begin
             run_missing = 1'b1;
             run_known = 1'b0;
           end

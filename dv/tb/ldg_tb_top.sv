@@ -321,9 +321,16 @@ module ldg_tb_top
       .i_apb_pslverr(apb_pslverr)
   );
 
-  // Reference lane-error counts, indexed [direction][lane], with the ALIGN interval in force
+  // Reference lane-error counts, indexed [direction][lane], with the ALIGN interval in force at
+  // both ends, or at one end where a test sets align_interval_at for it
   bit check_enable[2][LANES];
   int align_interval = ALIGN_INTERVAL;
+  int align_interval_at[ENDS] = '{-1, -1};
+  int interval_of[ENDS];
+  always_comb begin
+    for (int e = 0; e < ENDS; e++)
+      interval_of[e] = (align_interval_at[e] >= 0) ? align_interval_at[e] : align_interval;
+  end
   int lane_errors[2][LANES];
   bit lane_lol_seen[2][LANES];
   realtime lane_lol_time[2][LANES];
@@ -333,7 +340,8 @@ module ldg_tb_top
         .i_clk(link_clk),
         .i_enable(check_enable[AB][l]),
         .i_deskewed_with_others(LANES > 1),
-        .i_align_interval(align_interval),
+        .i_align_interval(interval_of[END_B]),
+        .i_far_interval(interval_of[END_A]),
         .i_rotation(u_link.gen_lane[l].u_a_to_b.rotation),
         .i_rx_data(phy_rx_data[END_B][l]),
         .i_rx_k(phy_rx_k[END_B][l]),
@@ -345,7 +353,8 @@ module ldg_tb_top
         .i_clk(link_clk),
         .i_enable(check_enable[BA][l]),
         .i_deskewed_with_others(LANES > 1),
-        .i_align_interval(align_interval),
+        .i_align_interval(interval_of[END_A]),
+        .i_far_interval(interval_of[END_B]),
         .i_rotation(u_link.gen_lane[l].u_b_to_a.rotation),
         .i_rx_data(phy_rx_data[END_A][l]),
         .i_rx_k(phy_rx_k[END_A][l]),

@@ -16,6 +16,9 @@ module ldg_lane_tb;
   // run, the channel word ahead of the lane, the input and classify stages
   localparam int STUCK_LIMIT = 16 + 6;
 
+  // Word after a seed load where the follower of a pair at the longest interval is due
+  localparam int ALIGN_BOUND = 257;
+
   // Constant payload words sent in the constant-payload case
   localparam int CONSTANT_WORDS = 600;
 
@@ -688,6 +691,17 @@ module ldg_lane_tb;
     u_channel_ab.stuck = 1'b1;
   endtask
 
+  // A lane that fails with a changing pattern is found when its pair is overdue
+  // and none has come by word 257 after the last seed load. At the longest
+  // interval the two fall on one word, and the next pair position is needed.
+  function automatic int stuck_missing_pairs();
+    return (u_monitor_b.far_interval < 255) ? 1 : 2;
+  endfunction
+
+  function automatic int stuck_pairs_limit();
+    return stuck_missing_pairs() * ALIGN_BOUND + 20;
+  endfunction
+
   // Case: stuck lane that flips one data bit every word, so that it makes no
   // run and is found by its missing ALIGN pairs
   task automatic case_stuck();
@@ -702,12 +716,12 @@ module ldg_lane_tb;
     u_channel_ab.stuck_toggle = 1'b1;
     stick_ab(STUCK_ON_DATA);
     start = cycle;
-    wait_disconnect_b(u_monitor_b.disconnects, 3 * int'(align_interval) + 100, "stuck lane");
+    wait_disconnect_b(u_monitor_b.disconnects, stuck_pairs_limit(), "stuck lane");
     u_channel_ab.stuck = 1'b0;
     u_channel_ab.stuck_toggle = 1'b0;
     $display("[%0d]   disconnected %0d cycles after the lane stuck", cycle, cycle - start);
-    check_equal("missing pairs", u_monitor_b.missing_pairs - missing, 2);
-    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 2);
+    check_equal("missing pairs", u_monitor_b.missing_pairs - missing, stuck_missing_pairs());
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, stuck_missing_pairs());
     wait_active(REINIT_LIMIT + 500, "after stuck lane");
     check_reinit("stuck lane");
   endtask

@@ -45,13 +45,20 @@ module ldg_lane_tb_monitor
   localparam int RUN_LENGTH = 8;
   localparam int RUN_WINDOW = 20;
 
-  // A delivered word as sent on the line, and its data descrambled
+  // A delivered word as sent on the line, its data descrambled, and what the
+  // ALIGN model made of it
   typedef struct packed {
     logic [31:0] data;
     logic [3:0] k;
     logic damaged;
     logic [31:0] plain;
+    logic slot;
+    logic missing;
+    logic overdue;
   } record_t;
+
+  // Word after which no legal ALIGN interval leaves a pair outstanding
+  localparam int ALIGN_BOUND = 257;
 
   // Results read by the test
   int words_checked;
@@ -59,6 +66,10 @@ module ldg_lane_tb_monitor
   int errors_expected;
   int injected_seen;
   int missing_pairs;
+  int pairs_overdue;
+  int slots_damaged;
+  int align_codes_outside;
+  int far_interval;
   int repeats;
   int longest_run;
   int disconnects;
@@ -89,9 +100,7 @@ module ldg_lane_tb_monitor
 
   // ALIGN pair model
   longint unsigned word_index;
-  longint unsigned pair_start_index;
   bit pair_armed;
-  bit last_align;
   bit pair_missed;
 
   // Run model and the word before
@@ -99,15 +108,23 @@ module ldg_lane_tb_monitor
   bit last_known;
   int run_length;
 
-  // Descrambler model over the delivered words: restarted after a run of good
-  // ALIGN words, after a damaged word in place of a pair's second word, or where
-  // a lost pair was due
+  // Descrambler and ALIGN slot model over the delivered words, numbered from
+  // the last seed load, with the far end's interval as the lane measures it
   localparam logic [30:0] SEED = 31'h05A5_A5A5 ^ {3'(LANE_INDEX), 28'h0};
   logic [30:0] scramble_state = SEED;
-  bit scramble_run = 1'b0;
-  bit scramble_second = 1'b0;
-  bit scramble_slot = 1'b0;
-  int scramble_since = 0;
+  bit model_slot_last = 1'b0;
+  bit model_first_last = 1'b0;
+  bit model_lost_last = 1'b0;
+  bit model_lost_run = 1'b0;
+  bit model_damaged_last = 1'b0;
+  int model_since = 0;
+  int model_gap = 0;
+  bit model_gap_valid = 1'b0;
+  int model_far = 0;
+  bit model_far_known = 1'b0;
+  record_t model_last;
+  bit model_last_known = 1'b0;
+  int model_overdue = 0;
 
   // Error window model
   longint unsigned active_start;
@@ -178,21 +195,20 @@ module ldg_lane_tb_monitor
     if (delivered.size() == 0) fail("word presented that the channel never delivered");
     want = delivered.pop_front();
 
-    // Missing ALIGN pair rule
+    // Missing ALIGN pair rule, armed by the first good ALIGN word in ACTIVE
     missing = 1'b0;
-    if (good_align(want) && !last_align) begin
-      pair_armed = 1'b1;
+    if (good_align(want)) begin
+      pair_armed  = 1'b1;
       pair_missed = 1'b0;
-      pair_start_index = word_index;
-    end else if (pair_armed &&
-                 (word_index >= pair_start_index + longint'(i_align_interval) + 4)) begin
+    end else if (pair_armed && want.missing) begin
       missing = 1'b1;
       missing_pairs++;
       if (pair_missed) expect_disconnect("stuck lane");
       pair_missed = 1'b1;
-      pair_start_index = pair_start_index + longint'(i_align_interval) + 2;
+    end else if (pair_armed && want.overdue) begin
+      pair_missed = 1'b1;
+      pairs_overdue++;
     end
-    last_align = good_align(want);
     word_index++;
 
     // Repeats and runs of equal words as sent on the line
@@ -208,9 +224,23 @@ module ldg_lane_tb_monitor
     last_want  = want;
     last_known = 1'b1;
 
-    if (want.damaged) begin
-      injected_seen++;
+    if (want.damaged || (repeat_word && want.slot)) begin
+      if (want.damaged) injected_seen++;
       if (!seen.damaged) fail($sformatf("injected damage on %08h not flagged", want.data));
+
+      // A damaged word reads K28.1 exactly where it takes the place of an ALIGN word
+      if ((seen.k[0] && seen.data[7:0] == CODE_ALIGN) !== want.slot) begin
+        fail($sformatf(
+             "damaged word %08h/%h passed up as %08h/%h, %0s an ALIGN slot",
+             want.data,
+             want.k,
+             seen.data,
+             seen.k,
+             want.slot ? "in" : "outside"
+             ));
+      end
+      if (want.slot) slots_damaged++;
+      else if (want.k[0] && want.data[7:0] == CODE_ALIGN) align_codes_outside++;
     end else begin
       if (seen.data !== want.plain || seen.k !== want.k) begin
         fail($sformatf(
@@ -259,6 +289,12 @@ module ldg_lane_tb_monitor
   always @(posedge i_clk) begin
     record_t seen;
 
+    // Measure gaps again after loss of lock
+    if (i_phy_rx_lol) begin
+      model_gap_valid  = 1'b0;
+      model_last_known = 1'b0;
+    end
+
     // Descramble data words of the delivered stream
     if (i_record_valid) begin
       record_t word;
@@ -266,35 +302,75 @@ module ldg_lane_tb_monitor
           data: i_record_data,
           k: i_record_k,
           damaged: i_record_damaged,
-          plain: i_record_data
+          plain: i_record_data,
+          default: 1'b0
       };
-      if (good_align(word)) begin
-        scramble_run = 1'b1;
-        scramble_second = i_record_data[23];
-        scramble_slot = 1'b0;
-      end else begin
+      begin
+        bit damaged;
+        bit align;
+        bit trusted;
+        bit due;
+        bit lost_first;
         bit slot;
+        bit run_end;
+        bit bound;
         bit restart;
+        int expected;
         logic [30:0] value;
-        slot = scramble_run && !scramble_second && i_record_damaged;
-        restart = scramble_slot || (scramble_run && !slot) ||
-            (!scramble_run && scramble_since == int'(i_align_interval) + 2);
-        value = restart ? SEED : scramble_state;
-        for (int j = 0; j < 32; j++) begin
-          if (i_record_k == K_DATA) word.plain[j] = i_record_data[j] ^ value[30] ^ value[27];
-          value = {value[29:0], value[30] ^ value[27]};
+
+        // A repeated control word is damaged as well
+        damaged = i_record_damaged || (model_last_known && !i_record_damaged &&
+            (i_record_data == model_last.data) && (i_record_k == model_last.k) &&
+            !model_last.damaged && (i_record_k == K_CONTROL) &&
+            (i_record_data[7:0] != CODE_IDLE_INIT) && (i_record_data[7:0] != CODE_ALIGN));
+        align = good_align(word);
+        expected = model_far_known ? model_far : int'(i_align_interval);
+        trusted = model_gap_valid && (model_gap <= expected);
+        due = trusted && !model_slot_last && (model_since == expected);
+        lost_first = due && damaged;
+        slot = align || (damaged && (model_first_last || model_lost_last || due));
+        run_end = model_slot_last && !slot;
+        bound = !model_slot_last && !slot && (model_since >= ALIGN_BOUND);
+        restart = run_end || bound;
+        word.slot = slot;
+        word.missing = (run_end && model_lost_run) || bound;
+        word.overdue = trusted && !model_slot_last && !slot && (model_since == expected + 2);
+
+        // Learn the far end's interval from two equal gaps in a row
+        if (align && !model_slot_last && !model_damaged_last && model_since > 0 && model_since <= 255) begin
+          if (model_gap_valid && model_gap == model_since) begin
+            model_far = model_since;
+            model_far_known = 1'b1;
+            far_interval = model_far;
+          end
+          model_gap = model_since;
+          model_gap_valid = 1'b1;
         end
-        scramble_state = value;
-        scramble_run   = 1'b0;
-        scramble_slot  = slot;
-        scramble_since = restart ? 1 : scramble_since + 1;
+
+        if (!align) begin
+          value = restart ? SEED : scramble_state;
+          for (int j = 0; j < 32; j++) begin
+            if (i_record_k == K_DATA) word.plain[j] = i_record_data[j] ^ value[30] ^ value[27];
+            value = {value[29:0], value[30] ^ value[27]};
+          end
+          scramble_state = value;
+        end
+        model_lost_run = slot && (model_lost_run || lost_first) && !align;
+        model_slot_last = slot;
+        model_first_last = align && !i_record_data[23];
+        model_lost_last = lost_first;
+        model_damaged_last = damaged;
+        model_since = restart ? 1 : ((model_since < 511) ? model_since + 1 : model_since);
+        model_last = word;
+        model_last_known = 1'b1;
       end
       delivered.push_back(word);
     end
 
     // Keep recent words, with a gap marked as damage
     recent.push_back('{data: i_record_data, k: i_record_k,
-                     damaged: i_record_damaged || !i_record_valid, plain: i_record_data});
+                     damaged: i_record_damaged || !i_record_valid, plain: i_record_data,
+                     default: 1'b0});
     if (recent.size() > RUN_WINDOW) void'(recent.pop_front());
     if (!synced) begin
       while (delivered.size() > HISTORY) void'(delivered.pop_front());
@@ -318,7 +394,6 @@ module ldg_lane_tb_monitor
         run_length = 0;
         pair_armed = 1'b0;
         pair_missed = 1'b0;
-        last_align = 1'b0;
         if (reinit_pending && !reinit_ignore) begin
           reinit_cycles_last = int'(i_cycle - disconnect_cycle);
           if (reinit_cycles_last > reinit_cycles_max) reinit_cycles_max = reinit_cycles_last;
@@ -352,7 +427,13 @@ module ldg_lane_tb_monitor
       if (i_rx_valid && rx_off) fail("word presented while the receiver is off");
       if (i_rx_error !== (i_rx_valid && i_rx_damaged)) fail("rx_error differs from damage");
       if (i_rx_valid) begin
-        seen = '{data: i_rx_word, k: i_rx_k, damaged: i_rx_damaged, plain: i_rx_word};
+        seen = '{
+            data: i_rx_word,
+            k: i_rx_k,
+            damaged: i_rx_damaged,
+            plain: i_rx_word,
+            default: 1'b0
+        };
         // A good INIT1 or INIT2 word in ACTIVE: the far end restarted its handshake
         if (good_init(seen, 1) && (int'(seen.data[9:8]) <= 2)) expect_disconnect("far end restart");
         if (synced) begin
