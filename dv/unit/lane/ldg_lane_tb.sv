@@ -29,6 +29,9 @@ module ldg_lane_tb;
 
   // Configuration shared by every lane
   logic [7:0] align_interval;
+
+  // Interval that end A sends at, which the test may set apart from the lanes' own setting
+  logic [7:0] send_interval_a;
   logic [15:0] error_window;
   logic [7:0] error_threshold;
   logic [11:0] quiet_time;
@@ -244,7 +247,7 @@ module ldg_lane_tb;
       .i_clk(clk),
       .i_rst_n(rst_a_n),
       .i_seed(seed * 4 + 3),
-      .i_align_interval(align_interval),
+      .i_align_interval(send_interval_a),
       .i_quiet_time(quiet_time),
       .i_state(a_state),
       .i_active(a_active),
@@ -639,6 +642,91 @@ module ldg_lane_tb;
     check_equal("lane errors at B", u_monitor_b.errors_seen - errors, words);
     if (u_monitor_b.words_checked - checked < int'(align_interval)) fail("too few words checked");
     u_channel_ab.elastic_percent = 10;
+  endtask
+
+  // Case: one damaged word that reads K28.1, from four words before a pair's
+  // first word to the first word itself, and on a data word. The lane passes
+  // it up as K28.1 only where it stands in for an ALIGN word, which the
+  // monitor checks on every damaged word.
+  task automatic case_align_code_damage();
+    int errors;
+    int disconnects;
+    int slots;
+    int outside;
+    logic [7:0] saved_threshold;
+    $display("[%0d] case: damaged words that read K28.1", cycle);
+    wait_active(3000, "K28.1 damage");
+    saved_threshold = error_threshold;
+    error_threshold = 8'd255;
+    u_channel_ab.elastic_percent = 0;
+    step(3 * int'(align_interval) + 100);
+    errors = u_monitor_b.errors_seen;
+    disconnects = u_monitor_b.disconnects;
+    slots = u_monitor_b.slots_damaged;
+    outside = u_monitor_b.align_codes_outside;
+    u_channel_ab.damage_align_code = 1'b1;
+    for (int lead = 4; lead >= 0; lead--) begin
+      u_channel_ab.damage_lead = lead;
+      inject_ab(1, lead == 0);
+      step(int'(align_interval) + 100);
+      $display("[%0d]   %0d words before the pair: %0d lane errors so far", cycle, lead,
+               u_monitor_b.errors_seen - errors);
+    end
+    u_channel_ab.damage_lead = 0;
+    for (int i = 0; i < 4; i++) begin
+      step(int'($urandom_range(int'(align_interval))));
+      inject_ab(1, 1'b0);
+    end
+    step(int'(align_interval) + 100);
+    u_channel_ab.damage_align_code = 1'b0;
+    error_threshold = saved_threshold;
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 9);
+    check_equal("disconnects at B", u_monitor_b.disconnects - disconnects, 0);
+    check_equal("damaged words taken as ALIGN words", u_monitor_b.slots_damaged - slots, 1);
+    if (u_monitor_b.align_codes_outside - outside < 4) fail("too few K28.1 words outside a pair");
+    u_channel_ab.elastic_percent = 10;
+  endtask
+
+  // Case: end A sends at ALIGN intervals other than B's own setting
+  task automatic case_interval_mismatch();
+    int errors;
+    int disconnects;
+    int overdue;
+    logic [7:0] saved_threshold;
+    logic [7:0] intervals[6] = '{8'd40, 8'd48, 8'd56, 8'd255, 8'd44, 8'd64};
+    $display("[%0d] case: far end ALIGN interval apart from B's own %0d", cycle, align_interval);
+    wait_active(3000, "interval mismatch");
+    errors = u_monitor_b.errors_seen;
+    disconnects = u_monitor_b.disconnects;
+    overdue = u_monitor_b.pairs_overdue;
+    foreach (intervals[i]) begin
+      send_interval_a = intervals[i];
+      step(6000);
+      $display("[%0d]   A sends at %0d: B measured %0d, %0d lane errors, %0d pairs overdue", cycle,
+               intervals[i], u_monitor_b.far_interval, u_monitor_b.errors_seen - errors,
+               u_monitor_b.pairs_overdue - overdue);
+      check_equal("far interval in the model", u_monitor_b.far_interval, int'(intervals[i]));
+      check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 0);
+    end
+
+    // Lose a whole pair at each interval, which the lane must place where A sent it
+    saved_threshold = error_threshold;
+    error_threshold = 8'd255;
+    u_channel_ab.elastic_percent = 0;
+    foreach (intervals[i]) begin
+      send_interval_a = intervals[i];
+      step(3 * int'(intervals[i]) + 300);
+      errors = u_monitor_b.errors_seen;
+      inject_ab(2, 1'b1);
+      step(2 * int'(intervals[i]) + 100);
+      check_equal($sformatf("lane errors at B for a lost pair at interval %0d", intervals[i]),
+                  u_monitor_b.errors_seen - errors, 3);
+    end
+    u_channel_ab.elastic_percent = 10;
+    error_threshold = saved_threshold;
+    send_interval_a = align_interval;
+    step(6000);
+    check_equal("disconnects at B", u_monitor_b.disconnects - disconnects, 0);
   endtask
 
   // Case: loss of lock disconnects
@@ -1150,6 +1238,7 @@ module ldg_lane_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("align_interval=%d", align_interval)) align_interval = 64;
+    send_interval_a = align_interval;
     if (!$value$plusargs("error_window=%d", error_window)) error_window = 16384;
     if (!$value$plusargs("error_threshold=%d", error_threshold)) error_threshold = 8;
     if (!$value$plusargs("quiet_time=%d", quiet_time)) quiet_time = 128;
@@ -1183,6 +1272,8 @@ module ldg_lane_tb;
     case_align_pair_lost();
     case_second_align_damaged(1);
     case_second_align_damaged(3);
+    case_align_code_damage();
+    case_interval_mismatch();
     case_loss_of_lock();
     case_stuck();
     case_stuck_run(STUCK_ON_CONTROL, STUCK_LIMIT, "a control word");

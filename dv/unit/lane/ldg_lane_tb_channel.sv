@@ -51,6 +51,8 @@ module ldg_lane_tb_channel #(
   bit damage_over_align;
   bit damage_at_align;
   int damage_align_skip;
+  int damage_lead;
+  bit damage_align_code;
   bit damage_all;
   int damage_period;
   bit lol_force;
@@ -97,6 +99,14 @@ module ldg_lane_tb_channel #(
     kind = damage_kind_e'(next_random() % DAMAGE_KINDS);
     byte_index = 1 + int'(next_random() % 3);
     cv_index = int'(next_random() % 4);
+
+    // A K28.1 symbol with a disparity error reads as K28.1 with every byte flagged
+    if (damage_align_code) begin
+      data = {next_random() >> 8, 8'h3C};
+      k = 4'b0001;
+      cv = 4'hF;
+      return;
+    end
     unique case (kind)
       DAMAGE_CV_ALL: begin
         data = next_random();
@@ -141,6 +151,7 @@ module ldg_lane_tb_channel #(
     logic [7:0] stream_k;
     logic [7:0] stream_cv;
     bit damaged;
+    bit lead_ok;
     bit lol;
     int excess;
     logic [31:0] noise_bits;
@@ -199,7 +210,17 @@ module ldg_lane_tb_channel #(
         damage_over_align = 1'b1;
       end
     end
-    if (!out.dark && (damage_left > 0) && !damage_at_align && (damage_over_align || !is_align(
+
+    // Keep damage for the word that lies damage_lead words before the first word of a pair
+    lead_ok = 1'b1;
+    if (damage_lead > 0) begin
+      lead_ok = !is_align(out) && (line.size() >= damage_lead) && is_align(line[damage_lead-1]);
+      for (int i = 0; i < damage_lead - 1 && i < line.size(); i++) begin
+        if (is_align(line[i])) lead_ok = 1'b0;
+      end
+    end
+    if (!out.dark && (damage_left > 0) && lead_ok && !damage_at_align &&
+        (damage_over_align || !is_align(
             out
         ))) begin
       damage(data, k, cv);
