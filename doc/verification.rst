@@ -880,6 +880,24 @@ Tests
        cycles, then in every cycle again
      - losses equal to BCAST_DROP, overflow reached at both ends, transmit
        backpressure seen at both broadcast ports
+   * - ``align_damage``
+     - LANES 4 and 8, each at ``ALIGN_INTERVAL`` 64 and 255
+     - single-frame packets both ways. On every lane from A, one word at a
+       time between frames 2, 3 and 4 words before the lane's ALIGN pair, then
+       one frame data word at each position of a lane, reads K28.1 with a code
+       violation on every byte (``i_phy_rx_k`` 4'b0001)
+     - RX_ERROR at B one per damaged word and equal to the reference, no
+       link-down event and no LANE_DISCONNECT at either end, the next new beat
+       after a word between frames and the first resent beat after a frame
+       word within 234 link cycles
+   * - ``align_interval``
+     - LANES 4 and 8
+     - random traffic both ways. A commits ``ALIGN_INTERVAL`` 40, 48, 56, 255
+       and 64 in turn while B keeps 64, then B does the same while A keeps
+       64, with 6,000 link cycles after each commit
+     - each commit done and the committing end's pairs at its new interval,
+       RX_ERROR and LANE_DISCONNECT zero at both ends after every phase, no
+       link-down event
    * - ``qos_stats``
      - LANES 4
      - a 2-word burst and a silent byte in payload words from A, silent bytes

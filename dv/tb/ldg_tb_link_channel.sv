@@ -41,7 +41,8 @@ module ldg_tb_link_channel
     ACTION_STUCK,
     ACTION_CANCEL,
     ACTION_FREEZE,
-    ACTION_ROTATION
+    ACTION_ROTATION,
+    ACTION_ALIGN_CODE
   } action_e;
 
   typedef struct {
@@ -74,6 +75,44 @@ module ldg_tb_link_channel
   logic [WORD_BITS-1:0] frozen_data[2][LANES];
   logic [WORD_BYTES-1:0] frozen_k[2][LANES];
   realtime frozen_time[2][LANES];
+
+  // Words of each lane sent inside a frame, from its SOF to its END in the order in which the
+  // striping puts them, lanes in ascending order within a cycle. Control words between rows of
+  // a frame are inside it. The top bit is the frame state after them.
+  logic [LANES:0] a_inside;
+  logic [LANES:0] b_inside;
+  bit a_in_frame = 1'b0;
+  bit b_in_frame = 1'b0;
+
+  function automatic logic [LANES:0] find_inside(
+      input logic [LANES-1:0][WORD_BITS-1:0] data, input logic [LANES-1:0][WORD_BYTES-1:0] k,
+      input logic [LANES-1:0] quiet, input bit in_frame_before);
+    logic [LANES:0] words;
+    bit in_frame;
+    in_frame = in_frame_before;
+    words = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (quiet[lane]) continue;
+      words[lane] = in_frame;
+      if (k[lane] == CONTROL_K && data[lane][7:0] == CODE_SOF) begin
+        words[lane] = 1'b1;
+        in_frame = 1'b1;
+      end else if (k[lane] == CONTROL_K && data[lane][7:0] == CODE_END) begin
+        words[lane] = in_frame;
+        in_frame = 1'b0;
+      end
+    end
+    words[LANES] = in_frame;
+    return words;
+  endfunction
+
+  assign a_inside = find_inside(i_a_tx_data, i_a_tx_k, i_a_tx_quiet | i_a_pd, a_in_frame);
+  assign b_inside = find_inside(i_b_tx_data, i_b_tx_k, i_b_tx_quiet | i_b_pd, b_in_frame);
+
+  always @(posedge i_clk) begin
+    a_in_frame <= a_inside[LANES];
+    b_in_frame <= b_inside[LANES];
+  end
 
   // Replace the seed, at time zero only
   function automatic void set_seed(input int unsigned value);
@@ -118,6 +157,15 @@ module ldg_tb_link_channel
   task automatic silent_byte(input int direction, input int lane, input int byte_index,
                              input word_kind_e kind = KIND_DATA, input int data_index = 0);
     post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index, '0, '0});
+  endtask
+
+  task automatic align_code(input int direction, input int lane, input word_kind_e kind = KIND_DATA,
+                            input int data_index = 0, input int lead = 0);
+    request_t request;
+    request = '{action: ACTION_ALIGN_CODE, kind: kind, default: 0};
+    request.count = lead;
+    request.data_index = data_index;
+    post(direction, lane, request);
   endtask
 
   task automatic lose_lock(input int direction, input int lane, input int cycles);
@@ -169,6 +217,7 @@ module ldg_tb_link_channel
         .i_tx_k(i_a_tx_k[lane]),
         .i_tx_quiet(i_a_tx_quiet[lane]),
         .i_tx_pd(i_a_pd[lane]),
+        .i_tx_in_frame(a_inside[lane]),
         .i_rx_pd(i_b_pd[lane]),
         .o_rx_data(o_b_rx_data[lane]),
         .o_rx_k(o_b_rx_k[lane]),
@@ -187,6 +236,7 @@ module ldg_tb_link_channel
         .i_tx_k(i_b_tx_k[lane]),
         .i_tx_quiet(i_b_tx_quiet[lane]),
         .i_tx_pd(i_b_pd[lane]),
+        .i_tx_in_frame(b_inside[lane]),
         .i_rx_pd(i_a_pd[lane]),
         .o_rx_data(o_a_rx_data[lane]),
         .o_rx_k(o_a_rx_k[lane]),
@@ -223,6 +273,9 @@ module ldg_tb_link_channel
           u_a_to_b.freeze_on(requests[A_TO_B][lane].mask, requests[A_TO_B][lane].value,
                              4'(requests[A_TO_B][lane].bits));
           ACTION_ROTATION: u_a_to_b.set_rotation(requests[A_TO_B][lane].count);
+          ACTION_ALIGN_CODE:
+          u_a_to_b.align_code(requests[A_TO_B][lane].kind, requests[A_TO_B][lane].data_index,
+                            requests[A_TO_B][lane].count);
           default: u_a_to_b.stuck(requests[A_TO_B][lane].count != 0);
         endcase
       end
@@ -245,6 +298,9 @@ module ldg_tb_link_channel
           u_b_to_a.freeze_on(requests[B_TO_A][lane].mask, requests[B_TO_A][lane].value,
                              4'(requests[B_TO_A][lane].bits));
           ACTION_ROTATION: u_b_to_a.set_rotation(requests[B_TO_A][lane].count);
+          ACTION_ALIGN_CODE:
+          u_b_to_a.align_code(requests[B_TO_A][lane].kind, requests[B_TO_A][lane].data_index,
+                            requests[B_TO_A][lane].count);
           default: u_b_to_a.stuck(requests[B_TO_A][lane].count != 0);
         endcase
       end

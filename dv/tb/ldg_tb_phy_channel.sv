@@ -15,6 +15,7 @@ module ldg_tb_phy_channel
     input logic [WORD_BYTES-1:0] i_tx_k,
     input logic i_tx_quiet,
     input logic i_tx_pd,
+    input logic i_tx_in_frame,
 
     input logic i_rx_pd,
     output logic [WORD_BITS-1:0] o_rx_data,
@@ -30,7 +31,8 @@ module ldg_tb_phy_channel
   typedef enum int {
     FAULT_FLIP,
     FAULT_BURST,
-    FAULT_SILENT
+    FAULT_SILENT,
+    FAULT_ALIGN_CODE
   } fault_e;
 
   typedef struct packed {
@@ -42,6 +44,8 @@ module ldg_tb_phy_channel
     logic [WORD_BYTES-1:0] mark;
     logic flipped;
     logic [3:0] burst_words;
+    logic in_frame;
+    logic align_code;
   } line_word_t;
 
   typedef struct packed {
@@ -79,6 +83,7 @@ module ldg_tb_phy_channel
   int fault_words;
   int fault_bits;
   int fault_byte;
+  int fault_lead;
   logic [WORD_BITS-1:0] fault_mask;
   logic [WORD_BITS-1:0] fault_value;
   int flip_words_left = 0;
@@ -90,8 +95,9 @@ module ldg_tb_phy_channel
   bit tx_in_frame = 1'b0;
   int tx_frame_data = 0;
 
-  // Delay line and elastic buffer
+  // Delay line and elastic buffer, with the time each word was sent
   line_word_t line[DEPTH];
+  realtime sent_time[DEPTH];
   logic [DEPTH_BITS-1:0] write_pointer;
   logic [DEPTH_BITS-1:0] read_pointer;
   int nominal_fill;
@@ -205,6 +211,20 @@ module ldg_tb_phy_channel
     fault_byte = byte_index;
   endfunction
 
+  // Replace one received word by K28.1 with every byte flagged, as a disparity error on a
+  // K28.1 symbol reads. A lead of 1 or more takes the word that many words before the first
+  // word of an ALIGN pair, a word between frames for KIND_ANY and a word of the kind inside a
+  // frame otherwise. A lead of 0 takes the word that the kind and index name.
+  function automatic void align_code(input word_kind_e kind = KIND_DATA, input int data_index = 0,
+                                     input int lead = 0);
+    if (lead < 0 || lead >= LATENCY) begin
+      $error("%m: align_code lead %0d out of range", lead);
+      return;
+    end
+    if (!arm(FAULT_ALIGN_CODE, kind, data_index)) return;
+    fault_lead = lead;
+  endfunction
+
   function automatic void cancel_fault();
     fault_armed = 1'b0;
   endfunction
@@ -257,7 +277,24 @@ module ldg_tb_phy_channel
         !(tx_in_frame && tx_frame_data == fault_data_index))
       return 1'b0;
     if (fault_type == FAULT_SILENT && k[fault_byte]) return 1'b0;
+    if (fault_type == FAULT_ALIGN_CODE && fault_lead > 0) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // The head is of the kind asked for and lies exactly lead words before the first word of a pair
+  function automatic bit lead_hit(input int lead);
+    line_word_t word;
+    word = line[read_pointer];
+    if (!word.present) return 1'b0;
+    if (fault_kind == KIND_ANY && word.in_frame) return 1'b0;
+    if (fault_kind != KIND_ANY && !(word.in_frame && classify_word(word.data, word.k) == fault_kind))
+      return 1'b0;
+    for (int i = 0; i < lead; i++) begin
+      word = line[read_pointer+DEPTH_BITS'(i)];
+      if (!word.present || (word.k == CONTROL_K && word.data[7:0] == CODE_ALIGN)) return 1'b0;
+    end
+    word = line[read_pointer+DEPTH_BITS'(lead)];
+    return word.present && word.k == CONTROL_K && word.data[7:0] == CODE_ALIGN;
   endfunction
 
   function automatic bit clean_align(input line_word_t word);
@@ -321,6 +358,7 @@ module ldg_tb_phy_channel
             word.burst_words = 4'(fault_words);
             stats.words_burst += longint'(fault_words);
           end
+          FAULT_ALIGN_CODE: word.align_code = 1'b1;
           default: begin
             data[fault_byte*BYTE_BITS+:BYTE_BITS] ^= 8'(draw_below(255) + 1);
             word.mark[fault_byte] = 1'b1;
@@ -328,6 +366,7 @@ module ldg_tb_phy_channel
           end
         endcase
       end
+      word.in_frame = i_tx_in_frame;
       if (kind == KIND_END) tx_in_frame = 1'b0;
 
       // Encode byte 0 first
@@ -360,6 +399,7 @@ module ldg_tb_phy_channel
     word.data = data;
     word.k = i_tx_k;
     line[write_pointer] = word;
+    sent_time[write_pointer] = $realtime;
     write_pointer++;
   endfunction
 
@@ -406,6 +446,14 @@ module ldg_tb_phy_channel
     rx_rd = rd;
     rx_rd_known = rd_known;
 
+    // Read the word as K28.1 with a code violation on every byte
+    if (word.align_code) begin
+      result.data = {draw() >> 8, CODE_ALIGN};
+      result.k = CONTROL_K;
+      result.cv = '1;
+      result.mark = '1;
+    end
+
     // Sort flipped words by what the receiver made of them
     if (word.flipped) begin
       if (result.cv != '0) stats.flipped_detected++;
@@ -451,6 +499,18 @@ module ldg_tb_phy_channel
       end else begin
         repeat_pending = 1'b1;
       end
+    end
+
+    // Take the word before a pair that a lead fault aims at
+    if (fault_armed && fault_type == FAULT_ALIGN_CODE && fault_lead > 0 && lead_hit(fault_lead)
+        ) begin
+      fault_armed = 1'b0;
+      damage_pending = 1'b1;
+      hits++;
+      hit_time = sent_time[read_pointer];
+      hit_kind = classify_word(head.data, head.k);
+      hit_data = head.data;
+      head.align_code = 1'b1;
     end
 
     // Start a burst in this word when the target straddles the word boundary

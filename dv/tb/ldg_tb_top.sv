@@ -770,6 +770,7 @@ module ldg_tb_top
   `include "ldg_tb_test_loss.svh"
   `include "ldg_tb_test_qos.svh"
   `include "ldg_tb_test_scramble.svh"
+  `include "ldg_tb_test_align.svh"
   `include "ldg_tb_test_reset_cycle.svh"
 
   // Select and run the test
@@ -872,6 +873,8 @@ module ldg_tb_top
   `LDG_TB_TEST(qos_stats)
   `LDG_TB_TEST(scramble_constant)
   `LDG_TB_TEST(scramble_stuck_idle)
+  `LDG_TB_TEST(align_damage)
+  `LDG_TB_TEST(align_interval)
 
 `undef LDG_TB_TEST
 

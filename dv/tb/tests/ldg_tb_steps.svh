@@ -4,6 +4,7 @@
 localparam int INJECT_BURST = 0;
 localparam int INJECT_SILENT = 1;
 localparam int INJECT_FLIP = 2;
+localparam int INJECT_ALIGN_CODE = 3;
 
 rng_c test_rng;
 
@@ -11,6 +12,7 @@ function automatic string inject_name(input int fault);
   case (fault)
     INJECT_BURST: return "burst";
     INJECT_SILENT: return "silent byte";
+    INJECT_ALIGN_CODE: return "K28.1 code violation";
     default: return "bit flip";
   endcase
 endfunction
@@ -41,6 +43,7 @@ class steps_c;
     case (fault)
       INJECT_BURST: u_link.burst(direction, lane, amount, kind, data_index);
       INJECT_SILENT: u_link.silent_byte(direction, lane, amount, kind, data_index);
+      INJECT_ALIGN_CODE: u_link.align_code(direction, lane, kind, data_index, amount);
       default: u_link.flip_bits(direction, lane, amount, 4, kind, data_index);
     endcase
     bench.run_link(3);

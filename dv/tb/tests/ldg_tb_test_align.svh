@@ -1,0 +1,210 @@
+// ALIGN tests: damaged words that read K28.1, and ALIGN intervals that differ between the ends
+
+localparam int ALIGN_RECOVERY_LIMIT = 234;
+localparam int ALIGN_PHASE_CYCLES = 6000;
+
+// Damaged words per lane, for the RX_ERROR check at B
+int align_hits[TB_MAX_LANES];
+
+// Take the ALIGN interval from +ALIGN_INTERVAL=N, or the reset value
+function automatic int align_plusarg_interval();
+  int interval;
+  if (!$value$plusargs("ALIGN_INTERVAL=%d", interval)) interval = ALIGN_INTERVAL;
+  return interval;
+endfunction
+
+// Damage the word lead words before a pair on a lane, between frames, and time the first beat
+// at B whose first word left A after the damaged word
+task automatic align_measure_lead(input int lane, input int lead, output longint cycles);
+  bit hit;
+  realtime damage_time;
+  realtime hit_time;
+  for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
+  mlane_track_on = 1'b1;
+  run_link(2);
+  inject(AB, lane, INJECT_ALIGN_CODE, KIND_ANY, 0, lead, 20000, hit, damage_time, hit_time);
+  if (!hit) fail($sformatf("lane %0d: no word between frames %0d words before a pair", lane, lead));
+  align_hits[lane]++;
+  mlane_fail_time = damage_time;
+  mlane_resume_seen[END_B] = 1'b0;
+  mlane_resume_armed[END_B] = 1'b1;
+  while (!mlane_resume_seen[END_B] && link_cycles(damage_time, now()) < 5000) run_link(1);
+  mlane_resume_armed[END_B] = 1'b0;
+  mlane_track_on = 1'b0;
+  if (!mlane_resume_seen[END_B]) begin
+    report_link_state();
+    fail($sformatf("lane %0d, %0d words before a pair: no new beat at B within 5000 link cycles",
+                   lane, lead));
+  end
+  cycles = link_cycles(damage_time, mlane_resume_time[END_B]);
+  $display("  lane %0d, %s word %0d before a pair, link cycle %0d: next new beat at B after %0d link cycles",
+           lane, u_link.hit_kind[AB][lane].name(), lead, link_cycles(0, damage_time), cycles);
+endtask
+
+// One damaged word that reads K28.1 between frames before a pair and inside frames, on every lane
+task automatic test_align_damage();
+  int interval;
+  int injections;
+  int position;
+  int rounds;
+  int frame_words;
+  bit hit;
+  longint cycles;
+  longint worst_lead;
+  longint worst_frame;
+  string worst_case;
+  realtime start;
+  counters_t c;
+  test_rng = new(env.cfg.seed, 32'h701);
+  interval = align_plusarg_interval();
+  env.cfg.length_min = 4 * FRAME_WORDS;
+  env.cfg.length_max = 4 * FRAME_WORDS;
+  env.cfg.gap_percent = 40;
+  env.cfg.ready_percent = 100;
+  mlane_bring_up();
+  mlane_print_skew();
+  mlane_open_vc0();
+  raise_error_threshold();
+  if (interval != ALIGN_INTERVAL) begin
+    mlane_set_interval(interval);
+  end
+  start = now();
+  env.cfg.packets[END_A][0] = -1;
+  env.cfg.packets[END_B][0] = -1;
+  mlane_run(3 * (interval + 2) + 2000);
+  mlane_start_irq_watch();
+  scramble_fresh_counts();
+  foreach (align_hits[l]) align_hits[l] = 0;
+  injections = 0;
+
+  // Between frames, two to four words before the lane's pair
+  rounds = (LANES > 4) ? 2 : 3;
+  $display("phase: ALIGN_INTERVAL %0d, a word between frames 2 to 4 words before a pair, %0d per lane and lead",
+           interval, rounds);
+  worst_lead = 0;
+  for (int r = 0; r < rounds; r++) begin
+    for (int lead = 2; lead <= 4; lead++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        run_link(50 + test_rng.below(200));
+        align_measure_lead(lane, lead, cycles);
+        injections++;
+        if (cycles > worst_lead) worst_lead = cycles;
+      end
+    end
+  end
+  $display("  between frames: %0d words, worst %0d link cycles to the next new beat, limit %0d",
+           injections, worst_lead, ALIGN_RECOVERY_LIMIT);
+  if (worst_lead > ALIGN_RECOVERY_LIMIT)
+    env.mismatches.push_back($sformatf("between frames: next new beat after %0d link cycles, limit %0d",
+                                       worst_lead, ALIGN_RECOVERY_LIMIT));
+
+  // Inside frames, from one to six words before a pair, then at random frame data words
+  $display("phase: a frame data word 1 to 6 words before a pair on every lane, then %0d anywhere",
+           2 * LANES);
+  worst_frame = 0;
+  frame_words = 0;
+  for (int lead = 1; lead <= 6 + 2; lead++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      hit = 1'b0;
+      for (int attempt = 0; attempt < 5 && !hit; attempt++) begin
+        run_link(100 + test_rng.below(200));
+        measure_recovery(lane, INJECT_ALIGN_CODE, KIND_DATA, 0, (lead <= 6) ? lead : 0, cycles,
+                         hit, position);
+      end
+      if (!hit) fail($sformatf("lane %0d: no frame data word %0d words before a pair", lane, lead));
+      align_hits[lane]++;
+      injections++;
+      frame_words++;
+      note_recovery(cycles, $sformatf("lane %0d, frame word %0d, %0s", lane, position,
+                                      (lead <= 6) ? $sformatf("%0d before a pair", lead) : "anywhere"),
+                    worst_frame, worst_case);
+      run_link(200);
+    end
+  end
+  $display("recovery: %0d frame words, worst %0d link cycles (%s), limit %0d", frame_words,
+           worst_frame, worst_case, ALIGN_RECOVERY_LIMIT);
+  if (worst_frame > ALIGN_RECOVERY_LIMIT)
+    env.mismatches.push_back($sformatf("inside frames: worst recovery %0d link cycles (%s), limit %0d",
+                                       worst_frame, worst_case, ALIGN_RECOVERY_LIMIT));
+
+  // One lane error per damaged word and the link up throughout
+  run_link(500);
+  read_counters(END_B, c);
+  for (int l = 0; l < LANES; l++)
+    expect_equal($sformatf("end B RX_ERROR[%0d], one per damaged word", l), c.rx_error[l],
+                 align_hits[l]);
+  for (int e = 0; e < ENDS; e++)
+    expect_equal($sformatf("link-down events at %s", end_name(e)), mlane_link_downs[e], 0);
+  mlane_irq_on = 1'b0;
+  report_mismatches("K28.1 damage");
+  mlane_finish("K28.1 damage", start, 2 * frame_words + 4);
+endtask
+
+// Wait for two regular pairs from an end and check their spacing
+task automatic align_check_spacing(input int end_id, input int interval);
+  int pairs;
+  realtime first;
+  pairs = mlane_pairs[end_id];
+  while (mlane_pairs[end_id] == pairs) run_link(1);
+  first = mlane_pair_time[end_id];
+  pairs = mlane_pairs[end_id];
+  while (mlane_pairs[end_id] == pairs) run_link(1);
+  if (link_cycles(first, mlane_pair_time[end_id]) != interval + 2)
+    fail($sformatf("ALIGN_INTERVAL %0d at %s: pairs %0d link cycles apart, expected %0d", interval,
+                   end_name(end_id), link_cycles(first, mlane_pair_time[end_id]), interval + 2));
+endtask
+
+// Commit an ALIGN interval at one end only, with traffic both ways, and run a phase
+task automatic align_commit_one_end(input int end_id, input int interval);
+  int outcome;
+  int previous;
+  longint cycles_taken;
+  counters_t c;
+  mlane_keep_table();
+  apb_write(end_id, REG_LINK_CFG, {16'h0000, 8'(interval), 7'd0, 1'(end_id == END_A)});
+
+  // The far end's deskew check follows the sender's interval, the longer one while it changes
+  previous = interval_of[end_id];
+  align_interval_at[end_id] = (interval > previous) ? interval : previous;
+  mlane_commit(end_id, outcome, cycles_taken);
+  if (outcome != MLANE_COMMIT_DONE)
+    fail($sformatf("ALIGN_INTERVAL %0d at %s: commit %s", interval, end_name(end_id),
+                   mlane_outcome_text(outcome)));
+  align_check_spacing(end_id, interval);
+  align_interval_at[end_id] = interval;
+  mlane_run(ALIGN_PHASE_CYCLES);
+  $display("phase: ALIGN_INTERVAL %0d at %s, %0d at %s, %0d link cycles", interval_of[END_A],
+           end_name(END_A), interval_of[END_B], end_name(END_B), ALIGN_PHASE_CYCLES);
+  for (int e = 0; e < ENDS; e++) begin
+    read_counters(e, c);
+    for (int l = 0; l < LANES; l++) begin
+      expect_equal($sformatf("%0d at A, %0d at B: end %s RX_ERROR[%0d]", interval_of[END_A],
+                             interval_of[END_B], end_name(e), l), c.rx_error[l], 0);
+      expect_equal($sformatf("%0d at A, %0d at B: end %s LANE_DISCONNECT[%0d]", interval_of[END_A],
+                             interval_of[END_B], end_name(e), l), c.lane_disconnect[l], 0);
+    end
+    expect_equal($sformatf("%0d at A, %0d at B: link-down events at %s", interval_of[END_A],
+                           interval_of[END_B], end_name(e)), mlane_link_downs[e], 0);
+  end
+  report_mismatches($sformatf("ALIGN_INTERVAL %0d at %s alone", interval, end_name(end_id)));
+endtask
+
+// Each end in turn commits ALIGN intervals that the other end does not
+task automatic test_align_interval();
+  int steps[5] = '{40, 48, 56, 255, ALIGN_INTERVAL};
+  realtime start;
+  test_rng = new(env.cfg.seed, 32'h702);
+  mlane_bring_up();
+  mlane_print_skew();
+  mlane_start_watch();
+  mlane_background_traffic(600, 80);
+  start = now();
+  mlane_run(2000);
+  mlane_start_irq_watch();
+  scramble_fresh_counts();
+  for (int e = 0; e < ENDS; e++) begin
+    foreach (steps[i]) align_commit_one_end(e, steps[i]);
+  end
+  mlane_irq_on = 1'b0;
+  mlane_finish("ALIGN intervals apart", start, 0);
+endtask
