@@ -41,7 +41,8 @@ module ldg_tb_link_channel
     ACTION_STUCK,
     ACTION_CANCEL,
     ACTION_FREEZE,
-    ACTION_ROTATION
+    ACTION_ROTATION,
+    ACTION_SLIP
   } action_e;
 
   typedef struct {
@@ -52,6 +53,8 @@ module ldg_tb_link_channel
     int data_index;
     logic [WORD_BITS-1:0] mask;
     logic [WORD_BITS-1:0] value;
+    int lead;
+    int slip;
   } request_t;
 
   int unsigned seed = SEED;
@@ -91,6 +94,28 @@ module ldg_tb_link_channel
     return value;
   endfunction
 
+  // Item of a list of numbers separated by commas, -1 when the list is shorter
+  function automatic int list_item(input string text, input int index);
+    int item;
+    int value;
+    bit digits;
+    item   = 0;
+    value  = 0;
+    digits = 1'b0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (item == index) return digits ? value : -1;
+        item++;
+        value  = 0;
+        digits = 1'b0;
+      end else if (text[i] >= "0" && text[i] <= "9") begin
+        value  = 10 * value + int'(text[i] - "0");
+        digits = 1'b1;
+      end
+    end
+    return -1;
+  endfunction
+
   // Pass a fault call to the lane direction named by index
   task automatic post(input int direction, input int lane, input request_t request);
     if (lane < 0 || lane >= LANES || direction < A_TO_B || direction > B_TO_A) begin
@@ -105,23 +130,24 @@ module ldg_tb_link_channel
   task automatic flip_bits(input int direction, input int lane, input int n_words,
                            input int bits_per_word, input word_kind_e kind = KIND_ANY,
                            input int data_index = 0);
-    post(direction, lane, '{ACTION_FLIP, n_words, bits_per_word, kind, data_index, '0, '0});
+    post(direction, lane, '{ACTION_FLIP, n_words, bits_per_word, kind, data_index, '0, '0, 0, 0});
   endtask
 
   task automatic burst(input int direction, input int lane, input int len,
                        input word_kind_e kind = KIND_ANY, input int data_index = 0,
                        input logic [WORD_BITS-1:0] mask = '0,
-                       input logic [WORD_BITS-1:0] value = '0);
-    post(direction, lane, '{ACTION_BURST, len, 0, kind, data_index, mask, value});
+                       input logic [WORD_BITS-1:0] value = '0, input int lead = 0,
+                       input int slip = 0);
+    post(direction, lane, '{ACTION_BURST, len, 0, kind, data_index, mask, value, lead, slip});
   endtask
 
   task automatic silent_byte(input int direction, input int lane, input int byte_index,
                              input word_kind_e kind = KIND_DATA, input int data_index = 0);
-    post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index, '0, '0});
+    post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index, '0, '0, 0, 0});
   endtask
 
   task automatic lose_lock(input int direction, input int lane, input int cycles);
-    post(direction, lane, '{ACTION_LOSE_LOCK, cycles, 0, KIND_ANY, 0, '0, '0});
+    post(direction, lane, '{ACTION_LOSE_LOCK, cycles, 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
   // Set clock correction on every lane direction
@@ -134,22 +160,27 @@ module ldg_tb_link_channel
   endtask
 
   task automatic cancel(input int direction, input int lane);
-    post(direction, lane, '{ACTION_CANCEL, 0, 0, KIND_ANY, 0, '0, '0});
+    post(direction, lane, '{ACTION_CANCEL, 0, 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
   task automatic stuck(input int direction, input int lane, input bit on);
-    post(direction, lane, '{ACTION_STUCK, int'(on), 0, KIND_ANY, 0, '0, '0});
+    post(direction, lane, '{ACTION_STUCK, int'(on), 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
   // Stick a lane on the first word at its receive port that matches, such as one ACK word
   task automatic freeze_on(input int direction, input int lane, input logic [WORD_BITS-1:0] mask,
                            input logic [WORD_BITS-1:0] value, input logic [WORD_BYTES-1:0] k);
-    post(direction, lane, '{ACTION_FREEZE, 0, int'(k), KIND_ANY, 0, mask, value});
+    post(direction, lane, '{ACTION_FREEZE, 0, int'(k), KIND_ANY, 0, mask, value, 0, 0});
+  endtask
+
+  // Drop (1) or repeat (2) the first word of the next untouched ALIGN pair of a lane direction
+  task automatic slip_next_pair(input int direction, input int lane, input int slip);
+    post(direction, lane, '{ACTION_SLIP, slip, 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
   // Fix the byte rotation a lane takes at its next lock (-1 draws it again)
   task automatic set_rotation(input int direction, input int lane, input int bytes);
-    post(direction, lane, '{ACTION_ROTATION, bytes, 0, KIND_ANY, 0, '0, '0});
+    post(direction, lane, '{ACTION_ROTATION, bytes, 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
   // Each lane direction is gen_lane[i].u_a_to_b or gen_lane[i].u_b_to_a. A test
@@ -194,12 +225,16 @@ module ldg_tb_link_channel
         .o_rx_lol(o_a_rx_lol[lane])
     );
 
-    // Put even and odd lanes at the two ends of the skew range when asked
+    // Put even and odd lanes at the two ends of the skew range when asked, or take the skews
+    // from A to B from a list, lane 0 first
     initial begin
+      string skews;
       if ($test$plusargs("SKEW_SPREAD")) begin
         u_a_to_b.set_skew(lane % 2 == 0 ? 0 : MAX_SKEW);
         u_b_to_a.set_skew(lane % 2 == 0 ? MAX_SKEW : 0);
       end
+      if ($value$plusargs("SKEWS_AB=%s", skews) && list_item(skews, lane) >= 0)
+        u_a_to_b.set_skew(list_item(skews, lane));
     end
 
     // Carry out posted calls
@@ -213,7 +248,8 @@ module ldg_tb_link_channel
           ACTION_BURST:
           u_a_to_b.burst(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
                          requests[A_TO_B][lane].data_index, requests[A_TO_B][lane].mask,
-                         requests[A_TO_B][lane].value);
+                         requests[A_TO_B][lane].value, requests[A_TO_B][lane].lead,
+                         requests[A_TO_B][lane].slip);
           ACTION_SILENT:
           u_a_to_b.silent_byte(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
                                requests[A_TO_B][lane].data_index);
@@ -223,6 +259,7 @@ module ldg_tb_link_channel
           u_a_to_b.freeze_on(requests[A_TO_B][lane].mask, requests[A_TO_B][lane].value,
                              4'(requests[A_TO_B][lane].bits));
           ACTION_ROTATION: u_a_to_b.set_rotation(requests[A_TO_B][lane].count);
+          ACTION_SLIP: u_a_to_b.slip_next_pair(requests[A_TO_B][lane].count);
           default: u_a_to_b.stuck(requests[A_TO_B][lane].count != 0);
         endcase
       end
@@ -235,7 +272,8 @@ module ldg_tb_link_channel
           ACTION_BURST:
           u_b_to_a.burst(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
                          requests[B_TO_A][lane].data_index, requests[B_TO_A][lane].mask,
-                         requests[B_TO_A][lane].value);
+                         requests[B_TO_A][lane].value, requests[B_TO_A][lane].lead,
+                         requests[B_TO_A][lane].slip);
           ACTION_SILENT:
           u_b_to_a.silent_byte(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
                                requests[B_TO_A][lane].data_index);
@@ -245,6 +283,7 @@ module ldg_tb_link_channel
           u_b_to_a.freeze_on(requests[B_TO_A][lane].mask, requests[B_TO_A][lane].value,
                              4'(requests[B_TO_A][lane].bits));
           ACTION_ROTATION: u_b_to_a.set_rotation(requests[B_TO_A][lane].count);
+          ACTION_SLIP: u_b_to_a.slip_next_pair(requests[B_TO_A][lane].count);
           default: u_b_to_a.stuck(requests[B_TO_A][lane].count != 0);
         endcase
       end

@@ -26,6 +26,12 @@ module ldg_tb_phy_channel
   localparam int DEPTH_BITS = $clog2(LATENCY + MAX_SKEW + 8);
   localparam int DEPTH = 1 << DEPTH_BITS;
   localparam int MAX_BURST = 8;
+  localparam int MAX_LEAD = 4;
+
+  // Forced elastic event on a target word
+  localparam logic [1:0] SLIP_NONE = 2'd0;
+  localparam logic [1:0] SLIP_DROP = 2'd1;
+  localparam logic [1:0] SLIP_REPEAT = 2'd2;
 
   typedef enum int {
     FAULT_FLIP,
@@ -42,6 +48,7 @@ module ldg_tb_phy_channel
     logic [WORD_BYTES-1:0] mark;
     logic flipped;
     logic [3:0] burst_words;
+    logic [1:0] slip;
   } line_word_t;
 
   typedef struct packed {
@@ -81,9 +88,12 @@ module ldg_tb_phy_channel
   int fault_byte;
   logic [WORD_BITS-1:0] fault_mask;
   logic [WORD_BITS-1:0] fault_value;
+  int fault_lead;
+  logic [1:0] fault_slip;
   int flip_words_left = 0;
   bit damage_pending = 1'b0;
   bit damage_report = 1'b0;
+  logic [1:0] slip_armed = 2'd0;
 
   // Transmitter
   bit tx_rd = 1'b0;
@@ -165,6 +175,8 @@ module ldg_tb_phy_channel
     fault_data_index = data_index;
     fault_mask = '0;
     fault_value = '0;
+    fault_lead = 0;
+    fault_slip = SLIP_NONE;
     damage_seen = 1'b0;
     damage_pending = 1'b0;
     return 1'b1;
@@ -181,18 +193,23 @@ module ldg_tb_phy_channel
     fault_bits  = bits_per_word;
   endfunction
 
-  // Mask and value narrow the target to words whose masked bits match, such as one LSET answer
+  // Mask and value narrow the target to words whose masked bits match, such as one LSET answer.
+  // A lead starts the burst that many words before the target, and a slip of 1 drops the target
+  // word in the elastic buffer and of 2 repeats it, whatever its damage.
   function automatic void burst(input int len, input word_kind_e kind = KIND_ANY,
                                 input int data_index = 0, input logic [WORD_BITS-1:0] mask = '0,
-                                input logic [WORD_BITS-1:0] value = '0);
-    if (len < 1 || len > MAX_BURST) begin
-      $error("%m: burst(%0d) out of range", len);
+                                input logic [WORD_BITS-1:0] value = '0, input int lead = 0,
+                                input int slip = 0);
+    if (len < 1 || len > MAX_BURST || lead < 0 || lead > MAX_LEAD || slip < 0 || slip > 2) begin
+      $error("%m: burst(%0d) with lead %0d and slip %0d out of range", len, lead, slip);
       return;
     end
     if (!arm(FAULT_BURST, kind, data_index)) return;
     fault_words = len;
     fault_mask  = mask;
     fault_value = value & mask;
+    fault_lead  = lead;
+    fault_slip  = 2'(slip);
   endfunction
 
   function automatic void silent_byte(input int byte_index, input word_kind_e kind = KIND_DATA,
@@ -203,6 +220,13 @@ module ldg_tb_phy_channel
     end
     if (!arm(FAULT_SILENT, kind, data_index)) return;
     fault_byte = byte_index;
+  endfunction
+
+  // Drop (1) or repeat (2) the first word of the next ALIGN pair that no fault touches, such as
+  // to undo a slip forced by a burst
+  function automatic void slip_next_pair(input int slip);
+    if (slip < 1 || slip > 2) $error("%m: slip_next_pair(%0d) out of range", slip);
+    else slip_armed = 2'(slip);
   endfunction
 
   function automatic void cancel_fault();
@@ -318,7 +342,11 @@ module ldg_tb_phy_channel
         case (fault_type)
           FAULT_FLIP: flip_words_left = fault_words;
           FAULT_BURST: begin
-            word.burst_words = 4'(fault_words);
+            // Start the burst on a word still in the delay line when it leads the target
+            if (fault_lead > 0)
+              line[write_pointer-DEPTH_BITS'(fault_lead)].burst_words = 4'(fault_words);
+            else word.burst_words = 4'(fault_words);
+            word.slip = fault_slip;
             stats.words_burst += longint'(fault_words);
           end
           default: begin
@@ -329,6 +357,12 @@ module ldg_tb_phy_channel
         endcase
       end
       if (kind == KIND_END) tx_in_frame = 1'b0;
+
+      // Slip the first word of a pair as asked
+      if (slip_armed != SLIP_NONE && !hit && kind == KIND_ALIGN && !data[23] && !fault_armed) begin
+        word.slip  = slip_armed;
+        slip_armed = SLIP_NONE;
+      end
 
       // Encode byte 0 first
       rd = tx_rd;
@@ -433,10 +467,22 @@ module ldg_tb_phy_channel
     head = line[read_pointer];
     next = line[read_pointer+1'b1];
 
+    // Carry out a forced slip of the target word, damaged or not
+    if (head.slip == SLIP_DROP) begin
+      void'(decode_word(head, 1'b0, 0));
+      read_pointer++;
+      head = next;
+      next = line[read_pointer+1'b1];
+      stats.align_dropped++;
+    end else if (head.slip == SLIP_REPEAT) begin
+      repeat_pending = 1'b1;
+    end
+
     // Correct the clock on the first word of a clean ALIGN pair. The fill only
     // moves between nominal and one word above it, because deskew absorbs one
     // slipped word beyond the skew and no more.
-    if (align_threshold != 0 && burst_symbols_left == 0 && !last_read_align && clean_align(
+    if (align_threshold != 0 && !repeat_pending && burst_symbols_left == 0 && !last_read_align &&
+        clean_align(
             head
         ) && clean_align(
             next
