@@ -63,6 +63,12 @@ only between its nominal value and one word more, so two lanes of a direction
 are never more than one slipped word further apart than their skew, which is
 the most that the specification lets deskew absorb.
 
+A test can also start a burst up to four words before the word it targets,
+and make the elastic buffer drop or repeat the target word whatever its
+damage. ``mlane_pair_burst`` undoes each such slip at a later ALIGN pair of
+the lane, so the delays stay within the range above plus the one slip of a
+trial.
+
 Stimulus
 ~~~~~~~~
 
@@ -721,6 +727,27 @@ Tests
        least the replays seen and at most the causes, LANE_DISCONNECT one on
        the stuck lane at each end, RX_ERROR of every other lane as the
        reference, no drop counted, every packet delivered once and in order
+   * - ``mlane_pair_burst``
+     - LANES 4 (four runs) and 8, skews from A to B set per run with
+       ``+SKEWS_AB``
+     - VC 0 of A backlogged with 256-byte packets. On every lane in turn a
+       burst of 2 to 4 words over both words of an ALIGN pair, starting 0, 1
+       or 2 words before the pair, first with no elastic event, then with the
+       PHY dropping the first word of the damaged pair, then repeating it. A
+       forced slip is undone at a later pair of the lane
+     - the first payload word sent on the lane after the pair at B's AXI port
+       within 234 link cycles of the damage, worst printed for each elastic
+       case, RX_ERROR as the reference, no LANE_DISCONNECT
+   * - ``mlane_spare_lag``
+     - LANES 8 (four runs) and 4, delays from A to B set per run with
+       ``+SKEWS_AB``
+     - lane 0 active and lane 1 its hot spare at both ends, the other lanes
+       off, VC 0 of A backlogged with 256-byte packets. A damaged SOF, and
+       bursts of 2, 3 and 4 words from a SOF, on lane 0, six of each,
+       alternately in the first and the second frame of a packet
+     - the first payload word of the damaged frame at B's AXI port within 234
+       link cycles of the damage, RX_ERROR as the reference, no
+       LANE_DISCONNECT
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -903,6 +930,14 @@ worst is above 234 link cycles. At ``LANES`` above 1 the channel model can
 target the n-th payload word of a lane only, so the test sweeps every lane and
 every per-lane index and prints the frame position that each one hit. A word
 kind that never appears on a lane within 3,000 cycles is skipped and counted.
+
+``mlane_pair_burst`` and ``mlane_spare_lag`` time each burst from the first
+damaged word at the receiving PHY port to the first payload word that A sent
+on the damaged lane after the burst's target word (the first word of the
+ALIGN pair, or the SOF), at B's RX AXI port. The word is found by its payload
+tag. A burst that hits only the ALIGN pair need not cost a replay, and the
+figure is then the delay of that word through a lane that kept its place in
+the set.
 
 Payload rate is the number of packet bytes delivered at B's RX AXI port within
 the measuring window, over the bytes that the active lanes carry in the same

@@ -761,6 +761,7 @@ module ldg_tb_top
   `include "ldg_tb_test_loss.svh"
   `include "ldg_tb_test_qos.svh"
   `include "ldg_tb_test_scramble.svh"
+  `include "ldg_tb_test_deskew.svh"
   `include "ldg_tb_test_reset_cycle.svh"
 
   // Select and run the test
@@ -863,6 +864,8 @@ module ldg_tb_top
   `LDG_TB_TEST(qos_stats)
   `LDG_TB_TEST(scramble_constant)
   `LDG_TB_TEST(scramble_stuck_idle)
+  `LDG_TB_TEST(mlane_pair_burst)
+  `LDG_TB_TEST(mlane_spare_lag)
 
 `undef LDG_TB_TEST
 
