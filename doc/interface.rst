@@ -484,7 +484,8 @@ has the missing-pair error and is damaged as well is one lane-error cycle.
 
 Deskew adds its own lane error to RX_ERROR (see Deskew), in a later cycle than
 the words of the lane. A lane whose ALIGN pair brings no K28.1 word at all,
-while another lane of the receive set brings its pair, gets one such error.
+while another lane of the receive set brings its pair, gets one such error,
+unless Deskew reads the words in place of the pair as damaged words.
 These rules give the count of a burst:
 
 * A burst that damages an ALIGN pair counts each damaged word, plus the
@@ -574,11 +575,33 @@ Deskew
 
 Each receiving lane that is active or hot writes its words into a deskew FIFO
 of 32 words. ALIGN words are not written, and the first word after an ALIGN run
-is marked. All lanes of the receive set are read together, and they are
-released together at the marked words. Marks up to 18 words apart are absorbed,
-which covers 16 words of skew widened by an ALIGN word dropped on one lane and
-one repeated on another. A lane that reaches its mark more than 18 words away
-from the others has a lane error, and it is realigned at its next ALIGN pair.
+is marked. The lanes of the receive map in force are read together, one word
+each per row, and they are released together at the marked words. Marks up to
+18 words apart are absorbed, which covers 16 words of skew widened by an ALIGN
+word dropped on one lane and one repeated on another. A lane that reaches its
+mark more than 18 words away from the others has a lane error, and it is
+realigned at its next ALIGN pair.
+
+A hot spare is kept in step with the map lanes without holding them up. Its
+word of a row is read with the row when it has arrived, and is dropped on
+arrival otherwise, so a spare that trails the map adds nothing to the latency
+of the rows. Its marks must come within 18 words of the releases of the map
+lanes, or it has a lane error and leaves the set until its next ALIGN pair.
+When the ALIGN words of a release name a spare in the new map, the release
+waits up to 18 words for the mark of that spare. From then on the rows are read
+at the pace of the new map, so they take on the skew of a spare that trailed.
+When no lane of the map is left in the set, as after a failure, the lanes that
+remain are read together from the row after the last one read.
+
+A map lane whose ALIGN pair brings no K28.1 word stays in the set. When another
+lane is at its mark as the lane is read, the damaged words in place of the pair
+are dropped, two at most, and the next word of the lane is released with the
+marks. This counts the deskew error of Lane errors and disconnection. If the
+PHY dropped or repeated a word of that pair, the words of the lane can be one
+word early or late until its next ALIGN pair (see Scrambling and alternation).
+When no other lane is at its mark, as with a single map lane and no hot spare
+in step with it, the words in place of the pair are read as damaged words of
+the lane and no deskew error is counted.
 
 A lane that joins a running set is taken in at an ALIGN pair whose mark it
 reaches within 18 words of the marks of the set, and whose tag (the low four

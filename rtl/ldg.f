@@ -32,6 +32,7 @@ rtl/ldg_mgmt_link.sv
 rtl/ldg_mgmt_regs.sv
 rtl/ldg_mlane_deskew_lane.sv
 rtl/ldg_mlane_gearbox.sv
+rtl/ldg_mlane_release.sv
 rtl/ldg_mlane_row_former.sv
 rtl/ldg_mlane_rx.sv
 rtl/ldg_mlane_tx.sv

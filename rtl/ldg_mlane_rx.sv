@@ -43,15 +43,7 @@ module ldg_mlane_rx
 );
 
   localparam int TIME_BITS = 7;
-  localparam int AGE_BITS = TIME_BITS + 1;
   localparam int COUNT_BITS = $clog2(LANES + 1);
-
-  // Marks up to 16 words of skew apart, widened by a word slipped early on one lane and a
-  // word slipped late on another, are one release
-  localparam int MARK_SPREAD = 18;
-
-  // A seeking lane drops a held mark this old so its FIFO cannot fill
-  localparam int HOLD_LIMIT = 28;
 
   // Frame word kinds
   localparam logic [1:0] KIND_DATA = 2'd0;
@@ -85,39 +77,9 @@ module ldg_mlane_rx
 
   // Release control
   logic [LANES-1:0] live;
-  logic [LANES-1:0] aligned_r;
-  logic [LANES-1:0][AGE_BITS-1:0] age;
-  logic [LANES-1:0] late;
-  logic [LANES-1:0] kept;
-  logic [LANES-1:0] held_marked;
-  logic [LANES-1:0] held_unmarked;
-  logic [LANES-1:0] held_empty;
-  logic [LANES-1:0] seek_marked;
-  logic [LANES-1:0] seek_unmarked;
-  logic [LANES-1:0] joiners;
-  logic [LANES-1:0] rejects;
-  logic [LANES-1:0] stale;
-  logic [LANES-1:0] early_r;
-  logic [LANES-1:0] marked_r;
-  logic [LANES-1:0] awaited;
   logic [LANES-1:0] present;
-  logic [LANES-1:0] releasing;
-  logic expired;
-  logic seekers_ready;
-  logic read_row;
-  logic release_row;
-  logic [LANES-1:0] over_spread;
-  logic [LANES-1:0] over_hold;
-  logic [LANES-1:0][LANES-1:0] older;
-  logic [LANES-1:0][LANES-1:0] other_set;
-  logic [LANES-1:0] wrong_pair;
-  logic map_update;
-  logic [LANES-1:0] map_new;
-  logic [3:0] tag_new;
-  logic [LANES-1:0] rx_map_r;
-  logic [3:0] align_tag_r;
-  logic align_seen_r;
-  logic [LANES-1:0] deskew_error_r;
+  logic row_read;
+  logic [LANES-1:0] row_map;
 
   // Lane row after deskew
   logic row_valid_r;
@@ -212,154 +174,35 @@ module ldg_mlane_rx
         .o_mark_tag(mark_tag[lane]),
         .o_overflow(overflow[lane])
     );
-
-    assign age[lane] = AGE_BITS'(mark_age[lane]);
   end
 
-  // Compare the marks of every lane pair at once, so no decision waits on a running min or max
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      over_spread[lane] = age[lane] > AGE_BITS'(MARK_SPREAD);
-      over_hold[lane]   = age[lane] > AGE_BITS'(HOLD_LIMIT);
-      for (int other = 0; other < LANES; other++) begin
-        older[lane][other] = age[lane] > age[other] + AGE_BITS'(MARK_SPREAD);
-        other_set[lane][other] = mark_good[lane] && mark_good[other] &&
-            (mark_tag[lane] != mark_tag[other]);
-      end
-    end
-  end
-
-  // Decide the read of this cycle
-  always_comb begin
-    logic any_held;
-    logic any_seek_marked;
-
-    // Lanes of the running set that missed the release window
-    expired = |(aligned_r & mark_pending & over_spread);
-    late = expired ? (aligned_r & live & ~mark_pending) : '0;
-    kept = aligned_r & live & ~late;
-    any_held = |kept;
-
-    held_marked   = kept & head_valid & head_mark;
-    held_unmarked = kept & head_valid & ~head_mark;
-    held_empty    = kept & ~head_valid;
-    seek_unmarked = live & ~kept & head_valid & ~head_mark;
-
-    // A seeker's mark older than every pending mark of the set by more than the spread is stale
-    stale = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic older_than_set;
-      older_than_set = over_spread[lane];
-      for (int other = 0; other < LANES; other++) begin
-        if (kept[other] && mark_pending[other] && !older[lane][other]) older_than_set = 1'b0;
-      end
-      if (live[lane] && !kept[lane] && head_valid[lane] && head_mark[lane] &&
-          ((any_held && older_than_set) || over_hold[lane])) begin
-        stale[lane] = 1'b1;
-      end
-    end
-    seek_marked = live & ~kept & head_valid & head_mark & ~stale;
-    awaited = live & ~kept & ~seek_marked & ~early_r & (any_held ? marked_r : '1);
-    seekers_ready = awaited == '0;
-
-    // With no running set the seekers time their own window
-    if (!any_held && ((seek_marked & over_spread) != '0)) begin
-      expired = 1'b1;
-    end
-    any_seek_marked = |seek_marked;
-
-    read_row = any_held && (held_empty == '0) && (held_unmarked != '0);
-    if (any_held) begin
-      release_row = (held_empty == '0) && (held_unmarked == '0) && (expired || seekers_ready);
-    end else begin
-      release_row = any_seek_marked && (expired || seekers_ready);
-    end
-
-    // Seekers join when their mark is within the spread of every reference mark
-    // A seeker whose mark names another lane set than a reference mark keeps
-    // it for a later release. A switching pair can follow a regular pair by
-    // fewer rows than twice the spread, and joining at the wrong one of the
-    // two would skew the lane by the rows between them. Without a running
-    // set every lower seeker is a reference.
-    joiners = '0;
-    rejects = '0;
-    wrong_pair = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic close;
-      close = 1'b1;
-      for (int other = 0; other < LANES; other++) begin
-        if ((any_held ? kept[other] : seek_marked[other]) && older[lane][other]) close = 1'b0;
-        if (any_held && kept[other] && older[other][lane]) close = 1'b0;
-        if ((any_held ? kept[other] : (seek_marked[other] && (other < lane))) &&
-            other_set[lane][other]) begin
-          wrong_pair[lane] = 1'b1;
-        end
-      end
-      if (seek_marked[lane] && release_row && !wrong_pair[lane]) begin
-        if (close) begin
-          joiners[lane] = 1'b1;
-        end else begin
-          rejects[lane] = 1'b1;
-        end
-      end
-    end
-
-    releasing = release_row ? (held_marked | joiners) : '0;
-    present   = (read_row ? held_unmarked : '0) | releasing;
-    pop       = present | rejects | stale;
-    skip      = seek_unmarked;
-  end
-
-  // Flag seekers that dropped a mark while the set's own marks were pending, until the set
-  // releases. Such a lane is ahead of the set, so waiting for it can't help, and every cycle
-  // waited stays in the set's latency and would keep the early lane out for good. A running
-  // set waits only for lanes that have shown a mark since they came up, for the same reason.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      early_r  <= '0;
-      marked_r <= '0;
-    end else begin
-      if (release_row) begin
-        early_r <= '0;
-      end else begin
-        early_r <= (early_r | (|(kept & mark_pending) ? stale : '0)) & live;
-      end
-      marked_r <= (marked_r | (head_valid & head_mark)) & live;
-    end
-  end
-
-  // ALIGN contents of the release, from the lowest lane with a good pair
-  always_comb begin
-    map_update = 1'b0;
-    map_new = rx_map_r;
-    tag_new = align_tag_r;
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (releasing[lane] && mark_good[lane]) begin
-        map_update = 1'b1;
-        map_new = mark_map[lane];
-        tag_new = mark_tag[lane];
-      end
-    end
-  end
-
-  // Set membership, map and errors
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aligned_r      <= '0;
-      rx_map_r       <= '0;
-      align_tag_r    <= '0;
-      align_seen_r   <= 1'b0;
-      deskew_error_r <= '0;
-    end else begin
-      aligned_r      <= (kept | joiners) & ~overflow;
-      align_seen_r   <= map_update;
-      deskew_error_r <= late | rejects | (overflow & aligned_r);
-      if (map_update) begin
-        rx_map_r    <= map_new;
-        align_tag_r <= tag_new;
-      end
-    end
-  end
+  ldg_mlane_release #(
+      .LANES(LANES),
+      .TIME_BITS(TIME_BITS)
+  ) u_release (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_live(live),
+      .i_overflow(overflow),
+      .i_head_valid(head_valid),
+      .i_head_mark(head_mark),
+      .i_head_damaged(head_damaged),
+      .i_mark_pending(mark_pending),
+      .i_mark_age(mark_age),
+      .i_mark_good(mark_good),
+      .i_mark_map(mark_map),
+      .i_mark_tag(mark_tag),
+      .o_pop(pop),
+      .o_skip(skip),
+      .o_present(present),
+      .o_row_read(row_read),
+      .o_row_map(row_map),
+      .o_deskewed(o_deskewed),
+      .o_rx_map(o_rx_map),
+      .o_align_seen(o_align_seen),
+      .o_align_tag(o_align_tag),
+      .o_deskew_error(o_deskew_error)
+  );
 
   // Lane row register
   always_ff @(posedge i_clk) begin
@@ -367,14 +210,14 @@ module ldg_mlane_rx
       row_valid_r   <= 1'b0;
       row_present_r <= '0;
     end else begin
-      row_valid_r   <= read_row || release_row;
+      row_valid_r   <= row_read;
       row_present_r <= present;
     end
   end
 
   // Capture the row every cycle, so the release decision drives no data enable
   always_ff @(posedge i_clk) begin
-    row_map_r     <= map_new;
+    row_map_r     <= row_map;
     row_word_r    <= head_word;
     row_control_r <= head_control;
     row_damaged_r <= head_damaged;
@@ -579,29 +422,15 @@ module ldg_mlane_rx
     end
   end
 
-  assign o_deskewed     = aligned_r;
-  assign o_rx_map       = rx_map_r;
-  assign o_align_seen   = align_seen_r;
-  assign o_align_tag    = align_tag_r;
-  assign o_deskew_error = deskew_error_r;
-  assign o_ack          = ack_r;
-  assign o_nack         = nack_r;
-  assign o_fct          = fct_r;
-  assign o_lset_valid   = lset_valid_r;
-  assign o_lset_words   = lset_words_r;
-  assign o_crc8_errors  = crc8_errors_r;
+  assign o_ack         = ack_r;
+  assign o_nack        = nack_r;
+  assign o_fct         = fct_r;
+  assign o_lset_valid  = lset_valid_r;
+  assign o_lset_words  = lset_words_r;
+  assign o_crc8_errors = crc8_errors_r;
 
 `ifndef SYNTHESIS
   // Assertions
-  a_join_named_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (joiners & wrong_pair) == '0);
-
-  a_read_or_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_row && release_row));
-
-  a_pop_only_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pop & ~live) == '0);
-
   a_deskewed_in_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_deskewed & ~i_rx_set) == '0 ||
       $changed(
