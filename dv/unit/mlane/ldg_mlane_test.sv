@@ -546,6 +546,7 @@ module ldg_mlane_test
   typedef struct {
     word_t   word;
     kflags_t k;
+    bit      lost;
   } lane_word_t;
 
   lane_word_t channel[LANES][$];
@@ -559,6 +560,15 @@ module ldg_mlane_test
   bit damage_on;
   int extra_words[LANES];
   int dropped_words[LANES];
+
+  // Both words of a lane's next ALIGN pair replaced by damaged data words, and the deskew error
+  // that each such pair must give
+  bit lose_armed[LANES];
+  bit lose_run[LANES];
+  int lose_words[LANES];
+  int lose_run_words[LANES];
+  int lost_pairs;
+  int deskew_expected[LANES];
 
   function automatic int spread_with(int lane, int offset);
     int lowest = 1000;
@@ -578,6 +588,36 @@ module ldg_mlane_test
       item.word = tx_word[lane];
       item.k = tx_k[lane];
       is_align = item.k[0] && (item.word[7:0] == CODE_ALIGN);
+      item.lost = 1'b0;
+
+      // Lose the first two words of an ALIGN run, and expect a deskew error when the run had no
+      // more. A longer run keeps a K28.1 word, so it gives none.
+      if (lose_armed[lane] && is_align && !lose_run[lane] && !item.word[23]) begin
+        lose_run[lane] = 1'b1;
+        lose_words[lane] = 0;
+        lose_run_words[lane] = 0;
+      end
+      if (lose_run[lane]) begin
+        if (is_align) begin
+          lose_run_words[lane]++;
+          if (lose_words[lane] < 2) begin
+            item.lost = 1'b1;
+            lose_words[lane]++;
+          end
+          slipped[lane] = 1'b1;
+        end else begin
+          lose_run[lane] = 1'b0;
+          lose_armed[lane] = 1'b0;
+          if (lose_run_words[lane] == 2) begin
+            deskew_expected[lane]++;
+            lost_pairs++;
+          end
+          if (debug) begin
+            $display("%0d lost %0d of %0d ALIGN words on lane %0d", cycles, lose_words[lane],
+                     lose_run_words[lane], lane);
+          end
+        end
+      end
       if (!rst_n || !powered[lane]) begin
         channel[lane].delete();
         started[lane] = 1'b0;
@@ -625,7 +665,11 @@ module ldg_mlane_test
         bit damage;
         out = channel[lane].pop_front();
         damage = damage_on && (out.k == K_DATA) && ($urandom_range(999) < 10 * DAMAGE_PERCENT);
-        if (damage) begin
+        if (out.lost) begin
+          out.word = $urandom;
+          out.k = K_DATA;
+          damage = 1'b1;
+        end else if (damage) begin
           damaged_positions[int'(out.word[31:8])] = 1'b1;
           out.word ^= 32'h0000_0F00 << (4 * $urandom_range(4));
           damage_done++;
@@ -660,7 +704,14 @@ module ldg_mlane_test
 
   always @(posedge clk) begin
     if (rst_n && checking) begin
-      if (|deskew_error) fail($sformatf("deskew error %b without misalignment", deskew_error));
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (deskew_error[lane]) begin
+          if (deskew_expected[lane] == 0) begin
+            fail($sformatf("deskew error %b without misalignment", deskew_error));
+          end
+          deskew_expected[lane]--;
+        end
+      end
       seen_crc_errors += int'(crc8_errors);
 
       if (row_valid) begin
@@ -934,6 +985,27 @@ module ldg_mlane_test
         $display("mlane: map %b hot %b at group %0d, %0d frames checked", map, hot, generated,
                  frames_checked);
       end
+    end
+
+    // Lose an ALIGN pair on each lane in turn while every lane is active. The lane stays in the
+    // set, its frame words stay in place, and it counts one deskew error.
+    if (LANES > 1) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        lose_armed[lane] = 1'b1;
+        wait_cycles = 0;
+        while (lose_armed[lane] || deskew_expected[lane] != 0) begin
+          @(posedge clk);
+          if (deskewed !== '1) fail($sformatf("deskewed lanes %b after a lost pair on lane %0d",
+                                              deskewed, lane));
+          if (++wait_cycles > 2 * (align_rows + 2) + 100) begin
+            fail($sformatf("lost pair on lane %0d: %0d deskew errors missing", lane,
+                           deskew_expected[lane]));
+          end
+        end
+        repeat (10) @(posedge clk);
+      end
+      if (lost_pairs == 0) fail("no ALIGN pair was lost");
+      $display("mlane: %0d ALIGN pairs lost, each lane kept in the set", lost_pairs);
     end
 
     while (generated < GROUPS) begin
