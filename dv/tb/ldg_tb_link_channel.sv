@@ -43,7 +43,7 @@ module ldg_tb_link_channel
     ACTION_FREEZE,
     ACTION_ROTATION,
     ACTION_REPLACE,
-    ACTION_ALIGN_CODE
+    ACTION_ALIGN_CODE,
     ACTION_SLIP
   } action_e;
 
@@ -233,7 +233,7 @@ module ldg_tb_link_channel
                          input logic [WORD_BITS-1:0] value, input logic [WORD_BITS-1:0] data,
                          input logic [WORD_BYTES-1:0] k);
     replace_data[direction][lane] = data;
-    post(direction, lane, '{ACTION_REPLACE, int'(k), 0, KIND_ANY, 0, mask, value});
+    post(direction, lane, '{ACTION_REPLACE, int'(k), 0, KIND_ANY, 0, mask, value, 0, 0});
   endtask
 
   // Fix the byte rotation a lane takes at its next lock (-1 draws it again)

@@ -96,7 +96,6 @@ module ldg_tb_phy_channel
   logic [WORD_BITS-1:0] fault_value;
   logic [WORD_BITS-1:0] fault_data;
   logic [WORD_BYTES-1:0] fault_k;
-  int fault_lead;
   logic [1:0] fault_slip;
   int flip_words_left = 0;
   bit damage_pending = 1'b0;
@@ -242,6 +241,8 @@ module ldg_tb_phy_channel
     fault_value = value & mask;
     fault_data = data;
     fault_k = k;
+  endfunction
+
   // Replace one received word by K28.1 with every byte flagged, as a disparity error on a
   // K28.1 symbol reads. A lead of 1 or more takes the word that many words before the first
   // word of an ALIGN pair, a word between frames for KIND_ANY and a word of the kind inside a
@@ -254,6 +255,8 @@ module ldg_tb_phy_channel
     end
     if (!arm(FAULT_ALIGN_CODE, kind, data_index)) return;
     fault_lead = lead;
+  endfunction
+
   // Drop (1) or repeat (2) the first word of the next ALIGN pair that no fault touches, such as
   // to undo a slip forced by a burst
   function automatic void slip_next_pair(input int slip);
