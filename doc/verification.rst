@@ -63,6 +63,12 @@ only between its nominal value and one word more, so two lanes of a direction
 are never more than one slipped word further apart than their skew, which is
 the most that the specification lets deskew absorb.
 
+A test can also start a burst up to four words before the word it targets,
+and make the elastic buffer drop or repeat the target word whatever its
+damage. ``mlane_pair_burst`` undoes each such slip at a later ALIGN pair of
+the lane, so the delays stay within the range above plus the one slip of a
+trial.
+
 Stimulus
 ~~~~~~~~
 
@@ -118,8 +124,9 @@ target is damaged as well. The word after the burst is damaged too (a late
 disparity error or a missing-pair error) when the lane-error reference
 counted more lane errors than that. A silent byte damages a frame only in its
 SOF, payload or END words, or in an IDLE word inside it. In a control word
-with a CRC-8 it drops that word, and in an ALIGN word it leaves the K28.1
-code, so deskew still takes the word out of the stream.
+with a CRC-8 it drops that word. An ALIGN word that it damages is an ALIGN
+slot of the receiving lane once the far end's interval has been measured, so
+deskew still takes the word out of the stream.
 
 The model then follows the receiver of each direction. A receiver that is not
 in recovery enters it at the first damaged frame, and the sender starts one
@@ -376,7 +383,9 @@ both ends are read over APB. ``RX_ERROR`` of each lane must equal the count of
 the lane-error reference at that port, which applies the lane-error rules of
 the specification to the received words (code violations, K flags outside
 byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8, missing
-ALIGN pairs, and the deskew error of a pair with no K28.1 word). The
+ALIGN pairs, and the deskew error of a pair with no ALIGN slot). It finds the
+ALIGN slots and measures the far end's interval from the received words as the
+specification says, starting from the receiving end's own ``ALIGN_INTERVAL``. The
 reference realigns the received words with the byte rotation of the channel
 model. It counts from the time the test has seen the lane ACTIVE until the
 lane loses lock. Other counters are compared with what the
@@ -759,6 +768,27 @@ Tests
        least the replays seen and at most the causes, LANE_DISCONNECT one on
        the stuck lane at each end, RX_ERROR of every other lane as the
        reference, no drop counted, every packet delivered once and in order
+   * - ``mlane_pair_burst``
+     - LANES 4 (four runs) and 8, skews from A to B set per run with
+       ``+SKEWS_AB``
+     - VC 0 of A backlogged with 256-byte packets. On every lane in turn a
+       burst of 2 to 4 words over both words of an ALIGN pair, starting 0, 1
+       or 2 words before the pair, first with no elastic event, then with the
+       PHY dropping the first word of the damaged pair, then repeating it. A
+       forced slip is undone at a later pair of the lane
+     - the first payload word sent on the lane after the pair at B's AXI port
+       within 234 link cycles of the damage, worst printed for each elastic
+       case, RX_ERROR as the reference, no LANE_DISCONNECT
+   * - ``mlane_spare_lag``
+     - LANES 8 (four runs) and 4, delays from A to B set per run with
+       ``+SKEWS_AB``
+     - lane 0 active and lane 1 its hot spare at both ends, the other lanes
+       off, VC 0 of A backlogged with 256-byte packets. A damaged SOF, and
+       bursts of 2, 3 and 4 words from a SOF, on lane 0, six of each,
+       alternately in the first and the second frame of a packet
+     - the first payload word of the damaged frame at B's AXI port within 234
+       link cycles of the damage, RX_ERROR as the reference, no
+       LANE_DISCONNECT
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -935,6 +965,24 @@ Tests
        cycles, then in every cycle again
      - losses equal to BCAST_DROP, overflow reached at both ends, transmit
        backpressure seen at both broadcast ports
+   * - ``align_damage``
+     - LANES 4 and 8, each at ``ALIGN_INTERVAL`` 64 and 255
+     - single-frame packets both ways. On every lane from A, one word at a
+       time between frames 2, 3 and 4 words before the lane's ALIGN pair, then
+       one frame data word at each position of a lane, reads K28.1 with a code
+       violation on every byte (``i_phy_rx_k`` 4'b0001)
+     - RX_ERROR at B one per damaged word and equal to the reference, no
+       link-down event and no LANE_DISCONNECT at either end, the next new beat
+       after a word between frames and the first resent beat after a frame
+       word within 234 link cycles
+   * - ``align_interval``
+     - LANES 4 and 8
+     - random traffic both ways. A commits ``ALIGN_INTERVAL`` 40, 48, 56, 255
+       and 64 in turn while B keeps 64, then B does the same while A keeps
+       64, with 6,000 link cycles after each commit
+     - each commit done and the committing end's pairs at its new interval,
+       RX_ERROR and LANE_DISCONNECT zero at both ends after every phase, no
+       link-down event
    * - ``qos_stats``
      - LANES 4
      - a 2-word burst and a silent byte in payload words from A, silent bytes
@@ -961,6 +1009,14 @@ worst is above 234 link cycles. At ``LANES`` above 1 the channel model can
 target the n-th payload word of a lane only, so the test sweeps every lane and
 every per-lane index and prints the frame position that each one hit. A word
 kind that never appears on a lane within 3,000 cycles is skipped and counted.
+
+``mlane_pair_burst`` and ``mlane_spare_lag`` time each burst from the first
+damaged word at the receiving PHY port to the first payload word that A sent
+on the damaged lane after the burst's target word (the first word of the
+ALIGN pair, or the SOF), at B's RX AXI port. The word is found by its payload
+tag. A burst that hits only the ALIGN pair need not cost a replay, and the
+figure is then the delay of that word through a lane that kept its place in
+the set.
 
 Payload rate is the number of packet bytes delivered at B's RX AXI port within
 the measuring window, over the bytes that the active lanes carry in the same
@@ -1388,12 +1444,14 @@ Limits of the testbench
   matches the words seen is sent, which is usually its replay, because the
   END that follows the cut can belong to a later frame. Until then the
   credit check at each new frame allows the rows of the cut frame.
-* The lane-error reference assumes the sender's ALIGN rows every
-  ``ALIGN_INTERVAL`` rows per lane and the default ``ALIGN_INTERVAL``. It
-  gives a lane the deskew error of a pair with no K28.1 word when no K28.1
-  word arrives within ``ALIGN_INTERVAL + 3`` words of the last K28.1 word of
-  the run before, and it does not check that another lane of the receive set
-  brought its pair. It does not model the deskew error of a lane more than 18
+* The lane-error reference takes the sender's ``ALIGN_INTERVAL`` from the
+  test, which sets it for each end. It gives a lane the deskew error of a pair
+  with no ALIGN slot when no slot arrives within the sender's
+  ``ALIGN_INTERVAL + 3`` words of the last slot of the run before, and it does
+  not check that another lane of the receive set brought its pair. It keeps
+  the interval it has measured through a reset of the link domain, where the
+  lane layer starts again from its own setting, so tests that reset a link
+  domain keep both ends at one ``ALIGN_INTERVAL``. It does not model the deskew error of a lane more than 18
   words away from the others, which no test provokes.
 * CRC8_ERR is not compared after code violations, because the specification
   does not say whether a word that is already a lane error is also checked

@@ -6,6 +6,7 @@ rtl/ldg_cdc_bundle.sv
 rtl/ldg_cdc_count.sv
 rtl/ldg_crc16_row.sv
 rtl/ldg_lane.sv
+rtl/ldg_lane_rx.sv
 rtl/ldg_lane_set.sv
 rtl/ldg_lane_set_commit.sv
 rtl/ldg_lane_set_lset_rx.sv
@@ -32,6 +33,7 @@ rtl/ldg_mgmt_link.sv
 rtl/ldg_mgmt_regs.sv
 rtl/ldg_mlane_deskew_lane.sv
 rtl/ldg_mlane_gearbox.sv
+rtl/ldg_mlane_release.sv
 rtl/ldg_mlane_row_former.sv
 rtl/ldg_mlane_rx.sv
 rtl/ldg_mlane_tx.sv

@@ -15,6 +15,7 @@ module ldg_tb_phy_channel
     input logic [WORD_BYTES-1:0] i_tx_k,
     input logic i_tx_quiet,
     input logic i_tx_pd,
+    input logic i_tx_in_frame,
 
     input logic i_rx_pd,
     output logic [WORD_BITS-1:0] o_rx_data,
@@ -26,12 +27,19 @@ module ldg_tb_phy_channel
   localparam int DEPTH_BITS = $clog2(LATENCY + MAX_SKEW + 8);
   localparam int DEPTH = 1 << DEPTH_BITS;
   localparam int MAX_BURST = 8;
+  localparam int MAX_LEAD = 4;
+
+  // Forced elastic event on a target word
+  localparam logic [1:0] SLIP_NONE = 2'd0;
+  localparam logic [1:0] SLIP_DROP = 2'd1;
+  localparam logic [1:0] SLIP_REPEAT = 2'd2;
 
   typedef enum int {
     FAULT_FLIP,
     FAULT_BURST,
     FAULT_SILENT,
-    FAULT_REPLACE
+    FAULT_REPLACE,
+    FAULT_ALIGN_CODE
   } fault_e;
 
   typedef struct packed {
@@ -43,6 +51,9 @@ module ldg_tb_phy_channel
     logic [WORD_BYTES-1:0] mark;
     logic flipped;
     logic [3:0] burst_words;
+    logic in_frame;
+    logic align_code;
+    logic [1:0] slip;
   } line_word_t;
 
   typedef struct packed {
@@ -80,21 +91,25 @@ module ldg_tb_phy_channel
   int fault_words;
   int fault_bits;
   int fault_byte;
+  int fault_lead;
   logic [WORD_BITS-1:0] fault_mask;
   logic [WORD_BITS-1:0] fault_value;
   logic [WORD_BITS-1:0] fault_data;
   logic [WORD_BYTES-1:0] fault_k;
+  logic [1:0] fault_slip;
   int flip_words_left = 0;
   bit damage_pending = 1'b0;
   bit damage_report = 1'b0;
+  logic [1:0] slip_armed = 2'd0;
 
   // Transmitter
   bit tx_rd = 1'b0;
   bit tx_in_frame = 1'b0;
   int tx_frame_data = 0;
 
-  // Delay line and elastic buffer
+  // Delay line and elastic buffer, with the time each word was sent
   line_word_t line[DEPTH];
+  realtime sent_time[DEPTH];
   logic [DEPTH_BITS-1:0] write_pointer;
   logic [DEPTH_BITS-1:0] read_pointer;
   int nominal_fill;
@@ -168,6 +183,8 @@ module ldg_tb_phy_channel
     fault_data_index = data_index;
     fault_mask = '0;
     fault_value = '0;
+    fault_lead = 0;
+    fault_slip = SLIP_NONE;
     damage_seen = 1'b0;
     damage_pending = 1'b0;
     return 1'b1;
@@ -184,18 +201,23 @@ module ldg_tb_phy_channel
     fault_bits  = bits_per_word;
   endfunction
 
-  // Mask and value narrow the target to words whose masked bits match, such as one LSET answer
+  // Mask and value narrow the target to words whose masked bits match, such as one LSET answer.
+  // A lead starts the burst that many words before the target, and a slip of 1 drops the target
+  // word in the elastic buffer and of 2 repeats it, whatever its damage.
   function automatic void burst(input int len, input word_kind_e kind = KIND_ANY,
                                 input int data_index = 0, input logic [WORD_BITS-1:0] mask = '0,
-                                input logic [WORD_BITS-1:0] value = '0);
-    if (len < 1 || len > MAX_BURST) begin
-      $error("%m: burst(%0d) out of range", len);
+                                input logic [WORD_BITS-1:0] value = '0, input int lead = 0,
+                                input int slip = 0);
+    if (len < 1 || len > MAX_BURST || lead < 0 || lead > MAX_LEAD || slip < 0 || slip > 2) begin
+      $error("%m: burst(%0d) with lead %0d and slip %0d out of range", len, lead, slip);
       return;
     end
     if (!arm(FAULT_BURST, kind, data_index)) return;
     fault_words = len;
     fault_mask  = mask;
     fault_value = value & mask;
+    fault_lead  = lead;
+    fault_slip  = 2'(slip);
   endfunction
 
   function automatic void silent_byte(input int byte_index, input word_kind_e kind = KIND_DATA,
@@ -219,6 +241,27 @@ module ldg_tb_phy_channel
     fault_value = value & mask;
     fault_data = data;
     fault_k = k;
+  endfunction
+
+  // Replace one received word by K28.1 with every byte flagged, as a disparity error on a
+  // K28.1 symbol reads. A lead of 1 or more takes the word that many words before the first
+  // word of an ALIGN pair, a word between frames for KIND_ANY and a word of the kind inside a
+  // frame otherwise. A lead of 0 takes the word that the kind and index name.
+  function automatic void align_code(input word_kind_e kind = KIND_DATA, input int data_index = 0,
+                                     input int lead = 0);
+    if (lead < 0 || lead >= LATENCY) begin
+      $error("%m: align_code lead %0d out of range", lead);
+      return;
+    end
+    if (!arm(FAULT_ALIGN_CODE, kind, data_index)) return;
+    fault_lead = lead;
+  endfunction
+
+  // Drop (1) or repeat (2) the first word of the next ALIGN pair that no fault touches, such as
+  // to undo a slip forced by a burst
+  function automatic void slip_next_pair(input int slip);
+    if (slip < 1 || slip > 2) $error("%m: slip_next_pair(%0d) out of range", slip);
+    else slip_armed = 2'(slip);
   endfunction
 
   function automatic void cancel_fault();
@@ -273,7 +316,24 @@ module ldg_tb_phy_channel
         !(tx_in_frame && tx_frame_data == fault_data_index))
       return 1'b0;
     if (fault_type == FAULT_SILENT && k[fault_byte]) return 1'b0;
+    if (fault_type == FAULT_ALIGN_CODE && fault_lead > 0) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // The head is of the kind asked for and lies exactly lead words before the first word of a pair
+  function automatic bit lead_hit(input int lead);
+    line_word_t word;
+    word = line[read_pointer];
+    if (!word.present) return 1'b0;
+    if (fault_kind == KIND_ANY && word.in_frame) return 1'b0;
+    if (fault_kind != KIND_ANY && !(word.in_frame && classify_word(word.data, word.k) == fault_kind))
+      return 1'b0;
+    for (int i = 0; i < lead; i++) begin
+      word = line[read_pointer+DEPTH_BITS'(i)];
+      if (!word.present || (word.k == CONTROL_K && word.data[7:0] == CODE_ALIGN)) return 1'b0;
+    end
+    word = line[read_pointer+DEPTH_BITS'(lead)];
+    return word.present && word.k == CONTROL_K && word.data[7:0] == CODE_ALIGN;
   endfunction
 
   function automatic bit clean_align(input line_word_t word);
@@ -336,13 +396,18 @@ module ldg_tb_phy_channel
         case (fault_type)
           FAULT_FLIP: flip_words_left = fault_words;
           FAULT_BURST: begin
-            word.burst_words = 4'(fault_words);
+            // Start the burst on a word still in the delay line when it leads the target
+            if (fault_lead > 0)
+              line[write_pointer-DEPTH_BITS'(fault_lead)].burst_words = 4'(fault_words);
+            else word.burst_words = 4'(fault_words);
+            word.slip = fault_slip;
             stats.words_burst += longint'(fault_words);
           end
           FAULT_REPLACE: begin
             data = fault_data;
             k = fault_k;
           end
+          FAULT_ALIGN_CODE: word.align_code = 1'b1;
           default: begin
             data[fault_byte*BYTE_BITS+:BYTE_BITS] ^= 8'(draw_below(255) + 1);
             word.mark[fault_byte] = 1'b1;
@@ -350,7 +415,14 @@ module ldg_tb_phy_channel
           end
         endcase
       end
+      word.in_frame = i_tx_in_frame;
       if (kind == KIND_END) tx_in_frame = 1'b0;
+
+      // Slip the first word of a pair as asked
+      if (slip_armed != SLIP_NONE && !hit && kind == KIND_ALIGN && !data[23] && !fault_armed) begin
+        word.slip  = slip_armed;
+        slip_armed = SLIP_NONE;
+      end
 
       // Encode byte 0 first
       rd = tx_rd;
@@ -382,6 +454,7 @@ module ldg_tb_phy_channel
     word.data = data;
     word.k = k;
     line[write_pointer] = word;
+    sent_time[write_pointer] = $realtime;
     write_pointer++;
   endfunction
 
@@ -428,6 +501,14 @@ module ldg_tb_phy_channel
     rx_rd = rd;
     rx_rd_known = rd_known;
 
+    // Read the word as K28.1 with a code violation on every byte
+    if (word.align_code) begin
+      result.data = {draw() >> 8, CODE_ALIGN};
+      result.k = CONTROL_K;
+      result.cv = '1;
+      result.mark = '1;
+    end
+
     // Sort flipped words by what the receiver made of them
     if (word.flipped) begin
       if (result.cv != '0) stats.flipped_detected++;
@@ -455,10 +536,22 @@ module ldg_tb_phy_channel
     head = line[read_pointer];
     next = line[read_pointer+1'b1];
 
+    // Carry out a forced slip of the target word, damaged or not
+    if (head.slip == SLIP_DROP) begin
+      void'(decode_word(head, 1'b0, 0));
+      read_pointer++;
+      head = next;
+      next = line[read_pointer+1'b1];
+      stats.align_dropped++;
+    end else if (head.slip == SLIP_REPEAT) begin
+      repeat_pending = 1'b1;
+    end
+
     // Correct the clock on the first word of a clean ALIGN pair. The fill only
     // moves between nominal and one word above it, because deskew absorbs one
     // slipped word beyond the skew and no more.
-    if (align_threshold != 0 && burst_symbols_left == 0 && !last_read_align && clean_align(
+    if (align_threshold != 0 && !repeat_pending && burst_symbols_left == 0 && !last_read_align &&
+        clean_align(
             head
         ) && clean_align(
             next
@@ -473,6 +566,18 @@ module ldg_tb_phy_channel
       end else begin
         repeat_pending = 1'b1;
       end
+    end
+
+    // Take the word before a pair that a lead fault aims at
+    if (fault_armed && fault_type == FAULT_ALIGN_CODE && fault_lead > 0 && lead_hit(fault_lead)
+        ) begin
+      fault_armed = 1'b0;
+      damage_pending = 1'b1;
+      hits++;
+      hit_time = sent_time[read_pointer];
+      hit_kind = classify_word(head.data, head.k);
+      hit_data = head.data;
+      head.align_code = 1'b1;
     end
 
     // Start a burst in this word when the target straddles the word boundary
