@@ -9,6 +9,11 @@ Builds and runs share one pool of job slots (-j) and a memory budget. Each
 test starts as soon as its own build is done. The longest work starts first,
 estimated from the times of an earlier run in the same build folder, or else
 from how many tests share the top module.
+
+Every test starts from random initial state. Each build randomizes the initial
+value of every four-state variable and every explicit X, and each test runs
+with a seed of its own, taken from its name unless the list gives
++verilator+seed+N. The seed is printed with the result.
 """
 
 import argparse
@@ -24,6 +29,7 @@ import subprocess
 import sys
 import threading
 import time
+import zlib
 
 # Memory that one job may take, in GB
 BUILD_GB_PER_JOB = 1.0
@@ -66,6 +72,11 @@ def call(command, log, timeout=None):
     return (None if expired.is_set() else process.returncode), cpu, usage.ru_maxrss / 1024
 
 
+def init_seed(name):
+    """Seed of a test's initial state, fixed by its name and never zero."""
+    return zlib.crc32(name.encode()) % 0x7FFF_FFFF + 1
+
+
 class Test:
     def __init__(self, name, top, sources, params, plusargs, xfail, line):
         self.name = name
@@ -75,6 +86,16 @@ class Test:
         self.plusargs = plusargs
         self.xfail = xfail
         self.line = line
+
+        # Randomize the initial state from a seed of the test's own
+        self.seed = init_seed(name)
+        given = [arg for arg in plusargs if arg.startswith("+verilator+seed+")]
+        if given:
+            self.seed = int(given[-1].rsplit("+", 1)[1])
+        else:
+            self.plusargs = self.plusargs + [f"+verilator+seed+{self.seed}"]
+        if not any(arg.startswith("+verilator+rand+reset+") for arg in plusargs):
+            self.plusargs = ["+verilator+rand+reset+2"] + self.plusargs
 
     def build_key(self):
         text = " ".join([self.top] + self.sources + self.params + (["coverage"] if COVERAGE else []))
@@ -116,6 +137,7 @@ def parse_list(path):
 def verilate(test, obj_dir, log_path):
     """Convert one build to C++; return (success, CPU seconds)."""
     command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+               "--x-initial", "unique", "--x-assign", "unique",
                "--output-split", "20000", "--output-split-cfuncs", "2000",
                "--top-module", test.top, "-Mdir", obj_dir, "-o", "sim"]
     if COVERAGE:
@@ -380,18 +402,20 @@ def main():
     def report(test, result, reason, elapsed, log_path, cpu=0.0):
         nonlocal passed, failed, xfailed
         cpu_spent["run"] += cpu
+        seed = f"init seed {test.seed}"
         if result and test.xfail:
             passed += 1
-            print(f"XPASS  {test.name}  ({elapsed:.1f} s)  listed as a known issue", flush=True)
+            print(f"XPASS  {test.name}  ({elapsed:.1f} s, {seed})  listed as a known issue",
+                  flush=True)
         elif result:
             passed += 1
-            print(f"PASS   {test.name}  ({elapsed:.1f} s)", flush=True)
+            print(f"PASS   {test.name}  ({elapsed:.1f} s, {seed})", flush=True)
         elif test.xfail:
             xfailed += 1
-            print(f"XFAIL  {test.name}  {reason}  [{log_path}]", flush=True)
+            print(f"XFAIL  {test.name}  {reason}  ({seed})  [{log_path}]", flush=True)
         else:
             failed += 1
-            print(f"FAIL   {test.name}  {reason}  [{log_path}]", flush=True)
+            print(f"FAIL   {test.name}  {reason}  ({seed})  [{log_path}]", flush=True)
 
     def run_estimate(test):
         return times.get("run " + test.name, guess(test) / 10)
