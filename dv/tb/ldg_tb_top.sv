@@ -796,6 +796,18 @@ module ldg_tb_top
     test_started = 1'b1;
   end
 
+  // Hold the design's assertions off until every domain has been in reset for four cycles of
+  // its clock. The flops start from random values, and nothing holds before the first reset.
+  initial begin
+    $assertoff;
+    fork
+      repeat (4) @(posedge link_clk);
+      repeat (4) @(posedge user_clk[END_A]);
+      repeat (4) @(posedge user_clk[END_B]);
+    join
+    if (!$test$plusargs("NO_RTL_ASSERT")) $asserton;
+  end
+
   task automatic finish_test();
     check_reset_cycles();
     if (!failed) $display("TEST PASSED");
