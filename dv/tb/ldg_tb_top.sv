@@ -796,15 +796,17 @@ module ldg_tb_top
     test_started = 1'b1;
   end
 
-  // Hold the design's assertions off until every domain has been in reset for four cycles of
-  // its clock. The flops start from random values, and nothing holds before the first reset.
+  // Hold the design's assertions off until every domain has left its first reset, or has been
+  // held in it for 16 cycles of its clock. The flops start from random values, and a Gray count
+  // crossing was seen to move by several bits in the fourth link cycle of a held reset.
   initial begin
     $assertoff;
     fork
-      repeat (4) @(posedge link_clk);
-      repeat (4) @(posedge user_clk[END_A]);
-      repeat (4) @(posedge user_clk[END_B]);
+      for (int n = 0; n < 16 && link_rst_n !== '1; n++) @(posedge link_clk);
+      for (int n = 0; n < 16 && user_rst_n[END_A] !== 1'b1; n++) @(posedge user_clk[END_A]);
+      for (int n = 0; n < 16 && user_rst_n[END_B] !== 1'b1; n++) @(posedge user_clk[END_B]);
     join
+    @(posedge link_clk);
     if (!$test$plusargs("NO_RTL_ASSERT")) $asserton;
   end
 
