@@ -41,7 +41,8 @@ module ldg_tb_link_channel
     ACTION_STUCK,
     ACTION_CANCEL,
     ACTION_FREEZE,
-    ACTION_ROTATION
+    ACTION_ROTATION,
+    ACTION_AIMED
   } action_e;
 
   typedef struct {
@@ -52,6 +53,8 @@ module ldg_tb_link_channel
     int data_index;
     logic [WORD_BITS-1:0] mask;
     logic [WORD_BITS-1:0] value;
+    int offset;
+    int slip;
   } request_t;
 
   int unsigned seed = SEED;
@@ -74,6 +77,51 @@ module ldg_tb_link_channel
   logic [WORD_BITS-1:0] frozen_data[2][LANES];
   logic [WORD_BYTES-1:0] frozen_k[2][LANES];
   realtime frozen_time[2][LANES];
+  int hit_position[2][LANES];
+  bit slip_planned[2][LANES];
+  bit slip_done[2][LANES];
+
+  // Frame word position of each word sent, as the far end reassembles them in ascending lane
+  // order: SOF 0, payload words from 1, END last, and -1 for every other word
+  int tx_position[2][LANES];
+  bit position_in_frame_r[2] = '{1'b0, 1'b0};
+  int position_r[2] = '{0, 0};
+  bit position_in_frame_nxt[2];
+  int position_nxt[2];
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      position_in_frame_nxt[d] = position_in_frame_r[d];
+      position_nxt[d] = position_r[d];
+      for (int l = 0; l < LANES; l++) begin
+        logic [WORD_BITS-1:0] data;
+        logic [WORD_BYTES-1:0] k;
+        bit quiet;
+        data = d == A_TO_B ? i_a_tx_data[l] : i_b_tx_data[l];
+        k = d == A_TO_B ? i_a_tx_k[l] : i_b_tx_k[l];
+        quiet = d == A_TO_B ? (i_a_tx_quiet[l] !== 1'b0 || i_a_pd[l] !== 1'b0) :
+            (i_b_tx_quiet[l] !== 1'b0 || i_b_pd[l] !== 1'b0);
+        tx_position[d][l] = -1;
+        if (quiet) begin
+          tx_position[d][l] = -1;
+        end else if (k == CONTROL_K && data[7:0] == CODE_SOF) begin
+          position_in_frame_nxt[d] = 1'b1;
+          position_nxt[d] = 0;
+          tx_position[d][l] = 0;
+        end else if (position_in_frame_nxt[d] && (k == '0 || (k == CONTROL_K &&
+                                                               data[7:0] == CODE_END))) begin
+          position_nxt[d]++;
+          tx_position[d][l] = position_nxt[d];
+          if (k != '0) position_in_frame_nxt[d] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    position_in_frame_r <= position_in_frame_nxt;
+    position_r <= position_nxt;
+  end
 
   // Replace the seed, at time zero only
   function automatic void set_seed(input int unsigned value);
@@ -105,23 +153,33 @@ module ldg_tb_link_channel
   task automatic flip_bits(input int direction, input int lane, input int n_words,
                            input int bits_per_word, input word_kind_e kind = KIND_ANY,
                            input int data_index = 0);
-    post(direction, lane, '{ACTION_FLIP, n_words, bits_per_word, kind, data_index, '0, '0});
+    post(direction, lane, '{ACTION_FLIP, n_words, bits_per_word, kind, data_index, '0, '0, 0, 0});
   endtask
 
   task automatic burst(input int direction, input int lane, input int len,
                        input word_kind_e kind = KIND_ANY, input int data_index = 0,
                        input logic [WORD_BITS-1:0] mask = '0,
                        input logic [WORD_BITS-1:0] value = '0);
-    post(direction, lane, '{ACTION_BURST, len, 0, kind, data_index, mask, value});
+    post(direction, lane, '{ACTION_BURST, len, 0, kind, data_index, mask, value, 0, 0});
+  endtask
+
+  // Burst aimed at the frame word of a position, or at a word matching kind, mask and value
+  // with position -1, and started offset words from it, with an optional ALIGN slip (1 drop,
+  // 2 repeat) on the pair that the target starts
+  task automatic burst_aimed(input int direction, input int lane, input int len,
+                             input word_kind_e kind, input int position, input int offset,
+                             input logic [WORD_BITS-1:0] mask, input logic [WORD_BITS-1:0] value,
+                             input int slip);
+    post(direction, lane, '{ACTION_AIMED, len, 0, kind, position, mask, value, offset, slip});
   endtask
 
   task automatic silent_byte(input int direction, input int lane, input int byte_index,
                              input word_kind_e kind = KIND_DATA, input int data_index = 0);
-    post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index, '0, '0});
+    post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index, '0, '0, 0, 0});
   endtask
 
   task automatic lose_lock(input int direction, input int lane, input int cycles);
-    post(direction, lane, '{ACTION_LOSE_LOCK, cycles, 0, KIND_ANY, 0, '0, '0});
+    post(direction, lane, '{ACTION_LOSE_LOCK, cycles, 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
   // Set clock correction on every lane direction
@@ -134,22 +192,22 @@ module ldg_tb_link_channel
   endtask
 
   task automatic cancel(input int direction, input int lane);
-    post(direction, lane, '{ACTION_CANCEL, 0, 0, KIND_ANY, 0, '0, '0});
+    post(direction, lane, '{ACTION_CANCEL, 0, 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
   task automatic stuck(input int direction, input int lane, input bit on);
-    post(direction, lane, '{ACTION_STUCK, int'(on), 0, KIND_ANY, 0, '0, '0});
+    post(direction, lane, '{ACTION_STUCK, int'(on), 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
   // Stick a lane on the first word at its receive port that matches, such as one ACK word
   task automatic freeze_on(input int direction, input int lane, input logic [WORD_BITS-1:0] mask,
                            input logic [WORD_BITS-1:0] value, input logic [WORD_BYTES-1:0] k);
-    post(direction, lane, '{ACTION_FREEZE, 0, int'(k), KIND_ANY, 0, mask, value});
+    post(direction, lane, '{ACTION_FREEZE, 0, int'(k), KIND_ANY, 0, mask, value, 0, 0});
   endtask
 
   // Fix the byte rotation a lane takes at its next lock (-1 draws it again)
   task automatic set_rotation(input int direction, input int lane, input int bytes);
-    post(direction, lane, '{ACTION_ROTATION, bytes, 0, KIND_ANY, 0, '0, '0});
+    post(direction, lane, '{ACTION_ROTATION, bytes, 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
   // Each lane direction is gen_lane[i].u_a_to_b or gen_lane[i].u_b_to_a. A test
@@ -169,6 +227,7 @@ module ldg_tb_link_channel
         .i_tx_k(i_a_tx_k[lane]),
         .i_tx_quiet(i_a_tx_quiet[lane]),
         .i_tx_pd(i_a_pd[lane]),
+        .i_tx_position(tx_position[A_TO_B][lane]),
         .i_rx_pd(i_b_pd[lane]),
         .o_rx_data(o_b_rx_data[lane]),
         .o_rx_k(o_b_rx_k[lane]),
@@ -187,6 +246,7 @@ module ldg_tb_link_channel
         .i_tx_k(i_b_tx_k[lane]),
         .i_tx_quiet(i_b_tx_quiet[lane]),
         .i_tx_pd(i_b_pd[lane]),
+        .i_tx_position(tx_position[B_TO_A][lane]),
         .i_rx_pd(i_a_pd[lane]),
         .o_rx_data(o_a_rx_data[lane]),
         .o_rx_k(o_a_rx_k[lane]),
@@ -223,6 +283,11 @@ module ldg_tb_link_channel
           u_a_to_b.freeze_on(requests[A_TO_B][lane].mask, requests[A_TO_B][lane].value,
                              4'(requests[A_TO_B][lane].bits));
           ACTION_ROTATION: u_a_to_b.set_rotation(requests[A_TO_B][lane].count);
+          ACTION_AIMED:
+          u_a_to_b.burst_aimed(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
+                               requests[A_TO_B][lane].data_index, requests[A_TO_B][lane].offset,
+                               requests[A_TO_B][lane].mask, requests[A_TO_B][lane].value,
+                               requests[A_TO_B][lane].slip);
           default: u_a_to_b.stuck(requests[A_TO_B][lane].count != 0);
         endcase
       end
@@ -245,6 +310,11 @@ module ldg_tb_link_channel
           u_b_to_a.freeze_on(requests[B_TO_A][lane].mask, requests[B_TO_A][lane].value,
                              4'(requests[B_TO_A][lane].bits));
           ACTION_ROTATION: u_b_to_a.set_rotation(requests[B_TO_A][lane].count);
+          ACTION_AIMED:
+          u_b_to_a.burst_aimed(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
+                               requests[B_TO_A][lane].data_index, requests[B_TO_A][lane].offset,
+                               requests[B_TO_A][lane].mask, requests[B_TO_A][lane].value,
+                               requests[B_TO_A][lane].slip);
           default: u_b_to_a.stuck(requests[B_TO_A][lane].count != 0);
         endcase
       end
@@ -285,6 +355,12 @@ module ldg_tb_link_channel
       frozen_k[B_TO_A][lane] = u_b_to_a.frozen_k;
       frozen_time[A_TO_B][lane] = u_a_to_b.frozen_time;
       frozen_time[B_TO_A][lane] = u_b_to_a.frozen_time;
+      hit_position[A_TO_B][lane] = u_a_to_b.hit_position;
+      hit_position[B_TO_A][lane] = u_b_to_a.hit_position;
+      slip_planned[A_TO_B][lane] = u_a_to_b.slip_planned;
+      slip_planned[B_TO_A][lane] = u_b_to_a.slip_planned;
+      slip_done[A_TO_B][lane] = u_a_to_b.slip_done;
+      slip_done[B_TO_A][lane] = u_b_to_a.slip_done;
     end
   end
 

@@ -15,6 +15,7 @@ module ldg_tb_phy_channel
     input logic [WORD_BYTES-1:0] i_tx_k,
     input logic i_tx_quiet,
     input logic i_tx_pd,
+    input int i_tx_position,
 
     input logic i_rx_pd,
     output logic [WORD_BITS-1:0] o_rx_data,
@@ -26,6 +27,9 @@ module ldg_tb_phy_channel
   localparam int DEPTH_BITS = $clog2(LATENCY + MAX_SKEW + 8);
   localparam int DEPTH = 1 << DEPTH_BITS;
   localparam int MAX_BURST = 8;
+  localparam int SLIP_NONE = 0;
+  localparam int SLIP_DROP = 1;
+  localparam int SLIP_REPEAT = 2;
 
   typedef enum int {
     FAULT_FLIP,
@@ -42,6 +46,8 @@ module ldg_tb_phy_channel
     logic [WORD_BYTES-1:0] mark;
     logic flipped;
     logic [3:0] burst_words;
+    logic [1:0] slip;
+    logic no_slip;
   } line_word_t;
 
   typedef struct packed {
@@ -64,6 +70,11 @@ module ldg_tb_phy_channel
   realtime hit_time;
   word_kind_e hit_kind;
   logic [WORD_BITS-1:0] hit_data;
+  int hit_position;
+  bit slip_planned = 1'b0;
+  bit slip_done = 1'b0;
+  int slip_kind;
+  realtime slip_time;
 
   // Configuration
   bit started = 1'b0;
@@ -81,6 +92,13 @@ module ldg_tb_phy_channel
   int fault_byte;
   logic [WORD_BITS-1:0] fault_mask;
   logic [WORD_BITS-1:0] fault_value;
+  int fault_position = -1;
+  int fault_offset = 0;
+  int fault_slip = SLIP_NONE;
+  bit fault_aimed = 1'b0;
+  int aim_wait = 0;
+  int slip_wait = 0;
+  int quiet_words = 0;
   int flip_words_left = 0;
   bit damage_pending = 1'b0;
   bit damage_report = 1'b0;
@@ -92,12 +110,16 @@ module ldg_tb_phy_channel
 
   // Delay line and elastic buffer
   line_word_t line[DEPTH];
+  realtime line_time[DEPTH];
+  word_kind_e line_kind[DEPTH];
+  int line_position[DEPTH];
   logic [DEPTH_BITS-1:0] write_pointer;
   logic [DEPTH_BITS-1:0] read_pointer;
   int nominal_fill;
   bit last_read_align = 1'b0;
   bit repeat_pending = 1'b0;
   int burst_symbols_left = 0;
+  int correction_owed = 0;
 
   // Receiver
   bit rx_rd = 1'b0;
@@ -155,7 +177,7 @@ module ldg_tb_phy_channel
   // Fault calls
   function automatic bit arm(input fault_e kind_of_fault, input word_kind_e kind,
                              input int data_index);
-    if (fault_armed || flip_words_left != 0 || burst_symbols_left != 0) begin
+    if (fault_armed || flip_words_left != 0 || burst_symbols_left != 0 || aim_wait != 0) begin
       $error("%m: a fault is already in progress");
       return 1'b0;
     end
@@ -165,6 +187,12 @@ module ldg_tb_phy_channel
     fault_data_index = data_index;
     fault_mask = '0;
     fault_value = '0;
+    fault_position = -1;
+    fault_offset = 0;
+    fault_slip = SLIP_NONE;
+    fault_aimed = 1'b0;
+    slip_planned = 1'b0;
+    slip_done = 1'b0;
     damage_seen = 1'b0;
     damage_pending = 1'b0;
     return 1'b1;
@@ -195,6 +223,27 @@ module ldg_tb_phy_channel
     fault_value = value & mask;
   endfunction
 
+  // Burst aimed at a sent word and started offset words from it. A position of 0 or more takes
+  // only the frame word of that position (SOF 0, END last). A slip drops or repeats an ALIGN word
+  // of the pair that the target starts, one that the burst leaves whole, to model the PHY's
+  // elastic buffer on a damaged pair. The PHY slips no other word near the burst.
+  function automatic void burst_aimed(input int len, input word_kind_e kind, input int position,
+                                      input int offset, input logic [WORD_BITS-1:0] mask,
+                                      input logic [WORD_BITS-1:0] value, input int slip);
+    if (len < 1 || len > MAX_BURST || offset < -3 || offset > 8) begin
+      $error("%m: burst_aimed(%0d, offset %0d) out of range", len, offset);
+      return;
+    end
+    if (!arm(FAULT_BURST, kind, 0)) return;
+    fault_words = len;
+    fault_mask = mask;
+    fault_value = value & mask;
+    fault_position = position;
+    fault_offset = offset;
+    fault_slip = slip;
+    fault_aimed = 1'b1;
+  endfunction
+
   function automatic void silent_byte(input int byte_index, input word_kind_e kind = KIND_DATA,
                                       input int data_index = 0);
     if (byte_index < 0 || byte_index >= WORD_BYTES) begin
@@ -211,7 +260,8 @@ module ldg_tb_phy_channel
 
   // No fault armed or still in progress, so a new one can be armed
   function automatic bit fault_idle();
-    return !fault_armed && flip_words_left == 0 && burst_symbols_left == 0;
+    return !fault_armed && flip_words_left == 0 && burst_symbols_left == 0 && aim_wait == 0 &&
+        slip_wait == 0;
   endfunction
 
   function automatic void lose_lock(input int cycles);
@@ -253,6 +303,7 @@ module ldg_tb_phy_channel
                                     input logic [WORD_BYTES-1:0] k);
     if (fault_kind != KIND_ANY && fault_kind != kind) return 1'b0;
     if ((data & fault_mask) != fault_value) return 1'b0;
+    if (fault_position >= 0 && i_tx_position != fault_position) return 1'b0;
     if (fault_kind == KIND_DATA && fault_data_index > 0 &&
         !(tx_in_frame && tx_frame_data == fault_data_index))
       return 1'b0;
@@ -262,7 +313,7 @@ module ldg_tb_phy_channel
 
   function automatic bit clean_align(input line_word_t word);
     return word.present && word.k == CONTROL_K && word.data[7:0] == CODE_ALIGN &&
-        word.mark == '0 && word.burst_words == '0;
+        word.mark == '0 && word.burst_words == '0 && word.slip == SLIP_NONE && !word.no_slip;
   endfunction
 
   function automatic void start();
@@ -277,6 +328,63 @@ module ldg_tb_phy_channel
     started = 1'b1;
   endfunction
 
+  // Start an aimed burst at a word already in the delay line
+  function automatic void start_aimed(input logic [DEPTH_BITS-1:0] index);
+    line[index].burst_words = 4'(fault_words);
+    stats.words_burst += longint'(fault_words);
+    damage_pending = 1'b1;
+    hits++;
+    hit_time = line_time[index];
+    hit_kind = line_kind[index];
+    hit_data = line[index].data;
+    hit_position = line_position[index];
+  endfunction
+
+  // Mark the ALIGN word that the elastic buffer drops or repeats
+  function automatic void plan_slip(input logic [DEPTH_BITS-1:0] index);
+    if (line[index].present && line[index].k == CONTROL_K && line[index].data[7:0] == CODE_ALIGN)
+    begin
+      line[index].slip = 2'(fault_slip);
+      slip_planned = 1'b1;
+      slip_kind = fault_slip;
+    end
+  endfunction
+
+  // Place an aimed burst, its slip and the words around it, once the word at index is stored
+  function automatic void aim(input logic [DEPTH_BITS-1:0] index, input bit target);
+    int low;
+    int high;
+    if (quiet_words > 0) begin
+      line[index].no_slip = 1'b1;
+      quiet_words--;
+    end
+    if (slip_wait > 0) begin
+      slip_wait--;
+      if (slip_wait == 0) plan_slip(index);
+    end
+    if (aim_wait > 0) begin
+      aim_wait--;
+      if (aim_wait == 0) start_aimed(index);
+    end
+    if (!target) return;
+
+    // Start the burst now or after the offset
+    if (fault_offset > 0) aim_wait = fault_offset;
+    else start_aimed(index + DEPTH_BITS'(fault_offset));
+
+    // Keep natural slips off the words around the burst
+    for (int i = 0; i <= 4; i++) line[index-DEPTH_BITS'(i)].no_slip = 1'b1;
+    quiet_words = (fault_offset + fault_words > 2 ? fault_offset + fault_words : 2) + 2;
+
+    // Slip the second word of the pair, or else the first, if the burst leaves it whole. On a
+    // rotated port the burst also takes the end of the word sent before its start.
+    if (fault_slip == SLIP_NONE) return;
+    low  = fault_offset - (rotation != 0 ? 1 : 0);
+    high = fault_offset + fault_words - 1;
+    if (1 < low || 1 > high) slip_wait = 1;
+    else if (0 < low || 0 > high) plan_slip(index);
+  endfunction
+
   // Encode, damage and store one sent word
   function automatic void transmit();
     line_word_t word;
@@ -287,9 +395,12 @@ module ldg_tb_phy_channel
     bit hit;
     bit rd;
     int position;
+    logic [DEPTH_BITS-1:0] index;
 
     word = '0;
     data = i_tx_data;
+    kind = KIND_OTHER;
+    hit = 1'b0;
     word.present = !(i_tx_quiet || i_tx_pd);
     if (!word.present) begin
       tx_rd = 1'b0;
@@ -308,13 +419,16 @@ module ldg_tb_phy_channel
 
       // Fire the armed fault
       hit = fault_armed && target_hit(kind, data, i_tx_k);
-      if (hit) begin
+      if (hit && fault_aimed) begin
+        fault_armed = 1'b0;
+      end else if (hit) begin
         fault_armed = 1'b0;
         damage_pending = 1'b1;
         hits++;
         hit_time = $realtime;
         hit_kind = kind;
         hit_data = data;
+        hit_position = i_tx_position;
         case (fault_type)
           FAULT_FLIP: flip_words_left = fault_words;
           FAULT_BURST: begin
@@ -359,8 +473,13 @@ module ldg_tb_phy_channel
     end
     word.data = data;
     word.k = i_tx_k;
-    line[write_pointer] = word;
+    index = write_pointer;
+    line[index] = word;
+    line_time[index] = $realtime;
+    line_kind[index] = kind;
+    line_position[index] = word.present ? i_tx_position : -1;
     write_pointer++;
+    aim(index, hit && fault_aimed);
   endfunction
 
   // Decode one line word, starting a burst where it is due
@@ -433,15 +552,34 @@ module ldg_tb_phy_channel
     head = line[read_pointer];
     next = line[read_pointer+1'b1];
 
+    // Slip an aimed ALIGN word, and owe the opposite slip when it leaves the fill outside
+    // nominal and one word above, so that lanes stay within the deskew range
+    if (head.slip != SLIP_NONE) begin
+      line[read_pointer].slip = SLIP_NONE;
+      slip_done = 1'b1;
+      slip_time = $realtime;
+      if (head.slip == SLIP_DROP) begin
+        if (fill <= nominal_fill) correction_owed = 1;
+        void'(decode_word(head, 1'b0, 0));
+        read_pointer++;
+        head = next;
+        next = line[read_pointer+1'b1];
+        stats.align_dropped++;
+      end else begin
+        if (fill > nominal_fill) correction_owed = -1;
+        repeat_pending = 1'b1;
+      end
+
     // Correct the clock on the first word of a clean ALIGN pair. The fill only
     // moves between nominal and one word above it, because deskew absorbs one
     // slipped word beyond the skew and no more.
-    if (align_threshold != 0 && burst_symbols_left == 0 && !last_read_align && clean_align(
+    end else if (burst_symbols_left == 0 && !last_read_align && clean_align(
             head
         ) && clean_align(
             next
-        ) && draw() <= align_threshold) begin
-      drop = fill > nominal_fill;
+        ) && (correction_owed != 0 || (align_threshold != 0 && draw() <= align_threshold))) begin
+      drop = correction_owed != 0 ? correction_owed < 0 : fill > nominal_fill;
+      correction_owed = 0;
       if (drop) begin
         void'(decode_word(head, 1'b0, 0));
         read_pointer++;
