@@ -63,6 +63,17 @@ only between its nominal value and one word more, so two lanes of a direction
 are never more than one slipped word further apart than their skew, which is
 the most that the specification lets deskew absorb.
 
+A burst can also be aimed at one sent word: the frame word of a given position
+(SOF 0, payload words from 1, END last, counted across the lanes in ascending
+order as the far end reassembles them) or the first word of an ALIGN pair, and
+started up to three words before that word or a few words after it. An aimed
+burst on an ALIGN pair can come with a drop or a repeat of one ALIGN word of
+that pair which the burst leaves whole, as the PHY elastic buffer may make.
+Clock correction then makes no other slip near the burst. A forced slip that
+leaves a lane's delay outside its two values is undone at that lane's next
+clean pair, so the spread between lanes stays within the 18 words that deskew
+absorbs.
+
 Stimulus
 ~~~~~~~~
 
@@ -453,6 +464,18 @@ every frame and control word both ends send in that range of link cycles.
 ``+NO_RTL_ASSERT`` switches the design's assertions off, so that you can see
 what the ports do past a failing assertion. No test in the list uses it.
 
+Every test starts from random initial state. The runner builds with
+``--x-initial unique`` and ``--x-assign unique`` and runs each test with
+``+verilator+rand+reset+2`` and a seed of its own, the CRC-32 of the test's
+name, or the seed given by ``+verilator+seed+<n>`` on its line. The seed is
+printed with the result, so you can run a failing test again from the same
+state. Verilator has two states, so every four-state variable (all design
+flops and RAM models) starts at a random value and the explicit X values of
+the design at a random constant, while ``int`` and ``bit`` variables start at
+zero as the language defines. Because nothing is defined before the first
+reset, the top-level testbench switches the design's assertions on only after
+four cycles of each clock with both resets held low.
+
 Tests
 -----
 
@@ -546,6 +569,20 @@ Tests
        silent byte
      - worst recovery against 234 link cycles, CRC16_ERR at B equal to the
        silent bytes, RETRY at A at least the number of damaged words
+   * - ``recovery_bursts``
+     - LANES 1 (byte rotation random and 0), LANES 4 and 8 with lanes
+       alternately at 0 and 16 words of skew, each at full width and with one
+       active lane and the rest hot spares (``+ACTIVE=1``)
+     - VC 0 backlogged with one-frame packets at the frame limit of the active
+       lanes, bursts of 2, 3 and 4 words aimed at every frame word from SOF to
+       END, then at every start from ``length - 1`` words before an ALIGN
+       pair's first word to two words after it, without a slip and with a
+       drop and a repeat of a word of that pair, and with one active lane the
+       same on the ALIGN pairs of the hot spares
+     - every burst against 234 link cycles, CRC16_ERR at B unmoved by a burst
+       without a slip, no replay after a burst on a lane outside the map,
+       RX_ERROR equal to the reference, RETRY at A between the trials that
+       were resent and twice the trials
    * - ``apb_smoke``
      - LANES 1
      - register accesses at both ends
@@ -903,6 +940,21 @@ worst is above 234 link cycles. At ``LANES`` above 1 the channel model can
 target the n-th payload word of a lane only, so the test sweeps every lane and
 every per-lane index and prints the frame position that each one hit. A word
 kind that never appears on a lane within 3,000 cycles is skipped and counted.
+
+``recovery_bursts`` times bursts of 2 to 4 words the same way, from the first
+damaged word at B's PHY port, but to the first beat at the RX AXI port of the
+first frame that A sends again after the burst, which is frame E. Every packet
+is one frame at the frame limit of the active lanes, so that beat is the
+first beat of the resent data. When B sends no NACK within 600 cycles of the
+burst, nothing was resent, and the trial is timed to the first beat of the
+first frame that A sent after the burst instead. After each trial the test
+reads B's CRC16_ERR and A's RETRY. Each trial prints its lane, skew, byte
+rotation, aim, slip and time, the cycles after the damage at which B sent its
+NACK and A its first resent SOF, and the two counts. The test prints the worst
+trial of each group (aim, burst length and slip) and fails when any trial is
+above 234 link cycles. A slip that the byte rotation leaves no whole word of
+the pair for (a burst that covers both ALIGN words at the port) is not made,
+and the trial counts as one without a slip.
 
 Payload rate is the number of packet bytes delivered at B's RX AXI port within
 the measuring window, over the bytes that the active lanes carry in the same

@@ -762,6 +762,7 @@ module ldg_tb_top
   `include "ldg_tb_test_qos.svh"
   `include "ldg_tb_test_scramble.svh"
   `include "ldg_tb_test_reset_cycle.svh"
+  `include "ldg_tb_test_burst_recovery.svh"
 
   // Select and run the test
   string test_name;
@@ -877,6 +878,7 @@ module ldg_tb_top
   `LDG_TB_TEST(qos_stats)
   `LDG_TB_TEST(scramble_constant)
   `LDG_TB_TEST(scramble_stuck_idle)
+  `LDG_TB_TEST(recovery_bursts)
 
 `undef LDG_TB_TEST
 

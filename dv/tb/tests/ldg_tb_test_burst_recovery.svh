@@ -1,0 +1,421 @@
+// Burst recovery: bursts of 2 to 4 words on every frame word and around ALIGN pairs
+
+localparam int BURST_RECOVERY_LIMIT = 234;
+localparam int BURST_SLIP_NONE = 0;
+localparam int BURST_SLIP_DROP = 1;
+localparam int BURST_SLIP_REPEAT = 2;
+
+// A burst that B answers with no NACK has lost nothing, which is settled once B has sent no
+// NACK for this long after the damage
+localparam int BURST_QUIET_WAIT = 600;
+
+// Worst figure and trials per group of cases, in the order the groups first appear
+string burst_groups[$];
+longint burst_worst[string];
+int burst_count[string];
+string burst_worst_case[string];
+int burst_trials;
+int burst_replays;
+int burst_withdrawn;
+int burst_misses;
+
+// Misses and counter mismatches, reported together once traffic has drained so that every
+// figure of the sweep is printed
+string burst_problems[$];
+
+// B's CRC16_ERR and A's RETRY since the last clear, read after every trial
+int burst_crc16_seen;
+int burst_retry_seen;
+
+function automatic string burst_slip_name(input int slip);
+  case (slip)
+    BURST_SLIP_DROP: return "drop";
+    BURST_SLIP_REPEAT: return "repeat";
+    default: return "none";
+  endcase
+endfunction
+
+// Earliest frame of A with payload whose SOF left after a time, a replay only when asked
+function automatic bit burst_first_frame(input realtime after, input bit replay_only,
+                                         output frame_record_t record);
+  bit found;
+  found = 1'b0;
+  for (int i = env.link.frames[END_A].size() - 1; i >= 0; i--) begin
+    if (env.link.frames[END_A][i].sof_time <= after) break;
+    if (env.link.frames[END_A][i].words > 0 && (env.link.frames[END_A][i].replay || !replay_only))
+    begin
+      record = env.link.frames[END_A][i];
+      found  = 1'b1;
+    end
+  end
+  if (!found && env.link.in_frame[END_A] && env.link.current[END_A].sof_time > after &&
+      env.link.current[END_A].words > 0 && (env.link.current[END_A].replay || !replay_only)) begin
+    record = env.link.current[END_A];
+    found  = 1'b1;
+  end
+  return found;
+endfunction
+
+// First beat at B's RX AXI port, after a time, of the packet that a frame of A starts
+function automatic bit burst_beat(input frame_record_t record, input realtime after,
+                                  output realtime at);
+  int number;
+  int vc;
+  number = int'(record.first_word[27:16]);
+  vc = int'(record.first_word[30:28]);
+  if (!env.sb.first_beat_time[END_A][vc].exists(number)) return 1'b0;
+  at = env.sb.first_beat_time[END_A][vc][number];
+  return at > after;
+endfunction
+
+// Where the pair of an ALIGN aim sat in A's frames
+function automatic string burst_pair_place(input realtime sent);
+  bit sof;
+  bit replay;
+  int id;
+  id = frame_at(END_A, sent, sof, replay);
+  if (id == -1) return "between frames";
+  if (id == -2) return "in a SOF or END row";
+  return "inside a frame";
+endfunction
+
+function automatic void burst_note(input string group, input longint cycles, input string what);
+  if (!burst_count.exists(group)) begin
+    burst_groups.push_back(group);
+    burst_count[group] = 0;
+    burst_worst[group] = -1;
+  end
+  burst_count[group]++;
+  if (cycles > burst_worst[group]) begin
+    burst_worst[group] = cycles;
+    burst_worst_case[group] = what;
+  end
+endfunction
+
+// One burst on lane A to B: a frame word of a position (0 or more), or an ALIGN pair with the
+// burst started offset words from its first word and an optional slip of one of its words.
+// Measure from the first damaged word at B's PHY port to the first beat, at B's RX AXI port, of
+// the first frame that A sends again, or of the first frame that A sends after the burst when
+// B needs nothing again.
+task automatic burst_trial(input string config_text, input int lane, input bit in_map,
+                           input int length, input int position, input int offset,
+                           input int slip, input int max_wait, output bit hit);
+  realtime start;
+  realtime damage_time;
+  realtime hit_time;
+  realtime beat_time;
+  realtime nack_time;
+  frame_record_t record;
+  logic [31:0] value;
+  int crc16_errors;
+  int retries;
+  int nacks_before;
+  int slip_applied;
+  bit replayed;
+  bit found;
+  longint cycles;
+  string aim;
+  string group;
+  string what;
+  hit = 1'b0;
+
+  // Arm the aimed burst and wait for its first damaged word at B's port
+  wait_fault_idle(AB, lane);
+  nacks_before = env.link.nacks[END_B];
+  if (position >= 0)
+    u_link.burst_aimed(AB, lane, length, KIND_ANY, position, 0, '0, '0, BURST_SLIP_NONE);
+  else u_link.burst_aimed(AB, lane, length, KIND_ALIGN, -1, offset, 32'h0080_0000, '0, slip);
+  run_link(3);
+  start = now();
+  while (!u_link.damage_seen[AB][lane]) begin
+    if (link_cycles(start, now()) > max_wait) begin
+      u_link.cancel(AB, lane);
+      start = now();
+      while (!u_link.damage_seen[AB][lane] && link_cycles(start, now()) < 128) run_link(1);
+      if (!u_link.damage_seen[AB][lane]) return;
+      break;
+    end
+    run_link(1);
+  end
+  hit = 1'b1;
+  damage_time = u_link.damage_time[AB][lane];
+  hit_time = u_link.hit_time[AB][lane];
+
+  // Wait for the first resent beat, or for B to show that it needs nothing again
+  replayed = 1'b0;
+  found = 1'b0;
+  nack_time = 0;
+  forever begin
+    run_link(1);
+    if (!found && env.link.nacks[END_B] != nacks_before) begin
+      found = 1'b1;
+      nack_time = env.link.last_nack_time[END_B];
+    end
+    if (burst_first_frame(hit_time, 1'b1, record)) begin
+      replayed = 1'b1;
+      if (burst_beat(record, damage_time, beat_time)) break;
+    end else if (env.link.nacks[END_B] == nacks_before &&
+                 link_cycles(damage_time, now()) > BURST_QUIET_WAIT) begin
+      if (burst_first_frame(hit_time, 1'b0, record) && burst_beat(record, damage_time, beat_time))
+        break;
+    end
+    if (link_cycles(damage_time, now()) > 5000) begin
+      fail($sformatf("%s lane %0d: no %s frame delivered within 5000 link cycles of a burst",
+                     config_text, lane, pick(replayed, "resent", "later")));
+      return;
+    end
+  end
+  cycles = link_cycles(damage_time, beat_time);
+  burst_trials++;
+  if (replayed) burst_replays++;
+
+  // Let the replay finish, then take this trial's CRC-16 errors at B and replays at A
+  run_link(200);
+  apb_read(END_B, REG_CRC16_ERR, value);
+  crc16_errors = int'(value) - burst_crc16_seen;
+  burst_crc16_seen = int'(value);
+  apb_read(END_A, REG_RETRY, value);
+  retries = int'(value) - burst_retry_seen;
+  burst_retry_seen = int'(value);
+
+  // Name the case
+  slip_applied = BURST_SLIP_NONE;
+  if (u_link.slip_planned[AB][lane]) begin
+    if (!u_link.slip_done[AB][lane])
+      fail($sformatf("%s lane %0d: the planned ALIGN slip never happened", config_text, lane));
+    slip_applied = slip;
+  end
+  if (position >= 0) begin
+    aim = $sformatf("frame word %0d", position);
+    if (position == 0) group = "SOF";
+    else if (u_link.hit_kind[AB][lane] == KIND_END) group = "END";
+    else group = "payload word";
+  end else begin
+    aim = $sformatf("ALIGN pair word %0d (pair %s)", offset,
+                    burst_pair_place(hit_time - offset * LINK_PERIOD));
+    group = $sformatf("ALIGN pair word %0d", offset);
+  end
+  what = $sformatf(
+      "%s, lane %0d, skew %0d, rotation %0d, burst of %0d from %s, slip %s, sent at link cycle %0d",
+      config_text, lane, u_link.skew[AB][lane], u_link.rotation[AB][lane], length, aim,
+      burst_slip_name(slip_applied), link_cycles(0, hit_time));
+  $display("  trial %0d: %s: %0d link cycles to the first %s beat%s%s, RETRY %0d, CRC16_ERR %0d%s",
+           burst_trials, what, cycles, pick(replayed, "resent", "later"),
+           pick(found, $sformatf(", B's NACK sent at %0d", link_cycles(damage_time, nack_time)),
+                ""), pick(replayed, $sformatf(", replay SOF sent at %0d", link_cycles(
+                          damage_time, record.sof_time)), ""), retries, crc16_errors,
+           pick(cycles > BURST_RECOVERY_LIMIT, "  MISS", ""));
+  burst_note($sformatf("%s, burst of %0d, slip %s", group, length, burst_slip_name(slip_applied)),
+             cycles, what);
+  if (cycles > BURST_RECOVERY_LIMIT) begin
+    burst_misses++;
+    burst_problems.push_back($sformatf("%s: %0d link cycles, limit %0d", what, cycles,
+                                       BURST_RECOVERY_LIMIT));
+  end
+
+  // Without a slip B's descrambler stays in step, so no frame fails its CRC-16 alone
+  if (slip_applied == BURST_SLIP_NONE && crc16_errors != 0)
+    burst_problems.push_back($sformatf("%s: CRC16_ERR at B moved by %0d without a slip", what,
+                                       crc16_errors));
+
+  // B reads no word of a lane outside the map, so a burst there loses no frame
+  if (!in_map && (replayed || retries != 0))
+    burst_problems.push_back($sformatf(
+                             "%s: A sent frames again (RETRY %0d) after a burst on a lane outside the map",
+                             what, retries));
+endtask
+
+// Check the counters of a phase and clear them. The CRC-16 count is free after slips, because
+// then B's descrambler may be out of step until the next ALIGN pair.
+task automatic burst_phase_check(input string what, input int trials, input int replays,
+                                 input bit slips);
+  expected_t expected_a;
+  expected_t expected_b;
+  counters_t counters;
+  run_link(1500);
+  expected_a = clean_expectation();
+  expected_b = clean_expectation();
+  expected_a.retry_min = replays;
+  expected_a.retry_max = 2 * trials;
+  expected_b.check_crc16 = !slips;
+  $display("phase check: %s, %0d trials, %0d with a replay", what, trials, replays);
+  check_counters(END_A, expected_a, counters);
+  check_counters(END_B, expected_b, counters);
+  foreach (env.mismatches[i]) burst_problems.push_back({what, ": ", env.mismatches[i]});
+  env.mismatches.delete();
+  clear_all_counters();
+  burst_crc16_seen = 0;
+  burst_retry_seen = 0;
+endtask
+
+// Aim bursts of 2 to 4 words at every frame word, SOF to END, on the lanes that carry it
+task automatic burst_frame_phase(input string config_text, input logic [7:0] lanes_up,
+                                 input int frame_words, input int active, inout int next_lane);
+  int trials;
+  int replays;
+  int frame_rows;
+  bit hit;
+  frame_rows = (frame_words + 2 + active - 1) / active;
+  $display("phase: bursts of 2 to 4 words from every frame word, %s", config_text);
+  trials  = burst_trials;
+  replays = burst_replays;
+  for (int length = 2; length <= 4; length++) begin
+    for (int position = 0; position <= frame_words + 1; position++) begin
+      hit = 1'b0;
+
+      // A frame word sits on one lane, so try the lanes in turn
+      for (int attempt = 0; attempt < 2 * LANES && !hit; attempt++) begin
+        int lane;
+        lane = next_lane;
+        next_lane = (next_lane + 1) % LANES;
+        if (!lanes_up[lane]) continue;
+        burst_trial(config_text, lane, 1'b1, length, position, 0, BURST_SLIP_NONE,
+                    4 * (frame_rows + 4), hit);
+        if (!hit) burst_withdrawn++;
+      end
+      if (!hit)
+        burst_problems.push_back($sformatf("%s: no lane carried frame word %0d for a burst of %0d",
+                                           config_text, position, length));
+    end
+  end
+  burst_phase_check({"frame words, ", config_text}, burst_trials - trials,
+                    burst_replays - replays, 1'b0);
+endtask
+
+// Aim bursts of 2 to 4 words at ALIGN pairs, from length - 1 words before the pair's first word
+// to two words after it, on the given lanes in turn
+task automatic burst_align_phase(input string config_text, input logic [7:0] lanes,
+                                 input bit in_map, input int slips_from, input int slips_to,
+                                 inout int next_lane);
+  int trials;
+  int replays;
+  bit hit;
+  trials  = burst_trials;
+  replays = burst_replays;
+  for (int slip = slips_from; slip <= slips_to; slip++) begin
+    $display("phase: bursts of 2 to 4 words around ALIGN pairs, slip %s, %s",
+             burst_slip_name(slip), config_text);
+    for (int length = 2; length <= 4; length++) begin
+      for (int offset = 1 - length; offset <= 2; offset++) begin
+        int lane;
+        do begin
+          lane = next_lane;
+          next_lane = (next_lane + 1) % LANES;
+        end while (!lanes[lane]);
+        burst_trial(config_text, lane, in_map, length, -1, offset, slip, 4 * ALIGN_INTERVAL, hit);
+        if (!hit)
+          burst_problems.push_back($sformatf("%s lane %0d: no ALIGN pair within %0d link cycles",
+                                             config_text, lane, 4 * ALIGN_INTERVAL));
+      end
+    end
+  end
+  burst_phase_check($sformatf("ALIGN pairs, slip %s to %s, %s", burst_slip_name(slips_from),
+                              burst_slip_name(slips_to), config_text), burst_trials - trials,
+                    burst_replays - replays, slips_to != BURST_SLIP_NONE);
+endtask
+
+// Recovery from bursts at one active lane (+ACTIVE=1, the other lanes hot spares) or at full
+// width. +AIMS=FRAME or ALIGN runs one half of the sweep, and +ROTATION fixes the byte rotation
+// of B's receive ports, which decides which words of a pair a burst can leave whole.
+task automatic test_recovery_bursts();
+  int active;
+  int rotation;
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int frame_words;
+  int next_lane;
+  logic [7:0] all;
+  logic [7:0] active_map;
+  string aims;
+  string config_text;
+  realtime start;
+  if (!$value$plusargs("ACTIVE=%d", active)) active = LANES;
+  if (!$value$plusargs("AIMS=%s", aims)) aims = "ALL";
+  all = 8'((1 << LANES) - 1);
+  active_map = 8'((1 << active) - 1);
+  frame_words = 32 * active < FRAME_WORDS ? 32 * active - (32 * active) % LANES : FRAME_WORDS;
+  config_text = $sformatf("LANES %0d with %0d active", LANES, active);
+  test_rng = new(env.cfg.seed, 32'h40D);
+
+  // One-frame packets at the frame limit of the active lanes, so a frame's first beat is its
+  // packet's
+  env.cfg.length_min = 4 * frame_words;
+  env.cfg.length_max = 4 * frame_words;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  burst_groups.delete();
+  burst_worst.delete();
+  burst_count.delete();
+  burst_worst_case.delete();
+  burst_trials = 0;
+  burst_replays = 0;
+  burst_withdrawn = 0;
+  burst_misses = 0;
+  burst_problems.delete();
+  burst_crc16_seen = 0;
+  burst_retry_seen = 0;
+  if ($value$plusargs("ROTATION=%d", rotation))
+    for (int l = 0; l < LANES; l++) u_link.set_rotation(AB, l, rotation);
+  if (LANES > 1) mlane_bring_up();
+  else bring_up();
+  raise_error_threshold();
+  if (active < LANES) begin
+    mlane_default_table(roles, directions);
+    for (int l = active; l < LANES; l++) roles[l] = MLANE_ROLE_HOT;
+    mlane_write_table(END_A, roles, directions);
+    mlane_commit_expect($sformatf("lanes %0d to %0d made hot spares", active, LANES - 1), END_A,
+                        MLANE_COMMIT_DONE);
+    mlane_expect_maps("one active lane", active_map, active_map, MLANE_SETTLE_WAIT);
+  end
+  clear_all_counters();
+  if (LANES > 1) mlane_print_skew();
+  $display("frame limit %0d words, packets of %0d bytes", frame_words, 4 * frame_words);
+  start = now();
+  env.cfg.packets[END_A][0] = -1;
+  run_link(3000);
+
+  next_lane = 0;
+  if (aims != "ALIGN") burst_frame_phase(config_text, active_map, frame_words, active, next_lane);
+  if (aims != "FRAME") begin
+    next_lane = 0;
+    burst_align_phase(config_text, active_map, 1'b1, BURST_SLIP_NONE, BURST_SLIP_NONE,
+                      next_lane);
+    burst_align_phase(config_text, active_map, 1'b1, BURST_SLIP_DROP, BURST_SLIP_REPEAT,
+                      next_lane);
+
+    // Bursts on the ALIGN pairs of hot spares must not hold up the active lanes either
+    if (active < LANES) begin
+      next_lane = active;
+      burst_align_phase({config_text, ", hot spares"}, all & ~active_map, 1'b0, BURST_SLIP_NONE,
+                        BURST_SLIP_REPEAT, next_lane);
+    end
+  end
+
+  // Report the worst of each group, then every miss
+  $display("burst recovery, %s: %0d trials, %0d with a replay, limit %0d link cycles",
+           config_text, burst_trials, burst_replays, BURST_RECOVERY_LIMIT);
+  foreach (burst_groups[i])
+    $display("  %-48s %3d trials, worst %0d (%s)", burst_groups[i], burst_count[burst_groups[i]],
+             burst_worst[burst_groups[i]], burst_worst_case[burst_groups[i]]);
+  if (burst_withdrawn > 0)
+    $display("  %0d aims found no frame word of their position on their lane and were withdrawn",
+             burst_withdrawn);
+  $display("recovery from bursts: %0d trials, worst %0d link cycles, %0d above %0d", burst_trials,
+           burst_worst_all(), burst_misses, BURST_RECOVERY_LIMIT);
+  if (burst_trials == 0) burst_problems.push_back("no burst trial was measured");
+  finish_traffic("burst recovery", start);
+  foreach (burst_problems[i]) $display("  MISMATCH burst recovery: %s", burst_problems[i]);
+  if (burst_problems.size() > 0)
+    fail($sformatf(
+         "burst recovery, %s: %0d of %0d trials above %0d link cycles, worst %0d, %0d other problems",
+         config_text, burst_misses, burst_trials, BURST_RECOVERY_LIMIT, burst_worst_all(),
+         burst_problems.size() - burst_misses));
+endtask
+
+function automatic longint burst_worst_all();
+  longint worst;
+  worst = -1;
+  foreach (burst_groups[i]) if (burst_worst[burst_groups[i]] > worst)
+    worst = burst_worst[burst_groups[i]];
+  return worst;
+endfunction
