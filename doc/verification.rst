@@ -1433,6 +1433,17 @@ Limits of the testbench
 * A burst on a lane whose receive port is rotated damages the end of the word
   sent before its target as well, so ``single_errors`` and ``recovery_time``
   damage two words there where they name one.
+* ``recovery_bursts`` keeps VC 0 backlogged, so the ALIGN pairs it hits lie
+  inside a frame or next to a SOF or END, and it does not aim at pairs on an
+  idle link, where nothing would be resent. It damages the direction from A
+  to B only, and its slips fall on an ALIGN word that the burst leaves whole,
+  because the elastic buffer can't recognize a damaged one. Its skews are the
+  two ends of the range, and each LANES 1 row sees one byte rotation.
+* The design's assertions are off until every domain has left its first
+  reset, or has been held in it for 16 cycles of its clock, so the state
+  before the end of the first reset is not checked by them. Where a test
+  holds one end in reset, they come on at the 16th cycle of each clock, a few
+  cycles after the other end has left reset.
 
 Formal proofs
 -------------
