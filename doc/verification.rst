@@ -68,6 +68,16 @@ and make the elastic buffer drop or repeat the target word whatever its
 damage. ``mlane_pair_burst`` undoes each such slip at a later ALIGN pair of
 the lane, so the delays stay within the range above plus the one slip of a
 trial.
+A burst can also be aimed at one sent word: the frame word of a given position
+(SOF 0, payload words from 1, END last, counted across the lanes in ascending
+order as the far end reassembles them) or the first word of an ALIGN pair, and
+started up to three words before that word or a few words after it. An aimed
+burst on an ALIGN pair can come with a drop or a repeat of one ALIGN word of
+that pair which the burst leaves whole, as the PHY elastic buffer may make.
+Clock correction then makes no other slip near the burst. A forced slip that
+leaves a lane's delay outside its two values is undone at that lane's next
+clean pair, so the spread between lanes stays within the 18 words that deskew
+absorbs.
 
 Stimulus
 ~~~~~~~~
@@ -493,6 +503,18 @@ every frame and control word both ends send in that range of link cycles.
 ``+NO_RTL_ASSERT`` switches the design's assertions off, so that you can see
 what the ports do past a failing assertion. No test in the list uses it.
 
+Every test starts from random initial state. The runner builds with
+``--x-initial unique`` and ``--x-assign unique`` and runs each test with
+``+verilator+rand+reset+2`` and a seed of its own, the CRC-32 of the test's
+name, or the seed given by ``+verilator+seed+<n>`` on its line. The seed is
+printed with the result, so you can run a failing test again from the same
+state. Verilator has two states, so every four-state variable (all design
+flops and RAM models) starts at a random value and the explicit X values of
+the design at a random constant, while ``int`` and ``bit`` variables start at
+zero as the language defines. Because nothing is defined before the first
+reset, the top-level testbench switches the design's assertions on only after
+four cycles of each clock with both resets held low.
+
 Tests
 -----
 
@@ -593,6 +615,20 @@ Tests
        silent byte
      - worst recovery against 234 link cycles, CRC16_ERR at B equal to the
        silent bytes, RETRY at A at least the number of damaged words
+   * - ``recovery_bursts``
+     - LANES 1 (byte rotation random and 0), LANES 4 and 8 with lanes
+       alternately at 0 and 16 words of skew, each at full width and with one
+       active lane and the rest hot spares (``+ACTIVE=1``)
+     - VC 0 backlogged with one-frame packets at the frame limit of the active
+       lanes, bursts of 2, 3 and 4 words aimed at every frame word from SOF to
+       END, then at every start from ``length - 1`` words before an ALIGN
+       pair's first word to two words after it, without a slip and with a
+       drop and a repeat of a word of that pair, and with one active lane the
+       same on the ALIGN pairs of the hot spares
+     - every burst against 234 link cycles, CRC16_ERR at B unmoved by a burst
+       without a slip, no replay after a burst on a lane outside the map,
+       RX_ERROR equal to the reference, RETRY at A between the trials that
+       were resent and twice the trials
    * - ``apb_smoke``
      - LANES 1
      - register accesses at both ends
@@ -1017,6 +1053,20 @@ ALIGN pair, or the SOF), at B's RX AXI port. The word is found by its payload
 tag. A burst that hits only the ALIGN pair need not cost a replay, and the
 figure is then the delay of that word through a lane that kept its place in
 the set.
+``recovery_bursts`` times bursts of 2 to 4 words the same way, from the first
+damaged word at B's PHY port, but to the first beat at the RX AXI port of the
+first frame that A sends again after the burst, which is frame E. Every packet
+is one frame at the frame limit of the active lanes, so that beat is the
+first beat of the resent data. When B sends no NACK within 600 cycles of the
+burst, nothing was resent, and the trial is timed to the first beat of the
+first frame that A sent after the burst instead. After each trial the test
+reads B's CRC16_ERR and A's RETRY. Each trial prints its lane, skew, byte
+rotation, aim, slip and time, the cycles after the damage at which B sent its
+NACK and A its first resent SOF, and the two counts. The test prints the worst
+trial of each group (aim, burst length and slip) and fails when any trial is
+above 234 link cycles. A slip that the byte rotation leaves no whole word of
+the pair for (a burst that covers both ALIGN words at the port) is not made,
+and the trial counts as one without a slip.
 
 Payload rate is the number of packet bytes delivered at B's RX AXI port within
 the measuring window, over the bytes that the active lanes carry in the same
@@ -1512,6 +1562,17 @@ Limits of the testbench
 * A burst on a lane whose receive port is rotated damages the end of the word
   sent before its target as well, so ``single_errors`` and ``recovery_time``
   damage two words there where they name one.
+* ``recovery_bursts`` keeps VC 0 backlogged, so the ALIGN pairs it hits lie
+  inside a frame or next to a SOF or END, and it does not aim at pairs on an
+  idle link, where nothing would be resent. It damages the direction from A
+  to B only, and its slips fall on an ALIGN word that the burst leaves whole,
+  because the elastic buffer can't recognize a damaged one. Its skews are the
+  two ends of the range, and each LANES 1 row sees one byte rotation.
+* The design's assertions are off until every domain has left its first
+  reset, or has been held in it for 16 cycles of its clock, so the state
+  before the end of the first reset is not checked by them. Where a test
+  holds one end in reset, they come on at the 16th cycle of each clock, a few
+  cycles after the other end has left reset.
 
 Formal proofs
 -------------

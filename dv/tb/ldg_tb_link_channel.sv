@@ -44,7 +44,8 @@ module ldg_tb_link_channel
     ACTION_ROTATION,
     ACTION_REPLACE,
     ACTION_ALIGN_CODE,
-    ACTION_SLIP
+    ACTION_SLIP,
+    ACTION_AIMED
   } action_e;
 
   typedef struct {
@@ -80,6 +81,51 @@ module ldg_tb_link_channel
   logic [WORD_BITS-1:0] frozen_data[2][LANES];
   logic [WORD_BYTES-1:0] frozen_k[2][LANES];
   realtime frozen_time[2][LANES];
+  int hit_position[2][LANES];
+  bit slip_planned[2][LANES];
+  bit slip_done[2][LANES];
+
+  // Frame word position of each word sent, as the far end reassembles them in ascending lane
+  // order: SOF 0, payload words from 1, END last, and -1 for every other word
+  int tx_position[2][LANES];
+  bit position_in_frame_r[2] = '{1'b0, 1'b0};
+  int position_r[2] = '{0, 0};
+  bit position_in_frame_nxt[2];
+  int position_nxt[2];
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      position_in_frame_nxt[d] = position_in_frame_r[d];
+      position_nxt[d] = position_r[d];
+      for (int l = 0; l < LANES; l++) begin
+        logic [WORD_BITS-1:0] data;
+        logic [WORD_BYTES-1:0] k;
+        bit quiet;
+        data = d == A_TO_B ? i_a_tx_data[l] : i_b_tx_data[l];
+        k = d == A_TO_B ? i_a_tx_k[l] : i_b_tx_k[l];
+        quiet = d == A_TO_B ? (i_a_tx_quiet[l] !== 1'b0 || i_a_pd[l] !== 1'b0) :
+            (i_b_tx_quiet[l] !== 1'b0 || i_b_pd[l] !== 1'b0);
+        tx_position[d][l] = -1;
+        if (quiet) begin
+          tx_position[d][l] = -1;
+        end else if (k == CONTROL_K && data[7:0] == CODE_SOF) begin
+          position_in_frame_nxt[d] = 1'b1;
+          position_nxt[d] = 0;
+          tx_position[d][l] = 0;
+        end else if (position_in_frame_nxt[d] && (k == '0 || (k == CONTROL_K &&
+                                                               data[7:0] == CODE_END))) begin
+          position_nxt[d]++;
+          tx_position[d][l] = position_nxt[d];
+          if (k != '0) position_in_frame_nxt[d] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    position_in_frame_r <= position_in_frame_nxt;
+    position_r <= position_nxt;
+  end
 
   // Words of each lane sent inside a frame, from its SOF to its END in the order in which the
   // striping puts them, lanes in ascending order within a cycle. Control words between rows of
@@ -182,6 +228,16 @@ module ldg_tb_link_channel
     post(direction, lane, '{ACTION_BURST, len, 0, kind, data_index, mask, value, lead, slip});
   endtask
 
+  // Burst aimed at the frame word of a position, or at a word matching kind, mask and value
+  // with position -1, and started offset words from it, with an optional ALIGN slip (1 drop,
+  // 2 repeat) on the pair that the target starts
+  task automatic burst_aimed(input int direction, input int lane, input int len,
+                             input word_kind_e kind, input int position, input int offset,
+                             input logic [WORD_BITS-1:0] mask, input logic [WORD_BITS-1:0] value,
+                             input int slip);
+    post(direction, lane, '{ACTION_AIMED, len, 0, kind, position, mask, value, offset, slip});
+  endtask
+
   task automatic silent_byte(input int direction, input int lane, input int byte_index,
                              input word_kind_e kind = KIND_DATA, input int data_index = 0);
     post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index, '0, '0, 0, 0});
@@ -259,6 +315,7 @@ module ldg_tb_link_channel
         .i_tx_quiet(i_a_tx_quiet[lane]),
         .i_tx_pd(i_a_pd[lane]),
         .i_tx_in_frame(a_inside[lane]),
+        .i_tx_position(tx_position[A_TO_B][lane]),
         .i_rx_pd(i_b_pd[lane]),
         .o_rx_data(o_b_rx_data[lane]),
         .o_rx_k(o_b_rx_k[lane]),
@@ -278,6 +335,7 @@ module ldg_tb_link_channel
         .i_tx_quiet(i_b_tx_quiet[lane]),
         .i_tx_pd(i_b_pd[lane]),
         .i_tx_in_frame(b_inside[lane]),
+        .i_tx_position(tx_position[B_TO_A][lane]),
         .i_rx_pd(i_a_pd[lane]),
         .o_rx_data(o_a_rx_data[lane]),
         .o_rx_k(o_a_rx_k[lane]),
@@ -326,6 +384,11 @@ module ldg_tb_link_channel
           u_a_to_b.align_code(requests[A_TO_B][lane].kind, requests[A_TO_B][lane].data_index,
                             requests[A_TO_B][lane].count);
           ACTION_SLIP: u_a_to_b.slip_next_pair(requests[A_TO_B][lane].count);
+          ACTION_AIMED:
+          u_a_to_b.burst_aimed(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
+                               requests[A_TO_B][lane].data_index, requests[A_TO_B][lane].lead,
+                               requests[A_TO_B][lane].mask, requests[A_TO_B][lane].value,
+                               requests[A_TO_B][lane].slip);
           default: u_a_to_b.stuck(requests[A_TO_B][lane].count != 0);
         endcase
       end
@@ -356,6 +419,11 @@ module ldg_tb_link_channel
           u_b_to_a.align_code(requests[B_TO_A][lane].kind, requests[B_TO_A][lane].data_index,
                             requests[B_TO_A][lane].count);
           ACTION_SLIP: u_b_to_a.slip_next_pair(requests[B_TO_A][lane].count);
+          ACTION_AIMED:
+          u_b_to_a.burst_aimed(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
+                               requests[B_TO_A][lane].data_index, requests[B_TO_A][lane].lead,
+                               requests[B_TO_A][lane].mask, requests[B_TO_A][lane].value,
+                               requests[B_TO_A][lane].slip);
           default: u_b_to_a.stuck(requests[B_TO_A][lane].count != 0);
         endcase
       end
@@ -396,6 +464,12 @@ module ldg_tb_link_channel
       frozen_k[B_TO_A][lane] = u_b_to_a.frozen_k;
       frozen_time[A_TO_B][lane] = u_a_to_b.frozen_time;
       frozen_time[B_TO_A][lane] = u_b_to_a.frozen_time;
+      hit_position[A_TO_B][lane] = u_a_to_b.hit_position;
+      hit_position[B_TO_A][lane] = u_b_to_a.hit_position;
+      slip_planned[A_TO_B][lane] = u_a_to_b.slip_planned;
+      slip_planned[B_TO_A][lane] = u_b_to_a.slip_planned;
+      slip_done[A_TO_B][lane] = u_a_to_b.slip_done;
+      slip_done[B_TO_A][lane] = u_b_to_a.slip_done;
     end
   end
 

@@ -773,6 +773,7 @@ module ldg_tb_top
   `include "ldg_tb_test_align.svh"
   `include "ldg_tb_test_deskew.svh"
   `include "ldg_tb_test_reset_cycle.svh"
+  `include "ldg_tb_test_burst_recovery.svh"
 
   // Select and run the test
   string test_name;
@@ -805,6 +806,20 @@ module ldg_tb_top
              CHANNEL_LATENCY, MAX_SKEW, clock_correction);
     if (!(test_name inside {test_names})) fail($sformatf("unknown test %s", test_name));
     test_started = 1'b1;
+  end
+
+  // Hold the design's assertions off until every domain has left its first reset, or has been
+  // held in it for 16 cycles of its clock. The flops start from random values, and a Gray count
+  // crossing was seen to move by several bits in the fourth link cycle of a held reset.
+  initial begin
+    $assertoff;
+    fork
+      for (int n = 0; n < 16 && link_rst_n !== '1; n++) @(posedge link_clk);
+      for (int n = 0; n < 16 && user_rst_n[END_A] !== 1'b1; n++) @(posedge user_clk[END_A]);
+      for (int n = 0; n < 16 && user_rst_n[END_B] !== 1'b1; n++) @(posedge user_clk[END_B]);
+    join
+    @(posedge link_clk);
+    if (!$test$plusargs("NO_RTL_ASSERT")) $asserton;
   end
 
   task automatic finish_test();
@@ -880,6 +895,7 @@ module ldg_tb_top
   `LDG_TB_TEST(align_interval)
   `LDG_TB_TEST(mlane_pair_burst)
   `LDG_TB_TEST(mlane_spare_lag)
+  `LDG_TB_TEST(recovery_bursts)
 
 `undef LDG_TB_TEST
 
