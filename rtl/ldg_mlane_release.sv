@@ -73,7 +73,11 @@ module ldg_mlane_release #(
   logic [LANES-1:0] gate;
 
   // Gating lanes by state
+  logic named_good;
+  logic [3:0] named_tag;
   logic [LANES-1:0] own_pending;
+  logic [LANES-1:0] standing_in;
+  logic [LANES-1:0] droppable;
   logic [LANES-1:0] gate_mark;
   logic [LANES-1:0] gate_drop;
   logic [LANES-1:0] gate_virtual;
@@ -102,6 +106,7 @@ module ldg_mlane_release #(
   logic [LANES-1:0] wrong_pair;
   logic seekers_ready;
   logic any_held;
+  logic any_pacing;
   logic read_row;
   logic release_row;
 
@@ -111,6 +116,7 @@ module ldg_mlane_release #(
   logic [LANES-1:0] owed_r;
   logic [LANES-1:0] owed_nxt;
   logic [LANES-1:0][DROP_BITS-1:0] drops_r;
+  logic [LANES-1:0] drops_zero;
   logic [DEBT_BITS-1:0] rows_after_r;
   logic [DEBT_BITS-1:0] rows_after_nxt;
   logic [DEBT_BITS-1:0] since_release_r;
@@ -118,6 +124,11 @@ module ldg_mlane_release #(
   logic [LANES-1:0] hold_set;
 
   // Set state
+  // The pacing choice and the lone pacing lane are taken from the cycle before,
+  // to keep the reduction off the read path. When the last map lane drops, the
+  // set then reads nothing for that one cycle.
+  logic no_map_r;
+  logic lone_r;
   logic [LANES-1:0] aligned_r;
   logic [LANES-1:0] early_r;
   logic [LANES-1:0] marked_r;
@@ -152,9 +163,10 @@ module ldg_mlane_release #(
   always_comb begin
     base = aligned_r & i_live;
     map_live = base & rx_map_r;
-    pacing = (map_live != '0) ? map_live : base;
+    pacing = map_live | (base & {LANES{no_map_r}});
     for (int lane = 0; lane < LANES; lane++) begin
-      debt_zero[lane] = debt_r[lane] == '0;
+      debt_zero[lane]  = debt_r[lane] == '0;
+      drops_zero[lane] = drops_r[lane] == '0;
     end
     in_step = base & ~owed_r & debt_zero;
     ready = in_step & i_head_valid;
@@ -164,16 +176,23 @@ module ldg_mlane_release #(
     // A mark at the head of a pacing lane shows the set at a pair. A lone
     // pacing lane takes a follower's mark as well, which the lockstep read
     // places at the same row.
-    boundary = ((pacing & at_mark) != '0) ||
-        (((pacing & (pacing - 1'b1)) == '0) && (at_mark != '0));
+    boundary = ((pacing & at_mark) != '0) || (lone_r && (at_mark != '0));
 
     // A lane catching up that finds its mark at a release is back in step
     rebase = catching & ~owed_r & i_head_mark & {LANES{boundary}};
 
-    // Lane map named by the pacing marks, whose lanes the release waits for
+    // Lane map and tag named by the oldest pending marks of the pacing lanes
+    // Taking them from the mark registers rather than the FIFO heads keeps the
+    // deskew read path short. The release waits for the lanes of that map.
     named_map = rx_map_r;
+    named_good = 1'b0;
+    named_tag = align_tag_r;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (pacing[lane] && at_mark[lane] && i_mark_good[lane]) named_map = i_mark_map[lane];
+      if (pacing[lane] && i_mark_pending[lane] && i_mark_good[lane]) begin
+        named_map  = i_mark_map[lane];
+        named_good = 1'b1;
+        named_tag  = i_mark_tag[lane];
+      end
     end
     gate = pacing | (base & named_map);
   end
@@ -184,16 +203,19 @@ module ldg_mlane_release #(
   // released with the marks of the set.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      own_pending[lane] = i_mark_pending[lane];
-      for (int other = 0; other < LANES; other++) begin
-        if (at_mark[other] && other_set[lane][other]) own_pending[lane] = 1'b0;
-      end
-      gate_drop[lane] = gate[lane] && ready[lane] && !i_head_mark[lane] &&
-          i_head_damaged[lane] && boundary && (drops_r[lane] < DROP_BITS'(STAND_IN_WORDS));
-      gate_virtual[lane] = gate[lane] && ready[lane] && !i_head_mark[lane] && !gate_drop[lane] &&
-          boundary && (drops_r[lane] != '0) && !own_pending[lane];
+      // A pending mark of another lane set belongs to a later pair
+      own_pending[lane] = i_mark_pending[lane] &&
+          !(i_mark_good[lane] && named_good && (i_mark_tag[lane] != named_tag));
+      droppable[lane] = i_head_damaged[lane] && (drops_r[lane] < DROP_BITS'(STAND_IN_WORDS));
+      gate_drop[lane] = gate[lane] && ready[lane] && !i_head_mark[lane] && boundary && droppable[lane];
+      gate_virtual[lane] = gate[lane] && ready[lane] && !i_head_mark[lane] && boundary &&
+          !droppable[lane] && !drops_zero[lane] && !own_pending[lane];
     end
     gate_mark = gate & at_mark;
+
+    // Lanes that have dropped words in place of a pair, or that catch up, which the window
+    // does not end. Only registers decide it, to keep the heads off the set's path.
+    standing_in = ~drops_zero | owed_r | ~debt_zero;
     gate_unmarked = gate & ready & ~i_head_mark & ~gate_drop & ~gate_virtual;
     gate_waiting = gate & ~ready;
   end
@@ -204,12 +226,12 @@ module ldg_mlane_release #(
 
     // Pacing lanes that missed the release window
     expired = |(pacing & i_mark_pending & over_spread);
-    late_pacing = expired ? (pacing & ~i_mark_pending & ~gate_drop & ~gate_virtual & ~catching) :
-        '0;
+    late_pacing = expired ? (pacing & ~i_mark_pending & ~standing_in) : '0;
     gate_kept = gate & ~late_pacing;
     pacing_kept = pacing & ~late_pacing;
     kept_base = base & ~late_pacing;
-    any_held = |pacing_kept;
+    any_held = |kept_base;
+    any_pacing = |pacing_kept;
     reference = at_mark & kept_base;
 
     seek_unmarked = i_live & ~kept_base & i_head_valid & ~i_head_mark;
@@ -241,9 +263,10 @@ module ldg_mlane_release #(
 
     // After the window only the pacing lanes are waited for
     hold_set = expired ? pacing_kept : gate_kept;
-    read_row = any_held && ((gate_waiting & hold_set) == '0) && ((gate_unmarked & hold_set) != '0);
+    read_row = any_pacing && ((gate_waiting & hold_set) == '0) &&
+        ((gate_unmarked & hold_set) != '0);
     if (any_held) begin
-      release_row = (((gate_unmarked | gate_drop | gate_waiting) & hold_set) == '0) &&
+      release_row = any_pacing && (((gate_unmarked | gate_drop | gate_waiting) & hold_set) == '0) &&
           (expired || seekers_ready);
     end else begin
       release_row = any_seek_marked && (expired || seekers_ready);
@@ -347,10 +370,14 @@ module ldg_mlane_release #(
       drops_r         <= '0;
       rows_after_r    <= '0;
       since_release_r <= '0;
+      no_map_r        <= 1'b1;
+      lone_r          <= 1'b1;
     end else begin
       debt_r       <= debt_nxt;
       owed_r       <= owed_nxt;
       rows_after_r <= rows_after_nxt;
+      no_map_r     <= map_live == '0;
+      lone_r       <= (pacing & (pacing - 1'b1)) == '0;
       if (release_row) begin
         since_release_r <= '0;
       end else if (since_release_r != '1) begin
@@ -385,17 +412,41 @@ module ldg_mlane_release #(
   end
 
   // ALIGN contents of the release, from the lowest lane released at a good pair
-  // A lane released without a mark shows the contents of an older mark, so it gives none.
+  // A lane released without a mark shows the contents of an older mark, so it gives none. The
+  // lanes of a running set are picked before the release is decided, which keeps the pick off
+  // the release path, and joiners are picked only when there is no running set.
   always_comb begin
-    map_update = 1'b0;
+    logic [LANES-1:0] set_source;
+    logic [LANES-1:0] join_source;
+    logic [LANES-1:0] set_map;
+    logic [LANES-1:0] join_map;
+    logic [3:0] set_tag;
+    logic [3:0] join_tag;
+    set_source = at_mark & kept_base & ~(over_spread & ~gate) & i_mark_good;
+    join_source = joiners & i_mark_good;
+    set_map = rx_map_r;
+    set_tag = align_tag_r;
+    join_map = rx_map_r;
+    join_tag = align_tag_r;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (set_source[lane]) begin
+        set_map = i_mark_map[lane];
+        set_tag = i_mark_tag[lane];
+      end
+      if (join_source[lane]) begin
+        join_map = i_mark_map[lane];
+        join_tag = i_mark_tag[lane];
+      end
+    end
+    map_update = release_row && ((set_source | join_source) != '0);
     map_new = rx_map_r;
     tag_new = align_tag_r;
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (releasing[lane] && i_head_mark[lane] && i_mark_good[lane]) begin
-        map_update = 1'b1;
-        map_new = i_mark_map[lane];
-        tag_new = i_mark_tag[lane];
-      end
+    if (release_row && (set_source != '0)) begin
+      map_new = set_map;
+      tag_new = set_tag;
+    end else if (release_row && (join_source != '0)) begin
+      map_new = join_map;
+      tag_new = join_tag;
     end
   end
 
@@ -452,7 +503,7 @@ module ldg_mlane_release #(
 
   a_pacing_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (read_row || (release_row && any_held)) |-> ((pacing_kept & ~ready) == '0));
+      (read_row || release_row) && any_held |-> ((pacing_kept & ~ready) == '0));
 `endif
 
 endmodule
