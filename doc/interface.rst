@@ -339,9 +339,9 @@ The receiver runs the same register over the aligned words it receives, and
 descrambles every data word with it. It loads the seed at the first word after
 each run of ALIGN slots (below), which is where the transmitter loaded it. When
 no slot has come, it also loads the seed at word 257, where the first word
-after a pair sent at the longest interval of 255 rows is due.
-Every other word steps the register once, and a good ALIGN word (no lane
-error, good CRC-8) neither steps nor loads it.
+after a pair sent at the longest interval of 255 rows is due. Every other word
+steps the register once, and a good ALIGN word (no lane error, good CRC-8)
+neither steps nor loads it.
 
 Words are numbered from the last load, which is word 0. The receiver expects
 the far end's next pair at word P, where P is the far end's ALIGN interval as
