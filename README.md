@@ -116,6 +116,11 @@ more than half an hour.
 | `make pnr` | layout of the LANES=1, VCS=1 build with the OpenROAD flow, then a check of routing, router DRC and slack (outside CI) |
 | `make gls` | the netlist test: two synthesized LANES=1, VCS=1 netlists back to back in Icarus, started from unknown values, checking every control output known after reset and a packet exchange (outside CI, `GLS_NETLIST` picks the netlist) |
 
+Every test starts from random initial values. Each build is made with
+`--x-initial unique` and `--x-assign unique`, and each test runs with
+`+verilator+rand+reset+2` and a seed of its own, taken from its name, which the
+runner prints with its result.
+
 The top-level testbench is built once for each of nine parameter sets that
 sweep LANES from 1 to 8, VCS from 1 to 8 and both buffer depths across their
 ranges. Each test runs from a process of its own in the testbench module, so
@@ -393,14 +398,15 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| `make pnr` fails on hold at LANES=1, VCS=1 | routing, router DRC and antennas are clean and setup is met at both corners, but the worst hold slack is -0.091 ns (`o_apb_pready`, fast corner), with -0.067 ns on the transmit buffer's SRAM write at the slow corner (see Layout). The netlist test of the routed netlist was not run. One layout run was made on the registered resets and the setup-phase APB decode, and it laid out the RTL before this revision's lane, lane-set and retry-layer changes, with the crossings unbounded and a 0.2 ns hold margin. No layout with the crossing bounds and the 0.4 ns hold margin has finished |
+| `make pnr` fails on hold at LANES=1, VCS=1 | routing, router DRC and antennas are clean and setup is met at both corners, but the worst hold slack is -0.091 ns (`o_apb_pready`, fast corner), with -0.067 ns on the transmit buffer's SRAM write at the slow corner (see Layout). The netlist test of the routed netlist was not run. One layout run was made on the registered resets and the setup-phase APB decode, and it laid out the RTL before this revision's lane, lane-set and retry-layer changes, with the crossings unbounded and a 0.2 ns hold margin. No layout with the crossing bounds and the 0.4 ns hold margin has finished, and the RTL of this revision (its receive queue, credit, drop-count crossing, lane-layer, deskew and retry-window changes) has not been laid out. A run of the earlier RTL with these constraints reached detailed routing and was stopped there. After global routing it showed a worst hold slack of +0.39 ns, a worst crossing setup slack of +2.24 ns and a `link_clk` setup slack of -0.00 ns, on a receive-queue path that runs through two hold delay cells of 1.33 ns, so the 0.4 ns hold margin may cost setup at sign-off |
 | six SRAM macro clock pins exceed the library's maximum slew (up to 0.87 ns against 0.38 ns), and 550 clock-tree leaf buffers exceed a fanout of 8 in the layout | `scripts/pnr_check.py` checks neither |
 | `top_mlane_takeover_l3` and `top_mlane_takeover_l4` fail (xfail) | a lane that sticks just as the far end's accept of a manual swap leaves takes 327 (LANES=3) and 314 (LANES=4) link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
 | `top_mlane_takeover_l5` fails (xfail) | the testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
 | the takeover after loss of lock reaches 303 to 309 link cycles at LANES 3 and 4 with ALIGN_INTERVAL 40 and 255 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`) |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
-| drop counts at resets of both domains of one end that overlap are not all made | some lost packets are not counted, as Lost packets in the specification states. No test provokes it |
+| drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
+| a first frame that finds its packet open is refused while an error end of its VC is still owed a row, so a stalled receive port on that VC stalls the link | found by reasoning. The far end must send a first frame into an open packet twice before any row of that VC is read, which this design's own transmitter never does. The error end row of a link reset waits for a free row in the same way. `retry_l4_v4_s1` shows the refusal itself |
 | a packet with an uncorrectable row and an error end of the receiver can count one fewer in DROP_RX_RESET | when a reset empties the buffer after the uncorrectable row was read and before the discard reached the receiver's error end row, or when that row's sideband is itself uncorrectable. Specified in Lost packets and tested by `vc_rx_own_end_*`; a fix would need the link side to know the kind of packet end at the user side's read position |
 | counts made before a second link reset are cleared by it | after two link resets 40 link cycles or more apart, DROP_TX_RESET and DROP_RX_RESET hold only the counts not yet made when the second began, as Lost packets specifies. Software that must see every loss reads the counters before a second reset |
 | only `top_loss_link_window_a_l4` puts ACKs into the last 24 cycles before the far end's loss of lock | the other link-reset tests destroy those ACKs so that the far end's DROP_TX_RESET is one value, and that test keeps the range the specification allows |
@@ -421,4 +427,4 @@ The Murphi models (`make model`, outside CI) are described in
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
 | `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes |
-| the RTL is not simulated from unknown values | Icarus cannot read it (`inside` and constant functions that fill arrays), and Verilator has two states. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values instead |
+| the RTL is not simulated from unknown values | every test starts from random initial values of its own seed, but Verilator has two states and Icarus cannot read the RTL (`inside` and constant functions that fill arrays). The testbench holds the design's assertions off until the first reset has reached every flop. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values |
