@@ -88,6 +88,8 @@ module ldg_mlane_release #(
 
   // Release decision
   logic expired;
+  logic pacing_expired;
+  logic [LANES-1:0] stalled;
   logic [LANES-1:0] late_pacing;
   logic [LANES-1:0] late_follower;
   logic [LANES-1:0] late;
@@ -225,8 +227,19 @@ module ldg_mlane_release #(
     logic any_seek_marked;
 
     // Pacing lanes that missed the release window
-    expired = |(pacing & i_mark_pending & over_spread);
-    late_pacing = expired ? (pacing & ~i_mark_pending & ~standing_in) : '0;
+    // A follower's mark held past the window ends it too when pacing lanes
+    // bring no words and no mark, as a lane stuck on an ALIGN word does. Only
+    // those pacing lanes then leave, and the follower is released.
+    stalled = pacing & ~i_head_valid & ~i_mark_pending & ~standing_in;
+    pacing_expired = |(pacing & i_mark_pending & over_spread);
+    expired = pacing_expired || (((at_mark & ~gate & over_spread) != '0) && (stalled != '0));
+    if (pacing_expired) begin
+      late_pacing = pacing & ~i_mark_pending & ~standing_in;
+    end else if (expired) begin
+      late_pacing = stalled;
+    end else begin
+      late_pacing = '0;
+    end
     gate_kept = gate & ~late_pacing;
     pacing_kept = pacing & ~late_pacing;
     kept_base = base & ~late_pacing;
@@ -301,13 +314,13 @@ module ldg_mlane_release #(
       end
     end
 
-    // Lanes out of step leave the set: a follower's mark held past the window,
-    // a mark still owed past the window after the release, or a debt past the
-    // hold limit
+    // Lanes out of step leave the set: a follower's mark held past the hold
+    // limit, a mark still owed past the window after the release, or a debt
+    // past the hold limit
     late_follower = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (kept_base[lane]) begin
-        if ((!gate_kept[lane] && at_mark[lane] && over_spread[lane] && !release_row) ||
+        if ((!gate_kept[lane] && at_mark[lane] && over_hold[lane] && !release_row) ||
             (owed_r[lane] && (since_release_r > DEBT_BITS'(MARK_SPREAD + 1))) ||
             (debt_r[lane] > DEBT_BITS'(HOLD_LIMIT))) begin
           late_follower[lane] = 1'b1;
