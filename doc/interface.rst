@@ -585,8 +585,11 @@ realigned at its next ALIGN pair.
 A hot spare is kept in step with the map lanes without holding them up. Its
 word of a row is read with the row when it has arrived, and is dropped on
 arrival otherwise, so a spare that trails the map adds nothing to the latency
-of the rows. Its marks must come within 18 words of the releases of the map
-lanes, or it has a lane error and leaves the set until its next ALIGN pair.
+of the rows. A spare whose mark comes more than 18 words after a release of
+the map lanes, or waits for one more than 28 words, has a lane error and leaves
+the set until its next ALIGN pair. When a spare's mark has waited more than 18
+words while a map lane brings neither words nor a mark, as a lane stuck on an
+ALIGN word does, that map lane has the lane error and leaves the set instead.
 When the ALIGN words of a release name a spare in the new map, the release
 waits up to 18 words for the mark of that spare. From then on the rows are read
 at the pace of the new map, so they take on the skew of a spare that trailed.
