@@ -35,14 +35,20 @@ The specification of everything seen at the ports and registers is
   scrambled per lane and IDLE and INIT words alternate, so a run of 16 equal
   words marks a stuck lane whatever it is stuck on and whatever the ALIGN
   interval, and a repeated control word is damaged, so a stuck lane never
-  hands a second copy of an ACK or NACK to the retry layer.
+  hands a second copy of an ACK or NACK to the retry layer. The missing-pair
+  rule follows the far end's ALIGN interval as the receiver measures it, so
+  the two ends may hold different `ALIGN_INTERVAL` settings, and a damaged
+  word is taken as an ALIGN word only where the far end's pair is due.
 - Multi-lane layer: striping over any number of active lanes through a
   word-interleaved banked gearbox, ALIGN pairs carrying the lane map at an
   interval of at least 40 rows (smaller settings are taken as 40), per-lane
   deskew of 16 words of skew plus a word slipped by clock correction on each
   lane (18 words) released on ALIGN pairs, lanes that join a running set from
   ahead or behind at a mark that carries the ALIGN tag of the set's release,
-  control words taken from every slot, and a row former at line rate.
+  control words taken from every slot, and a row former at line rate. The
+  lanes of the receive map set the pace of the release, hot spares are kept in
+  step without holding them up, and a lane whose ALIGN pair a burst removed
+  stays in the set.
 - Lane sets: roles (active, hot spare, cold spare, off) and directions agreed
   with the far end by the LSET handshake, with repeats, collisions settled by
   the master bit or, with equal master bits, by table and tag, automatic
@@ -67,7 +73,10 @@ The specification of everything seen at the ports and registers is
 - VC buffers in two-port SRAM with one row SECDED codec shared with the retry
   buffer, the packet toggle kept in every word, an error-end flush after an
   uncorrectable row, and pointer re-basing after a reset of either clock
-  domain.
+  domain. A receive operation queued before its VC was emptied is dropped,
+  the advertised credit limit never goes back, and the counts of packets that
+  a link reset loses are offered to the link side through a synchronized
+  handshake that a user-domain reset does not clear.
 - Broadcast channel whose crossing FIFOs re-base after a reset of either
   domain, APB4 registers with shadow commit and outputs driven from flops,
   saturating statistics, a drop count for every packet that a reset of
@@ -178,9 +187,12 @@ missed unless the test is listed under Known issues. Every test runs in
 
 | figure | target | measured | make target and test |
 |---|---|---|---|
-| recovery from a damaged word or a 2-to-4-word burst, 40-cycle channel, LANES=1 | 234 link cycles | worst 225 over 66 frame positions, PHY-detected and CRC-only | `make test`: `top_recovery_time_l1` |
-| same, LANES=4 with lane skew | 234 link cycles | worst 212 over 566 damaged words | `make test`: `top_recovery_time_l4` |
-| same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 224 over 575 damaged words | `make test`: `top_mlane_recovery_l4` |
+| recovery from a damaged word, 40-cycle channel, LANES=1 | 234 link cycles | worst 223 over 66 frame positions, PHY-detected and CRC-only | `make test`: `top_recovery_time_l1` |
+| same, LANES=4 with lane skew | 234 link cycles | worst 215 over 780 damaged words | `make test`: `top_recovery_time_l4` |
+| same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 223 over 584 damaged words | `make test`: `top_mlane_recovery_l4` |
+| recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 202 (LANES=1, 147 trials; 199 with no byte rotation), 215 (LANES=4, 243 trials), 197 (LANES=4 with one active lane and hot spares, 192 trials), 234 (LANES=8, 243 trials), 228 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
+| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a later hot spare | 234 link cycles | every trial of `top_mlane_pair_burst_*` and `top_mlane_spare_lag_l4` meets 234; at LANES=8 with one active lane and a hot spare (skews of 7 and 15, 0 and 15, 12 and 15, and 15 and 0 words), 246 to 257 (known issue) | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
+| same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | every trial meets 234 at LANES 4 and 8, ALIGN_INTERVAL 64 and 255 | `make test`: `top_align_damage_*` |
 | same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 210 (four lanes), 198 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 362 at LANES=1, 391 at LANES=4 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_l4` |
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `make test`: `top_mlane_throughput_l4` |
@@ -404,7 +416,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_mlane_takeover_l5` fails (xfail) | the testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
 | the takeover after loss of lock reaches 303 to 309 link cycles at LANES 3 and 4 with ALIGN_INTERVAL 40 and 255 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`) |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
-| `top_mlane_spare_lag_l8_a` to `_d` fail (xfail) | at LANES=8 with one active lane and a hot spare up to 15 words later, a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame on the active lane is recovered in 246 to 257 link cycles against 234. The active lane is no longer held to the spare's skew (`top_mlane_spare_lag_l4` meets 234, and the `_b` cases took up to 287 before), and the cause of the remaining cycles has not been traced |
+| `top_mlane_spare_lag_l8_a` to `_d` fail (xfail) | at LANES=8 with one active lane and a hot spare (skews of 7 and 15, 0 and 15, 12 and 15, and 15 and 0 words), a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame on the active lane is recovered in 246 to 257 link cycles against 234. The active lane is no longer held to the spare's skew (`top_mlane_spare_lag_l4` meets 234, and the `_b` cases took up to 287 before), and the cause of the remaining cycles has not been traced |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
 | a first frame that finds its packet open is refused while an error end of its VC is still owed a row, so a stalled receive port on that VC stalls the link | found by reasoning. The far end must send a first frame into an open packet twice before any row of that VC is read, which this design's own transmitter never does. The error end row of a link reset waits for a free row in the same way. `retry_l4_v4_s1` shows the refusal itself |
