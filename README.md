@@ -191,7 +191,7 @@ missed unless the test is listed under Known issues. Every test runs in
 | same, LANES=4 with lane skew | 234 link cycles | worst 215 over 780 damaged words | `make test`: `top_recovery_time_l4` |
 | same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 223 over 584 damaged words | `make test`: `top_mlane_recovery_l4` |
 | recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 202 (LANES=1, 147 trials; 199 with no byte rotation), 215 (LANES=4, 243 trials), 197 (LANES=4 with one active lane and hot spares, 192 trials), 234 (LANES=8, 243 trials), 228 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
-| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a later hot spare | 234 link cycles | every trial of `top_mlane_pair_burst_*` and `top_mlane_spare_lag_l4` meets 234; at LANES=8 with one active lane and a hot spare (skews of 7 and 15, 0 and 15, 12 and 15, and 15 and 0 words), 246 to 257 (known issue) | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
+| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a later hot spare | 234 link cycles | every trial of `top_mlane_pair_burst_*`, `top_mlane_spare_lag_l4` and `top_mlane_spare_lag_l8_b` meets 234 (worst 224 at LANES=8); at LANES=8 with one active lane and a hot spare at skews of 7 and 15, 12 and 15, and 15 and 0 words, 246 to 256 (known issue) | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
 | same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | every trial meets 234 at LANES 4 and 8, ALIGN_INTERVAL 64 and 255 | `make test`: `top_align_damage_*` |
 | same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 210 (four lanes), 198 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 362 at LANES=1, 391 at LANES=4 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_l4` |
@@ -416,7 +416,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_mlane_takeover_l5` fails (xfail) | the testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
 | the takeover after loss of lock reaches 303 to 309 link cycles at LANES 3 and 4 with ALIGN_INTERVAL 40 and 255 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`) |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
-| `top_mlane_spare_lag_l8_a` to `_d` fail (xfail) | at LANES=8 with one active lane and a hot spare (skews of 7 and 15, 0 and 15, 12 and 15, and 15 and 0 words), a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame on the active lane is recovered in 246 to 257 link cycles against 234. The active lane is no longer held to the spare's skew (`top_mlane_spare_lag_l4` meets 234, and the `_b` cases took up to 287 before), and the cause of the remaining cycles has not been traced |
+| `top_mlane_spare_lag_l8_a`, `_c` and `_d` fail (xfail) | at LANES=8 with one active lane and a hot spare at skews of 7 and 15, 12 and 15, and 15 and 0 words, a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame on the active lane is recovered in 246 to 256 link cycles against 234. The active lane is no longer held to the spare's skew (`_b`, at skews of 0 and 15, now takes 224 where it took 287, and `top_mlane_spare_lag_l4` meets 234), and the cause of the remaining cycles has not been traced |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
 | a first frame that finds its packet open is refused while an error end of its VC is still owed a row, so a stalled receive port on that VC stalls the link | found by reasoning. The far end must send a first frame into an open packet twice before any row of that VC is read, which this design's own transmitter never does. The error end row of a link reset waits for a free row in the same way. `retry_l4_v4_s1` shows the refusal itself |
