@@ -431,7 +431,7 @@ The Murphi models (`make model`, outside CI) are described in
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
-| `ldg_lane.sv` is 799 lines, past the house style's split at about 600 lines of logic | it grew with the scrambler and the stuck-lane rules. Its receive word checks and its scrambler are the seams for a split |
+| `ldg_link_rx_store.sv` is 728 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it keeps. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
