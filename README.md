@@ -431,6 +431,8 @@ The Murphi models (`make model`, outside CI) are described in
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
+| a lane that fails with a changing pattern, rather than a repeated word, is found as stuck within 266 words (523 at `ALIGN_INTERVAL` 255) | the missing-pair rule now follows the far end's measured interval and waits to word 257 when no pair has come, where it was 2 × `ALIGN_INTERVAL` + 9 (137 at 64) before. The lane unit test's limit for that case was changed with the rule. A lane stuck on any one word is still found by its run of 16 equal words |
+| a pair lost to a burst is not placed in the first interval after the far end lengthens its interval or before a gap has been measured since lock, and a PHY drop or repeat in the same pair as a burst can place the restart and the deskew mark one word off | the lane's data is then wrong until its next pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
 | `ldg_link_rx_store.sv` is 728 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it keeps. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
