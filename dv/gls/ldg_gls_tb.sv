@@ -244,4 +244,20 @@ module ldg_gls_tb #(
     finish(1'b0);
   end
 
+`ifndef LDG_GLS_NETLIST
+  // Hold the design's assertions off until each domain has left reset, or has been held in it
+  // for 16 cycles of its clock, because the flops start from random values
+  initial begin
+    $assertoff;
+    fork
+      for (int n = 0; n < 16 && link_rst_n_a !== 1'b1; n++) @(posedge link_clk_a);
+      for (int n = 0; n < 16 && link_rst_n_b !== 1'b1; n++) @(posedge link_clk_b);
+      for (int n = 0; n < 16 && user_rst_n_a !== 1'b1; n++) @(posedge user_clk_a);
+      for (int n = 0; n < 16 && user_rst_n_b !== 1'b1; n++) @(posedge user_clk_b);
+    join
+    @(posedge link_clk_a);
+    $asserton;
+  end
+`endif
+
 endmodule

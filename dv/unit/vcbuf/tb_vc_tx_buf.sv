@@ -1126,4 +1126,16 @@ module tb_vc_tx_buf #(
     $finish;
   end
 
+  // Hold the design's assertions off until each domain has left reset, or has been held in it
+  // for 16 cycles of its clock, because the flops start from random values
+  initial begin
+    $assertoff;
+    fork
+      for (int n = 0; n < 16 && link_rst_n !== 1'b1; n++) @(posedge link_clk);
+      for (int n = 0; n < 16 && user_rst_n !== 1'b1; n++) @(posedge user_clk);
+    join
+    @(posedge link_clk);
+    $asserton;
+  end
+
 endmodule
