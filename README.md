@@ -104,12 +104,18 @@ because beside them the proofs starve and reach their time-out. Builds and
 tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
 below 1 GB. The aim is half an hour on 8 cores. On this machine's 8 cores,
-with nothing else running, `.ci/run` on a clean clone of this revision's code
-with an empty home folder took 12.3 minutes: tests 10.3 minutes (4,112 CPU
-seconds), with lint, elaboration and the proofs beside them (the slowest
-proof took 91 s), coverage 15 s and mutants 1.7 minutes. A 2-core machine has
-not been timed on this revision. At about 4,100 CPU seconds of tests it needs
-more than half an hour.
+with other jobs loading them, `.ci/run` on a clean clone of this revision's
+code with an empty home folder spent 44 minutes on the tests (10,408 CPU
+seconds: conversion 808, compilation 6,999 and test runs 2,601), with lint
+(434 s), elaboration (415 s) and the proofs (the slowest 524 s) beside them,
+and coverage took 32 s. That run was made before the last testbench change,
+and 30 unit tests of the two VC buffers and the netlist testbench failed in
+it, because the design's assertions fired on random initial state before the
+first reset had reached every flop. Those testbenches now hold the assertions
+off until then, as the top-level testbench does, and the 30 tests and
+`make mutants` were run again on the final code. A 2-core machine has not been
+timed. At about 10,400 CPU seconds of tests it needs about an hour and a half
+for the tests alone, close to the 120 minutes that CI allows.
 
 | target | what it does |
 |---|---|
@@ -175,9 +181,9 @@ Of the 5,514 s the runner counts 480 s for conversion, 4,243 s for
 compilation and 782 s for test runs, over the 168 tests of the list at that
 time. The nine top-level builds took 2,823 CPU s and the 71 unit builds 1,900
 CPU s. The longest runs were `top_recovery_time_l4` (146 s) and
-`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 230
-tests, the runner counted 392 s for conversion, 2,710 s for compilation and
-1,010 s for test runs.
+`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 273
+tests, the runner counted 808 s for conversion, 6,999 s for compilation and
+2,601 s for test runs.
 
 ## Measured results
 
@@ -193,16 +199,16 @@ missed unless the test is listed under Known issues. Every test runs in
 | recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 202 (LANES=1, 147 trials; 199 with no byte rotation), 215 (LANES=4, 243 trials), 197 (LANES=4 with one active lane and hot spares, 192 trials), 234 (LANES=8, 243 trials), 228 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
 | same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a later hot spare | 234 link cycles | every trial of `top_mlane_pair_burst_*`, `top_mlane_spare_lag_l4` and `top_mlane_spare_lag_l8_b` meets 234 (worst 224 at LANES=8); at LANES=8 with one active lane and a hot spare at skews of 7 and 15, 12 and 15, and 15 and 0 words, 246 to 256 (known issue) | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
 | same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | every trial meets 234 at LANES 4 and 8, ALIGN_INTERVAL 64 and 255 | `make test`: `top_align_damage_*` |
-| same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 210 (four lanes), 198 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
-| single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 362 at LANES=1, 391 at LANES=4 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_l4` |
+| same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 196 (four lanes), 203 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
+| single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 362 at LANES=1, 376 to 415 at LANES 3 to 5 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_*` |
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `make test`: `top_mlane_throughput_l4` |
 | same with both directions backlogged | 90% | 90.8% each way | `make test`: `top_mlane_throughput_both_l4` |
-| hot-spare takeover, LANES=4, loss of lock and a stuck lane, five seeds | 312 link cycles | 157 to 191 (loss of lock), 177 to 207 (stuck lane) | `make test`: `top_mlane_hot_spare_l4`, `top_mlane_hot_spare_l4_s1003`, `_l4_s1005`, `_l3_s2002`, `_l5_s2004` |
-| hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | worst 258 (LANES=2, 66 trials), 301 (LANES=8, 123 trials) and 239 (lanes stuck on IDLE, LANES=4, 24 trials); at LANES 3 and 4 every trial but one meets 312, and trial 74 takes 327 and 314 (known issue); the LANES=5 sweep is stopped by a testbench fault (known issue) | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
-| takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 188 during a commit | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
-| longest gap in delivery of a backlogged VC across live changes, less the longest gap that the same traffic has without the change, LANES=4 | 156 link cycles | 88 (reservations), 20 (reservations and priorities in one commit), 6 (lane sets) | `make test`: `top_qos_live_l4` |
-| stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 28 | `make test`: `top_mlane_limit_stall_l8` |
-| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.6% | `make test`: `top_mlane_throughput_l8` (known issue) |
+| hot-spare takeover, loss of lock and a stuck lane, five seeds at LANES 3 to 5 | 312 link cycles | 156 to 192 (loss of lock), 202 to 210 (stuck lane) | `make test`: `top_mlane_hot_spare_l4`, `top_mlane_hot_spare_l4_s1003`, `_l4_s1005`, `_l3_s2002`, `_l5_s2004` |
+| hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | worst 260 (LANES=2, 66 trials), 301 (LANES=5, 123 trials), 296 (LANES=8, 123 trials) and 201 (lanes stuck on IDLE, LANES=4, 24 trials); at LANES 3 and 4 every trial meets 312 but trial 14 (320 and 315) and, at LANES=4, trial 74 (315), both failures as the far end's answer to a manual swap leaves (known issue) | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
+| takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 186 during a commit, 200 with one active lane | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
+| longest gap in delivery of a backlogged VC across live changes, less the longest gap that the same traffic has without the change, LANES=4 | 156 link cycles | 86 (reservations), 18 (reservations and priorities in one commit), 6 (lane sets) | `make test`: `top_qos_live_l4` |
+| stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 27 | `make test`: `top_mlane_limit_stall_l8` |
+| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.5% | `make test`: `top_mlane_throughput_l8` (known issue) |
 | one-row frames, 16-byte packets, LANES=4 | none | 0.115 frames per link cycle (11.5% of the line rate), bound by the 16-frame retry window | `make test`: `top_qos_throughput_l4` |
 
 The random-traffic tests deliver 83 to 88% of the line rate at LANES 1 and 4
@@ -384,15 +390,15 @@ most VCS - 1 frames of its own key), all unbounded, and the asynchronous FIFO
 with unrelated clocks and resets of either side bounded at 24 steps.
 [doc/verification.rst](doc/verification.rst) lists each property, its
 assumptions and sizes. Each property is also a concurrent assertion that runs
-in the unit tests. In the clean-clone run the proofs took 7 s (arbiter), 6 s
-(retry window, 1,119 s with the earlier engine on a loaded machine), 13 s
-(sequence acceptance), 77 s (scheduler), 83 s (credit) and 91 s (FIFO)
-beside the tests, against a time-out of 1,200 s each.
+in the unit tests. In the clean-clone run the proofs took 13 s (arbiter), 69 s
+(retry window), 78 s (sequence acceptance), 386 s (scheduler), 507 s (credit)
+and 524 s (FIFO) beside the tests on a loaded machine, against a time-out of
+1,200 s each.
 
 `make coverage` counts each line and branch of the RTL once for its module,
 covered when any instance in any build reached it, and leaves out the
-behavioural SRAM models. The clean-clone run reached 99.3% of the lines (3,843
-of 3,869) and 99.1% of the branches (4,548 of 4,589). The test plan's cases are
+behavioural SRAM models. The clean-clone run reached 99.6% of the lines (4,118
+of 4,133) and 99.5% of the branches (4,825 of 4,849). The test plan's cases are
 covergroups in `dv/tb/ldg_tb_cover.sv`, sampled at the ports of both devices
 and in the testbench's models, and the run hit all 129 of their bins.
 
@@ -400,9 +406,9 @@ The mutation table `dv/mutants.tsv` holds 30 deliberate one-line faults, drawn
 with `shuf` across the units. 28 run in `make mutants` and each is killed by
 its test. Two are waived as equivalent, with the reason in the table. Rows
 whose lines were rewritten have left the table and been replaced by new draws.
-Rows whose lines moved with their code into the split modules keep their old
-and new text at the new file and line, as the table's header lists, and
-every one was run again in the clean-clone run.
+Rows whose lines moved keep their old and new text at the new file and line,
+as the table's header lists, and `make mutants` ran every enabled row on the
+final code.
 The Murphi models (`make model`, outside CI) are described in
 [doc/model.rst](doc/model.rst).
 
@@ -412,12 +418,12 @@ The Murphi models (`make model`, outside CI) are described in
 |---|---|
 | `make pnr` fails on hold at LANES=1, VCS=1 | routing, router DRC and antennas are clean and setup is met at both corners, but the worst hold slack is -0.091 ns (`o_apb_pready`, fast corner), with -0.067 ns on the transmit buffer's SRAM write at the slow corner (see Layout). The netlist test of the routed netlist was not run. One layout run was made on the registered resets and the setup-phase APB decode, and it laid out the RTL before this revision's lane, lane-set and retry-layer changes, with the crossings unbounded and a 0.2 ns hold margin. No layout with the crossing bounds and the 0.4 ns hold margin has finished, and the RTL of this revision (its receive queue, credit, drop-count crossing, lane-layer, deskew and retry-window changes) has not been laid out. A run of the earlier RTL with these constraints reached detailed routing and was stopped there. After global routing it showed a worst hold slack of +0.39 ns, a worst crossing setup slack of +2.24 ns and a `link_clk` setup slack of -0.00 ns, on a receive-queue path that runs through two hold delay cells of 1.33 ns, so the 0.4 ns hold margin may cost setup at sign-off |
 | six SRAM macro clock pins exceed the library's maximum slew (up to 0.87 ns against 0.38 ns), and 550 clock-tree leaf buffers exceed a fanout of 8 in the layout | `scripts/pnr_check.py` checks neither |
-| `top_mlane_takeover_l3` and `top_mlane_takeover_l4` fail (xfail) | a lane that sticks just as the far end's accept of a manual swap leaves takes 327 (LANES=3) and 314 (LANES=4) link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
-| `top_mlane_takeover_l5` fails (xfail) | the testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
+| `top_mlane_takeover_l3` and `top_mlane_takeover_l4` fail (xfail) | a lane that loses lock or sticks just as the far end's answer to a manual swap leaves takes 320 (LANES=3, trial 14) and 315 (LANES=4, trials 14 and 74) link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
+| `top_mlane_takeover_l5` is listed as failing (xfail) | it passed in this revision's run (worst 301), only because the lane-layer changes shifted the timing of its trials. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
 | the takeover after loss of lock reaches 303 to 309 link cycles at LANES 3 and 4 with ALIGN_INTERVAL 40 and 255 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`) |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
 | `top_mlane_spare_lag_l8_a`, `_c` and `_d` fail (xfail) | at LANES=8 with one active lane and a hot spare at skews of 7 and 15, 12 and 15, and 15 and 0 words, a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame on the active lane is recovered in 246 to 256 link cycles against 234. The active lane is no longer held to the spare's skew (`_b`, at skews of 0 and 15, now takes 224 where it took 287, and `top_mlane_spare_lag_l4` meets 234), and the cause of the remaining cycles has not been traced |
-| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.6% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
+| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.5% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
 | a first frame that finds its packet open is refused while an error end of its VC is still owed a row, so a stalled receive port on that VC stalls the link | found by reasoning. The far end must send a first frame into an open packet twice before any row of that VC is read, which this design's own transmitter never does. The error end row of a link reset waits for a free row in the same way. `retry_l4_v4_s1` shows the refusal itself |
 | a packet with an uncorrectable row and an error end of the receiver can count one fewer in DROP_RX_RESET | when a reset empties the buffer after the uncorrectable row was read and before the discard reached the receiver's error end row, or when that row's sideband is itself uncorrectable. Specified in Lost packets and tested by `vc_rx_own_end_*`; a fix would need the link side to know the kind of packet end at the user side's read position |
