@@ -422,7 +422,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_mlane_takeover_l5` is listed as failing (xfail) | it passed in this revision's run (worst 301), only because the lane-layer changes shifted the timing of its trials. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
 | the takeover after loss of lock reaches 303 to 309 link cycles at LANES 3 and 4 with ALIGN_INTERVAL 40 and 255 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`) |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
-| `top_mlane_spare_lag_l8_a`, `_c` and `_d` fail (xfail) | at LANES=8 with one active lane and a hot spare at skews of 7 and 15, 12 and 15, and 15 and 0 words, a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame on the active lane is recovered in 246 to 256 link cycles against 234. The active lane is no longer held to the spare's skew (`_b`, at skews of 0 and 15, now takes 224 where it took 287, and `top_mlane_spare_lag_l4` meets 234), and the cause of the remaining cycles has not been traced |
+| `top_mlane_spare_lag_l8_a`, `_c` and `_d` fail (xfail) | at LANES=8 with one active lane and a hot spare at skews of 7 and 15, 12 and 15, and 15 and 0 words, a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame on the active lane takes 246 to 256 link cycles against 234. These tests time the first payload word that A sent on the damaged lane after the target, which can lie in a later frame than the first resent beat that the Targets table names. In `_d` the active lane is the latest lane in both directions (55 link cycles from A to B, 52 back): A starts its replay 123 to 132 cycles after the damage, and the resent 32-word frame crosses that lane and is committed at its END before its first beat can leave the buffer, which gives 231 to 246 cycles however the release is paced. The active lane is no longer held to the spare's skew (`_b` now takes 224 where it took 287, and `top_mlane_spare_lag_l4` meets 234) |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.5% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
 | a first frame that finds its packet open is refused while an error end of its VC is still owed a row, so a stalled receive port on that VC stalls the link | found by reasoning. The far end must send a first frame into an open packet twice before any row of that VC is read, which this design's own transmitter never does. The error end row of a link reset waits for a free row in the same way. `retry_l4_v4_s1` shows the refusal itself |
