@@ -439,6 +439,8 @@ The Murphi models (`make model`, outside CI) are described in
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
 | a lane that fails with a changing pattern, rather than a repeated word, is found as stuck within 266 words (523 at `ALIGN_INTERVAL` 255) | the missing-pair rule now follows the far end's measured interval and waits to word 257 when no pair has come, where it was 2 × `ALIGN_INTERVAL` + 9 (137 at 64) before. The lane unit test's limit for that case was changed with the rule. A lane stuck on any one word is still found by its run of 16 equal words |
 | a pair lost to a burst is not placed in the first interval after the far end lengthens its interval or before a gap has been measured since lock, and a PHY drop or repeat in the same pair as a burst can place the restart and the deskew mark one word off | the lane's data is then wrong until its next pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
+| a reset of the far end's link domain leaves the lane set out of step with the far end | this end keeps its table, its tag and its record of the far end's last request, so the two ends can wait on each other's ALIGN rows, a commit can stay pending and a repeated tag can be answered with an old answer. Found by the far-end reset sweeps (automatic and manual requests at LANES 4 and 8, and reused tags); the mend is not in this revision |
+| a far-end link reset is missed entirely while an outbound-only lane of this end is ACTIVE | `ldg_top` takes the far end's link-reset flag only while no lane is ACTIVE, and an outbound-only lane stays ACTIVE until the far end's INIT words reach it, so the retry layer, the credit and the lane set do not reset. Shown by a one-way far-end reset test on a branch; the mend (counting only lanes that receive) is not in this revision |
 | `ldg_link_rx_store.sv` is 728 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it keeps. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
