@@ -432,7 +432,7 @@ The Murphi models (`make model`, outside CI) are described in
 | RETRY keeps a range in `top_bursts_*`, `top_seq_wrap_l1`, `top_recovery_time_*` and `top_qos_stats_l4`, and for a fault that reaches two frames | the replay model of the testbench predicts the directed retry tests exactly (doc/verification.rst lists them) |
 | a SOF hit by a lane error is recognised only by the payload words or END that follow it outside a frame | if every later word of that frame is damaged too, or a silent byte error turns the SOF into an undamaged data word, a receiver in recovery starts no new recovery and RECOVERY_TIMEOUT repeats the NACK. Found by reasoning, not tested |
 | RETRY counts a replay at its first row | a replay whose frames are all acknowledged before that row counts nothing, and a replay held behind a pending lane-set switch counts only when the switch is done. Found by reasoning, not tested |
-| a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | recovery can then take up to one ALIGN interval longer. Found by reasoning, not tested |
+| a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | `top_recovery_bursts_*` drop or repeat a word of the pair that the burst leaves whole, and every such trial meets 234 link cycles at LANES 1, 4 and 8. A slip of a word that the burst itself damaged is not modelled |
 | a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
@@ -441,6 +441,8 @@ The Murphi models (`make model`, outside CI) are described in
 | a pair lost to a burst is not placed in the first interval after the far end lengthens its interval or before a gap has been measured since lock, and a PHY drop or repeat in the same pair as a burst can place the restart and the deskew mark one word off | the lane's data is then wrong until its next pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
 | a reset of the far end's link domain leaves the lane set out of step with the far end | this end keeps its table, its tag and its record of the far end's last request, so the two ends can wait on each other's ALIGN rows, a commit can stay pending and a repeated tag can be answered with an old answer. Found by the far-end reset sweeps (automatic and manual requests at LANES 4 and 8, and reused tags); the mend is not in this revision |
 | a far-end link reset is missed entirely while an outbound-only lane of this end is ACTIVE | `ldg_top` takes the far end's link-reset flag only while no lane is ACTIVE, and an outbound-only lane stays ACTIVE until the far end's INIT words reach it, so the retry layer, the credit and the lane set do not reset. Shown by a one-way far-end reset test on a branch; the mend (counting only lanes that receive) is not in this revision |
+| a lane's step from INIT1 to INIT2 comes one cycle earlier or later with the power-up values | found by comparing port traces of `top_clean_l4` from zeroed and from random initial state with the same PHY input, not by a test. Some state of the INIT run count or the word aligner is not cleared by reset or loss of lock, so takeover figures move by a few cycles with the initial seed. Not traced further |
+| `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
 | `ldg_link_rx_store.sv` is 728 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it keeps. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
