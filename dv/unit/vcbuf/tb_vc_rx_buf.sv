@@ -1236,6 +1236,17 @@ module tb_vc_rx_buf #(
     if (link_rst_n && u_dut.link_settle_start) settle_times.push_back($realtime);
   end
 
+  // Stall every sink and send short packets until the regions are full
+  task automatic fill_behind_stalled_sinks();
+    drain(40000);
+    for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
+    short_packets = 1'b1;
+    sender_enable = 1'b1;
+    repeat (REGION_ROWS * VCS * 2 + 200) @(posedge link_clk);
+    sender_enable = 1'b0;
+    short_packets = 1'b0;
+  endtask
+
   task automatic user_reset_after_link(int cycles_after, bit in_reset = 1'b0);
     user_reset_done = 1'b0;
     wait (!link_rst_n);
@@ -1595,13 +1606,7 @@ module tb_vc_rx_buf #(
         automatic int seen_before;
         automatic int expected_before;
         automatic int from_settle;
-        drain(40000);
-        for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
-        short_packets = 1'b1;
-        sender_enable = 1'b1;
-        repeat (REGION_ROWS * VCS * 2 + 200) @(posedge link_clk);
-        sender_enable = 1'b0;
-        short_packets = 1'b0;
+        fill_behind_stalled_sinks();
 
         seen_before = seen_rx_drops;
         expected_before = expected_rx_drops;
@@ -1637,13 +1642,7 @@ module tb_vc_rx_buf #(
         automatic int expected_before;
         automatic int losses;
         automatic int made;
-        drain(40000);
-        for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
-        short_packets = 1'b1;
-        sender_enable = 1'b1;
-        repeat (REGION_ROWS * VCS * 2 + 200) @(posedge link_clk);
-        sender_enable = 1'b0;
-        short_packets = 1'b0;
+        fill_behind_stalled_sinks();
         seen_before = seen_rx_drops;
         expected_before = expected_rx_drops;
         fork
