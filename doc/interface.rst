@@ -483,10 +483,10 @@ goes on as if a pair had started at word ``ALIGN_INTERVAL + 2``. A word that
 has the missing-pair error and is damaged as well is one lane-error cycle.
 
 Deskew adds its own lane error to RX_ERROR (see Deskew), in a later cycle than
-the words of the lane. A lane whose ALIGN pair brings no K28.1 word at all,
-while another lane of the receive set brings its pair, gets one such error,
-unless Deskew reads the words in place of the pair as damaged words.
-These rules give the count of a burst:
+the words of the lane and in one without another lane error of that lane. A
+lane whose ALIGN pair brings no K28.1 word at all, while another lane of the
+receive set brings its pair, gets one such error, unless Deskew reads the words
+in place of the pair as damaged words. These rules give the count of a burst:
 
 * A burst that damages an ALIGN pair counts each damaged word, plus the
   missing-pair error when no good ALIGN word of the pair is left and word

@@ -745,9 +745,8 @@ Tests
        off, VC 0 of A backlogged with 256-byte packets. A damaged SOF, and
        bursts of 2, 3 and 4 words from a SOF, on lane 0, six of each,
        alternately in the first and the second frame of a packet
-     - the first payload word of the damaged frame at B's AXI port within 234
-       link cycles of the damage, RX_ERROR as the reference, no
-       LANE_DISCONNECT
+     - the first resent beat at B's AXI port within 234 link cycles of the
+       damage, RX_ERROR as the reference, no LANE_DISCONNECT
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -931,13 +930,15 @@ target the n-th payload word of a lane only, so the test sweeps every lane and
 every per-lane index and prints the frame position that each one hit. A word
 kind that never appears on a lane within 3,000 cycles is skipped and counted.
 
-``mlane_pair_burst`` and ``mlane_spare_lag`` time each burst from the first
-damaged word at the receiving PHY port to the first payload word that A sent
-on the damaged lane after the burst's target word (the first word of the
-ALIGN pair, or the SOF), at B's RX AXI port. The word is found by its payload
-tag. A burst that hits only the ALIGN pair need not cost a replay, and the
-figure is then the delay of that word through a lane that kept its place in
-the set.
+``mlane_pair_burst`` times each burst from the first damaged word at the
+receiving PHY port to the first payload word that A sent on the damaged lane
+after the ALIGN pair, at B's RX AXI port. A burst that hits only the pair need
+not cost a replay, and the figure is then the delay of that word through a
+lane that kept its place in the set. ``mlane_spare_lag`` times each burst to
+the first resent beat, the first payload word of the first frame that A sends
+again after the damage. A burst on a rotated port also damages the END of the
+frame before a SOF (see Limits of the testbench), and that frame is then the
+first one resent. Both tests find the word by its payload tag.
 
 Payload rate is the number of packet bytes delivered at B's RX AXI port within
 the measuring window, over the bytes that the active lanes carry in the same

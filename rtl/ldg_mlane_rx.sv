@@ -77,6 +77,9 @@ module ldg_mlane_rx
 
   // Release control
   logic [LANES-1:0] live;
+  logic [LANES-1:0] release_error;
+  logic [LANES-1:0] deskew_error;
+  logic [LANES-1:0] deskew_held_r;
   logic [LANES-1:0] present;
   logic row_read;
   logic [LANES-1:0] row_map;
@@ -201,8 +204,21 @@ module ldg_mlane_rx
       .o_rx_map(o_rx_map),
       .o_align_seen(o_align_seen),
       .o_align_tag(o_align_tag),
-      .o_deskew_error(o_deskew_error)
+      .o_deskew_error(release_error)
   );
+
+  // Count a deskew error in a cycle without a lane error of its lane
+  // RX_ERROR counts cycles with a lane error, so a deskew error that met one of
+  // the lane's damaged words would be lost. It waits for the next clean cycle.
+  assign deskew_error = release_error | deskew_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deskew_held_r <= '0;
+    end else begin
+      deskew_held_r <= deskew_error & i_lane_damaged;
+    end
+  end
 
   // Lane row register
   always_ff @(posedge i_clk) begin
@@ -422,12 +438,13 @@ module ldg_mlane_rx
     end
   end
 
-  assign o_ack         = ack_r;
-  assign o_nack        = nack_r;
-  assign o_fct         = fct_r;
-  assign o_lset_valid  = lset_valid_r;
-  assign o_lset_words  = lset_words_r;
-  assign o_crc8_errors = crc8_errors_r;
+  assign o_deskew_error = deskew_error & ~i_lane_damaged;
+  assign o_ack          = ack_r;
+  assign o_nack         = nack_r;
+  assign o_fct          = fct_r;
+  assign o_lset_valid   = lset_valid_r;
+  assign o_lset_words   = lset_words_r;
+  assign o_crc8_errors  = crc8_errors_r;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -49,11 +49,13 @@ function automatic string deskew_slip_name(input int slip);
   endcase
 endfunction
 
-// One burst from A to B: time the first payload word that A sent on the lane after the target
-// word, from the first damaged word at B's PHY port to that word at B's AXI port
+// One burst from A to B, timed from the first damaged word at B's PHY port to a payload word at
+// B's AXI port: the first that A sent on the lane after the target word, or with `resent` the
+// first word of the first frame that A sends again after the damage (the first resent beat)
 task automatic deskew_trial(input int lane, input word_kind_e kind, input logic [31:0] mask,
                             input logic [31:0] value, input int length, input int lead,
-                            input int slip, output longint cycles, output bit hit);
+                            input int slip, input bit resent, output longint cycles,
+                            output bit hit);
   realtime start;
   realtime damage_time;
   realtime hit_time;
@@ -105,6 +107,29 @@ task automatic deskew_trial(input int lane, input word_kind_e kind, input logic 
   deskew_tag = deskew_sent_word[index];
   deskew_sent_on = 1'b0;
 
+  // Take the first replayed frame instead, once it has ended at A
+  if (resent) begin
+    bit found;
+    found = 1'b0;
+    start = now();
+    while (!found) begin
+      foreach (env.link.frames[END_A][i]) begin
+        if (env.link.frames[END_A][i].replay && env.link.frames[END_A][i].sof_time > damage_time) begin
+          deskew_tag = env.link.frames[END_A][i].first_word;
+          found = 1'b1;
+          break;
+        end
+      end
+      if (found) break;
+      if (link_cycles(start, now()) > 1000) begin
+        fail($sformatf("no frame sent again within 1000 link cycles of the burst on lane %0d", lane
+             ));
+        return;
+      end
+      run_link(1);
+    end
+  end
+
   // Wait for that word at B's AXI port
   deskew_tag_seen = 1'b0;
   deskew_tag_armed = 1'b1;
@@ -121,9 +146,9 @@ task automatic deskew_trial(input int lane, input word_kind_e kind, input logic 
   deskew_tag_armed = 1'b0;
   cycles = link_cycles(damage_time, deskew_tag_time);
   $display(
-      "  lane %0d, burst of %0d from %0d words before the target, %s: %s sent %0d cycles after the target, delivered %0d link cycles after the damage",
-      lane, length, lead, deskew_slip_name(slip), describe_tag(deskew_tag), link_cycles(
-      hit_time, deskew_sent_time[index]), cycles);
+      "  lane %0d, burst of %0d from %0d words before the target, %s: %s%s delivered %0d link cycles after the damage",
+      lane, length, lead, deskew_slip_name(slip), describe_tag(deskew_tag), pick(
+      resent, " (first resent)", ""), cycles);
 endtask
 
 // Bursts of 2 to 4 words that cover both words of an ALIGN pair on each lane in turn, starting
@@ -161,8 +186,8 @@ task automatic test_mlane_pair_burst();
       for (int lead = 0; lead <= 2; lead++) begin
         int length;
         length = test_rng.range(2 + lead, 4);
-        deskew_trial(lane, KIND_ALIGN, DESKEW_FIRST_ALIGN_MASK, '0, length, lead, slip, cycles,
-                     hit);
+        deskew_trial(lane, KIND_ALIGN, DESKEW_FIRST_ALIGN_MASK, '0, length, lead, slip, 1'b0,
+                     cycles, hit);
         if (!hit) begin
           withdrawn++;
           continue;
@@ -206,7 +231,7 @@ task automatic test_mlane_pair_burst();
 endtask
 
 // One active lane with a hot spare, the other lanes off: a damaged SOF or a burst from a SOF on
-// the active lane, timed to the first payload word of the frame at B's AXI port
+// the active lane, timed to the first resent beat at B's AXI port
 task automatic test_mlane_spare_lag();
   int roles[TB_MAX_LANES];
   int directions[TB_MAX_LANES];
@@ -247,7 +272,7 @@ task automatic test_mlane_spare_lag();
     for (int i = 0; i < 6; i++) begin
       logic [31:0] first;
       first = i % 2 == 0 ? 32'h0000_4000 : 32'h0;
-      deskew_trial(0, KIND_SOF, 32'h0000_4000, first, length, 0, 0, cycles, hit);
+      deskew_trial(0, KIND_SOF, 32'h0000_4000, first, length, 0, 0, 1'b1, cycles, hit);
       if (!hit) fail("no SOF on lane 0 within 3000 link cycles");
       trials++;
       if (cycles > worst) begin
