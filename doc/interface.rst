@@ -502,10 +502,10 @@ at any legal interval is never taken as missing. A word that has the
 missing-pair error and is damaged as well is one lane-error cycle.
 
 Deskew adds its own lane error to RX_ERROR (see Deskew), in a later cycle than
-the words of the lane. A lane whose ALIGN pair brings no slot at all, while
-another lane of the receive set brings its pair, gets one such error, unless
-Deskew reads the words in place of the pair as damaged words. These rules give
-the count of a burst:
+the words of the lane and in one without another lane error of that lane. A
+lane whose ALIGN pair brings no slot at all, while another lane of the receive
+set brings its pair, gets one such error, unless Deskew reads the words in
+place of the pair as damaged words. These rules give the count of a burst:
 
 * A burst that damages an ALIGN pair counts each damaged word, plus the
   missing-pair error when no good ALIGN word of the pair is left and the load
