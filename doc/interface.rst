@@ -447,7 +447,7 @@ initializes again, and this is not counted as a disconnect.
 INIT words carry the link-reset flag from a reset of the link domain until the
 lane first reaches ACTIVE. When a good INIT word with the flag arrives while no
 lane of the receiving end is ACTIVE, the receiving end performs a link reset of
-its link layer (see Resets).
+its link layer and its lane set (see Resets).
 
 Word alignment
 ~~~~~~~~~~~~~~
@@ -942,9 +942,9 @@ A request is the LSET word with a new tag, then the roles word and the
 directions word, and it is repeated every 64 cycles until it is answered. The
 far end accepts a manual request if every lane that it must receive on is up
 and deskewed, and refuses it otherwise. It answers a repeated tag again with
-the same answer. The table in a request is written from the sender's side, and
-the receiver applies its mirror image (a lane outbound at one end is inbound at
-the other).
+the same answer until the far end's link domain resets. The table in a request
+is written from the sender's side, and the receiver applies its mirror image (a
+lane outbound at one end is inbound at the other).
 
 An automatic request is refused only when it loses a collision (below), never
 because of its lanes. One that takes an active lane out of
@@ -990,10 +990,11 @@ any frame taken after the switch, which takes the new limit.
 
 ALIGN words name the lane set in force by the low four bits of the tag of
 the request that set it up. A new request takes the next tag whose low four
-bits differ from those of the set in force. An end sends no request of its own
-until the far end's ALIGN rows name the set it has committed, so an answer
-still in flight can't be overtaken by a new request, and older ALIGN rows can't
-be taken for the new set.
+bits differ from those of the set in force. After a reset of the link domain
+of either end, both ends hold the table of the reset LANE_CFG under tag 0. An
+end sends no request of its own until the far end's ALIGN rows name the set it
+has committed, so an answer still in flight can't be overtaken by a new
+request, and older ALIGN rows can't be taken for the new set.
 
 A request that meets a request from the far end is settled by these rules, in
 order, and both ends reach the same outcome:
@@ -1089,6 +1090,12 @@ one commit. A commit with no warm-up completes about one LSET round trip after
 step 1 (about 120 cycles with a 40-cycle channel). A warm-up adds the lane
 initialization and two ALIGN intervals.
 
+A reset of the far end's link domain completes the commit being carried out
+as refused, whatever step it has reached, because the far end has forgotten
+its request. A commit waiting behind it is then carried out against the
+table of the reset LANE_CFG, so it is refused at step 4 while the lanes are
+still coming up.
+
 The management unit takes a new COMMIT only after the previous one is
 answered, so a second commit can reach the link side early only when the user
 domain is reset in the middle of a commit. The earlier commit is then still
@@ -1104,7 +1111,10 @@ pending, the end that sees it sends an automatic request that replaces the
 lane with the lowest hot spare that is up and deskewed at that end, which
 takes over the failed lane's direction, or drops it when there is none.
 The failed lane becomes a hot spare. The far end accepts such a request at
-once.
+once. A lane that has not been ACTIVE since the last link reset of either end
+is not down in this sense, so the lanes of a starting link are not dropped one
+by one, and a lane that does not come up keeps the link down until a commit
+leaves it out.
 
 A manual request of this end that is still pending (a commit waiting for its
 answer) does not hold the failure request back. The automatic request
@@ -1173,6 +1183,13 @@ Resets
        error end beat. Whole packets waiting in the transmit buffer are sent
        after the link is back, and complete packets in the receive buffer are
        delivered. Lost packets are counted as described under Lost packets.
+       The lane set returns to the table of the reset LANE_CFG under tag 0,
+       as the far end does, and forgets the far end's last request. A request
+       of this end is dropped, and a commit being carried out completes as
+       refused (see Commits). The lanes can bring the flag at different
+       times. A flag that arrives while a lane of this end is ACTIVE is
+       ignored, and the others repeat the reset before any LSET word can
+       move.
 
 While either side of a buffer is in reset or being emptied after one, its AXI
 ports neither accept nor present a transfer (``tready`` and ``tvalid`` low).
@@ -1597,6 +1614,9 @@ Where requests meet
    * - active lane fails while the request of a commit is pending
      - the automatic request replaces the commit's request, and the commit
        completes as refused
+   * - far end resets its link domain while a commit is carried out
+     - the commit completes as refused, and both ends return to the table of
+       the reset LANE_CFG (see Resets)
    * - automatic request that takes a lane out meets a manual request of the
        far end
      - the automatic request wins at both ends, and its sender commits it at
