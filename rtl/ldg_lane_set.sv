@@ -7,6 +7,7 @@ module ldg_lane_set
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_far_reset,
 
     // Configuration
     input logic [LANES-1:0][1:0] i_cfg_role,
@@ -150,6 +151,7 @@ module ldg_lane_set
   ) u_table (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_far_reset(i_far_reset),
       .i_answer_in(answer_in),
       .i_answer_accept(answer_accept),
       .i_request_lost(request_lost),
@@ -206,6 +208,7 @@ module ldg_lane_set
   ) u_lset_rx (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_far_reset(i_far_reset),
       .i_lset_valid(i_lset_valid),
       .i_lset_words(i_lset_words),
       .i_cfg_master(i_cfg_master),
@@ -245,6 +248,7 @@ module ldg_lane_set
   ) u_lset_tx (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_far_reset(i_far_reset),
       .i_cfg_master(i_cfg_master),
       .i_role(role_r),
       .i_dir(dir_r),
@@ -274,6 +278,7 @@ module ldg_lane_set
   ) u_policy (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_far_reset(i_far_reset),
       .i_lane_active(i_lane_active),
       .i_deskewed(i_deskewed),
       .i_lset_valid(i_lset_valid),
@@ -308,6 +313,7 @@ module ldg_lane_set
   ) u_commit (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_far_reset(i_far_reset),
       .i_cfg_role(i_cfg_role),
       .i_cfg_dir(i_cfg_dir),
       .i_commit(i_commit),
@@ -349,6 +355,7 @@ module ldg_lane_set
   ) u_switch (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_far_reset(i_far_reset),
       .i_switch_event(switch_event),
       .i_switch_automatic(switch_automatic),
       .i_switch_role(switch_role),
@@ -404,6 +411,11 @@ module ldg_lane_set
   a_job_request_manual :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_r && !request_automatic_r |-> job_r);
+
+  a_far_reset_forgets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_far_reset |=> !pending_r && !answer_due_r && !job_r && synced_r && (set_align_tag == '0) &&
+      (role_r == {LANES{2'(ROLE_ACTIVE)}}) && (dir_r == {LANES{2'(DIR_BOTH)}}));
 `endif
 
 endmodule

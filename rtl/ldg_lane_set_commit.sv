@@ -10,6 +10,7 @@ module ldg_lane_set_commit
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_far_reset,
 
     // Configuration
     input logic [LANES-1:0][1:0] i_cfg_role,
@@ -201,7 +202,8 @@ module ldg_lane_set_commit
   );
   assign final_ready = lanes_ready(job_role_r, job_dir_r, i_up) && usable(job_role_r, job_dir_r);
   assign warm_ready = (warm_map_r & ~i_up) == '0;
-  assign job_start = held_r && !job_r && i_idle && !i_auto_wanted && !i_lset_valid && !i_join_busy;
+  assign job_start = held_r && !job_r && i_idle && !i_auto_wanted && !i_lset_valid &&
+      !i_join_busy && !i_far_reset;
 
   assign cfg_same = (i_cfg_role == i_role) && (live_dirs(i_cfg_role, i_cfg_dir) == i_dir);
 
@@ -307,13 +309,24 @@ module ldg_lane_set_commit
       end
     end
 
+    // Refuse the commit in progress at a reset of the far end's link domain
+    // The far end has forgotten its request, so no answer can come. A commit
+    // waiting behind it stays and is carried out against the reset table.
+    if (i_far_reset) begin
+      job_nxt = 1'b0;
+      job_done = 1'b0;
+      job_refused = job_r;
+      job_request = 1'b0;
+      restore_due_nxt = 1'b0;
+    end
+
     // Take a commit
     // An unchanged table is done at once when nothing is in progress. Any other
     // commit waits, and replaces an older one that has not started.
     fast_done = 1'b0;
     if (i_commit) begin
       job_report_nxt = 1'b0;
-      if (!job_r && !held_r && !i_pending && cfg_same && !i_switch_event) begin
+      if (!job_r && !held_r && !i_pending && cfg_same && !i_switch_event && !i_far_reset) begin
         fast_done = 1'b1;
       end else begin
         held_nxt = 1'b1;

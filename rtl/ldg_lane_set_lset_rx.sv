@@ -10,6 +10,7 @@ module ldg_lane_set_lset_rx
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_far_reset,
 
     // Received words
     input logic i_lset_valid,
@@ -261,8 +262,10 @@ module ldg_lane_set_lset_rx
     end
   end
 
+  // Forget the far end's last request when its link domain resets, because
+  // its tags start again from the first
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_far_reset) begin
       seen_r          <= 1'b0;
       far_tag_r       <= '0;
       far_accepted_r  <= 1'b0;
@@ -282,7 +285,7 @@ module ldg_lane_set_lset_rx
   // Time a held request from its first copy
   // Any answered request or switch ends the hold. A new tag starts it again.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_far_reset) begin
       join_hold_r  <= 1'b0;
       join_tag_r   <= '0;
       join_timer_r <= '0;
@@ -336,7 +339,7 @@ module ldg_lane_set_lset_rx
 
   a_join_no_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      join_hold && !answer_due_r |=> !answer_due_r);
+      join_hold && !answer_due_r && !i_far_reset |=> !answer_due_r);
 `endif
 
 endmodule

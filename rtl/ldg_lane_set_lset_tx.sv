@@ -8,6 +8,7 @@ module ldg_lane_set_lset_tx
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_far_reset,
     input logic i_cfg_master,
 
     // Table in force, for answers
@@ -116,8 +117,11 @@ module ldg_lane_set_lset_tx
     end
   end
 
+  // Drop the words in hand at a reset of the far end's link domain
+  // The retry layer drops the LSET row it is sending in the same cycle, and an
+  // answer kept for later could be taken for one to the far end's new tags.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_far_reset) begin
       send_busy_r    <= 1'b0;
       send_request_r <= 1'b0;
       send_words_r   <= '0;
@@ -143,7 +147,7 @@ module ldg_lane_set_lset_tx
 
   a_lset_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lset_valid && !i_lset_ready |=> o_lset_valid && $stable(
+      o_lset_valid && !i_lset_ready && !i_far_reset |=> o_lset_valid && $stable(
       o_lset_words
   ));
 `endif

@@ -7,6 +7,7 @@ module ldg_lane_set_policy
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_far_reset,
 
     // Lane state
     input logic [LANES-1:0] i_lane_active,
@@ -111,9 +112,9 @@ module ldg_lane_set_policy
 
   assign up = i_lane_active & i_deskewed;
 
-  // Remember lanes that have come up since reset
+  // Remember lanes that have come up since a link reset of either end
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_far_reset) begin
       was_up_r <= '0;
     end else begin
       was_up_r <= was_up_r | i_lane_active;

@@ -8,6 +8,7 @@ module ldg_lane_set_switch
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_far_reset,
 
     // Switch to a new table
     input logic i_switch_event,
@@ -148,7 +149,7 @@ module ldg_lane_set_switch
   assign hold_release = hold_r && (!link_up_r || (drain_count_r == DRAIN_BITS'(DRAIN_CYCLES)));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_far_reset) begin
       take_hold_r <= 1'b0;
     end else if (hold_start) begin
       take_hold_r <= 1'b1;
@@ -158,7 +159,7 @@ module ldg_lane_set_switch
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_far_reset) begin
       hold_r        <= 1'b0;
       drain_count_r <= '0;
       hold_tag_r    <= '0;
@@ -194,9 +195,16 @@ module ldg_lane_set_switch
     end
   end
 
+  // Send the reset table's map at once after a reset of the far end's link
+  // domain. No replay follows it, as the retry layer restarts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       switch_now_r       <= 1'b0;
+      switch_state_r     <= SWITCH_IDLE;
+      switch_automatic_r <= 1'b0;
+      auto_switched_r    <= 1'b0;
+    end else if (i_far_reset) begin
+      switch_now_r       <= 1'b1;
       switch_state_r     <= SWITCH_IDLE;
       switch_automatic_r <= 1'b0;
       auto_switched_r    <= 1'b0;
@@ -255,6 +263,9 @@ module ldg_lane_set_switch
 
   a_no_switch_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !i_switch_event);
+
+  a_far_reset_switches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_far_reset |=> o_switch_now);
 `endif
 
 endmodule

@@ -9,6 +9,7 @@ module ldg_lane_set_table
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_far_reset,
 
     // Received request or answer
     input logic i_answer_in,
@@ -76,6 +77,10 @@ module ldg_lane_set_table
   typedef logic [LANES-1:0] map_t;
   typedef logic [TAG_BITS-1:0] tag_t;
   typedef logic [COUNT_BITS-1:0] count_t;
+
+  // Table of the reset LANE_CFG
+  localparam field_t RESET_ROLE = {LANES{2'(ROLE_ACTIVE)}};
+  localparam field_t RESET_DIR = {LANES{2'(DIR_BOTH)}};
 
   // Table helpers
   function automatic map_t role_is(field_t roles, lane_role_e role);
@@ -346,18 +351,41 @@ module ldg_lane_set_table
       role_out_nxt = role_r;
       dir_out_nxt  = dir_r;
     end
+
+    // Return to the reset table at a reset of the far end's link domain
+    // The far end starts again from that table under tag 0 and has forgotten
+    // every request, so the own request and any switch waiting for the far
+    // end's ALIGN rows are dropped with it. No lane is active in this cycle.
+    if (i_far_reset) begin
+      switch_event = 1'b0;
+      role_nxt = RESET_ROLE;
+      dir_nxt = RESET_DIR;
+      size_nxt = count_t'(LANES);
+      set_tag_nxt = '0;
+      synced_nxt = 1'b1;
+      set_warm_nxt = 1'b0;
+      role_out_nxt = RESET_ROLE;
+      dir_out_nxt = RESET_DIR;
+      rx_keep_nxt = '0;
+      pending_nxt = 1'b0;
+      request_automatic_nxt = 1'b0;
+      request_warm_nxt = 1'b0;
+      request_role_nxt = RESET_ROLE;
+      request_dir_nxt = RESET_DIR;
+      tag_nxt = '0;
+      request_due_nxt = 1'b0;
+      confirm_nxt = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        role_r[lane]         <= ROLE_ACTIVE;
-        dir_r[lane]          <= DIR_BOTH;
-        role_out_r[lane]     <= ROLE_ACTIVE;
-        dir_out_r[lane]      <= DIR_BOTH;
-        request_role_r[lane] <= ROLE_ACTIVE;
-        request_dir_r[lane]  <= DIR_BOTH;
-      end
+      role_r              <= RESET_ROLE;
+      dir_r               <= RESET_DIR;
+      role_out_r          <= RESET_ROLE;
+      dir_out_r           <= RESET_DIR;
+      request_role_r      <= RESET_ROLE;
+      request_dir_r       <= RESET_DIR;
       size_r              <= count_t'(LANES);
       set_tag_r           <= '0;
       set_warm_r          <= 1'b0;

@@ -305,6 +305,7 @@ module ldg_top
   ) u_lane_set (
       .i_clk(i_link_clk),
       .i_rst_n(link_rst_n),
+      .i_far_reset(link_reset),
       .i_cfg_role(cfg.role[LANES-1:0]),
       .i_cfg_dir(cfg.dir[LANES-1:0]),
       .i_cfg_master(cfg.master),

@@ -31,6 +31,10 @@ module ldg_lane_set_tb
   logic rst_n = 1'b0;
   always #(PERIOD / 2) clk = ~clk;
 
+  // Link reset of one end alone, and the far-end reset that the other end sees
+  logic end_rst_n[ENDS];
+  logic far_reset[ENDS];
+
   // Ports of both ends
   field_t cfg_role[ENDS];
   field_t cfg_dir[ENDS];
@@ -72,7 +76,8 @@ module ldg_lane_set_tb
         .LANES(LANES)
     ) u_dut (
         .i_clk(clk),
-        .i_rst_n(rst_n),
+        .i_rst_n(rst_n && end_rst_n[e]),
+        .i_far_reset(far_reset[e]),
         .i_cfg_role(cfg_role[e]),
         .i_cfg_dir(cfg_dir[e]),
         .i_cfg_master(master[e]),
@@ -114,11 +119,12 @@ module ldg_lane_set_tb
     $fatal(1, reason);
   endfunction
 
-  // Cycle watchdog
+  // Cycle watchdog of each case
   int cycle;
+  int case_start;
   always @(posedge clk) begin
     cycle++;
-    if (cycle > CYCLE_LIMIT) fail("watchdog expired");
+    if (cycle - case_start > CYCLE_LIMIT) fail("watchdog expired");
   end
 
   // Reference helpers, from the specification
@@ -156,6 +162,15 @@ module ldg_lane_set_tb
   int refuse_sent[ENDS];
   int min_delay = 40;
   int max_delay = 60;
+
+  // Link-reset flags of an end's lanes, carried in their INIT words until the
+  // lane is up again. The far end takes one while none of its lanes is up.
+  bit flag_due[ENDS][LANES];
+  int flag_at[LANES];
+  int init_need[LANES];
+  bit far_window[ENDS];
+  int far_resets[ENDS];
+  int far_flags_late[ENDS];
 
   // Link model
   message_t channel[ENDS][$];
@@ -219,6 +234,27 @@ module ldg_lane_set_tb
         automatic int far = 1 - e;
         automatic message_t message;
 
+        // Hold an end in its own link reset: lanes down, nothing sent or taken
+        // Words it sent before the reset are still on the line.
+        if (!end_rst_n[e]) begin
+          sending[e] = 0;
+          align_count[e] = 0;
+          pair_second[e] = 0;
+          switch_pending[e] = 0;
+          tx_map[e] <= '1;
+          align_sent[e] <= 1'b0;
+          lset_ready[e] <= 1'b0;
+          lset_in_valid[e] <= 1'b0;
+          rx_map[e] <= '0;
+          rx_align_tag[e] <= '0;
+          rx_align_seen[e] <= 1'b0;
+          lane_active[e] <= '0;
+          while (channel[far].size() != 0 && channel[far][0].due <= cycle) begin
+            void'(channel[far].pop_front());
+          end
+          continue;
+        end
+
         // Transmitter ALIGN pairs, at once after o_switch_now
         align_sent[e] <= 1'b0;
         if (pair_second[e]) begin
@@ -241,8 +277,11 @@ module ldg_lane_set_tb
         end
 
         // LSET rows go out on map and hot lanes, with backpressure
+        // The link layer drops the LSET row it is sending at a far-end reset
         lset_ready[e] <= 1'b0;
-        if (lset_valid[e] && !sending[e] && !lset_ready[e]) begin
+        if (far_reset[e]) begin
+          sending[e] = 0;
+        end else if (lset_valid[e] && !sending[e] && !lset_ready[e]) begin
           sending[e]   = 1;
           send_wait[e] = 3 + int'($urandom_range(4));
         end else if (sending[e]) begin
@@ -282,13 +321,18 @@ module ldg_lane_set_tb
         end
       end
 
+      // Raise a far-end reset for one cycle
+      far_reset[0] <= 1'b0;
+      far_reset[1] <= 1'b0;
+
       // Lanes drop at once on a broken inbound direction or power-down, and
       // after the quiet time when the far end stops
       for (int lane = 0; lane < LANES; lane++) begin
         automatic map_t powered0 = powered(lane_role[0]);
         automatic map_t powered1 = powered(lane_role[1]);
         automatic bit   both_powered = powered0[lane] && powered1[lane];
-        automatic bit   healthy = !broken[0][lane] && !broken[1][lane];
+        automatic bit healthy = !broken[0][lane] && !broken[1][lane] && end_rst_n[0] &&
+            end_rst_n[1];
         for (int e = 0; e < ENDS; e++) begin
           automatic int far = 1 - e;
           if (!lane_active[far][lane] || broken[e][lane]) quiet_count[e][lane]++;
@@ -300,10 +344,29 @@ module ldg_lane_set_tb
         end
         if (both_powered && healthy && !lane_active[0][lane] && !lane_active[1][lane]) begin
           init_count[lane]++;
-          if (init_count[lane] >= INIT_CYCLES) begin
+
+          // Take the far end's link-reset flag from the INIT words
+          for (int e = 0; e < ENDS; e++) begin
+            if (flag_due[1-e][lane] && init_count[lane] == flag_at[lane]) begin
+              flag_due[1-e][lane] = 0;
+              if (lane_active[e] == '0) begin
+                $display("lane_set_tb: end %0d takes the far end's reset on lane %0d at cycle %0d",
+                         e, lane, cycle);
+                far_reset[e] <= 1'b1;
+                far_resets[e]++;
+                far_window[1-e] = 0;
+              end else begin
+                far_flags_late[e]++;
+              end
+            end
+          end
+          if (init_count[lane] >= init_need[lane]) begin
             lane_active[0][lane] <= 1'b1;
             lane_active[1][lane] <= 1'b1;
             init_count[lane] = 0;
+            init_need[lane] = INIT_CYCLES;
+            flag_due[0][lane] = 0;
+            flag_due[1][lane] = 0;
           end
         end else begin
           init_count[lane] = 0;
@@ -326,6 +389,7 @@ module ldg_lane_set_tb
       for (int e = 0; e < ENDS; e++) begin
         automatic map_t keep = deskewed[e] & rx_set[e] & lane_active[e] & ~broken[1-e];
         if (deskew_join[e]) keep = rx_set[e] & lane_active[e] & ~broken[1-e];
+        if (!end_rst_n[e]) keep = '0;
         deskewed[e] <= keep & ~deskew_fault[e];
       end
     end
@@ -435,6 +499,10 @@ module ldg_lane_set_tb
       limit_known = '{0, 0};
     end else begin
       for (int e = 0; e < ENDS; e++) begin
+        if (!end_rst_n[e]) begin
+          limit_known[e] = 0;
+          continue;
+        end
         if (limit_known[e] && int'(frame_limit_rows[e]) != limit_due[e]) begin
           fail($sformatf("end %0d frame limit %0d rows, expected %0d", e, frame_limit_rows[e],
                          limit_due[e]));
@@ -451,7 +519,9 @@ module ldg_lane_set_tb
         if ((tx_map[e] & ~powered(lane_role[e])) != '0) begin
           fail($sformatf("end %0d sends on a lane it powered down, map %b", e, tx_map[e]));
         end
-        if ((tx_map[e] & ~powered(lane_role[far])) != '0) begin
+        // An end out of its own reset sends on every lane until the far end
+        // has taken its flag, and no lane is up meanwhile
+        if (!far_window[e] && !far_reset[far] && (tx_map[e] & ~powered(lane_role[far])) != '0) begin
           fail($sformatf("end %0d sends on map %b, far roles %p", e, tx_map[e], lane_role[far]));
         end
         if ((rx_map[e] & ~rx_set[e]) != '0) begin
@@ -479,6 +549,7 @@ module ldg_lane_set_tb
 
   // Test steps
   task automatic reset_all();
+    case_start = cycle;
     rst_n <= 1'b0;
     for (int e = 0; e < ENDS; e++) begin
       cfg_role[e] <= fill_roles(ROLE_ACTIVE);
@@ -500,7 +571,14 @@ module ldg_lane_set_tb
       requests_sent[e] = 0;
       answers_sent[e] = 0;
       link_up_before[e] = 1'b0;
+      end_rst_n[e] <= 1'b1;
+      far_reset[e] <= 1'b0;
+      far_window[e] = 0;
+      far_resets[e] = 0;
+      far_flags_late[e] = 0;
+      for (int lane = 0; lane < LANES; lane++) flag_due[e][lane] = 0;
     end
+    for (int lane = 0; lane < LANES; lane++) init_need[lane] = INIT_CYCLES;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -1418,13 +1496,13 @@ module ldg_lane_set_tb
   endtask
 
   // Random failures, repairs, losses and commits, then calm
-  task automatic case_random(int rounds);
+  task automatic case_random(int rounds, bit resets = 0);
     reset_all();
     setup_spare("random setup");
     for (int round = 0; round < rounds; round++) begin
       repeat (50 + $urandom_range(400)) @(posedge clk);
       case ($urandom_range(
-          5
+          resets ? 6 : 5
       ))
         0: broken[$urandom_range(1)][$urandom_range(LANES-1)] = 1'b1;
         1: begin
@@ -1440,6 +1518,7 @@ module ldg_lane_set_tb
           roles[$urandom_range(LANES-1)] = ROLE_ACTIVE;
           if (outstanding[e] == 0) commit_at(e, roles, '0);
         end
+        6: link_reset($urandom_range(1), 10 + $urandom_range(150));
       endcase
     end
     broken[0] = '0;
@@ -1453,6 +1532,189 @@ module ldg_lane_set_tb
     if ((role_map(lane_role[0], ROLE_ACTIVE) & ~lane_active[0]) != '0) begin
       fail("random: an active lane is down after calm");
     end
+  endtask
+
+  // Reset the link domain of one end alone
+  // Its lanes come up again after different times, so a lane of the far end
+  // can be up before another one has seen the flag, which is then ignored.
+  task automatic link_reset(int e, int cycles);
+    $display("lane_set_tb: link reset of end %0d at cycle %0d for %0d cycles", e, cycle, cycles);
+    end_rst_n[e] <= 1'b0;
+    far_window[e] = 1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      flag_due[e][lane] = 1;
+      init_need[lane] = INIT_CYCLES + int'($urandom_range(80));
+      flag_at[lane] = 10 + int'($urandom_range(init_need[lane] - 20));
+    end
+
+    // An answer made in the cycle before the reset takes hold still counts.
+    // The commits that the reset drops are never answered.
+    @(posedge clk);
+    @(negedge clk);
+    outstanding[e] = 0;
+    repeat (cycles) @(posedge clk);
+    end_rst_n[e] <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Wait until an end hands a request of its own to the link
+  task automatic wait_request_out(string step, int e, bit is_automatic);
+    int start = cycle;
+    while (!(lset_ready[e] && lset_words[e][0][9:8] == LSET_REQUEST &&
+             lset_words[e][0][10] == is_automatic)) begin
+      @(posedge clk);
+      if (cycle - start > 3000) fail({step, ": no request sent"});
+    end
+  endtask
+
+  // Lane 0 to LANES-2 active and the last lane a hot spare, committed at one end
+  task automatic setup_spare_at(string step, int e);
+    int done = done_count[e];
+    commit_at(e, spare_table(), '0);
+    settle(step);
+    expect_table(step, spare_table(), '0);
+    if (done_count[e] != done + 1) fail({step, ": commit not done"});
+  endtask
+
+  // After a reset of one end's link domain: both ends on the reset table,
+  // every commit of the other end answered, a new request of the reset end
+  // carried out at both ends, and a failed lane replaced by the hot spare
+  task automatic far_reset_check(string step, int reset_end, int answers);
+    int other = 1 - reset_end;
+    int done;
+    field_t roles = spare_table();
+    field_t expected = spare_table();
+    settle(step, 40000);
+    expect_table(step, fill_roles(ROLE_ACTIVE), '0);
+    expect_dirs(step, fill_roles(ROLE_ACTIVE), '0);
+    if (far_resets[other] == 0) fail({step, ": the far end's reset was never seen"});
+    if (done_count[other] + refused_count[other] != answers) begin
+      fail($sformatf("%s: end %0d answered %0d commits, expected %0d", step, other,
+                     done_count[other] + refused_count[other], answers));
+    end
+
+    // The reset end's tags start again, and its first request is new
+    done = done_count[reset_end];
+    commit_at(reset_end, roles, '0);
+    settle({step, ", first request after the reset"});
+    expect_table({step, ", first request after the reset"}, roles, '0);
+    if (done_count[reset_end] != done + 1) fail({step, ": first request after the reset"});
+
+    // A failed active lane is replaced by the hot spare
+    broken[0][0] = 1'b1;
+    broken[1][0] = 1'b1;
+    expected[0] = ROLE_HOT;
+    expected[LANES-1] = ROLE_ACTIVE;
+    settle({step, ", takeover after the reset"});
+    expect_table({step, ", takeover after the reset"}, expected, '0);
+    broken[0] = '0;
+    broken[1] = '0;
+    wait_lanes_up({step, ", repair"}, map_t'(1));
+    settle({step, ", lane back"});
+    $display("lane_set_tb: %s: %0d far-end resets taken, %0d flags seen with a lane up", step,
+             far_resets[other], far_flags_late[other]);
+  endtask
+
+  // One end resets its link domain a number of cycles after a request left.
+  // Kinds: 0 and 1 are a manual and an automatic request of the end that
+  // resets, 2 and 3 of the other end. Swept over the delay this meets the
+  // request in flight, held for an answer, the accept in flight and the switch
+  // waiting for the far end's ALIGN rows.
+  task automatic case_far_reset_request(int kind, int reset_end, int delay);
+    int other = 1 - reset_end;
+    int requester = (kind < 2) ? reset_end : other;
+    bit is_automatic = (kind % 2) == 1;
+    int answers;
+    field_t swap = spare_table();
+    string step;
+    step = $sformatf("far reset of end %0d %0d cycles after %s request of end %0d", reset_end,
+                     delay, is_automatic ? "an automatic" : "a manual", requester);
+    reset_all();
+    setup_spare_at({step, ", setup"}, other);
+    swap[LANES-2] = ROLE_HOT;
+    swap[LANES-1] = ROLE_ACTIVE;
+    answers = done_count[other] + refused_count[other] + ((requester == other) && !is_automatic);
+    if (is_automatic) broken[1-requester][0] = 1'b1;
+    else commit_at(requester, swap, '0);
+    wait_request_out(step, requester, is_automatic);
+    repeat (delay) @(posedge clk);
+    link_reset(reset_end, 20 + $urandom_range(100));
+    broken[0] = '0;
+    broken[1] = '0;
+    far_reset_check(step, reset_end, answers);
+  endtask
+
+  // One end resets while a commit of either end warms up a cold spare
+  task automatic case_far_reset_warm(int commit_end, int reset_end, int delay);
+    int other = 1 - reset_end;
+    int answers;
+    int start;
+    field_t roles = spare_table();
+    string step;
+    step = $sformatf("far reset of end %0d %0d cycles into a warm-up of end %0d", reset_end, delay,
+                     commit_end);
+    reset_all();
+    roles[LANES-2] = ROLE_COLD;
+    commit_at(other, roles, '0);
+    settle({step, ", setup"});
+    expect_table({step, ", setup"}, roles, '0);
+    roles[LANES-2] = ROLE_ACTIVE;
+    commit_at(commit_end, roles, '0);
+    answers = done_count[other] + refused_count[other] + (commit_end == other);
+    start = cycle;
+    while (lane_role[0][LANES-2] != ROLE_HOT || lane_role[1][LANES-2] != ROLE_HOT) begin
+      @(posedge clk);
+      if (cycle - start > 3000) fail({step, ": warm-up not accepted"});
+    end
+    repeat (delay) @(posedge clk);
+    link_reset(reset_end, 20 + $urandom_range(100));
+    far_reset_check(step, reset_end, answers);
+  endtask
+
+  // One end resets while end 1 holds end 0's request to rejoin lane 1
+  task automatic case_far_reset_held(int reset_end);
+    string step;
+    step = $sformatf("far reset of end %0d with a rejoin held", reset_end);
+    rejoin_unready(step);
+    repeat (300 + $urandom_range(300)) @(posedge clk);
+    if (table_role[1][1] != ROLE_HOT) fail({step, ": the rejoin was not held"});
+    link_reset(reset_end, 20 + $urandom_range(100));
+    deskew_fault[1] = '0;
+    far_reset_check(step, reset_end, 0);
+  endtask
+
+  // The far end resets during this end's own link reset, both ways round
+  task automatic case_far_reset_overlap(int first_end, int gap);
+    int answers;
+    string step;
+    step = $sformatf("link resets of both ends, end %0d first by %0d cycles", first_end, gap);
+    reset_all();
+    setup_spare_at({step, ", setup"}, 1 - first_end);
+    answers = done_count[1-first_end] + refused_count[1-first_end];
+    fork
+      link_reset(first_end, 150);
+      begin
+        repeat (gap) @(posedge clk);
+        link_reset(1 - first_end, 60);
+      end
+    join
+    far_reset_check(step, first_end, answers);
+  endtask
+
+  // Input b: the far end's tags start again after its reset, and a request
+  // that repeats a tag it used before the reset is new
+  task automatic case_far_reset_tags();
+    int done;
+    string step = "far reset with a tag used again";
+    reset_all();
+    setup_spare_at({step, ", request of end 1"}, 1);
+    done = done_count[0];
+    commit_at(0, fill_roles(ROLE_ACTIVE), '0);
+    settle({step, ", commit of end 0"});
+    expect_table({step, ", commit of end 0"}, fill_roles(ROLE_ACTIVE), '0);
+    if (done_count[0] != done + 1) fail({step, ": commit of end 0 not done"});
+    link_reset(1, 40);
+    far_reset_check(step, 1, done + 1);
   endtask
 
   initial begin
@@ -1471,6 +1733,11 @@ module ldg_lane_set_tb
       case_limit_hold();
       case_collide_manual();
       case_drop_rejoin();
+      case_far_reset_tags();
+      for (int kind = 0; kind < 4; kind++) begin
+        for (int delay = 0; delay <= 160; delay += 40) case_far_reset_request(kind, kind / 2, delay);
+      end
+      case_far_reset_overlap(0, 70);
     end else begin
       case_swap();
       case_limit_hold();
@@ -1501,6 +1768,24 @@ module ldg_lane_set_tb
       equal_masters = 1;
       case_random(20);
       equal_masters = 0;
+      case_far_reset_tags();
+      for (int kind = 0; kind < 4; kind++) begin
+        for (int delay = 0; delay <= 160; delay += 20) begin
+          case_far_reset_request(kind, 1, delay);
+          case_far_reset_request(kind, 0, delay + 10);
+        end
+      end
+      for (int delay = 0; delay <= 600; delay += 150) begin
+        case_far_reset_warm(0, 1, delay);
+        case_far_reset_warm(1, 1, delay + 70);
+      end
+      case_far_reset_held(0);
+      case_far_reset_held(1);
+      for (int gap = 10; gap <= 130; gap += 60) begin
+        case_far_reset_overlap(0, gap);
+        case_far_reset_overlap(1, gap);
+      end
+      case_random(40, 1);
     end
     $display("lane_set_tb: %0d and %0d switches waited for the transmit queue", limit_holds[0],
              limit_holds[1]);
