@@ -721,6 +721,25 @@ Tests
        least the replays seen and at most the causes, LANE_DISCONNECT one on
        the stuck lane at each end, RX_ERROR of every other lane as the
        reference, no drop counted, every packet delivered once and in order
+   * - ``mlane_far_reset``
+     - LANES 4 and 8 with ``+FAR_KIND=0`` (automatic) and ``1`` (manual),
+       LANES 4 with ``2`` (tags)
+     - B is the master, random traffic on every VC both ways. B sends a
+       request that takes one lane out of the full set, automatic after a
+       loss of lock from A to B or manual, and resets its link domain 6 to
+       90 cycles after the request left (8 spacings for the automatic
+       request, 16 for the manual one). With ``2`` B makes a hot spare
+       (tag 1), A commits the full table, B resets, and B's first request
+       after the reset takes the lane out again with tag 1, once manual and
+       once automatic
+     - LANE_TABLE of the reset LANE_CFG at both ends after each reset, a
+       commit of the full table done or refused at each end within 8,000
+       cycles, then a hot spare made by commit that takes over when lane 0
+       fails and the full table again. With ``2``, an accept of B's first
+       request after the reset followed by an ALIGN pair of A with its tag,
+       and LANE_TABLE agreeing with it at both ends. Every packet accepted
+       once the link is up again is delivered once and in order, and nothing
+       is dropped after the counts of the reset are made
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are

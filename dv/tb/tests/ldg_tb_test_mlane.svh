@@ -2736,15 +2736,18 @@ task automatic mlane_wait_sent(input int tx, input int lane, input logic [7:0] c
   sent = mlane_cycle() + 1;
 endtask
 
-// Wait for an LSET header of one end, requests or answers, logged since the trial began
-task automatic mlane_wait_lset(input int sender, input bit answer, output longint seen);
+// Wait for an LSET header of one end, answers or requests of one kind, logged since the trial
+// began
+task automatic mlane_wait_lset(input int sender, input bit answer, output longint seen,
+                               input bit automatic_request = 1'b0);
   realtime start;
   start = now();
   forever begin
     foreach (mlane_lsets[i]) begin
       if (mlane_lsets[i].sender == sender &&
           (answer ? mlane_lsets[i].kind != MLANE_LSET_KIND_REQUEST :
-                    mlane_lsets[i].kind == MLANE_LSET_KIND_REQUEST && !mlane_lsets[i].automatic_bit)) begin
+                    mlane_lsets[i].kind == MLANE_LSET_KIND_REQUEST &&
+                    mlane_lsets[i].automatic_bit == automatic_request)) begin
         seen = link_cycles(0, mlane_lsets[i].seen);
         return;
       end

@@ -1,4 +1,5 @@
-// Takeover tests: one active lane with a hot spare, and a failure during a commit
+// Takeover tests: one active lane with a hot spare, a failure during a commit, and a far-end
+// link reset during a lane-set exchange
 
 localparam int TAKEOVER2_BUDGET_LOCK_K1 = 229;
 localparam int TAKEOVER2_BUDGET_STUCK_K1 = 302;
@@ -332,5 +333,296 @@ task automatic test_mlane_fail_in_commit();
   mlane_finish("failure during a commit", start, 60);
 endtask
 
+// Far-end link reset in the middle of a lane-set exchange
+
+localparam int FAR_RESET_AUTOMATIC = 0;
+localparam int FAR_RESET_MANUAL = 1;
+localparam int FAR_RESET_TAGS = 2;
+
+// ALIGN pairs that A sends, with the low bits of the tag of each
+bit far_reset_pairs_on = 1'b0;
+realtime far_reset_pair_time[$];
+logic [3:0] far_reset_pair_tag[$];
+
+always @(posedge link_clk) begin
+  logic [31:0] word;
+  if (far_reset_pairs_on) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (phy_tx_quiet[END_A][l] || phy_pd[END_A][l] || phy_tx_k[END_A][l] != 4'b0001) continue;
+      word = phy_tx_data[END_A][l];
+      if (word[7:0] != 8'h3C || word[23] || crc8(word) != word[31:24]) continue;
+      far_reset_pair_time.push_back($realtime);
+      far_reset_pair_tag.push_back(word[19:16]);
+      break;
+    end
+  end
+end
+
+// A takes B's first request after B's reset as new: an accept of it switches A, whose ALIGN
+// pairs then carry its tag. An accept given again to a tag that B used before the reset leaves
+// A's pairs on A's own tag.
+task automatic far_reset_first_answer(input string what, input realtime since);
+  int request;
+  int answer;
+  bit switched;
+  request = -1;
+  answer = -1;
+  foreach (mlane_lsets[i]) begin
+    if (mlane_lsets[i].seen < since) continue;
+    if (request < 0 && mlane_lsets[i].sender == END_B &&
+        mlane_lsets[i].kind == MLANE_LSET_KIND_REQUEST)
+      request = i;
+    if (request >= 0 && answer < 0 && mlane_lsets[i].sender == END_A &&
+        mlane_lsets[i].kind != MLANE_LSET_KIND_REQUEST &&
+        mlane_lsets[i].tag == mlane_lsets[request].tag)
+      answer = i;
+  end
+  if (request < 0 || answer < 0)
+    fail($sformatf("%s: no request of B after its reset, or no answer of A to it", what));
+  $display("  %s: B's first request after its reset is %s at link cycle %0d, answered by %s",
+           what, mlane_lset_text(mlane_lsets[request]),
+           link_cycles(0, mlane_lsets[request].seen), mlane_lset_text(mlane_lsets[answer]));
+  if (mlane_lsets[answer].kind != MLANE_LSET_KIND_ACCEPT) return;
+  switched = 1'b0;
+  foreach (far_reset_pair_time[i])
+    if (far_reset_pair_time[i] >= mlane_lsets[request].seen &&
+        far_reset_pair_tag[i] == mlane_lsets[request].tag[3:0])
+      switched = 1'b1;
+  if (!switched)
+    fail($sformatf("%s: A accepted tag %02x of B but sent no ALIGN pair with it", what,
+                   mlane_lsets[request].tag));
+endtask
+
+// Let every packet accepted so far at either end be lost to a link reset
+function automatic void far_reset_mark_all();
+  for (int e = 0; e < ENDS; e++)
+    for (int v = 0; v < VCS; v++)
+      for (int n = 0; n <= env.sb.accepted[e][v]; n++) env.sb.loss.mark(e, v, n);
+endfunction
+
+// Reset B's link domain under traffic, then wait for the link and for the counts of the reset.
+// The lane-set watch, which reads B's link registers, must be stopped before.
+task automatic far_reset_b(input string what);
+  longint cycles_taken;
+  enable_checks(1'b0);
+  far_reset_mark_all();
+  sink_withdraw_ok[END_B] = 1'b1;
+  $display("  %s: link-domain reset of B at link cycle %0d", what, mlane_cycle());
+  link_reset_once(END_B, 1'b1);
+  wait_link_up(20000, cycles_taken);
+  far_reset_mark_all();
+  $display("  %s: link up again %0d link cycles after the reset ended", what, cycles_taken);
+  run_link(RESET_COUNT_CYCLES + 200);
+  sink_withdraw_ok[END_B] = 1'b0;
+  enable_checks(1'b1);
+  clear_all_counters();
+  mlane_start_watch();
+endtask
+
+// Commit the full table at both ends: each commit ends as done or refused, never pending
+task automatic far_reset_commit_full(input string what);
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int outcome;
+  longint cycles_taken;
+  mlane_default_table(roles, directions);
+  for (int e = 0; e < ENDS; e++) begin
+    mlane_write_table(e, roles, directions);
+    mlane_commit(e, outcome, cycles_taken);
+    $display("  %s: commit of the full table at %s %s after %0d link cycles", what, end_name(e),
+             mlane_outcome_text(outcome), cycles_taken);
+    if (outcome != MLANE_COMMIT_DONE && outcome != MLANE_COMMIT_REFUSED)
+      fail($sformatf("%s: commit of the full table at %s %s after %0d link cycles", what,
+                     end_name(e), mlane_outcome_text(outcome), cycles_taken));
+  end
+endtask
+
+// The highest lane made a hot spare, lane 0 failed from A to B and the spare takes over, then
+// lane 0 back in the full table
+task automatic far_reset_takeover(input string what);
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  longint takeover;
+  realtime fail_time;
+  logic [7:0] all_lanes;
+  logic [7:0] spare_out;
+  all_lanes = 8'((1 << LANES) - 1);
+  spare_out = all_lanes & ~(8'(1) << (LANES - 1));
+  mlane_default_table(roles, directions);
+  roles[LANES-1] = MLANE_ROLE_HOT;
+  mlane_write_table(END_A, roles, directions);
+  mlane_commit_expect({what, ", hot spare"}, END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps({what, ", hot spare"}, spare_out, spare_out, MLANE_SETTLE_WAIT);
+  mlane_run(1000);
+  mlane_fail_lane({what, ", lane 0 fails"}, AB, 0, 1'b0, 0, takeover, fail_time);
+  mlane_expect_maps({what, ", spare took over"}, all_lanes & ~8'b1, all_lanes & ~8'b1,
+                    MLANE_SETTLE_WAIT);
+  for (int e = 0; e < ENDS; e++) mlane_wait_active(e, 0, MLANE_REINIT_LIMIT + 1000);
+  mlane_run(500);
+  mlane_default_table(roles, directions);
+  mlane_write_table(END_A, roles, directions);
+  mlane_commit_expect({what, ", full table again"}, END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps({what, ", full table again"}, all_lanes, all_lanes, MLANE_SETTLE_WAIT);
+endtask
+
+// B sends a request that takes one lane out of the full set, and resets its link domain a number
+// of cycles after the request left, before A's accept can reach it
+task automatic far_reset_trial(input string what, input bit manual, input int lane,
+                               input int delay);
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int outcome;
+  bit commit_done;
+  longint sent;
+  $display("phase: %s", what);
+  mlane_wait_up(what);
+  mlane_stop_watch();
+  mlane_lsets.delete();
+  mlane_log_on = 1'b1;
+  commit_done = 1'b1;
+  if (manual) begin
+    mlane_default_table(roles, directions);
+    roles[lane] = MLANE_ROLE_HOT;
+    mlane_write_table(END_B, roles, directions);
+    commit_done = 1'b0;
+    fork
+      begin
+        longint unused;
+        mlane_commit(END_B, outcome, unused);
+        commit_done = 1'b1;
+      end
+    join_none
+    mlane_wait_lset(END_B, 1'b0, sent);
+  end else begin
+    mlane_touched[lane] = 1'b1;
+    u_link.lose_lock(AB, lane, MLANE_LOCK_CYCLES);
+    mlane_wait_lset(END_B, 1'b0, sent, 1'b1);
+  end
+  mlane_wait_cycle(sent + delay);
+  far_reset_b(what);
+  while (!commit_done) run_link(8);
+  mlane_log_on = 1'b0;
+  mlane_print_lsets();
+  if (manual) $display("  %s: commit at B %s", what, mlane_outcome_text(outcome));
+
+  // Both ends hold the table of the reset LANE_CFG, answer commits and still take over
+  mlane_default_table(roles, directions);
+  mlane_check_tables({what, ", after the reset"}, roles, directions);
+  far_reset_commit_full(what);
+  far_reset_takeover(what);
+endtask
+
+// B's tags start again after its reset, so its first request repeats a tag that A has answered
+// before. A must take it as new. B's first request is manual in round 0 and automatic in round 1.
+task automatic far_reset_tags_round(input int round, input int lane);
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  logic [7:0] all_lanes;
+  logic [7:0] lane_out;
+  realtime since;
+  string what;
+  all_lanes = 8'((1 << LANES) - 1);
+  lane_out = all_lanes & ~(8'(1) << lane);
+  what = $sformatf("%s request of B after its reset repeats a tag", pick(round == 0, "manual",
+                                                                          "automatic"));
+  $display("phase: %s", what);
+  mlane_wait_up(what);
+
+  // Start B's tags from the first, so that its request below takes the tag it takes again after
+  // the next reset
+  mlane_stop_watch();
+  if (round > 0) begin
+    far_reset_b({what, ", B's tags start again"});
+    mlane_stop_watch();
+  end
+  mlane_lsets.delete();
+  mlane_log_on = 1'b1;
+  mlane_default_table(roles, directions);
+  roles[lane] = MLANE_ROLE_HOT;
+  mlane_write_table(END_B, roles, directions);
+  mlane_commit_expect({what, ", B makes a hot spare"}, END_B, MLANE_COMMIT_DONE);
+  mlane_expect_maps({what, ", B makes a hot spare"}, lane_out, lane_out, MLANE_SETTLE_WAIT);
+  mlane_default_table(roles, directions);
+  mlane_write_table(END_A, roles, directions);
+  mlane_commit_expect({what, ", A restores the full table"}, END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps({what, ", A restores the full table"}, all_lanes, all_lanes,
+                    MLANE_SETTLE_WAIT);
+  mlane_run(500);
+  mlane_stop_watch();
+  far_reset_pair_time.delete();
+  far_reset_pair_tag.delete();
+  far_reset_pairs_on = 1'b1;
+  since = now();
+  far_reset_b(what);
+  mlane_default_table(roles, directions);
+  mlane_check_tables({what, ", after the reset"}, roles, directions);
+
+  // B's first request after its reset takes the lane out again
+  if (round == 0) begin
+    roles[lane] = MLANE_ROLE_HOT;
+    mlane_write_table(END_B, roles, directions);
+    mlane_commit_expect({what, ", B's first request"}, END_B, MLANE_COMMIT_DONE);
+    mlane_expect_maps({what, ", B's first request"}, lane_out, lane_out, MLANE_SETTLE_WAIT);
+    mlane_check_tables({what, ", B's first request"}, roles, directions);
+  end else begin
+    mlane_touched[lane] = 1'b1;
+    u_link.lose_lock(AB, lane, MLANE_LOCK_CYCLES);
+    run_link(1);
+    u_link.stuck(AB, lane, 1'b1);
+    mlane_expect_maps({what, ", B's first request"}, lane_out, lane_out, MLANE_SETTLE_WAIT);
+    roles[lane] = MLANE_ROLE_HOT;
+    mlane_check_tables({what, ", B's first request"}, roles, directions);
+    u_link.stuck(AB, lane, 1'b0);
+    for (int e = 0; e < ENDS; e++) mlane_wait_active(e, lane, MLANE_REINIT_LIMIT + 1000);
+  end
+  mlane_log_on = 1'b0;
+  far_reset_pairs_on = 1'b0;
+  mlane_print_lsets();
+  far_reset_first_answer(what, since);
+  far_reset_commit_full(what);
+  mlane_expect_maps({what, ", full table again"}, all_lanes, all_lanes, MLANE_SETTLE_WAIT);
+  far_reset_takeover(what);
+endtask
+
+// B resets its link domain during a lane-set exchange, under traffic both ways on every VC
+task automatic test_mlane_far_reset();
+  int kind;
+  int delays[$];
+  string text;
+  realtime start;
+  if (LANES < 3) fail("mlane_far_reset runs at LANES=3 or more");
+  if (!$value$plusargs("FAR_KIND=%d", kind)) kind = FAR_RESET_AUTOMATIC;
+  if (!$value$plusargs("DELAYS=%s", text))
+    text = kind == FAR_RESET_MANUAL ? "6,11,17,22,28,34,39,45,50,56,62,67,73,78,84,90" :
+        "6,18,30,42,54,66,78,90";
+  mlane_parse_list(text, delays);
+  mlane_bring_up();
+
+  // Make B the master, so that its automatic request beats the one that A makes for the same
+  // failure and A accepts it. B's commits of the full table keep the bit after B's resets.
+  apb_write(END_A, REG_LINK_CFG, {16'h0000, 8'(ALIGN_INTERVAL), 8'h00});
+  mlane_commit_expect("master bit off at A", END_A, MLANE_COMMIT_DONE);
+  apb_write(END_B, REG_LINK_CFG, {16'h0000, 8'(ALIGN_INTERVAL), 8'h01});
+  mlane_commit_expect("master bit at B", END_B, MLANE_COMMIT_DONE);
+  mlane_print_skew();
+  env.sb.loss = new(LANES);
+  mlane_background_traffic(600, 80);
+  mlane_start_watch();
+  start = now();
+  if (kind == FAR_RESET_TAGS) begin
+    far_reset_tags_round(0, 1);
+    far_reset_tags_round(1, 2);
+  end else begin
+    foreach (delays[i])
+      far_reset_trial($sformatf("B resets %0d cycles after its %s request to drop lane %0d",
+                                delays[i], pick(kind == FAR_RESET_MANUAL, "manual", "automatic"),
+                                1 + i % (LANES - 2)),
+                      kind == FAR_RESET_MANUAL, 1 + i % (LANES - 2), delays[i]);
+  end
+  report_mismatches("far-end link reset");
+  mlane_finish("far-end link reset", start, 40);
+endtask
+
 `LDG_TB_TEST(mlane_one_active)
 `LDG_TB_TEST(mlane_fail_in_commit)
+`LDG_TB_TEST(mlane_far_reset)
