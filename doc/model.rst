@@ -105,7 +105,7 @@ Lane-set models
 
 The file ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end. A manual commit is carried out in steps, as in the specification: a warm-up request when the table powers a cold lane, the committed table once the lane is up, and an automatic request that puts the lane back when the warm-up fails.
 
-The file holds five models, chosen by the constants ``COMMITS``, ``REJOIN``, ``MASTER_AT_0`` and ``FAIL_IN_COMMIT``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the others removed.
+The file holds seven models, chosen by the constants ``COMMITS``, ``REJOIN``, ``MASTER_AT_0``, ``FAIL_IN_COMMIT`` and ``MAX_RESETS``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the others removed.
 
 * The commit model (``COMMITS`` true) starts with lane 1 a hot spare or a cold spare, and has one manual commit at either end and no lane failure.
 * The failure model (``COMMITS`` false) starts with lane 1 a hot spare, and has one lane failure and one repair and no manual commit.
@@ -113,6 +113,8 @@ The file holds five models, chosen by the constants ``COMMITS``, ``REJOIN``, ``M
 * The rejoin model (``COMMITS`` false, ``REJOIN`` true) starts as after lane 1 was dropped from a set of two: lane 1 is a hot spare that is down at both ends and the committed size is 2. Lane 1 comes up and rejoins, lane 0 may fail in both directions, nothing is repaired, and one row is in flight per direction. With two rows in flight, or with lane 1 failing as well, it did not finish within five minutes.
 
 * The fail-in-commit model (``COMMITS`` false, ``FAIL_IN_COMMIT`` true) starts with lane 1 a hot spare and has one manual commit, then one lane failure at any moment, no repair, and one row in flight per direction. With two rows in flight it did not finish within five minutes. A failure request may replace the commit's pending manual request, and an automatic request that takes an active lane out and beats a manual request of the far end is committed at once. Its covers check that both are reached and the lanes settle. When the far end had already accepted the replaced request it keeps that table's committed size, so the invariant on tables compares sizes only in runs without a replacement.
+
+* The two reset models (``MAX_RESETS`` 1) are the commit model and the failure model with one link reset of either end at any moment before faults stop. The resetting end's lanes go down at once, rows in flight to it are lost, and rows that it sent before can still arrive. The far end takes the link-reset flag once none of its lanes is up, and no lane comes up before it has. A lane that failed before the reset is sound again when the lanes come back, and no lane fails after the reset, because a lane that never comes up keeps a starting link down until a commit leaves it out, which these models do not make. Their covers check that the far end's reset meets a request of its own and a switch waiting for ALIGN rows, and in the commit model a commit in progress, each followed by settled lanes.
 
 A single model with a lane failure during a commit from a cold spare, with a repair, or the failure model with the rejoin start added, did not finish its liveness check within five minutes (see What the lane-set models leave out).
 
@@ -135,6 +137,7 @@ master bits                   either          equal (the reset value) at both en
 lane failures                 any number      1 in the failure, rejoin and fail-in-commit models, none from a cold spare
 repairs                       any number      1 in the failure model
 manual commits                any number      1 in the commit and fail-in-commit models
+link resets                   any number      1 in the reset models, at either end
 start tables                  any             lane 1 hot spare, cold in the commit model, down in the rejoin model
 ============================  ==============  ======================================
 
@@ -149,6 +152,8 @@ A request starts with a new tag, and the request is repeated until an accept or 
 
 On accept the receiver commits the table, and the requester commits it when the accept arrives. A commit powers every active and hot lane at once. The transmitter takes the new map at its next ALIGN rows. The receiver takes a map from every ALIGN row it receives.
 
+A link reset returns the resetting end to the table of the reset LANE_CFG (both lanes active) under tag 0, with no request, no commit, no hold and no record of the far end's requests. The far end does the same when it takes the flag. A lane that has not been up since the last link reset of either end is not down for failure handling.
+
 While an active lane is down and no automatic request of its own is pending, the end that sees it sends an automatic request, which takes the place of a pending manual request. The failed lane becomes a hot spare, and the lowest hot spare that is up and deskewed at that end becomes active. When a hot lane is up and deskewed and the active set is below the committed size, an automatic request makes it active again, unless a commit of this end is in progress or the table in force is a warm-up table. Only a manual commit sets the committed size.
 
 Properties
@@ -157,9 +162,9 @@ Properties
 ====================================================  ==========================================
 property                                              form
 ====================================================  ==========================================
-data sent only on lanes powered at both ends          invariant on the TX map and power
+data sent only on lanes powered at both ends          invariant on the TX map and power, except at an end whose link-reset flag is not yet taken
 receive map only on lanes the receiver has powered    invariant, and assertion at ALIGN receipt
-committed tables and sizes agree when nothing pends   invariant
+committed tables and sizes agree when nothing pends   invariant, except while a link-reset flag is not yet taken
 held request accepted only once its lane is deskewed  assertion at the accept, unless a failure or the bound ended the hold
 no state without a move                               deadlock check (stuttering)
 requests answered and lanes settled                   liveness
@@ -197,11 +202,13 @@ The models fix these rules. The specification must state them and the RTL must f
 * The committed size is set by manual commits only.
 * The three LSET words of a request are one unit. If one is damaged the request is lost and its repeat covers it.
 * ALIGN rows go on every lane that is powered and up, so a lane waiting to be powered down still carries them.
+* At a reset of the far end's link domain an end returns to the reset table under tag 0, drops its own request, refuses a commit in progress and forgets the far end's last request and any held request. The far end does the same at its own reset, so both hold one table, and the far end's first request after its reset, which takes tag 1 again, is judged as new.
+* A lane that has not been up since the last link reset of either end is not a failure, so the lanes of a starting link are not dropped one by one.
 
 Lane-set findings
 ~~~~~~~~~~~~~~~~~
 
-Each case was found by an earlier version of the model that lacked the rule named, except the last two, which were found in simulation. Each is a directed test for the RTL. The final models were not run again with each rule removed.
+Each case was found by an earlier version of the model that lacked the rule named, except the last three, which were found in simulation. Each is a directed test for the RTL. The final models were not run again with each rule removed.
 
 Request accepted, then overtaken
   Lane 0 is active and lane 1 is a hot spare. One end commits a manual change that makes lane 1 active, and the other accepts it. Lane 0 then fails towards the accepting end, which drops lane 0 and sends an automatic request before its accept reaches the committing end (or the accept is lost). The committing end sees an automatic request while its manual one is pending, treats this as a collision it has lost, drops its request and accepts. The two ends now have different committed sizes, and with other orders the tables differ as well. An end must not send a request of its own until the far end's ALIGN rows name the set that it has committed.
@@ -221,19 +228,22 @@ Joint rejoin held at one end
 Far end rejoins a warming lane
   Every lane is active and one lane is outbound only. A commit makes it bidirectional again, so the warm-up table makes it a hot spare. At the far end the active set is now below the committed size, and once the lane is up it sends an automatic request that makes it active. That request beats the final table of the commit, which is refused, and the warm-up is undone. The far end must not rejoin a lane while the table in force is a warm-up table. The models can't reach this case, because with two lanes no warm-up table leaves the set below its size. The unit test case ``case_widen_full`` of the lane-set testbench covers it.
 
+Far end reset during an exchange
+  Every lane is active. A lane from A to B loses lock at B, and B sends an automatic request that takes it out, which A accepts. B resets its link domain before A's accept reaches it. A keeps the new table and waits for B's ALIGN rows to name it, while B comes back on the reset table under tag 0 and waits for A's. Neither sends a request again, a commit waits for ever and a later failed lane is not replaced. After a manual request of B the same happens, and a request of B that repeats a tag of before its reset is answered with the old answer and not carried out. The lane set must take part in a reset of the far end's link domain. The reset models check the rule, and ``model/run.sh`` also generates the commit reset model with ``FAR_RESET_FORGETS`` false, in which the far end keeps its lane set, and passes only if that fails the invariant on tables. The top-level test ``mlane_far_reset`` and the far-reset cases of the lane-set testbench cover it in the RTL.
+
 What the lane-set models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * A lane failure during a commit, and an automatic request that meets a manual one. The commit model has no failure. A copy of the commit model with one failure allowed after the commit, from a hot spare only, did not finish within five minutes. The unit test cases ``case_collide_auto`` and ``case_fail_during_change`` and the random cases of the lane-set testbench cover them in simulation.
 * More than two lanes, the off role and one-way lanes. The directions word is not modelled, and neither is the warm-up of a one-way lane whose quiet direction is needed again, or the comparison of the directions words in a collision.
-* Different master bits in the commit and rejoin models. There both are at their reset value, so collisions are settled by tables and tags only. The master failure model sets end 0's bit.
+* Different master bits in the commit, rejoin and reset models. There both are at their reset value, so collisions are settled by tables and tags only. The master failure model sets end 0's bit.
 * A commit that overtakes another one, which the specification allows only after a user-domain reset. There is one manual commit per run.
 * The two ALIGN pairs that the RTL waits for after the warm-up lanes are up, and the 2,343-cycle warm-up bound. The bound is a rule that may fire at any time.
 * More than one failure. The rejoin of a lane to a set below its committed size is reached only in the rejoin model, which has no repair and no failure in one direction.
 * The 64-cycle repeat of a request and the 2,343-cycle bound of a hold. The repeat is a rule that may fire while the request is pending, and the bound a rule that may fire while a request is held.
 * The deskew itself. A lane is deskewed at each end by a rule of its own, so a switching ALIGN pair sent close after a regular one, and the tag rule of a deskew join, are covered by the multi-lane unit test instead.
 * A check that a repeated tag names the same request. Tag aliasing needs many requests that are dropped without reaching the far end, and it is not covered. A rejoin model in which the failure rule could send a request with no active lane (which the RTL never sends) ran into such an alias, an old answer taken for a new request with the same tag modulo 4. The failure rule now sends no such request, as in the specification.
-* Losing every lane, link resets and the cold-spare case above.
+* Losing every lane other than at a link reset, more than one link reset, both ends in reset together, a lane failure after a link reset, and the cold-spare case above. The lanes of the RTL bring the flag at different times, and a flag that arrives while a lane is ACTIVE is ignored. The models take the flag once and before any lane is up.
 * Data, replays and the switch row itself. The replay from A after an automatic switch is not modelled.
 * Timing, as in the retry model. The takeover and reconfiguration time targets are measured in simulation.
 
@@ -249,6 +259,9 @@ model                               states     run time    result
 ``lane_set.m``, master failure      965,760    111 s       no error, covers hit
 ``lane_set.m``, rejoin model        647,688    43 s        no error, covers hit
 ``lane_set.m``, active lanes only   5,740      1 s         liveness violated, as expected
+``lane_set.m``, reset commit model  514,312    69 s        no error, covers hit
+``lane_set.m``, reset failure       123,232    14 s        no error, covers hit
+``lane_set.m``, far end keeps set   400        0 s         tables invariant violated, as expected
 ==================================  =========  ==========  ==============================
 
-The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. The master failure and rejoin figures are from the same variants generated and checked one by one, at a load average of about 35 to 40, after the early commit was added. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit. The whole ``make model`` run, with generation and compilation, took 7 minutes of wall time at a load average of about 33, of which the lane-set models took about one minute.
+The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. The master failure and rejoin figures are from the same variants generated and checked one by one, at a load average of about 35 to 40, after the early commit was added. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit. The whole ``make model`` run, with generation and compilation, took 7 minutes of wall time at a load average of about 33, of which the lane-set models took about one minute. The three reset rows are from a later ``make model`` run at a load average of about 30 to 45, in which the other lane-set models gave the state counts above and the retry model did not finish within its five minutes.

@@ -36,6 +36,17 @@ const
   -- in which they go on active lanes only, which fails its liveness check.
   LSET_ON_HOT: true;
 
+  -- Link resets of either end. The far end takes the link-reset flag from
+  -- its INIT words before any lane is up again, and its lane set then
+  -- returns to the reset table and forgets the far end's last request. Set
+  -- FAR_RESET_FORGETS false for the variant in which it keeps its lane set,
+  -- which fails its invariant. A lane that failed before the reset is sound
+  -- again when the lanes reinitialize, and no lane fails after it, because a
+  -- lane that never comes up keeps a starting link down until a commit
+  -- leaves it out, which this model does not make.
+  MAX_RESETS: 0;
+  FAR_RESET_FORGETS: true;
+
 type
   Lane: 0..LANES-1;
   Peer: 0..1;
@@ -107,6 +118,10 @@ type
     held: boolean;
     hold_tag: Tag;
     hold_over: boolean;
+
+    -- lanes not up since the last link reset of either end, which are not
+    -- failures
+    fresh: LaneMap;
   end;
 
 var
@@ -128,6 +143,14 @@ var
   early: boolean;       -- a winner committed its own automatic request at once
   early_manual: boolean; -- the same, over a manual request of the far end
   replaced: boolean;    -- a failure request took the place of a commit's request
+
+  -- link resets, the flag of each end not yet taken by the far end, and
+  -- what the far end had in progress when it took one
+  resets: 0..MAX_RESETS;
+  flag: array [Peer] of boolean;
+  reset_met_pending: boolean;
+  reset_met_unsynced: boolean;
+  reset_met_job: boolean;
 
 -- Helpers
 
@@ -183,9 +206,15 @@ begin
   return side[e].up[l] & side[e].desk[l];
 end;
 
+-- An active lane that has been up since the last link reset is down
+function down(e: Peer; l: Lane): boolean;
+begin
+  return side[e].table[l] = Active & !side[e].up[l] & !side[e].fresh[l];
+end;
+
 function has_down(e: Peer): boolean;
 begin
-  return exists l: Lane do side[e].table[l] = Active & !side[e].up[l] endexists;
+  return exists l: Lane do down(e, l) endexists;
 end;
 
 procedure end_hold(e: Peer);
@@ -380,6 +409,37 @@ begin
   side[e].answer_due := true;
 end;
 
+-- The lane set after a link reset of either end: the table of the reset
+-- LANE_CFG under tag 0, no request and nothing known of the far end
+procedure reset_lane_set(e: Peer);
+begin
+  for l: Lane do
+    side[e].table[l] := Active;
+    side[e].tx_map[l] := true;
+    side[e].powered[l] := true;
+    side[e].fresh[l] := true;
+  endfor;
+  side[e].size := LANES;
+  side[e].set_tag := 0;
+  side[e].set_warm := false;
+  side[e].synced := true;
+  side[e].pending := false;
+  side[e].confirm := false;
+  side[e].tag := 0;
+  undefine side[e].request;
+  undefine side[e].auto;
+  undefine side[e].warm;
+  side[e].job := JobNone;
+  undefine side[e].job_table;
+  undefine side[e].warm_map;
+  side[e].restore_due := false;
+  side[e].seen := false;
+  undefine side[e].far_tag;
+  undefine side[e].far_accepted;
+  side[e].answer_due := false;
+  end_hold(e);
+end;
+
 -- Start
 
 procedure power_on(second: Role);
@@ -396,6 +456,7 @@ begin
       side[e].powered[l] := true;
       side[e].up[l] := true;
       side[e].desk[l] := true;
+      side[e].fresh[l] := false;
       broken[e][l] := false;
     endfor;
     side[e].set_tag := 0;
@@ -410,7 +471,12 @@ begin
     side[e].answer_due := false;
     end_hold(e);
     count[e] := 0;
+    flag[e] := false;
   endfor;
+  resets := 0;
+  reset_met_pending := false;
+  reset_met_unsynced := false;
+  reset_met_job := false;
   faults := 0;
   repairs := 0;
   manual := 0;
@@ -562,8 +628,7 @@ ruleset e: Peer do
   -- drop it. Either way the failed lane becomes a hot spare. A pending
   -- manual request gives way, and its commit is refused.
   rule "automatic request on an active lane down"
-    (!side[e].pending | !side[e].auto) & side[e].synced
-    & exists l: Lane do side[e].table[l] = Active & !side[e].up[l] endexists
+    (!side[e].pending | !side[e].auto) & side[e].synced & has_down(e)
   ==>
   var
     t: Table;
@@ -572,7 +637,7 @@ ruleset e: Peer do
     t := side[e].table;
     done := false;
     for l: Lane do
-      if !done & t[l] = Active & !side[e].up[l] then
+      if !done & down(e, l) then
         t[l] := Hot;
         done := true;
       endif;
@@ -843,11 +908,60 @@ endruleset;
 ruleset l: Lane do
   rule "lane initialized"
     !side[0].up[l] & !side[1].up[l]
-    & side[0].powered[l] & side[1].powered[l] & healthy(l)
+    & side[0].powered[l] & side[1].powered[l] & healthy(l) & !flag[0] & !flag[1]
   ==>
   begin
     side[0].up[l] := true;
     side[1].up[l] := true;
+    side[0].fresh[l] := false;
+    side[1].fresh[l] := false;
+  end;
+endruleset;
+
+ruleset e: Peer do
+  -- The end's lanes go down at once. Rows in flight to it are lost, and rows
+  -- it sent before can still arrive.
+  rule "link reset"
+    !calm & resets < MAX_RESETS
+  ==>
+  begin
+    resets := resets + 1;
+    reset_lane_set(e);
+    for l: Lane do
+      side[e].rx_map[l] := true;
+      side[e].up[l] := false;
+      side[e].desk[l] := false;
+    endfor;
+    flag[e] := true;
+    undefine chan[far(e)];
+    count[far(e)] := 0;
+    for l: Lane do
+      broken[0][l] := false;
+      broken[1][l] := false;
+    endfor;
+  end;
+
+  -- The far end's flag arrives while no lane of this end is up. Rows of the
+  -- far end still in flight are lost with the lanes.
+  rule "far end's link reset seen"
+    flag[far(e)] & !exists l: Lane do side[e].up[l] endexists
+  ==>
+  begin
+    flag[far(e)] := false;
+    if side[e].pending then
+      reset_met_pending := true;
+    endif;
+    if !side[e].synced then
+      reset_met_unsynced := true;
+    endif;
+    if side[e].job != JobNone then
+      reset_met_job := true;
+    endif;
+    if FAR_RESET_FORGETS then
+      reset_lane_set(e);
+    endif;
+    undefine chan[far(e)];
+    count[far(e)] := 0;
   end;
 endruleset;
 
@@ -868,7 +982,7 @@ end;
 
 ruleset e: Peer; l: Lane do
   rule "lane fails in one direction"
-    !COMMITS & !REJOIN & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l)
+    !COMMITS & !REJOIN & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l) & resets = 0
   ==>
   begin
     broken[e][l] := true;
@@ -879,6 +993,7 @@ endruleset;
 ruleset l: Lane do
   rule "lane fails in both directions"
     !COMMITS & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l) & (!REJOIN | l = 0)
+    & resets = 0
   ==>
   begin
     broken[0][l] := true;
@@ -915,9 +1030,11 @@ end;
 -- Properties
 
 -- Data goes out only on lanes that both ends keep powered
+-- An end out of its own link reset sends on every lane, none of them up,
+-- until the far end has taken its flag
 invariant "data lanes powered at both ends"
   forall e: Peer do forall l: Lane do
-    !side[e].tx_map[l] | (side[e].powered[l] & side[far(e)].powered[l])
+    !side[e].tx_map[l] | (side[e].powered[l] & side[far(e)].powered[l]) | flag[e]
   endforall endforall;
 
 invariant "receive map within powered lanes"
@@ -929,7 +1046,7 @@ invariant "receive map within powered lanes"
 -- accepted leaves the far end with the committed size of that commit, so the
 -- sizes are compared only in runs without such a replacement
 invariant "tables agree when no request is pending"
-  side[0].pending | side[1].pending
+  side[0].pending | side[1].pending | flag[0] | flag[1]
   | (same_table(side[0].table, side[1].table) & (side[0].size = side[1].size | replaced));
 
 function settled(): boolean;
@@ -1010,6 +1127,19 @@ cover "failure request takes the place of a commit's request"
 cover "failure request beats a manual request and commits at once"
   early_manual & settled();
 -- End of the covers of failcommit
+
+-- Covers of farreset
+cover "far end's link reset meets a request of this end"
+  reset_met_pending & settled();
+
+cover "far end's link reset meets a switch waiting for its ALIGN rows"
+  reset_met_unsynced & settled();
+-- End of the covers of farreset
+
+-- Covers of farresetjob
+cover "far end's link reset meets a commit"
+  reset_met_job & settled();
+-- End of the covers of farresetjob
 
 -- Covers of rejoin
 cover "automatic request held for a joining lane"
