@@ -447,7 +447,8 @@ initializes again, and this is not counted as a disconnect.
 INIT words carry the link-reset flag from a reset of the link domain until the
 lane first reaches ACTIVE. When a good INIT word with the flag arrives while no
 lane of the receiving end is ACTIVE, the receiving end performs a link reset of
-its link layer and its lane set (see Resets).
+its link layer and its lane set (see Resets). An outbound-only lane does not
+count here, because it stays ACTIVE until the far end's INIT words reach it.
 
 Word alignment
 ~~~~~~~~~~~~~~
@@ -1187,9 +1188,9 @@ Resets
        as the far end does, and forgets the far end's last request. A request
        of this end is dropped, and a commit being carried out completes as
        refused (see Commits). The lanes can bring the flag at different
-       times. A flag that arrives while a lane of this end is ACTIVE is
-       ignored, and the others repeat the reset before any LSET word can
-       move.
+       times. A flag that arrives while a lane of this end that receives is
+       ACTIVE is ignored, and the others repeat the reset before any LSET
+       word can move.
 
 While either side of a buffer is in reset or being emptied after one, its AXI
 ports neither accept nor present a transfer (``tready`` and ``tvalid`` low).

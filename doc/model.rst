@@ -243,7 +243,7 @@ What the lane-set models leave out
 * The 64-cycle repeat of a request and the 2,343-cycle bound of a hold. The repeat is a rule that may fire while the request is pending, and the bound a rule that may fire while a request is held.
 * The deskew itself. A lane is deskewed at each end by a rule of its own, so a switching ALIGN pair sent close after a regular one, and the tag rule of a deskew join, are covered by the multi-lane unit test instead.
 * A check that a repeated tag names the same request. Tag aliasing needs many requests that are dropped without reaching the far end, and it is not covered. A rejoin model in which the failure rule could send a request with no active lane (which the RTL never sends) ran into such an alias, an old answer taken for a new request with the same tag modulo 4. The failure rule now sends no such request, as in the specification.
-* Losing every lane other than at a link reset, more than one link reset, both ends in reset together, a lane failure after a link reset, and the cold-spare case above. The lanes of the RTL bring the flag at different times, and a flag that arrives while a lane is ACTIVE is ignored. The models take the flag once and before any lane is up.
+* Losing every lane other than at a link reset, more than one link reset, both ends in reset together, a lane failure after a link reset, and the cold-spare case above. The lanes of the RTL bring the flag at different times, and a flag that arrives while a lane that receives is ACTIVE is ignored. The models take the flag once and before any lane is up.
 * Data, replays and the switch row itself. The replay from A after an automatic switch is not modelled.
 * Timing, as in the retry model. The takeover and reconfiguration time targets are measured in simulation.
 

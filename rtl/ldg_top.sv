@@ -152,6 +152,7 @@ module ldg_top
 
   // Link state
   logic link_reset;
+  logic [LANES-1:0] lane_receiving;
   logic [5:0] frame_limit_rows;
   logic take_hold;
   logic tx_queued;
@@ -293,8 +294,17 @@ module ldg_top
     );
   end
 
-  // A far-end link reset counts only while no lane is active
-  assign link_reset = |lane_far_reset && !(|lane_active);
+  // Take a far-end link reset only while no lane that receives is active
+  // An outbound-only lane ignores its receiver, so it stays ACTIVE until the
+  // far end's INIT words reach it, which can be after the other lanes have
+  // brought the flag.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_receiving[lane] = lane_active[lane] && (lane_dir[lane] != DIR_OUT);
+    end
+  end
+
+  assign link_reset = |lane_far_reset && !(|lane_receiving);
 
   // LSET rows still reach the far end while the link is down on any live lane they use
   assign lset_up = |((tx_map | hot_map) & lane_active);
