@@ -53,6 +53,9 @@ module ldg_lane_set_switch
   typedef logic [LANES-1:0] map_t;
   typedef logic [COUNT_BITS-1:0] count_t;
 
+  // Transmit map of the table of the reset LANE_CFG
+  localparam map_t RESET_MAP = '1;
+
   typedef enum logic [1:0] {
     SWITCH_IDLE,
     SWITCH_SETTLE,
@@ -196,7 +199,10 @@ module ldg_lane_set_switch
   end
 
   // Send the reset table's map at once after a reset of the far end's link
-  // domain. No replay follows it, as the retry layer restarts.
+  // domain, unless it is the map in use already. No replay follows, as the
+  // retry layer restarts. When both ends start together each takes the
+  // other's flag with the map unchanged, and an extra ALIGN pair there would
+  // only move the regular ones.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       switch_now_r       <= 1'b0;
@@ -204,7 +210,7 @@ module ldg_lane_set_switch
       switch_automatic_r <= 1'b0;
       auto_switched_r    <= 1'b0;
     end else if (i_far_reset) begin
-      switch_now_r       <= 1'b1;
+      switch_now_r       <= o_tx_map_next != RESET_MAP;
       switch_state_r     <= SWITCH_IDLE;
       switch_automatic_r <= 1'b0;
       auto_switched_r    <= 1'b0;
@@ -265,7 +271,8 @@ module ldg_lane_set_switch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !i_switch_event);
 
   a_far_reset_switches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_far_reset |=> o_switch_now);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_far_reset && (o_tx_map_next != RESET_MAP) |=> o_switch_now);
 `endif
 
 endmodule
