@@ -723,7 +723,7 @@ Tests
        reference, no drop counted, every packet delivered once and in order
    * - ``mlane_far_reset``
      - LANES 4 and 8 with ``+FAR_KIND=0`` (automatic) and ``1`` (manual),
-       LANES 4 with ``2`` (tags)
+       LANES 4 with ``2`` (tags) and ``3`` (one-way lane)
      - B is the master, random traffic on every VC both ways. B sends a
        request that takes one lane out of the full set, automatic after a
        loss of lock from A to B or manual, and resets its link domain 6 to
@@ -731,7 +731,9 @@ Tests
        request, 16 for the manual one). With ``2`` B makes a hot spare
        (tag 1), A commits the full table, B resets, and B's first request
        after the reset takes the lane out again with tag 1, once manual and
-       once automatic
+       once automatic. With ``3`` B resets while one lane, each but the
+       last in turn, is outbound only from A, so that lane stays ACTIVE at
+       A while the others bring B's link-reset flag
      - LANE_TABLE of the reset LANE_CFG at both ends after each reset, a
        commit of the full table done or refused at each end within 8,000
        cycles, then a hot spare made by commit that takes over when lane 0

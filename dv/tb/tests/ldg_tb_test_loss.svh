@@ -2436,15 +2436,16 @@ task automatic test_loss_error_end();
 endtask
 
 // Reset the link domain of one end for 150 cycles. When the link was up, wait for the far end's
-// lanes to go quiet.
-task automatic link_reset_once(input int reset_end, input bit link_was_up);
+// lanes to go quiet, except the lanes in `sending` (outbound only at the far end).
+task automatic link_reset_once(input int reset_end, input bit link_was_up,
+                               input logic [7:0] sending = '0);
   int waited;
   realtime asserted;
   watch_quiet();
   assert_link_reset(reset_end);
   asserted = now();
   waited = 0;
-  while (link_was_up && env.link.quiet_now[1-reset_end] != 8'((1 << LANES) - 1) &&
+  while (link_was_up && (env.link.quiet_now[1-reset_end] | sending) != 8'((1 << LANES) - 1) &&
          waited < 3000) begin
     run_link(1);
     waited++;

@@ -338,6 +338,7 @@ endtask
 localparam int FAR_RESET_AUTOMATIC = 0;
 localparam int FAR_RESET_MANUAL = 1;
 localparam int FAR_RESET_TAGS = 2;
+localparam int FAR_RESET_ONE_WAY = 3;
 
 // ALIGN pairs that A sends, with the low bits of the tag of each
 bit far_reset_pairs_on = 1'b0;
@@ -401,14 +402,15 @@ function automatic void far_reset_mark_all();
 endfunction
 
 // Reset B's link domain under traffic, then wait for the link and for the counts of the reset.
-// The lane-set watch, which reads B's link registers, must be stopped before.
-task automatic far_reset_b(input string what);
+// The lane-set watch, which reads B's link registers, must be stopped before. The lanes in
+// `sending` are outbound only from A and keep sending through the reset.
+task automatic far_reset_b(input string what, input logic [7:0] sending = '0);
   longint cycles_taken;
   enable_checks(1'b0);
   far_reset_mark_all();
   sink_withdraw_ok[END_B] = 1'b1;
   $display("  %s: link-domain reset of B at link cycle %0d", what, mlane_cycle());
-  link_reset_once(END_B, 1'b1);
+  link_reset_once(END_B, 1'b1, sending);
   wait_link_up(20000, cycles_taken);
   far_reset_mark_all();
   $display("  %s: link up again %0d link cycles after the reset ended", what, cycles_taken);
@@ -584,6 +586,33 @@ task automatic far_reset_tags_round(input int round, input int lane);
   far_reset_takeover(what);
 endtask
 
+// A lane outbound only from A, then B resets its link domain. That lane stays ACTIVE at A until
+// B's INIT words reach it, while the other lanes of A restart as soon as B goes quiet, so the
+// lanes of A see B's link-reset flag at different times.
+task automatic far_reset_one_way_trial(input int lane);
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  logic [7:0] all_lanes;
+  string what;
+  all_lanes = 8'((1 << LANES) - 1);
+  what = $sformatf("B resets with lane %0d outbound only from A", lane);
+  $display("phase: %s", what);
+  mlane_wait_up(what);
+  mlane_default_table(roles, directions);
+  directions[lane] = MLANE_DIR_OUT;
+  mlane_write_table(END_A, roles, directions);
+  mlane_commit_expect({what, ", one-way lane"}, END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps({what, ", one-way lane"}, all_lanes, all_lanes & ~(8'(1) << lane),
+                    MLANE_SETTLE_WAIT);
+  mlane_run(1000);
+  mlane_stop_watch();
+  far_reset_b(what, 8'(1) << lane);
+  mlane_default_table(roles, directions);
+  mlane_check_tables({what, ", after the reset"}, roles, directions);
+  far_reset_commit_full(what);
+  far_reset_takeover(what);
+endtask
+
 // B resets its link domain during a lane-set exchange, under traffic both ways on every VC
 task automatic test_mlane_far_reset();
   int kind;
@@ -612,6 +641,8 @@ task automatic test_mlane_far_reset();
   if (kind == FAR_RESET_TAGS) begin
     far_reset_tags_round(0, 1);
     far_reset_tags_round(1, 2);
+  end else if (kind == FAR_RESET_ONE_WAY) begin
+    for (int lane = 0; lane < LANES - 1; lane++) far_reset_one_way_trial(lane);
   end else begin
     foreach (delays[i])
       far_reset_trial($sformatf("B resets %0d cycles after its %s request to drop lane %0d",
