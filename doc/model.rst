@@ -259,9 +259,9 @@ model                               states     run time    result
 ``lane_set.m``, master failure      965,760    111 s       no error, covers hit
 ``lane_set.m``, rejoin model        647,688    43 s        no error, covers hit
 ``lane_set.m``, active lanes only   5,740      1 s         liveness violated, as expected
-``lane_set.m``, reset commit model  514,312    69 s        no error, covers hit
-``lane_set.m``, reset failure       123,232    14 s        no error, covers hit
+``lane_set.m``, reset commit model  514,312    17 s        no error, covers hit
+``lane_set.m``, reset failure       123,232    5 s         no error, covers hit
 ``lane_set.m``, far end keeps set   400        0 s         tables invariant violated, as expected
 ==================================  =========  ==========  ==============================
 
-The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. The master failure and rejoin figures are from the same variants generated and checked one by one, at a load average of about 35 to 40, after the early commit was added. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit. The whole ``make model`` run, with generation and compilation, took 7 minutes of wall time at a load average of about 33, of which the lane-set models took about one minute. The three reset rows are from a later ``make model`` run at a load average of about 30 to 45, in which the other lane-set models gave the state counts above and the retry model did not finish within its five minutes.
+The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. The master failure and rejoin figures are from the same variants generated and checked one by one, at a load average of about 35 to 40, after the early commit was added. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit. The whole ``make model`` run, with generation and compilation, took 7 minutes of wall time at a load average of about 33, of which the lane-set models took about one minute. The three reset rows are from a later ``make model`` run at a load average of about 9, in which every model passed with the state counts above and the retry model took 113 s.
