@@ -8,6 +8,7 @@ module ldg_lane_set_switch
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_far_reset,
 
     // Switch to a new table
     input logic i_switch_event,
@@ -51,6 +52,9 @@ module ldg_lane_set_switch
   typedef logic [LANES-1:0][1:0] field_t;
   typedef logic [LANES-1:0] map_t;
   typedef logic [COUNT_BITS-1:0] count_t;
+
+  // Transmit map of the table of the reset LANE_CFG
+  localparam map_t RESET_MAP = '1;
 
   typedef enum logic [1:0] {
     SWITCH_IDLE,
@@ -148,7 +152,7 @@ module ldg_lane_set_switch
   assign hold_release = hold_r && (!link_up_r || (drain_count_r == DRAIN_BITS'(DRAIN_CYCLES)));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_far_reset) begin
       take_hold_r <= 1'b0;
     end else if (hold_start) begin
       take_hold_r <= 1'b1;
@@ -158,7 +162,7 @@ module ldg_lane_set_switch
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_far_reset) begin
       hold_r        <= 1'b0;
       drain_count_r <= '0;
       hold_tag_r    <= '0;
@@ -194,9 +198,19 @@ module ldg_lane_set_switch
     end
   end
 
+  // Send the reset table's map at once after a reset of the far end's link
+  // domain, unless it is the map in use already. No replay follows, as the
+  // retry layer restarts. When both ends start together each takes the
+  // other's flag with the map unchanged, and an extra ALIGN pair there would
+  // only move the regular ones.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       switch_now_r       <= 1'b0;
+      switch_state_r     <= SWITCH_IDLE;
+      switch_automatic_r <= 1'b0;
+      auto_switched_r    <= 1'b0;
+    end else if (i_far_reset) begin
+      switch_now_r       <= o_tx_map_next != RESET_MAP;
       switch_state_r     <= SWITCH_IDLE;
       switch_automatic_r <= 1'b0;
       auto_switched_r    <= 1'b0;
@@ -255,6 +269,10 @@ module ldg_lane_set_switch
 
   a_no_switch_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !i_switch_event);
+
+  a_far_reset_switches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_far_reset && (o_tx_map_next != RESET_MAP) |=> o_switch_now);
 `endif
 
 endmodule
