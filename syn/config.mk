@@ -36,6 +36,9 @@ export CORNERS = slow fast
 # routed parasitics, which has been 0.29 ns at output ports (fast corner) and
 # 0.27 ns at an SRAM write (slow corner).
 export HOLD_SLACK_MARGIN = 0.4
+# Hold delay cells added with that margin have cost setup on the receive
+# queue's paths, so setup is repaired with a margin as well.
+export SETUP_SLACK_MARGIN = 0.2
 
 # Layout
 export CORE_UTILIZATION = 35
