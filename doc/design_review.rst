@@ -18,7 +18,9 @@ reviewer outside the work, whose findings are rows 66 to 68 (which replace
 the data-run rule of row 56 and fix row 59) and rows 72 to 75. A layout
 run of the LANES=1, VCS=1 build added rows 69 to 71. Registering the reset inputs
 showed the two testbench faults of rows 76 and 77, and the final runs of the
-takeover sweeps and the recovery sweep added rows 78 to 81. The table keeps each fault, its severity, the change made to
+takeover sweeps and the recovery sweep added rows 78 to 81. A review of
+the changed interval, deskew, credit, drop-count and lane-set rules added
+rows 82 to 89. The table keeps each fault, its severity, the change made to
 the design (or the reason for none) and the test or run that covers it. A row whose test has not been written yet says so.
 
 .. list-table::
@@ -984,3 +986,134 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - top_mlane_join_manual_l4, top_mlane_join_manual_l8,
        top_mlane_join_manual_b_l8, top_mlane_join_takeover_l4,
        top_mlane_join_takeover_l8
+   * - 82
+     - A lost ALIGN pair is placed only at word P, so a burst over a pair
+       that stands anywhere else is never placed. The pair of a lane-set
+       switch is sent at once, anywhere in the interval. At
+       ``ALIGN_INTERVAL`` 255 and ``LANES`` 4, a 2-word burst over both
+       ALIGN words of a switching pair on one lane leaves that lane's
+       descrambler without its load, and its data words are wrong until the
+       far end's next pair, 257 rows later. The first frame after the burst
+       fails its CRC-16, and so do the replays that arrive about 120 and 240
+       cycles after it, so the first resent beat comes after about 390 link
+       cycles against 234. The pair after a run of four ALIGN rows fails the
+       same way, because it comes at word ``ALIGN_INTERVAL - 2`` (Striping
+       still says that the far end numbers its words from the start of the
+       run, where the receiver now numbers them from the load after it), and
+       so does every pair in the two intervals after the far end shortens
+       its interval. Scrambling and alternation says that the receiver stays
+       in step after any burst of up to four words once a gap of P or less
+       has been measured.
+     - medium
+     - None yet. Deskew knows where a map lane's lost pair stood from the
+       marks of the other lanes, so it should restart that lane's
+       descrambling at the word after the damaged words it drops, which
+       needs the data words descrambled after the deskew FIFO. The next
+       regular pair should follow ``ALIGN_INTERVAL`` rows after the last row
+       of any run, and Striping should say so.
+     - not written yet
+   * - 83
+     - The far end commits ``ALIGN_INTERVAL`` 255 at its end alone while
+       this end has measured P 40, and in the first interval after the
+       change a single damaged word falls on word 40 of a lane. It is a slot
+       of the third kind, so the seed is loaded at word 41 with the
+       missing-pair error. Word 42 after that load is an ALIGN position
+       again, because no slot has come and the last gap measured (40) is
+       not above P. Two positions in a row make the lane stuck, and it
+       disconnects before the far end's pair arrives, where Scrambling and
+       alternation says that only the lane's data words are wrong until the
+       next pair. At one active lane the link goes down and the lane
+       reinitializes (about 360 link cycles), against the 234-cycle target
+       for a single-word error.
+     - low
+     - None yet. An overdue position that directly follows a placed lost
+       pair should not count toward the stuck lane. A lane that fails with
+       damaged words still gives two placed lost pairs in a row, and one
+       that fails with undamaged words still gives the load at word 257.
+     - not written yet
+   * - 84
+     - The specification does not say where a lane's word numbering starts
+       when the lane enters ACTIVE or regains lock, before any slot has
+       come. A lane can enter ACTIVE about 40 cycles before the far end's
+       lane does, and at ``ALIGN_INTERVAL`` 255 the far end sends its first
+       pair on it up to 257 rows after that, so the pair reaches this end up
+       to about 340 words after the lane entered ACTIVE. Counted from there,
+       word 257 of a healthy lane has the missing-pair error, and RX_ERROR
+       at lane bring-up cannot be predicted from the specification.
+     - low
+     - None yet. The specification should state that the numbering, the
+       load at word 257 and the missing-pair rule start at the first slot
+       after the lane enters ACTIVE or regains lock.
+     - not written yet
+   * - 85
+     - At ``ALIGN_INTERVAL`` 64, a 2-word burst removes a map lane's pair
+       before any gap has been measured since lock. The burst count of Lane
+       errors and disconnection gives this pair its load at word 257, with
+       the missing-pair error there. The far end's next pair comes at word
+       130 and is a slot, so by the rules of Scrambling and alternation no
+       load and no missing-pair error come at word 257, and RX_ERROR is one
+       lower than the burst count gives. The same rule gives the deskew error
+       whenever the receive set has another lane, while Deskew counts it only
+       when another lane is at its mark as the lane is read, which a hot
+       spare that trails a single map lane is not.
+     - low
+     - None yet. The burst count should follow the rules it cites. An unplaced
+       lost pair has the missing-pair error only when no slot comes by word
+       257 (intervals of 128 rows and more), and the deskew error only where
+       Deskew drops the words in place of the pair.
+     - not written yet
+   * - 86
+     - A lane fails at P 200 with a changing pattern of damaged words, and
+       ``ERROR_WINDOW`` is no longer than ``ERROR_THRESHOLD`` cycles, so the
+       threshold is never passed. The stuck-lane rule is said to find such
+       a lane within 266 words when P is below 255. Each damaged word at
+       word P is a slot of the third kind, so the two ALIGN positions are
+       the placed lost pairs at words P + 2 and 2P + 4 counted from the
+       failure, and the lane is found after about 404 words.
+     - low
+     - None yet. The specification should give 2P + 4 words plus the
+       pipeline for a lane that fails with damaged words, and keep 266 for
+       one that fails with undamaged words.
+     - not written yet
+   * - 87
+     - ``LANES`` 4, lane 3 has failed for good, and a commit has left it off
+       at both ends (or a hot spare has taken its place). The far end resets
+       its link domain, and both ends return to the table of the reset
+       LANE_CFG, which makes every lane active. Lane 3 is powered up and
+       never reaches ACTIVE. A lane that has not been ACTIVE since the last
+       link reset is not down for failure handling, so no automatic request
+       drops it, and the link stays down, with no traffic on any VC, until
+       software at one end commits a table without lane 3. One reset of the
+       far end thus undoes the lane's retirement and stops the link with no
+       bound. A reset of this end's own link domain does the same.
+     - medium
+     - None yet. A lane of the table in force that has not reached ACTIVE
+       within 2,343 link cycles of a link reset of either end should count
+       as down, so that failure handling drops it, or replaces it with a hot
+       spare, while another lane is up.
+     - not written yet
+   * - 88
+     - The user domain of one end resets two user clock cycles after a reset
+       of its link domain ends. Lost packets says that the counts of the link
+       reset are kept through a reset of the user domain that begins after
+       it, and also that this user reset overlaps the link reset, so that
+       the packets lost are not all counted. The two rules give different
+       DROP_TX_RESET and DROP_RX_RESET for the same reset pair.
+     - low
+     - None yet. The first rule should name a user reset that begins more
+       than four user clock cycles after the link reset ends.
+     - not written yet
+   * - 89
+     - At ``LANES`` 1 with ``RX_FRAMES`` 16 a receive region has 1,024 rows.
+       With the sink stalled, 1-byte packets fill it with 1,023 one-row
+       packets on one VC, and a reset of the link domain empties them. Lost
+       packets makes the counts at up to one packet per VC and link cycle
+       after the reset ends, so the last comes at least 1,023 link cycles
+       after it, and all come within 600 link cycles after the ports open
+       only if the ports open more than 423 cycles after the reset ends,
+       which the specification does not say.
+     - low
+     - None yet. The bound should grow with the largest region in packets,
+       for example ``RX_REGION_ROWS`` link cycles plus the re-base, or the
+       counts should be made faster than one packet per VC and cycle.
+     - not written yet
