@@ -1041,9 +1041,11 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        word 257 of a healthy lane has the missing-pair error, and RX_ERROR
        at lane bring-up cannot be predicted from the specification.
      - low
-     - None yet. The specification should state that the numbering, the
-       load at word 257 and the missing-pair rule start at the first slot
-       after the lane enters ACTIVE or regains lock.
+     - No change to the design. The specification now states that the word
+       numbering and the loads run in every lane state, and that the
+       missing-pair rule and the stuck-lane count start at the first good
+       ALIGN word that the lane receives in ACTIVE, so a healthy lane has no
+       missing-pair error before its first pair.
      - not written yet
    * - 85
      - At ``ALIGN_INTERVAL`` 64, a 2-word burst removes a map lane's pair
@@ -1057,10 +1059,11 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        when another lane is at its mark as the lane is read, which a hot
        spare that trails a single map lane is not.
      - low
-     - None yet. The burst count should follow the rules it cites. An unplaced
-       lost pair has the missing-pair error only when no slot comes by word
-       257 (intervals of 128 rows and more), and the deskew error only where
-       Deskew drops the words in place of the pair.
+     - No change to the design. The specification now gives an unplaced lost
+       pair no load of its own. Only the load at word 257 has the
+       missing-pair error, which a far end at an interval of 127 rows or less
+       never reaches, and the deskew error comes where Deskew drops the words
+       in place of the pair or a hot spare leaves the set for want of a mark.
      - not written yet
    * - 86
      - A lane fails at P 200 with a changing pattern of damaged words, and
@@ -1071,9 +1074,11 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        the placed lost pairs at words P + 2 and 2P + 4 counted from the
        failure, and the lane is found after about 404 words.
      - low
-     - None yet. The specification should give 2P + 4 words plus the
-       pipeline for a lane that fails with damaged words, and keep 266 for
-       one that fails with undamaged words.
+     - No change to the design. The specification now gives the bound from
+       the first word of the failure in a table, 257 words for undamaged
+       words, 2P + 5 for damaged words and P + 260 for a mix (515 at P 255 or
+       before a gap of P or less), and the disconnect two link cycles after
+       that word is at the PHY port.
      - not written yet
    * - 87
      - ``LANES`` 4, lane 3 has failed for good, and a commit has left it off
@@ -1100,8 +1105,10 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        the packets lost are not all counted. The two rules give different
        DROP_TX_RESET and DROP_RX_RESET for the same reset pair.
      - low
-     - None yet. The first rule should name a user reset that begins more
-       than four user clock cycles after the link reset ends.
+     - No change to the design. The specification now keeps the counts
+       through a user reset whose edge E comes at the third user clock edge
+       after the link reset's edge R or later, and takes one at or before the
+       second edge as overlapping, where a packet is counted once at most.
      - not written yet
    * - 89
      - At ``LANES`` 1 with ``RX_FRAMES`` 16 a receive region has 1,024 rows.
@@ -1113,7 +1120,8 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        only if the ports open more than 423 cycles after the reset ends,
        which the specification does not say.
      - low
-     - None yet. The bound should grow with the largest region in packets,
-       for example ``RX_REGION_ROWS`` link cycles plus the re-base, or the
-       counts should be made faster than one packet per VC and cycle.
+     - No change to the design. The specification now bounds the last
+       count of a VC at N link cycles after the ports of its buffer open,
+       where N is the packets counted on that VC, at most
+       ``RX_REGION_ROWS`` in the receive buffer at a link reset alone.
      - not written yet

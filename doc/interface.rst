@@ -497,10 +497,16 @@ measures it, and neither end's ``ALIGN_INTERVAL`` register, so the two ends
 may hold different values, and you may commit ``ALIGN_INTERVAL`` at one end
 alone. A pair is missing at the load after a run of slots that holds no good
 ALIGN word (a lost pair), and at the load at word 257 when no slot has come.
-That word has the missing-pair error. Word 257 follows the latest place of a
-pair sent at the longest legal interval, so a pair that arrives from a far end
-at any legal interval is never taken as missing. A word that has the
-missing-pair error and is damaged as well is one lane-error cycle.
+That word has the missing-pair error. The word numbering and the loads run in
+every lane state, so a lane enters ACTIVE at any point of an interval, but the
+rule starts only at the first good ALIGN word that the lane receives in ACTIVE.
+Before that word no pair is missing and no ALIGN position counts toward a
+stuck lane. A lane leaves ACTIVE at loss of lock, so after lock returns the
+rule starts again at its first good ALIGN word in ACTIVE. Word 257 follows the
+latest place of a pair sent at the longest legal interval, so a pair that
+arrives from a far end at any legal interval is never taken as missing. A word
+that has the missing-pair error and is damaged as well is one lane-error
+cycle.
 
 Deskew adds its own lane error to RX_ERROR (see Deskew), in a later cycle than
 the words of the lane and in one without another lane error of that lane. A
@@ -513,10 +519,14 @@ place of the pair as damaged words. These rules give the count of a burst:
   after it is not damaged. A lost pair that the receiver places (slots of the
   third and fourth kind) has its load where the pair's first follower was due.
   One that it cannot place, because no gap has been measured since the lane
-  locked or the last one is longer than P, has its load at word 257 and gets
-  one deskew error as well when the receive set has another lane. A damaged
-  word after the burst (a disparity error found one symbol late) counts like
-  any other.
+  locked or the last one is longer than P, has no slot. The lane's next load
+  is then the far end's next pair, or word 257 when that pair is later, and
+  only the load at word 257 has the missing-pair error. With the far end at an
+  interval of 127 rows or less its next pair comes first, so the burst counts
+  only its damaged words. The lane also gets the deskew error when Deskew
+  drops the words in place of the pair, or when it is a hot spare that leaves
+  the set for want of a mark (see Deskew). A damaged word after the burst (a
+  disparity error found one symbol late) counts like any other.
 * A burst that straddles an edge of the error window counts in RX_ERROR in
   full. The window only decides the disconnection, and each window compares
   its own part of the burst with ``ERROR_THRESHOLD``.
@@ -552,9 +562,28 @@ Missing ALIGN pairs at two ALIGN positions in a row are a stuck lane as well.
 An ALIGN position is a missing pair, or word P + 2 when no slot has come since
 the load and the last gap measured is P or less, and a good ALIGN word ends the
 count. A pair that is only overdue at word P + 2 is not a lane error, because
-a far end that has lengthened its interval looks the same. This rule finds a
-lane that fails with a changing pattern up to 266 words after the failure when
-P is below 255, and up to 523 words after it otherwise.
+a far end that has lengthened its interval looks the same. A damaged word at
+word P places a lost pair, so the load after it is a missing pair. This rule
+therefore finds a lane that fails with a changing pattern at an ALIGN
+position that comes, counted in words from the first word of the failure, no
+later than the bound below. The lane disconnects two link cycles after the
+word in that position is at the PHY port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words of the failing lane
+     - Bound, P below 255 and a gap of P or less measured last
+     - Bound otherwise
+   * - all undamaged
+     - 257
+     - 515
+   * - all damaged
+     - 2P + 5
+     - 515
+   * - damaged and undamaged
+     - P + 260
+     - 515
 
 Multi-lane layer
 ----------------
@@ -1401,9 +1430,14 @@ packet fewer on that VC than these rules give, and never fewer than zero.
 
 The counts of a reset are made on the link side after the reset ends, while
 the buffers re-base, so the statistics clear of a reset of the own link domain
-does not remove them. They reach the counters at up to one packet per VC and
-link cycle for each buffer, all within 600 link cycles after the ports open
-again.
+does not remove them. Each buffer makes them at one packet per VC and link
+cycle, at the latest from the cycle in which its link side settles after the
+reset, which comes before its ports open again. The last count of a VC
+therefore comes no later than N link cycles after the ports of its buffer
+open, where N is the number of packets that the buffer counts on that VC for
+the reset. At a reset of the link domain alone, N is at most
+``RX_REGION_ROWS`` in the receive buffer (1,024 at ``LANES`` 1 with
+``RX_FRAMES`` 16).
 
 A second reset of the link domain can begin before the counts of the first
 are all made, whether the ports have opened again or not. Each buffer keeps
@@ -1413,19 +1447,21 @@ counts once. The counts of the first reset that were made before the second
 began are cleared with the other statistics. After the second reset,
 DROP_TX_RESET and DROP_RX_RESET therefore reach the packets lost to the
 second reset plus those of the first not yet counted when the second began,
-and each carried count adds one link cycle per VC to the 600. A receive
-packet that the first reset cut at its port counts at the first reset only,
+and the carried counts of a VC add to its N. A receive packet that the first
+reset cut at its port counts at the first reset only,
 and its error end beat is presented once the ports open after the second.
 Counts of a reset of the user domain are kept the same way through a reset of
 the link domain that begins after the ports have opened again, and are lost
 if it begins before then. Counts of a reset of the link domain are kept
-through a reset of the user domain that begins after it, whether the ports
-have opened again or not.
+through a reset of the user domain whose edge E comes at the third user clock
+edge after the link domain's edge R or later, whether the ports have opened
+again or not.
 
 Where the resets of the two domains overlap, the buffers are emptied as for a
-reset of the link domain, and the packets lost are not all counted. A reset of
-the user domain that begins within four user clock cycles after a reset of the
-link domain ends counts as overlapping it.
+reset of the link domain, and each packet lost is counted once at most, so
+some may not be counted. A reset of the user domain that begins during a reset
+of the link domain, or whose edge E comes at or before the second user clock
+edge after the link domain's edge R, overlaps it.
 
 Registers
 ---------
