@@ -514,6 +514,11 @@ the design at a random constant, while ``int`` and ``bit`` variables start at
 zero as the language defines. Because nothing is defined before the first
 reset, the top-level testbench switches the design's assertions on only after
 four cycles of each clock with both resets held low.
+The PHY ports carry power-up values until the registered link reset reaches
+them at the second link edge, so the channel model takes every transmitter as
+quiet for the first two edges. Its random draws, and with them the lock,
+rotation and clock correction of every lane, then depend on the test's seed
+alone and not on the initial state.
 
 Tests
 -----

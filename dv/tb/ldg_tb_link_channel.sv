@@ -85,6 +85,22 @@ module ldg_tb_link_channel
   bit slip_planned[2][LANES];
   bit slip_done[2][LANES];
 
+  // Take every transmitter as quiet until the devices' resets reach their ports
+  // The link reset is held from time zero and registered once in each device, so
+  // its PHY ports carry power-up values at the first two edges. Words sent then
+  // would move the lane models' random draws with the initial state.
+  localparam int POWER_UP_EDGES = 2;
+  int edges_seen = 0;
+  logic [LANES-1:0] a_quiet;
+  logic [LANES-1:0] b_quiet;
+
+  always @(posedge i_clk) begin
+    if (edges_seen < POWER_UP_EDGES) edges_seen <= edges_seen + 1;
+  end
+
+  assign a_quiet = i_a_tx_quiet | {LANES{edges_seen < POWER_UP_EDGES}};
+  assign b_quiet = i_b_tx_quiet | {LANES{edges_seen < POWER_UP_EDGES}};
+
   // Frame word position of each word sent, as the far end reassembles them in ascending lane
   // order: SOF 0, payload words from 1, END last, and -1 for every other word
   int tx_position[2][LANES];
@@ -103,8 +119,8 @@ module ldg_tb_link_channel
         bit quiet;
         data = d == A_TO_B ? i_a_tx_data[l] : i_b_tx_data[l];
         k = d == A_TO_B ? i_a_tx_k[l] : i_b_tx_k[l];
-        quiet = d == A_TO_B ? (i_a_tx_quiet[l] !== 1'b0 || i_a_pd[l] !== 1'b0) :
-            (i_b_tx_quiet[l] !== 1'b0 || i_b_pd[l] !== 1'b0);
+        quiet = d == A_TO_B ? (a_quiet[l] !== 1'b0 || i_a_pd[l] !== 1'b0) :
+            (b_quiet[l] !== 1'b0 || i_b_pd[l] !== 1'b0);
         tx_position[d][l] = -1;
         if (quiet) begin
           tx_position[d][l] = -1;
@@ -157,8 +173,8 @@ module ldg_tb_link_channel
     return words;
   endfunction
 
-  assign a_inside = find_inside(i_a_tx_data, i_a_tx_k, i_a_tx_quiet | i_a_pd, a_in_frame);
-  assign b_inside = find_inside(i_b_tx_data, i_b_tx_k, i_b_tx_quiet | i_b_pd, b_in_frame);
+  assign a_inside = find_inside(i_a_tx_data, i_a_tx_k, a_quiet | i_a_pd, a_in_frame);
+  assign b_inside = find_inside(i_b_tx_data, i_b_tx_k, b_quiet | i_b_pd, b_in_frame);
 
   always @(posedge i_clk) begin
     a_in_frame <= a_inside[LANES];
@@ -312,7 +328,7 @@ module ldg_tb_link_channel
         .i_seed(lane_seed(seed, lane, 0)),
         .i_tx_data(i_a_tx_data[lane]),
         .i_tx_k(i_a_tx_k[lane]),
-        .i_tx_quiet(i_a_tx_quiet[lane]),
+        .i_tx_quiet(a_quiet[lane]),
         .i_tx_pd(i_a_pd[lane]),
         .i_tx_in_frame(a_inside[lane]),
         .i_tx_position(tx_position[A_TO_B][lane]),
@@ -332,7 +348,7 @@ module ldg_tb_link_channel
         .i_seed(lane_seed(seed, lane, 1)),
         .i_tx_data(i_b_tx_data[lane]),
         .i_tx_k(i_b_tx_k[lane]),
-        .i_tx_quiet(i_b_tx_quiet[lane]),
+        .i_tx_quiet(b_quiet[lane]),
         .i_tx_pd(i_b_pd[lane]),
         .i_tx_in_frame(b_inside[lane]),
         .i_tx_position(tx_position[B_TO_A][lane]),
