@@ -42,6 +42,7 @@ module ldg_lane_set_test
   ) u_dut (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_far_reset(1'b0),
       .i_cfg_role(cfg_role),
       .i_cfg_dir(cfg_dir),
       .i_cfg_master(1'b0),
