@@ -59,7 +59,8 @@ The specification of everything seen at the ports and registers is
   register with the
   table in force, one-commit promotion of a cold spare or change of direction
   through a warm-up step, and a switch that lowers the frame limit held until
-  the frames taken before it have left.
+  the frames taken before it have left. A reset of the link domain of either
+  end returns both ends to the table of the reset LANE_CFG under tag 0.
 - Retry layer: frames of up to 256 bytes with CRC-16 computed in a word stage
   and a combine stage, control words with CRC-8, 6-bit sequence numbers, a
   16-frame retry buffer in one-port SRAM with SECDED, cumulative ACK, NACK with
@@ -437,11 +438,12 @@ The Murphi models (`make model`, outside CI) are described in
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
-| a lane that fails with a changing pattern, rather than a repeated word, is found as stuck within 266 words (523 at `ALIGN_INTERVAL` 255) | the missing-pair rule now follows the far end's measured interval and waits to word 257 when no pair has come, where it was 2 × `ALIGN_INTERVAL` + 9 (137 at 64) before. The lane unit test's limit for that case was changed with the rule. A lane stuck on any one word is still found by its run of 16 equal words |
+| a lane that fails with a changing pattern, rather than a repeated word, is found as stuck up to 257 words after the failure when its words are undamaged, 2P + 5 when they are all damaged and P + 260 when it mixes them (P the far end's measured interval), and 515 at P 255 or before a gap of P or less is measured. It disconnects two link cycles later, so the 312-cycle takeover target is missed for such a failure | the missing-pair rule follows the far end's measured interval and waits to word 257 when no pair has come, so that `ALIGN_INTERVAL` can be committed at one end alone. It was 2 × `ALIGN_INTERVAL` + 9 (137 at 64) when both ends had to hold one setting. The bounds are from a probe of the lane's receive path swept over the interval, and the lane unit test covers only an undamaged toggling word. A lane stuck on any one word is still found by its run of 16 equal words, and the takeover sweeps fail lanes that way and by loss of lock |
 | a pair lost to a burst is not placed in the first interval after the far end lengthens its interval or before a gap has been measured since lock, and a PHY drop or repeat in the same pair as a burst can place the restart and the deskew mark one word off | the lane's data is then wrong until its next pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
-| a reset of the far end's link domain leaves the lane set out of step with the far end | this end keeps its table, its tag and its record of the far end's last request, so the two ends can wait on each other's ALIGN rows, a commit can stay pending and a repeated tag can be answered with an old answer. Found by the far-end reset sweeps (automatic and manual requests at LANES 4 and 8, and reused tags); the mend is not in this revision |
-| a far-end link reset is missed entirely while an outbound-only lane of this end is ACTIVE | `ldg_top` takes the far end's link-reset flag only while no lane is ACTIVE, and an outbound-only lane stays ACTIVE until the far end's INIT words reach it, so the retry layer, the credit and the lane set do not reset. Shown by a one-way far-end reset test on a branch; the mend (counting only lanes that receive) is not in this revision |
-| a lane's step from INIT1 to INIT2 comes one cycle earlier or later with the power-up values | found by comparing port traces of `top_clean_l4` from zeroed and from random initial state with the same PHY input, not by a test. Some state of the INIT run count or the word aligner is not cleared by reset or loss of lock, so takeover figures move by a few cycles with the initial seed. Not traced further |
+| a lane that has failed for good and was retired by a commit or replaced by a hot spare is made active again by a link reset of either end, and the link then stays down until software commits a table without it | both ends return to the table of the reset LANE_CFG, and a lane that has not been ACTIVE since the reset does not count as down for failure handling, so no automatic request drops it. Review row 87. A power-up with a dead lane behaves the same way |
+| a burst over both words of a lane-set switching pair, over the pair after a run of four ALIGN rows, or in the two intervals after the far end shortens its interval is not placed as a lost pair | the lane's descrambler is not loaded until the far end's next pair, so at `ALIGN_INTERVAL` 255 the replays fail their CRC too and recovery takes about 390 link cycles against 234 (review row 82, by reasoning) |
+| after the far end lengthens its interval at its end alone, a single damaged word where the old interval put the pair disconnects the lane | the word is placed as a lost pair and the next overdue position counts as a second one, so the lane is taken as stuck (review row 83, by reasoning) |
+| a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
 | `ldg_link_rx_store.sv` is 728 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it keeps. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
