@@ -896,6 +896,7 @@ module ldg_tb_top
   `LDG_TB_TEST(mlane_pair_burst)
   `LDG_TB_TEST(mlane_spare_lag)
   `LDG_TB_TEST(recovery_bursts)
+  `LDG_TB_TEST(recovery_switch_pair)
 
 `undef LDG_TB_TEST
 

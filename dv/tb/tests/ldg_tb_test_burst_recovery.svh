@@ -96,10 +96,12 @@ endfunction
 // burst started offset words from its first word and an optional slip of one of its words.
 // Measure from the first damaged word at B's PHY port to the first beat, at B's RX AXI port, of
 // the first frame that A sends again, or of the first frame that A sends after the burst when
-// B needs nothing again.
+// B needs nothing again. A mask and value narrow an ALIGN aim, and a label names its group.
 task automatic burst_trial(input string config_text, input int lane, input bit in_map,
                            input int length, input int position, input int offset,
-                           input int slip, input int max_wait, output bit hit);
+                           input int slip, input int max_wait, output bit hit,
+                           input logic [31:0] align_mask = 32'h0080_0000,
+                           input logic [31:0] align_value = '0, input string label = "");
   realtime start;
   realtime damage_time;
   realtime hit_time;
@@ -124,7 +126,7 @@ task automatic burst_trial(input string config_text, input int lane, input bit i
   nacks_before = env.link.nacks[END_B];
   if (position >= 0)
     u_link.burst_aimed(AB, lane, length, KIND_ANY, position, 0, '0, '0, BURST_SLIP_NONE);
-  else u_link.burst_aimed(AB, lane, length, KIND_ALIGN, -1, offset, 32'h0080_0000, '0, slip);
+  else u_link.burst_aimed(AB, lane, length, KIND_ALIGN, -1, offset, align_mask, align_value, slip);
   run_link(3);
   start = now();
   while (!u_link.damage_seen[AB][lane]) begin
@@ -194,6 +196,10 @@ task automatic burst_trial(input string config_text, input int lane, input bit i
     aim = $sformatf("ALIGN pair word %0d (pair %s)", offset,
                     burst_pair_place(hit_time - offset * LINK_PERIOD));
     group = $sformatf("ALIGN pair word %0d", offset);
+  end
+  if (label != "") begin
+    aim = {label, ", ", aim};
+    group = label;
   end
   what = $sformatf(
       "%s, lane %0d, skew %0d, rotation %0d, burst of %0d from %s, slip %s, sent at link cycle %0d",
@@ -419,3 +425,235 @@ function automatic longint burst_worst_all();
     worst = burst_worst[burst_groups[i]];
   return worst;
 endfunction
+
+// Bursts over ALIGN pairs that do not come at the far end's interval: the pair of a lane-set
+// switch, sent at once, and the first regular pair after a switch that directly follows another
+// pair (a run of four ALIGN rows)
+
+localparam int SWITCH_BURST_LENGTH = 2;
+localparam int SWITCH_RUN_TRIES = 24;
+
+// Commit delays seen from the commit write at A to A's switching pair
+int switch_delays[$];
+
+// Most frequent delay seen, as the delay takes a few distinct values from trial to trial
+function automatic int switch_common_delay();
+  int count[int];
+  int best;
+  if (switch_delays.size() == 0) return 0;
+  best = switch_delays[0];
+  foreach (switch_delays[i]) begin
+    if (!count.exists(switch_delays[i])) count[switch_delays[i]] = 0;
+    count[switch_delays[i]]++;
+    if (count[switch_delays[i]] > count[best]) best = switch_delays[i];
+  end
+  return best;
+endfunction
+
+// Table with the highest lane a hot spare, or every lane active
+task automatic switch_table(input bit spare, output int roles[TB_MAX_LANES],
+                            output int directions[TB_MAX_LANES], output logic [7:0] map);
+  mlane_default_table(roles, directions);
+  if (spare) roles[LANES-1] = MLANE_ROLE_HOT;
+  map = mlane_mask(roles, MLANE_ROLE_ACTIVE);
+endtask
+
+// Commit a table at A from a process of its own
+bit switch_commit_done;
+int switch_commit_outcome;
+
+task automatic switch_commit_start();
+  switch_commit_done = 1'b0;
+  fork
+    begin
+      longint unused;
+      mlane_commit(END_A, switch_commit_outcome, unused);
+      switch_commit_done = 1'b1;
+    end
+  join_none
+endtask
+
+task automatic switch_commit_end(input string what, input logic [7:0] map);
+  while (!switch_commit_done) run_link(8);
+  if (switch_commit_outcome != MLANE_COMMIT_DONE)
+    fail($sformatf("%s: commit at A %s", what, mlane_outcome_text(switch_commit_outcome)));
+  mlane_expect_maps(what, map, map, MLANE_SETTLE_WAIT);
+  run_link(300);
+endtask
+
+// Watch from now for A's next switching pair, and note its cycle and the regular pair's
+bit switch_seen;
+longint switch_at;
+longint switch_regular_at;
+
+task automatic switch_watch_start();
+  switch_seen = 1'b0;
+  fork
+    begin
+      int pairs;
+      pairs = mlane_pairs[END_A];
+      while (!(mlane_pairs[END_A] != pairs && mlane_pair_new_tag[END_A])) begin
+        pairs = mlane_pairs[END_A];
+        run_link(1);
+      end
+      switch_at = link_cycles(0, mlane_pair_time[END_A]);
+      switch_regular_at = link_cycles(0, mlane_pair_before[END_A]);
+      switch_seen = 1'b1;
+    end
+  join_none
+endtask
+
+task automatic switch_watch_end(input string what, input longint since);
+  while (!switch_seen) begin
+    if (mlane_cycle() > since + MLANE_COMMIT_WAIT)
+      fail($sformatf("%s: no switching ALIGN pair from A", what));
+    run_link(1);
+  end
+endtask
+
+// A burst over both ALIGN words of A's switching pair on one map lane
+task automatic switch_pair_trial(input string config_text, input int trial);
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int lane;
+  longint trigger_at;
+  logic [7:0] map;
+  bit hit;
+  string what;
+  switch_table(trial % 2 == 0, roles, directions, map);
+  lane = trial % (LANES - 1);
+  what = $sformatf("switching pair %0d to map %b", trial, map);
+  mlane_write_table(END_A, roles, directions);
+
+  // The first ALIGN word of A with the new map on the lane is that of the switching pair
+  switch_watch_start();
+  trigger_at = mlane_cycle() + 16;
+  fork
+    begin
+      mlane_wait_cycle(trigger_at);
+      switch_commit_start();
+    end
+  join_none
+  burst_trial(config_text, lane, 1'b1, SWITCH_BURST_LENGTH, -1, 0, BURST_SLIP_NONE,
+              MLANE_COMMIT_WAIT, hit, 32'h0080_FF00, {16'h0000, map, 8'h00}, "switching pair");
+  if (!hit) fail($sformatf("%s: the burst found no switching pair on lane %0d", what, lane));
+  switch_watch_end(what, trigger_at);
+  switch_delays.push_back(int'(switch_at - trigger_at));
+  $display("  %s: switching pair at link cycle %0d, %0d rows after the regular pair, %0d after the commit",
+           what, switch_at, switch_at - switch_regular_at - 2, switch_at - trigger_at);
+  switch_commit_end(what, map);
+endtask
+
+// A switch aimed to directly follow a regular pair, and a burst over both ALIGN words of the
+// first regular pair after that run of four ALIGN rows. Gives whether the run was reached.
+task automatic switch_run_trial(input string config_text, input int trial, input int interval,
+                                output bit reached);
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int lane;
+  int delay;
+  longint next_regular;
+  longint trigger_at;
+  logic [7:0] map;
+  bit hit;
+  string what;
+  switch_table(trial % 2 == 0, roles, directions, map);
+  lane = trial % (LANES - 1);
+  what = $sformatf("run of four, try %0d to map %b", trial, map);
+  mlane_write_table(END_A, roles, directions);
+
+  // Trigger the commit so that the switching pair lands right after a regular pair
+  delay = switch_common_delay();
+  next_regular = link_cycles(0, mlane_pair_time[END_A]);
+  do next_regular += interval + 2; while (next_regular + 2 - delay < mlane_cycle() + 8);
+  trigger_at = next_regular + 2 - delay;
+  mlane_wait_cycle(trigger_at);
+  switch_watch_start();
+  switch_commit_start();
+  switch_watch_end(what, trigger_at);
+  switch_delays.push_back(int'(switch_at - trigger_at));
+  reached = switch_at - switch_regular_at == 2;
+  $display("  %s: switching pair %0d rows after the regular pair (aimed at 0), %0d after the commit",
+           what, switch_at - switch_regular_at - 2, switch_at - trigger_at);
+
+  // The next first ALIGN word on the lane is that of the pair after the run
+  if (reached) begin
+    burst_trial(config_text, lane, 1'b1, SWITCH_BURST_LENGTH, -1, 0, BURST_SLIP_NONE,
+                interval + 200, hit, 32'h0080_0000, '0, "pair after a run of four");
+    if (!hit) fail($sformatf("%s: the burst found no pair after the run on lane %0d", what, lane));
+  end
+  switch_commit_end(what, map);
+endtask
+
+// LANES=4 at +ALIGN_INTERVAL (255 unless given): bursts of two words over A's switching pairs
+// (+SWITCHES of them), then over the pair after a run of four ALIGN rows (+RUNS of them)
+task automatic test_recovery_switch_pair();
+  int interval;
+  int switches;
+  int runs;
+  int reached_runs;
+  int tries;
+  bit reached;
+  string config_text;
+  realtime start;
+  if (LANES < 3) fail("recovery_switch_pair runs at LANES=3 or more");
+  if (!$value$plusargs("ALIGN_INTERVAL=%d", interval)) interval = 255;
+  if (!$value$plusargs("SWITCHES=%d", switches)) switches = 6;
+  if (!$value$plusargs("RUNS=%d", runs)) runs = 2;
+  config_text = $sformatf("LANES %0d, ALIGN_INTERVAL %0d", LANES, interval);
+  env.cfg.length_min = 4 * FRAME_WORDS;
+  env.cfg.length_max = 4 * FRAME_WORDS;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  burst_groups.delete();
+  burst_worst.delete();
+  burst_count.delete();
+  burst_worst_case.delete();
+  burst_trials = 0;
+  burst_replays = 0;
+  burst_withdrawn = 0;
+  burst_misses = 0;
+  burst_problems.delete();
+  switch_delays.delete();
+  mlane_bring_up();
+  raise_error_threshold();
+  mlane_open_vc0();
+  if (interval != ALIGN_INTERVAL) mlane_set_interval(interval);
+  mlane_print_skew();
+  clear_all_counters();
+  burst_crc16_seen = 0;
+  burst_retry_seen = 0;
+  start = now();
+  env.cfg.packets[END_A][0] = -1;
+  run_link(3000);
+
+  $display("phase: bursts of %0d words over A's switching pairs, %s", SWITCH_BURST_LENGTH,
+           config_text);
+  for (int trial = 0; trial < switches; trial++) switch_pair_trial(config_text, trial);
+
+  $display("phase: bursts of %0d words over the pair after a run of four ALIGN rows, %s",
+           SWITCH_BURST_LENGTH, config_text);
+  reached_runs = 0;
+  tries = 0;
+  while (reached_runs < runs && tries < SWITCH_RUN_TRIES) begin
+    switch_run_trial(config_text, switches + tries, interval, reached);
+    tries++;
+    if (reached) reached_runs++;
+  end
+  if (reached_runs < runs)
+    burst_problems.push_back($sformatf("a run of four ALIGN rows reached %0d times in %0d tries, %0d asked",
+                                       reached_runs, tries, runs));
+
+  $display("bursts over switching pairs, %s: %0d trials, %0d with a replay, limit %0d link cycles",
+           config_text, burst_trials, burst_replays, BURST_RECOVERY_LIMIT);
+  foreach (burst_groups[i])
+    $display("  %-48s %3d trials, worst %0d (%s)", burst_groups[i], burst_count[burst_groups[i]],
+             burst_worst[burst_groups[i]], burst_worst_case[burst_groups[i]]);
+  if (burst_trials == 0) burst_problems.push_back("no burst trial was measured");
+  finish_traffic("bursts over switching pairs", start);
+  foreach (burst_problems[i]) $display("  MISMATCH switching pairs: %s", burst_problems[i]);
+  if (burst_problems.size() > 0)
+    fail($sformatf("switching pairs, %s: %0d of %0d trials above %0d link cycles, worst %0d, %0d other problems",
+                   config_text, burst_misses, burst_trials, BURST_RECOVERY_LIMIT,
+                   burst_worst_all(), burst_problems.size() - burst_misses));
+endtask
