@@ -850,6 +850,18 @@ Tests
        and LANE_TABLE agreeing with it at both ends. Every packet accepted
        once the link is up again is delivered once and in order, and nothing
        is dropped after the counts of the reset are made
+   * - ``mlane_retired_reset``
+     - LANES 4 with ``+RESET_END=B`` (far end) and ``A``
+     - random traffic on every VC both ways. The highest lane is turned off
+       by a commit at A, with the same table written at both ends, and then
+       stuck for good in both directions. The link domain of B, or of A, is
+       then reset under traffic
+     - a new beat at both RX AXI ports within 2,655 link cycles of the end of
+       the reset (a reinitialization of 2,343 and the takeover of 312), with
+       no commit by software. If none comes within 12,000 cycles, the lane
+       states and LANE_TABLE are printed and a commit at A of the table
+       without that lane must bring traffic back. Fails on the current design
+       (design review row 87)
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are

@@ -654,6 +654,167 @@ task automatic test_mlane_far_reset();
   mlane_finish("far-end link reset", start, 40);
 endtask
 
+// Link reset of either end while a retired lane has failed for good
+
+localparam int RETIRED_ROLE_OFF = 3;
+
+// A lane of the table in force that never comes back after the reset must be dropped within
+// a reinitialization, and the link must then resume within the takeover budget
+localparam int RETIRED_RESUME_LIMIT = MLANE_REINIT_LIMIT + MLANE_TAKEOVER_LIMIT;
+localparam int RETIRED_WAIT = 12000;
+
+// Misses of the resume limit, reported once delivery has been checked
+string retired_problems[$];
+
+// Arm the resume watch at both ends from a time, and wait for a new beat at both or for a limit
+task automatic retired_wait_resume(input realtime since, input int limit, output bit resumed);
+  mlane_fail_time = since + CHANNEL_LATENCY * LINK_PERIOD;
+  for (int e = 0; e < ENDS; e++) begin
+    mlane_resume_seen[e]  = 1'b0;
+    mlane_resume_armed[e] = 1'b1;
+  end
+  while (!(mlane_resume_seen[END_A] && mlane_resume_seen[END_B]) &&
+         link_cycles(since, now()) < limit)
+    run_link(1);
+  for (int e = 0; e < ENDS; e++) mlane_resume_armed[e] = 1'b0;
+  resumed = mlane_resume_seen[END_A] && mlane_resume_seen[END_B];
+endtask
+
+// Print LINK_STATUS, lane states and the table in force at both ends
+task automatic retired_print_state(input string what);
+  logic [31:0] table_value;
+  report_link_state();
+  for (int e = 0; e < ENDS; e++) begin
+    apb_read(e, MLANE_REG_LANE_TABLE, table_value);
+    $display("  %s: LANE_TABLE at %s %08x", what, end_name(e), table_value);
+  end
+endtask
+
+// Reset one end's link domain under traffic and time the first new beat at both ends
+task automatic retired_reset(input string what, input int reset_end, input int retired);
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int outcome;
+  bit resumed;
+  longint cycles_taken;
+  realtime released;
+  logic [31:0] status;
+  $display("phase: %s", what);
+  mlane_wait_up(what);
+  enable_checks(1'b0);
+  far_reset_mark_all();
+  sink_withdraw_ok[reset_end] = 1'b1;
+  for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
+  mlane_track_on = 1'b1;
+  $display("  %s: link-domain reset of %s at link cycle %0d", what, end_name(reset_end),
+           mlane_cycle());
+  link_reset_once(reset_end, 1'b1);
+  released = now();
+
+  // Traffic must come back on the other lanes without software
+  retired_wait_resume(released, RETIRED_WAIT, resumed);
+  retired_print_state(what);
+  if (resumed) begin
+    $display("  %s: first new beat at A %0d and at B %0d link cycles after the reset ended (limit %0d)",
+             what, link_cycles(released, mlane_resume_time[END_A]),
+             link_cycles(released, mlane_resume_time[END_B]), RETIRED_RESUME_LIMIT);
+    for (int e = 0; e < ENDS; e++)
+      if (link_cycles(released, mlane_resume_time[e]) > RETIRED_RESUME_LIMIT)
+        retired_problems.push_back($sformatf("%s: first new beat at %s %0d link cycles after the reset, limit %0d",
+                                           what, end_name(e),
+                                           link_cycles(released, mlane_resume_time[e]),
+                                           RETIRED_RESUME_LIMIT));
+  end else begin
+    retired_problems.push_back($sformatf("%s: no new beat at%s%s within %0d link cycles of the reset, limit %0d",
+                                         what, pick(mlane_resume_seen[END_A], "", " A"),
+                                         pick(mlane_resume_seen[END_B], "", " B"), RETIRED_WAIT,
+                                         RETIRED_RESUME_LIMIT));
+    for (int e = 0; e < ENDS; e++) begin
+      apb_read(e, REG_LINK_STATUS, status);
+      $display("  %s: link %s at %s after %0d link cycles", what, status[24] ? "up" : "down",
+               end_name(e), RETIRED_WAIT);
+    end
+
+    // Retire the lane again by software, which must bring the traffic back
+    mlane_default_table(roles, directions);
+    roles[retired] = RETIRED_ROLE_OFF;
+    for (int e = 0; e < ENDS; e++) mlane_write_table(e, roles, directions);
+    released = now();
+    mlane_commit(END_A, outcome, cycles_taken);
+    $display("  %s: commit at A of a table without lane %0d %s after %0d link cycles", what,
+             retired, mlane_outcome_text(outcome), cycles_taken);
+    retired_wait_resume(released, RETIRED_WAIT, resumed);
+    if (!resumed) begin
+      retired_print_state(what);
+      fail($sformatf("%s: no new beat within %0d link cycles of a commit without lane %0d", what,
+                     RETIRED_WAIT, retired));
+    end
+    $display("  %s: first new beat at A %0d and at B %0d link cycles after that commit", what,
+             link_cycles(released, mlane_resume_time[END_A]),
+             link_cycles(released, mlane_resume_time[END_B]));
+  end
+  mlane_track_on = 1'b0;
+
+  // Let the counts of the reset be made, then restart the checks
+  far_reset_mark_all();
+  run_link(RESET_COUNT_CYCLES + 200);
+  far_reset_mark_all();
+  sink_withdraw_ok[reset_end] = 1'b0;
+  enable_checks(1'b1);
+  clear_all_counters();
+endtask
+
+// LANES=4: the highest lane is retired by a commit at both ends and then fails for good in both
+// directions, and one end resets its link domain under traffic (+RESET_END=A or B)
+task automatic test_mlane_retired_reset();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int retired;
+  int reset_end;
+  string text;
+  realtime start;
+  logic [7:0] kept;
+  if (LANES < 3) fail("mlane_retired_reset runs at LANES=3 or more");
+  if (!$value$plusargs("RESET_END=%s", text)) text = "B";
+  reset_end = text == "A" ? END_A : END_B;
+  retired = LANES - 1;
+  kept = 8'((1 << LANES) - 1) & ~(8'(1) << retired);
+  mlane_bring_up();
+  mlane_print_skew();
+  env.sb.loss = new(LANES);
+  mlane_background_traffic(600, 80);
+  start = now();
+  mlane_run(2000);
+
+  // Retire the lane at both ends
+  $display("phase: lane %0d retired by a commit at both ends", retired);
+  mlane_default_table(roles, directions);
+  roles[retired] = RETIRED_ROLE_OFF;
+  for (int e = 0; e < ENDS; e++) mlane_write_table(e, roles, directions);
+  mlane_commit_expect("lane retired at A", END_A, MLANE_COMMIT_DONE);
+  mlane_expect_maps("lane retired", kept, kept, MLANE_SETTLE_WAIT);
+  mlane_commit_expect("lane retired at B", END_B, MLANE_COMMIT_DONE);
+  mlane_check_tables("lane retired", roles, directions);
+  mlane_run(1000);
+
+  // Fail the retired lane for good in both directions. The PHY model locks again whenever its
+  // lane is powered up, so the lane is stuck rather than left without lock.
+  $display("phase: lane %0d stuck for good in both directions", retired);
+  mlane_touched[retired] = 1'b1;
+  u_link.stuck(AB, retired, 1'b1);
+  u_link.stuck(BA, retired, 1'b1);
+  mlane_run(2000);
+  mlane_expect_maps("retired lane failed", kept, kept, MLANE_SETTLE_WAIT);
+
+  retired_reset($sformatf("link-domain reset of %s with lane %0d retired and failed",
+                          end_name(reset_end), retired), reset_end, retired);
+  mlane_run(3000);
+  mlane_finish("link reset with a retired lane", start, 40);
+  foreach (retired_problems[i]) env.mismatches.push_back(retired_problems[i]);
+  report_mismatches("link reset with a retired lane");
+endtask
+
 `LDG_TB_TEST(mlane_one_active)
 `LDG_TB_TEST(mlane_fail_in_commit)
 `LDG_TB_TEST(mlane_far_reset)
+`LDG_TB_TEST(mlane_retired_reset)
