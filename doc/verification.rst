@@ -1056,6 +1056,20 @@ Tests
      - each commit done and the committing end's pairs at its new interval,
        RX_ERROR and LANE_DISCONNECT zero at both ends after every phase, no
        link-down event
+   * - ``align_lengthen``
+     - LANES 1 with words 38 to 42 and with word 40 alone (``+POSITIONS``),
+       LANES 4 with words 38 to 42. The byte rotation of lane 0 from A to B
+       is 0
+     - one-frame packets on VC 0 both ways with 40% gaps, ``ALIGN_INTERVAL``
+       40 at both ends. Right after one of A's pairs A commits 255 alone, and
+       the word that A then sends on lane 0 at the given word after that pair
+       gets a code violation on every byte. A trial counts only when it hit
+       that word and A's next pair came 257 rows after the last, and A goes
+       back to 40 after each trial
+     - no LANE_DISCONNECT and no link-down event at either end, RX_ERROR of
+       every lane at B equal to the reference, the next new beat at B within
+       234 link cycles of the damage. Fails on the current design at word
+       40 (design review row 83)
    * - ``qos_stats``
      - LANES 4
      - a 2-word burst and a silent byte in payload words from A, silent bytes

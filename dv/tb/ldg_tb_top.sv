@@ -893,6 +893,7 @@ module ldg_tb_top
   `LDG_TB_TEST(scramble_stuck_idle)
   `LDG_TB_TEST(align_damage)
   `LDG_TB_TEST(align_interval)
+  `LDG_TB_TEST(align_lengthen)
   `LDG_TB_TEST(mlane_pair_burst)
   `LDG_TB_TEST(mlane_spare_lag)
   `LDG_TB_TEST(recovery_bursts)
