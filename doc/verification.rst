@@ -634,6 +634,19 @@ Tests
        without a slip, no replay after a burst on a lane outside the map,
        RX_ERROR equal to the reference, RETRY at A between the trials that
        were resent and twice the trials
+   * - ``recovery_switch_pair``
+     - LANES 4 with lanes alternately at 0 and 16 words of skew,
+       ``ALIGN_INTERVAL`` 255
+     - VC 0 of A backlogged with one-frame packets. A commits the highest
+       lane as a hot spare and then the full table again, six times, and a
+       burst of 2 words is aimed at both words of A's switching pair on lane
+       0, 1 or 2 in turn (the first ALIGN word with the new map). Then the
+       commit is timed so that the switching pair directly follows a regular
+       pair, and the burst takes the first regular pair after that run of
+       four ALIGN rows, twice (``+SWITCHES``, ``+RUNS``)
+     - every burst against 234 link cycles to the first resent beat,
+       CRC16_ERR at B unmoved, the run of four reached. Fails on the current
+       design (design review row 82)
    * - ``apb_smoke``
      - LANES 1
      - register accesses at both ends
@@ -851,17 +864,19 @@ Tests
        once the link is up again is delivered once and in order, and nothing
        is dropped after the counts of the reset are made
    * - ``mlane_retired_reset``
-     - LANES 4 with ``+RESET_END=B`` (far end) and ``A``
+     - LANES 4 with ``+RESET_END=B`` (far end) and ``A``, and with B and
+       ``+RETIRE=SPARE``
      - random traffic on every VC both ways. The highest lane is turned off
        by a commit at A, with the same table written at both ends, and then
-       stuck for good in both directions. The link domain of B, or of A, is
-       then reset under traffic
+       stuck for good in both directions. With ``+RETIRE=SPARE`` the next
+       lane down is made a hot spare and takes over when the highest lane
+       sticks. The link domain of B, or of A, is then reset under traffic
      - a new beat at both RX AXI ports within 2,655 link cycles of the end of
        the reset (a reinitialization of 2,343 and the takeover of 312), with
        no commit by software. If none comes within 12,000 cycles, the lane
        states and LANE_TABLE are printed and a commit at A of the table
-       without that lane must bring traffic back. Fails on the current design
-       (design review row 87)
+       without that lane must bring traffic back. Fails on the current design,
+       as Failure handling specifies it (design review row 87)
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are

@@ -708,7 +708,8 @@ task automatic retired_reset(input string what, input int reset_end, input int r
   mlane_track_on = 1'b1;
   $display("  %s: link-domain reset of %s at link cycle %0d", what, end_name(reset_end),
            mlane_cycle());
-  link_reset_once(reset_end, 1'b1);
+  // The failed lane of the far end never loses lock on its stuck port, so it may keep sending
+  link_reset_once(reset_end, 1'b1, 8'(1) << retired);
   released = now();
 
   // Traffic must come back on the other lanes without software
@@ -765,20 +766,26 @@ task automatic retired_reset(input string what, input int reset_end, input int r
 endtask
 
 // LANES=4: the highest lane is retired by a commit at both ends and then fails for good in both
-// directions, and one end resets its link domain under traffic (+RESET_END=A or B)
+// directions, or fails while active and the next lane down takes its place as the hot spare
+// (+RETIRE=SPARE). Then one end resets its link domain under traffic (+RESET_END=A or B).
 task automatic test_mlane_retired_reset();
   int roles[TB_MAX_LANES];
   int directions[TB_MAX_LANES];
   int retired;
   int reset_end;
+  bit by_spare;
   string text;
   realtime start;
   logic [7:0] kept;
+  logic [7:0] spare_out;
   if (LANES < 3) fail("mlane_retired_reset runs at LANES=3 or more");
   if (!$value$plusargs("RESET_END=%s", text)) text = "B";
   reset_end = text == "A" ? END_A : END_B;
+  if (!$value$plusargs("RETIRE=%s", text)) text = "COMMIT";
+  by_spare = text == "SPARE";
   retired = LANES - 1;
   kept = 8'((1 << LANES) - 1) & ~(8'(1) << retired);
+  spare_out = 8'((1 << LANES) - 1) & ~(8'(1) << (retired - 1));
   mlane_bring_up();
   mlane_print_skew();
   env.sb.loss = new(LANES);
@@ -786,28 +793,41 @@ task automatic test_mlane_retired_reset();
   start = now();
   mlane_run(2000);
 
-  // Retire the lane at both ends
-  $display("phase: lane %0d retired by a commit at both ends", retired);
-  mlane_default_table(roles, directions);
-  roles[retired] = RETIRED_ROLE_OFF;
-  for (int e = 0; e < ENDS; e++) mlane_write_table(e, roles, directions);
-  mlane_commit_expect("lane retired at A", END_A, MLANE_COMMIT_DONE);
-  mlane_expect_maps("lane retired", kept, kept, MLANE_SETTLE_WAIT);
-  mlane_commit_expect("lane retired at B", END_B, MLANE_COMMIT_DONE);
-  mlane_check_tables("lane retired", roles, directions);
-  mlane_run(1000);
+  if (by_spare) begin
+    // Make the next lane down a hot spare, then let it take over from the failed lane
+    $display("phase: lane %0d made a hot spare", retired - 1);
+    mlane_default_table(roles, directions);
+    roles[retired-1] = MLANE_ROLE_HOT;
+    mlane_write_table(END_A, roles, directions);
+    mlane_commit_expect("hot spare at A", END_A, MLANE_COMMIT_DONE);
+    mlane_expect_maps("hot spare", spare_out, spare_out, MLANE_SETTLE_WAIT);
+    mlane_run(1000);
+  end else begin
+    // Retire the lane at both ends
+    $display("phase: lane %0d retired by a commit at both ends", retired);
+    mlane_default_table(roles, directions);
+    roles[retired] = RETIRED_ROLE_OFF;
+    for (int e = 0; e < ENDS; e++) mlane_write_table(e, roles, directions);
+    mlane_commit_expect("lane retired at A", END_A, MLANE_COMMIT_DONE);
+    mlane_expect_maps("lane retired", kept, kept, MLANE_SETTLE_WAIT);
+    mlane_commit_expect("lane retired at B", END_B, MLANE_COMMIT_DONE);
+    mlane_check_tables("lane retired", roles, directions);
+    mlane_run(1000);
+  end
 
-  // Fail the retired lane for good in both directions. The PHY model locks again whenever its
-  // lane is powered up, so the lane is stuck rather than left without lock.
+  // Fail the lane for good in both directions. The PHY model locks again whenever its lane is
+  // powered up, so the lane is stuck rather than left without lock.
   $display("phase: lane %0d stuck for good in both directions", retired);
   mlane_touched[retired] = 1'b1;
   u_link.stuck(AB, retired, 1'b1);
   u_link.stuck(BA, retired, 1'b1);
   mlane_run(2000);
-  mlane_expect_maps("retired lane failed", kept, kept, MLANE_SETTLE_WAIT);
+  mlane_expect_maps(pick(by_spare, "spare took over", "retired lane failed"), kept, kept,
+                    MLANE_SETTLE_WAIT);
 
-  retired_reset($sformatf("link-domain reset of %s with lane %0d retired and failed",
-                          end_name(reset_end), retired), reset_end, retired);
+  retired_reset($sformatf("link-domain reset of %s with lane %0d %s", end_name(reset_end),
+                          retired, pick(by_spare, "failed and replaced by the spare",
+                                        "retired and failed")), reset_end, retired);
   mlane_run(3000);
   mlane_finish("link reset with a retired lane", start, 40);
   foreach (retired_problems[i]) env.mismatches.push_back(retired_problems[i]);
