@@ -1011,7 +1011,7 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        needs the data words descrambled after the deskew FIFO. The next
        regular pair should follow ``ALIGN_INTERVAL`` rows after the last row
        of any run, and Striping should say so.
-     - not written yet
+     - top_recovery_switch_pair_l4 (xfail)
    * - 83
      - The far end commits ``ALIGN_INTERVAL`` 255 at its end alone while
        this end has measured P 40, and in the first interval after the
@@ -1030,7 +1030,9 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        pair should not count toward the stuck lane. A lane that fails with
        damaged words still gives two placed lost pairs in a row, and one
        that fails with undamaged words still gives the load at word 257.
-     - not written yet
+     - top_align_lengthen_l1, top_align_lengthen_l1_p40 and
+       top_align_lengthen_l4 (xfail, on the recovery time and at LANES 4 on
+       a link-down event, with no disconnect seen)
    * - 84
      - The specification does not say where a lane's word numbering starts
        when the lane enters ACTIVE or regains lock, before any slot has
@@ -1096,7 +1098,8 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        within 2,343 link cycles of a link reset of either end should count
        as down, so that failure handling drops it, or replaces it with a hot
        spare, while another lane is up.
-     - not written yet
+     - top_mlane_retired_reset_b_l4, top_mlane_retired_reset_a_l4 and
+       top_mlane_retired_spare_b_l4 (xfail)
    * - 88
      - The user domain of one end resets two user clock cycles after a reset
        of its link domain ends. Lost packets says that the counts of the link
