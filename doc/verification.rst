@@ -1181,48 +1181,46 @@ printed only. The IDLE test has only that column.
      - Stuck on IDLE
    * - ``top_mlane_takeover_l2``
      - 40, 255
-     - 249, 248
-     - 268, 257
-     - 249, 232
-     - 272, 706
+     - 236, 240
+     - 218, 204
+     - 212, 252
+     - 235, 220
    * - ``top_mlane_takeover_l3``
      - 40, 64, 255
-     - 310, 301, 299
-     - 325, 309, 318
-     - 241, 220, 231
-     - 264, 354, 679
+     - 277, 248, 304
+     - 233, 307, 258
+     - 222, 214, 207
+     - 251, 235, 198
    * - ``top_mlane_takeover_l4``
      - 40, 64, 255
-     - 305, 298, 307
-     - 320, 298, 310
-     - 208, 265, 324
+     - 305, 252, 307
+     - 289, 317, 254
+     - 206, 211, 314
      - none
    * - ``top_mlane_takeover_l5``
      - 40, 64, 255
-     - 307, 280, 305
-     - 309, 313, 310
-     - 207, 197, 194
-     - 231, 275, 619
+     - 299, 241, 306
+     - 215, 305, 259
+     - 202, 197, 197
+     - 245, 208, 206
    * - ``top_mlane_takeover_l8``
      - 40, 64, 255
-     - 291, 283, 292
-     - 290, 279, 290
-     - 186, 182, 310
-     - 257, 260, 557
+     - 292, 237, 283
+     - 275, 283, 239
+     - 184, 190, 296
+     - none, 181, 183
    * - ``top_mlane_takeover_idle_l4``
      - 40, 64, 255
      - 
      - 
      - 
-     - 284, 314, 673
+     - 201, 197, 193
 
 Every figure above 312 that is held to the limit comes from a failure during
 a manual lane-set exchange (an LSET aim). The end that sees the failure sends
 its automatic request only once its own manual request has been answered, or
 once the far end's ALIGN rows name the set that it has just accepted, so the
-request leaves about 100 cycles later than the budget allows. The stuck-on-IDLE
-figures grow with the interval because the ALIGN rule alone finds such a
-lane.
+request leaves about 100 cycles later than the budget allows.
 Clock correction can move a lane's delay by one word after the timing, so a
 failure can land one word off its aim. Every trial
 prints the kind of word that was at the port, the takeover time, and the

@@ -195,21 +195,21 @@ missed unless the test is listed under Known issues. Every test runs in
 | figure | target | measured | make target and test |
 |---|---|---|---|
 | recovery from a damaged word, 40-cycle channel, LANES=1 | 234 link cycles | worst 223 over 66 frame positions, PHY-detected and CRC-only | `make test`: `top_recovery_time_l1` |
-| same, LANES=4 with lane skew | 234 link cycles | worst 215 over 780 damaged words | `make test`: `top_recovery_time_l4` |
-| same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 223 over 584 damaged words | `make test`: `top_mlane_recovery_l4` |
-| recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 202 (LANES=1, 147 trials; 199 with no byte rotation), 215 (LANES=4, 243 trials), 197 (LANES=4 with one active lane and hot spares, 192 trials), 234 (LANES=8, 243 trials), 228 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
-| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a later hot spare | 234 link cycles | every trial of `top_mlane_pair_burst_*`, `top_mlane_spare_lag_l4` and `top_mlane_spare_lag_l8_b` meets 234 (worst 224 at LANES=8); at LANES=8 with one active lane and a hot spare at skews of 7 and 15, 12 and 15, and 15 and 0 words, 246 to 256 (known issue) | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
-| same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | every trial meets 234 at LANES 4 and 8, ALIGN_INTERVAL 64 and 255 | `make test`: `top_align_damage_*` |
+| same, LANES=4 with lane skew | 234 link cycles | worst 213 over 834 damaged words | `make test`: `top_recovery_time_l4` |
+| same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 223 over 800 damaged words | `make test`: `top_mlane_recovery_l4` |
+| recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 200 (LANES=1, 147 trials; 199 with no byte rotation), 214 (LANES=4, 243 trials), 200 (LANES=4 with one active lane and hot spares, 192 trials), 222 (LANES=8, 243 trials), 227 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
+| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a later hot spare | 234 link cycles | worst 223 (LANES=4) and 230 (LANES=8) over ALIGN pairs; with one active lane and a later hot spare 187 (LANES=4) and 219 to 226 (LANES=8); at LANES=8 with the active lane the latest both ways, 246 (known issue) | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
+| same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | worst 199 (LANES=4) and 196 (LANES=8) at ALIGN_INTERVAL 64 and 255, the link kept up | `make test`: `top_align_damage_*` |
 | same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 196 (four lanes), 203 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
-| single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 362 at LANES=1, 376 to 415 at LANES 3 to 5 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_*` |
+| single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 363 at LANES=1, 376 to 415 at LANES 3 to 5 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_*` |
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `make test`: `top_mlane_throughput_l4` |
-| same with both directions backlogged | 90% | 90.8% each way | `make test`: `top_mlane_throughput_both_l4` |
-| hot-spare takeover, loss of lock and a stuck lane, five seeds at LANES 3 to 5 | 312 link cycles | 156 to 192 (loss of lock), 202 to 210 (stuck lane) | `make test`: `top_mlane_hot_spare_l4`, `top_mlane_hot_spare_l4_s1003`, `_l4_s1005`, `_l3_s2002`, `_l5_s2004` |
-| hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | worst 260 (LANES=2, 66 trials), 301 (LANES=5, 123 trials), 296 (LANES=8, 123 trials) and 201 (lanes stuck on IDLE, LANES=4, 24 trials); at LANES 3 and 4 every trial meets 312 but trial 14 (320 and 315) and, at LANES=4, trial 74 (315), both failures as the far end's answer to a manual swap leaves (known issue) | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
-| takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 186 during a commit, 200 with one active lane | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
-| longest gap in delivery of a backlogged VC across live changes, less the longest gap that the same traffic has without the change, LANES=4 | 156 link cycles | 86 (reservations), 18 (reservations and priorities in one commit), 6 (lane sets) | `make test`: `top_qos_live_l4` |
+| same with both directions backlogged | 90% | 90.7% each way | `make test`: `top_mlane_throughput_both_l4` |
+| hot-spare takeover, loss of lock and a stuck lane, five seeds at LANES 3 to 5 | 312 link cycles | 156 to 192 (loss of lock), 187 to 210 (stuck lane) | `make test`: `top_mlane_hot_spare_l4`, `top_mlane_hot_spare_l4_s1003`, `_l4_s1005`, `_l3_s2002`, `_l5_s2004` |
+| hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | worst 252 (LANES=2, 66 trials), 307 (LANES=3, 123 trials), 306 (LANES=5, 123 trials), 296 (LANES=8, 123 trials) and 201 (lanes stuck on IDLE, LANES=4, 24 trials); at LANES=4 every trial meets 312 but trials 74 (317) and 114 (314), both failures during a manual swap (known issue) | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
+| takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 182 during a commit, 202 with one active lane | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
+| longest gap in delivery of a backlogged VC across live changes, less the longest gap that the same traffic has without the change, LANES=4 | 156 link cycles | 85 (reservations), 31 (reservations and priorities in one commit), 7 (lane sets) | `make test`: `top_qos_live_l4` |
 | stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 27 | `make test`: `top_mlane_limit_stall_l8` |
-| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.5% | `make test`: `top_mlane_throughput_l8` (known issue) |
+| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.6% | `make test`: `top_mlane_throughput_l8` (known issue) |
 | one-row frames, 16-byte packets, LANES=4 | none | 0.115 frames per link cycle (11.5% of the line rate), bound by the 16-frame retry window | `make test`: `top_qos_throughput_l4` |
 
 The random-traffic tests deliver 83 to 88% of the line rate at LANES 1 and 4
@@ -419,11 +419,11 @@ The Murphi models (`make model`, outside CI) are described in
 |---|---|
 | `make pnr` fails on hold at LANES=1, VCS=1 | routing, router DRC and antennas are clean and setup is met at both corners, but the worst hold slack is -0.091 ns (`o_apb_pready`, fast corner), with -0.067 ns on the transmit buffer's SRAM write at the slow corner (see Layout). The netlist test of the routed netlist was not run. One layout run was made on the registered resets and the setup-phase APB decode, and it laid out the RTL before this revision's lane, lane-set and retry-layer changes, with the crossings unbounded and a 0.2 ns hold margin. No layout with the crossing bounds and the 0.4 ns hold margin has finished, and the RTL of this revision (its receive queue, credit, drop-count crossing, lane-layer, deskew and retry-window changes) has not been laid out. A run of the earlier RTL with these constraints reached detailed routing and was stopped there. After global routing it showed a worst hold slack of +0.39 ns, a worst crossing setup slack of +2.24 ns and a `link_clk` setup slack of -0.00 ns, on a receive-queue path that runs through two hold delay cells of 1.33 ns, so the 0.4 ns hold margin may cost setup at sign-off |
 | six SRAM macro clock pins exceed the library's maximum slew (up to 0.87 ns against 0.38 ns), and 550 clock-tree leaf buffers exceed a fanout of 8 in the layout | `scripts/pnr_check.py` checks neither |
-| `top_mlane_takeover_l3` and `top_mlane_takeover_l4` fail (xfail) | a lane that loses lock or sticks just as the far end's answer to a manual swap leaves takes 320 (LANES=3, trial 14) and 315 (LANES=4, trials 14 and 74) link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
-| `top_mlane_takeover_l5` is listed as failing (xfail) | it passed in this revision's run (worst 301), only because the lane-layer changes shifted the timing of its trials. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
-| the takeover after loss of lock reaches 303 to 309 link cycles at LANES 3 and 4 with ALIGN_INTERVAL 40 and 255 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`) |
+| `top_mlane_takeover_l3` and `top_mlane_takeover_l4` are listed as failing (xfail) | at LANES=4 a lane that sticks as the far end's answer to a manual swap leaves (trial 74) or as the manual request reaches the far end (trial 114) takes 317 and 314 link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). `top_mlane_takeover_l3` passed in this revision's run (worst 307) only because the channel model's random stream moved its trials off that instant, and the fault stands. Every other trial of the sweeps meets 312 |
+| `top_mlane_takeover_l5` is listed as failing (xfail) | it passes in this revision's run (worst 306), only because its trials' timing moved. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
+| the takeover after loss of lock reaches 299 to 307 link cycles at LANES 3 to 5 with ALIGN_INTERVAL 255, and 305 at LANES=4 with 40 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`, `_l5`) |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
-| `top_mlane_spare_lag_l8_a`, `_c` and `_d` fail (xfail) | at LANES=8 with one active lane and a hot spare at skews of 7 and 15, 12 and 15, and 15 and 0 words, a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame on the active lane takes 246 to 256 link cycles against 234. These tests time the first payload word that A sent on the damaged lane after the target, which can lie in a later frame than the first resent beat that the Targets table names. In `_d` the active lane is the latest lane in both directions (55 link cycles from A to B, 52 back): A starts its replay 123 to 132 cycles after the damage, and the resent 32-word frame crosses that lane and is committed at its END before its first beat can leave the buffer, which gives 231 to 246 cycles however the release is paced. The active lane is no longer held to the spare's skew (`_b` now takes 224 where it took 287, and `top_mlane_spare_lag_l4` meets 234) |
+| `top_mlane_spare_lag_l8_d` fails (xfail) | at LANES=8 with one active lane and a hot spare, the active lane the latest lane in both directions (55 link cycles from A to B, 52 back), a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame takes 231 to 246 link cycles to the first resent beat against 234. A starts its replay 123 to 132 cycles after the damage, and the resent 32-word frame crosses that lane and is committed at its END before its first beat can leave the buffer, however the release is paced. The active lane is no longer held to the spare's skew, and the other skews (`_a`, `_b`, `_c`) meet 234 at 219 to 226 |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.5% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
 | a first frame that finds its packet open is refused while an error end of its VC is still owed a row, so a stalled receive port on that VC stalls the link | found by reasoning. The far end must send a first frame into an open packet twice before any row of that VC is read, which this design's own transmitter never does. The error end row of a link reset waits for a free row in the same way. `retry_l4_v4_s1` shows the refusal itself |
