@@ -106,6 +106,7 @@ function automatic void predict_replays();
     bit sof;
     bit replay;
     bit restart;
+    bit align_hit;
     string state;
     note = fault_notes[i];
     sender = note.direction == AB ? END_A : END_B;
@@ -116,19 +117,25 @@ function automatic void predict_replays();
     if (note.fault == INJECT_BURST) words = note.amount;
     else if (note.kind inside {KIND_SOF, KIND_DATA, KIND_END, KIND_IDLE}) words = 1;
 
+    // A burst that starts on an ALIGN word makes that word an ALIGN slot, which deskew takes
+    // out of the stream like a good one, so it damages no frame. The next word of a longer
+    // burst can be the pair's second word or a frame word, so its frame may be damaged.
+    align_hit = note.fault == INJECT_BURST && note.kind == KIND_ALIGN;
+
     // The word after a burst was damaged when the reference counted it, and may have been when
     // no count was taken
     if (note.fault == INJECT_BURST && note.extra > 0) words++;
     restart = 1'b0;
     for (int w = note.first; w <= words; w++) begin
       if (w == words && (note.fault != INJECT_BURST || note.extra >= 0)) break;
+      if (align_hit && w == 0) continue;
       id = frame_at(sender, note.sent + w * LINK_PERIOD, sof, replay);
       if (id == -1) continue;
 
       // In recovery a replayed frame may be frame E, and a damaged one starts a new recovery
       if (sof || replay || id == -2) restart = 1'b1;
       if (id == -2) id = -1000 - w;
-      if (w < words && id >= 0) begin
+      if (w < words && id >= 0 && !(align_hit && w == 1)) begin
         if (!holds(sure, id)) sure.push_back(id);
       end else if (!holds(sure, id) && !holds(maybe, id)) begin
         maybe.push_back(id);
