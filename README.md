@@ -105,18 +105,20 @@ because beside them the proofs starve and reach their time-out. Builds and
 tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
 below 1 GB. The aim is half an hour on 8 cores. On this machine's 8 cores,
-with other jobs loading them, `.ci/run` on a clean clone of this revision's
-code with an empty home folder spent 44 minutes on the tests (10,408 CPU
-seconds: conversion 808, compilation 6,999 and test runs 2,601), with lint
-(434 s), elaboration (415 s) and the proofs (the slowest 524 s) beside them,
-and coverage took 32 s. That run was made before the last testbench change,
-and 30 unit tests of the two VC buffers and the netlist testbench failed in
-it, because the design's assertions fired on random initial state before the
-first reset had reached every flop. Those testbenches now hold the assertions
-off until then, as the top-level testbench does, and the 30 tests and
-`make mutants` were run again on the final code. A 2-core machine has not been
-timed. At about 10,400 CPU seconds of tests it needs about an hour and a half
-for the tests alone, close to the 120 minutes that CI allows.
+shared with a layout run, `.ci/run` on a clean clone of this revision's RTL
+with an empty home folder spent 27 minutes on the tests (10,070 CPU seconds:
+conversion 764, compilation 6,835 and test runs 2,470), with lint (212 s),
+elaboration (198 s) and the proofs (the slowest 320 s) beside them, and
+coverage took 35 s. In that run one test failed, `top_single_errors_l1`,
+because the testbench predicted a replay for a code violation on an ALIGN
+word inside a frame, which the receiver takes as an ALIGN slot. The
+prediction was mended, and the six tests that use it were run again, all
+passing. With their data `make coverage` reached 99.6% of the lines, 99.5%
+of the branches and all 129 bins of the test plan, where the failed test had
+left four bins unhit. `make mutants` killed all 28 enabled rows on the same
+RTL. A 2-core machine has not
+been timed. At about 10,000 CPU seconds of tests it needs about an hour and a
+half for the tests alone, close to the 120 minutes that CI allows.
 
 | target | what it does |
 |---|---|
