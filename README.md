@@ -393,15 +393,15 @@ most VCS - 1 frames of its own key), all unbounded, and the asynchronous FIFO
 with unrelated clocks and resets of either side bounded at 24 steps.
 [doc/verification.rst](doc/verification.rst) lists each property, its
 assumptions and sizes. Each property is also a concurrent assertion that runs
-in the unit tests. In the clean-clone run the proofs took 13 s (arbiter), 69 s
-(retry window), 78 s (sequence acceptance), 386 s (scheduler), 507 s (credit)
-and 524 s (FIFO) beside the tests on a loaded machine, against a time-out of
+in the unit tests. In the clean-clone run the proofs took 18 s (arbiter), 38 s
+(retry window), 38 s (sequence acceptance), 184 s (scheduler), 277 s (credit)
+and 320 s (FIFO) beside the tests on a loaded machine, against a time-out of
 1,200 s each.
 
 `make coverage` counts each line and branch of the RTL once for its module,
 covered when any instance in any build reached it, and leaves out the
-behavioural SRAM models. The clean-clone run reached 99.6% of the lines (4,118
-of 4,133) and 99.5% of the branches (4,825 of 4,849). The test plan's cases are
+behavioural SRAM models. The clean-clone run reached 99.6% of the lines (4,155
+of 4,170) and 99.5% of the branches (4,922 of 4,946). The test plan's cases are
 covergroups in `dv/tb/ldg_tb_cover.sv`, sampled at the ports of both devices
 and in the testbench's models, and the run hit all 129 of their bins.
 
