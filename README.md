@@ -403,7 +403,7 @@ covered when any instance in any build reached it, and leaves out the
 behavioural SRAM models. The clean-clone run reached 99.6% of the lines (4,155
 of 4,170) and 99.5% of the branches (4,922 of 4,946). The test plan's cases are
 covergroups in `dv/tb/ldg_tb_cover.sv`, sampled at the ports of both devices
-and in the testbench's models, and the run hit all 129 of their bins.
+and in the testbench's models, and the run, with the data of the mended test (see Build and test), hit all 129 of their bins.
 
 The mutation table `dv/mutants.tsv` holds 30 deliberate one-line faults, drawn
 with `shuf` across the units. 28 run in `make mutants` and each is killed by
