@@ -32,9 +32,10 @@ export ADDITIONAL_TYP_LIBS = $(foreach m,$(MACROS),$(SRAM)/lib/$(m)_typ_1p20V_25
 
 export CORNERS = slow fast
 # Hold is repaired on global-route parasitics, and no later stage repairs it.
-# The margin covers the hold slack lost between those and the extracted
-# routed parasitics, which has been 0.29 ns at output ports (fast corner) and
-# 0.27 ns at an SRAM write (slow corner).
+# The margin is for the hold slack lost between those and the extracted
+# routed parasitics. That loss has reached 0.27 ns at an SRAM write (slow
+# corner) and 0.53 ns at output ports (fast corner), where the estimate
+# overstates the clock tree's insertion delay, so the outputs still miss.
 export HOLD_SLACK_MARGIN = 0.4
 # Hold delay cells added with that margin have cost setup on the receive
 # queue's paths, so setup is repaired with a margin as well.

@@ -287,9 +287,10 @@ TopMetal2 stripes, with Metal5 stripes over each macro that join its VDD!,
 VDDARRAY! and VSS! straps on Metal4 to the TopMetal1 stripes. The flow stops
 after the grid is built if a supply shape is left unconnected
 (`syn/pdn_check.tcl`). Hold is repaired after global routing with a margin
-of 0.4 ns, because no later stage repairs it and the extracted parasitics of
-the routed layout have taken up to 0.29 ns of hold slack that global routing
-had counted. The filler is `sg13g2_fill_1` and `sg13g2_fill_2` alone,
+of 0.4 ns, because no later stage repairs it. The extracted parasitics of
+the routed layout have taken up to 0.53 ns of hold slack at output ports that
+global routing had counted, more than that margin (see below). Setup is
+repaired with a 0.2 ns margin. The filler is `sg13g2_fill_1` and `sg13g2_fill_2` alone,
 without the platform's decap cells. The filler is placed after detailed
 routing, and on a small block laid out with decap filler the kit's KLayout
 Metal1 deck flags M1.b (Metal1 space, 0.18 um) where a decap cell's Metal1
@@ -325,58 +326,56 @@ macros have no -40 C library, so their fast corner is at -55 C. The routed netli
 `results/ihp-sg13g2/ldg/base/6_final.v` under the work folder
 (`build/pnr_LANES1_VCS1`), and the target ends with `make gls` on it.
 
-The last finished `make pnr`, on 8 cores shared with other jobs, laid out
-this revision's reset and APB changes (before its lane, lane-set and
-retry-layer changes) and did not pass. It was made before the crossing bounds
-above, with the crossings cut by an asynchronous clock group, and with a
-hold margin of 0.2 ns. It routed every net with no router DRC violation
-and no antenna violation after repair (75 diodes inserted), and setup is met
-at both corners, but four hold slacks with OpenRCX parasitics are slightly
-negative, so `scripts/pnr_check.py` stops the target and `make gls` was not
-run on the routed netlist.
+The last `make pnr`, on 8 cores shared with the test runs, laid out this
+revision's RTL and stopped at `scripts/pnr_check.py` on hold. It routed every
+net with no router DRC violation and no antenna violation after repair (75
+diodes), and setup and every crossing bound are met at both corners, but
+nine output ports miss hold at the fast corner by up to 0.091 ns. The setup
+margin was added for this run, because hold delay cells had cost setup on the
+receive queue's paths in an earlier one. The routed netlist
+passes `make gls` (`GLS_NETLIST` set to `6_final.v`): all 48 packets
+delivered, and every control output of both ends known from reset on.
 
 | figure | value |
 |---|---|
-| die area | 5.20 mm2 |
-| core area | 5.01 mm2 |
-| utilization | 38%, macros included |
-| instances | 59,966, five macros, 2,283 hold buffers and 75 diodes included |
-| synthesis cells | 51,211 |
-| signal nets, unrouted | 59,738, none |
+| die area | 5.32 mm2 |
+| core area | 5.12 mm2 |
+| utilization | 41%, macros included |
+| instances | 72,414 without filler, five macros, 16,415 repair buffers and 75 diodes included |
+| signal nets, unrouted | 72,195, none |
 | router DRC violations | 0 |
 | antenna violations after repair | 0 nets, 0 pins |
-| link clock setup, slow and fast corner | +2.060 ns, +6.618 ns |
-| user clock setup, slow and fast corner | +2.462 ns, +4.267 ns |
-| link I/O clock setup, slow and fast corner | +6.454 ns, +7.697 ns |
-| user I/O clock setup, slow and fast corner | +2.104 ns, +5.068 ns |
-| link clock hold, slow and fast corner | +0.100 ns, +0.075 ns |
-| user clock hold, slow and fast corner | -0.067 ns, -0.038 ns |
-| link I/O clock hold, slow and fast corner | +0.852 ns, -0.039 ns |
-| user I/O clock hold, slow and fast corner | +0.707 ns, -0.091 ns |
-| stage times | synthesis 2 min, floorplan 1 min, placement 22 min, clock tree 2 min, global routing 14 min, detailed routing 133 min, about 3 hours to the final report |
+| link clock setup, slow and fast corner | +1.266 ns, +6.569 ns |
+| user clock setup, slow and fast corner | +1.157 ns, +3.678 ns |
+| link I/O clock setup, slow and fast corner | +6.406 ns, +7.647 ns |
+| user I/O clock setup, slow and fast corner | +2.344 ns, +5.193 ns |
+| link clock hold, slow and fast corner | +0.413 ns, +0.178 ns |
+| user clock hold, slow and fast corner | +0.170 ns, +0.114 ns |
+| link I/O clock hold, slow and fast corner | +0.883 ns, -0.017 ns |
+| user I/O clock hold, slow and fast corner | +0.716 ns, -0.091 ns |
+| worst crossing slack, slow corner | +5.346 ns link to user, +3.261 ns user to link, +5.300 ns link to user I/O |
+| stage times | synthesis 7 min, floorplan 2 min, placement 21 min, clock tree 6 min, global routing 17 min, detailed routing with antenna repair 122 min, 183 min to the final report |
 
-The worst hold paths are `o_apb_pready` (-0.091 ns) and `o_phy_tx_data[9]`
-(-0.039 ns) at the fast corner, where the 1.0 ns source latency of the I/O
-clocks sets a 0.8 ns output hold requirement that the shorter real clock tree
-at the fast corner does not meet, and the write of the transmit buffer into
-its SRAM macro at the slow corner (-0.067 ns), from routed clock skew at the
-macro. Global routing had met hold with its 0.2 ns margin, and no later stage
-repairs timing. Clock tree synthesis reported an insertion delay of 1.6 to
-2.15 ns at the slow corner against the 1.0 ns that the I/O clocks assume, so
-the next run should take the I/O latency from the measured insertion delay or
-raise `HOLD_SLACK_MARGIN`.
+The hold misses are the outputs `o_irq`, `o_apb_pslverr` and `o_apb_pready`
+(-0.08 to -0.09 ns) and `o_phy_tx_k[3:1]`, `o_phy_tx_data[2]`,
+`o_phy_tx_data[7]` and `o_phy_pd` (-0.01 to -0.02 ns), each driven straight
+from its flop through an output buffer. The 1.0 ns source latency of the I/O
+clocks and the 0.2 ns minimum output delay make each output hold its value
+until 0.8 ns after this block's clock edge. After global routing, where hold
+is repaired, the estimated parasitics put the user clock's insertion delay at
+the fast corner at 1.05 ns, and `o_irq` had 0.44 ns of hold slack. The
+extracted parasitics of the routed clock nets put it at 0.54 ns, so the slack
+fell by half a nanosecond, more than the 0.4 ns margin.
 
 The APB inputs reach only the flops that register the setup phase, each
 reset input reaches only its reset flop, and no output depends on a reset
-input through logic. The worst link-clock path runs
-from the registered link reset through the scheduler's isolation logic to
-`o_bc_isolated`. The worst user-side path runs from the registered user reset
-through its buffer tree and the broadcast FIFO's closing gate to
-`o_bc_tx_ready`. These paths are from the flow's timing after global routing.
+input through logic. The worst link-clock setup path runs inside the receive
+queue's operation memory, and the worst user-clock setup path runs from the
+`i_tx_tvalid` input into the transmit buffer's count of packet starts.
 
-The flow's checks after global routing also list seven pins over their
-maximum slew, six of them SRAM macro clock pins at up to 0.87 ns against the
-macro library's 0.38 ns, and 550 clock-tree leaf buffers over a fanout of 8.
+The flow's final report also lists five address and data pins of the
+receive buffer's SRAM macros over the macro library's 0.6 ns maximum slew
+(up to 1.21 ns), and clock-tree leaf buffers over a fanout of 8 (up to 22).
 `scripts/pnr_check.py` checks neither.
 
 ### Proofs, coverage and mutants
@@ -419,8 +418,8 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| `make pnr` fails on hold at LANES=1, VCS=1 | routing, router DRC and antennas are clean and setup is met at both corners, but the worst hold slack is -0.091 ns (`o_apb_pready`, fast corner), with -0.067 ns on the transmit buffer's SRAM write at the slow corner (see Layout). The netlist test of the routed netlist was not run. One layout run was made on the registered resets and the setup-phase APB decode, and it laid out the RTL before this revision's lane, lane-set and retry-layer changes, with the crossings unbounded and a 0.2 ns hold margin. No layout with the crossing bounds and the 0.4 ns hold margin has finished, and the RTL of this revision (its receive queue, credit, drop-count crossing, lane-layer, deskew and retry-window changes) has not been laid out. A run of the earlier RTL with these constraints reached detailed routing and was stopped there. After global routing it showed a worst hold slack of +0.39 ns, a worst crossing setup slack of +2.24 ns and a `link_clk` setup slack of -0.00 ns, on a receive-queue path that runs through two hold delay cells of 1.33 ns, so the 0.4 ns hold margin may cost setup at sign-off |
-| six SRAM macro clock pins exceed the library's maximum slew (up to 0.87 ns against 0.38 ns), and 550 clock-tree leaf buffers exceed a fanout of 8 in the layout | `scripts/pnr_check.py` checks neither |
+| `make pnr` fails on hold at LANES=1, VCS=1 | nine output ports miss hold at the fast corner, worst -0.091 ns (`o_irq`, `o_apb_pslverr`, `o_apb_pready`) and -0.017 ns (`o_phy_tx_k`, `o_phy_tx_data`, `o_phy_pd`). Routing, router DRC, antennas, setup and the crossing bounds are clean at both corners, and the routed netlist passes `make gls`. Two layouts have missed it, with hold margins of 0.2 and 0.4 ns: hold is repaired on global-route parasitics, which put the fast-corner user clock insertion at 1.05 ns where the routed, extracted clock nets give 0.54 ns, and no later stage repairs hold. A hold margin above 0.55 ns at output ports, or a hold repair on extracted parasitics, is the next change (see Layout) |
+| five address and data pins of the receive buffer's SRAM macros exceed the library's maximum slew (up to 1.21 ns against 0.6 ns), and clock-tree leaf buffers exceed a fanout of 8 (up to 22) in the layout | `scripts/pnr_check.py` checks neither |
 | `top_mlane_takeover_l3` and `top_mlane_takeover_l4` are listed as failing (xfail) | at LANES=4 a lane that sticks as the far end's answer to a manual swap leaves (trial 74) or as the manual request reaches the far end (trial 114) takes 317 and 314 link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). `top_mlane_takeover_l3` passed in this revision's run (worst 307) only because the channel model's random stream moved its trials off that instant, and the fault stands. Every other trial of the sweeps meets 312 |
 | `top_mlane_takeover_l5` is listed as failing (xfail) | it passes in this revision's run (worst 306), only because its trials' timing moved. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
 | the takeover after loss of lock reaches 299 to 307 link cycles at LANES 3 to 5 with ALIGN_INTERVAL 255, and 305 at LANES=4 with 40 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`, `_l5`) |
