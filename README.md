@@ -227,9 +227,10 @@ each unit, each clock's worst slack and its top paths. The trees driven by the
 registered resets are left out of timing, because they are buffered only in
 layout. The aim is 25% of each period as slack.
 
-The default build was synthesized and timed on this revision's RTL before
-its last lane-set, NACK and test changes, which touch a few hundred cells of
-the lane set and the multi-lane receiver. The LANES=8, VCS=8 figures are from
+The default build was synthesized and timed on an earlier revision's RTL,
+before the lane-set, NACK, receive-queue, credit, drop-count crossing,
+lane-layer and deskew changes, and was not synthesized again. The layout
+below is of this revision's LANES=1, VCS=1 build. The LANES=8, VCS=8 figures are from
 the previous revision, before the scrambler, the stuck-lane rules, the
 registered resets and the module splits, and were not measured again.
 
