@@ -206,23 +206,28 @@ module ldg_lane_set_tb
     return 1'b1;
   endfunction
 
+  // Clear what an end sends and what it has taken from the far end
+  task automatic clear_end(int e);
+    sending[e] = 0;
+    align_count[e] = 0;
+    pair_second[e] = 0;
+    switch_pending[e] = 0;
+    tx_map[e] <= '1;
+    align_sent[e] <= 1'b0;
+    lset_ready[e] <= 1'b0;
+    lset_in_valid[e] <= 1'b0;
+    rx_map[e] <= '0;
+    rx_align_tag[e] <= '0;
+    rx_align_seen[e] <= 1'b0;
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < ENDS; e++) begin
         channel[e].delete();
         last_due[e] = 0;
-        sending[e] = 0;
-        align_count[e] = 0;
-        pair_second[e] = 0;
-        switch_pending[e] = 0;
-        tx_map[e] <= '1;
-        align_sent[e] <= 1'b0;
-        lset_ready[e] <= 1'b0;
-        lset_in_valid[e] <= 1'b0;
+        clear_end(e);
         lset_in_words[e] <= '0;
-        rx_map[e] <= '0;
-        rx_align_tag[e] <= '0;
-        rx_align_seen[e] <= 1'b0;
         lane_active[e] <= '1;
         deskewed[e] <= '1;
         for (int lane = 0; lane < LANES; lane++) quiet_count[e][lane] = 0;
@@ -237,17 +242,7 @@ module ldg_lane_set_tb
         // Hold an end in its own link reset: lanes down, nothing sent or taken
         // Words it sent before the reset are still on the line.
         if (!end_rst_n[e]) begin
-          sending[e] = 0;
-          align_count[e] = 0;
-          pair_second[e] = 0;
-          switch_pending[e] = 0;
-          tx_map[e] <= '1;
-          align_sent[e] <= 1'b0;
-          lset_ready[e] <= 1'b0;
-          lset_in_valid[e] <= 1'b0;
-          rx_map[e] <= '0;
-          rx_align_tag[e] <= '0;
-          rx_align_seen[e] <= 1'b0;
+          clear_end(e);
           lane_active[e] <= '0;
           while (channel[far].size() != 0 && channel[far][0].due <= cycle) begin
             void'(channel[far].pop_front());
