@@ -105,20 +105,14 @@ because beside them the proofs starve and reach their time-out. Builds and
 tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
 below 1 GB. The aim is half an hour on 8 cores. On this machine's 8 cores,
-shared with a layout run, `.ci/run` on a clean clone of this revision's RTL
-with an empty home folder spent 27 minutes on the tests (10,070 CPU seconds:
-conversion 764, compilation 6,835 and test runs 2,470), with lint (212 s),
-elaboration (198 s) and the proofs (the slowest 320 s) beside them, and
-coverage took 35 s. In that run one test failed, `top_single_errors_l1`,
-because the testbench predicted a replay for a code violation on an ALIGN
-word inside a frame, which the receiver takes as an ALIGN slot. The
-prediction was mended, and the six tests that use it were run again, all
-passing. With their data `make coverage` reached 99.6% of the lines, 99.5%
-of the branches and all 129 bins of the test plan, where the failed test had
-left four bins unhit. `make mutants` killed all 28 enabled rows on the same
-RTL. A 2-core machine has not
-been timed. At about 10,000 CPU seconds of tests it needs about an hour and a
-half for the tests alone, close to the 120 minutes that CI allows.
+`.ci/run` on a clean clone of this revision with an empty home folder took
+28 minutes: 24 minutes on the tests (9,948 CPU seconds: conversion 690,
+compilation 6,737 and test runs 2,521; 276 passed, the 10 known issues
+failed as listed and 2 of them passed), with lint (144 s), elaboration
+(144 s) and the proofs (the slowest 162 s) beside them, then coverage (36 s)
+and mutants (171 s). A 2-core machine has not been timed. At about 10,000
+CPU seconds of tests it needs about an hour and a half for the tests alone,
+close to the 120 minutes that CI allows.
 
 | target | what it does |
 |---|---|
@@ -393,9 +387,9 @@ most VCS - 1 frames of its own key), all unbounded, and the asynchronous FIFO
 with unrelated clocks and resets of either side bounded at 24 steps.
 [doc/verification.rst](doc/verification.rst) lists each property, its
 assumptions and sizes. Each property is also a concurrent assertion that runs
-in the unit tests. In the clean-clone run the proofs took 18 s (arbiter), 38 s
-(retry window), 38 s (sequence acceptance), 184 s (scheduler), 277 s (credit)
-and 320 s (FIFO) beside the tests on a loaded machine, against a time-out of
+in the unit tests. In the clean-clone run the proofs took 15 s (arbiter), 35 s
+(retry window), 30 s (sequence acceptance), 140 s (scheduler), 154 s (credit)
+and 162 s (FIFO) beside the tests, against a time-out of
 1,200 s each.
 
 `make coverage` counts each line and branch of the RTL once for its module,
@@ -403,7 +397,7 @@ covered when any instance in any build reached it, and leaves out the
 behavioural SRAM models. The clean-clone run reached 99.6% of the lines (4,155
 of 4,170) and 99.5% of the branches (4,922 of 4,946). The test plan's cases are
 covergroups in `dv/tb/ldg_tb_cover.sv`, sampled at the ports of both devices
-and in the testbench's models, and the run, with the data of the mended test (see Build and test), hit all 129 of their bins.
+and in the testbench's models, and the run hit all 129 of their bins.
 
 The mutation table `dv/mutants.tsv` holds 30 deliberate one-line faults, drawn
 with `shuf` across the units. 28 run in `make mutants` and each is killed by
