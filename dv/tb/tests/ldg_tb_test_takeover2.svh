@@ -401,23 +401,36 @@ function automatic void far_reset_mark_all();
       for (int n = 0; n <= env.sb.accepted[e][v]; n++) env.sb.loss.mark(e, v, n);
 endfunction
 
+// Reset one end's link domain under traffic, with the checks off and every packet accepted so
+// far allowed to be lost. The lanes in `sending` keep sending through the reset.
+task automatic link_reset_under_traffic(input string what, input int reset_end,
+                                        input logic [7:0] sending);
+  enable_checks(1'b0);
+  far_reset_mark_all();
+  sink_withdraw_ok[reset_end] = 1'b1;
+  $display("  %s: link-domain reset of %s at link cycle %0d", what, end_name(reset_end),
+           mlane_cycle());
+  link_reset_once(reset_end, 1'b1, sending);
+endtask
+
+// Restart the checks once the counts of a link reset are made
+task automatic link_reset_checks_on(input int reset_end);
+  sink_withdraw_ok[reset_end] = 1'b0;
+  enable_checks(1'b1);
+  clear_all_counters();
+endtask
+
 // Reset B's link domain under traffic, then wait for the link and for the counts of the reset.
 // The lane-set watch, which reads B's link registers, must be stopped before. The lanes in
 // `sending` are outbound only from A and keep sending through the reset.
 task automatic far_reset_b(input string what, input logic [7:0] sending = '0);
   longint cycles_taken;
-  enable_checks(1'b0);
-  far_reset_mark_all();
-  sink_withdraw_ok[END_B] = 1'b1;
-  $display("  %s: link-domain reset of B at link cycle %0d", what, mlane_cycle());
-  link_reset_once(END_B, 1'b1, sending);
+  link_reset_under_traffic(what, END_B, sending);
   wait_link_up(20000, cycles_taken);
   far_reset_mark_all();
   $display("  %s: link up again %0d link cycles after the reset ended", what, cycles_taken);
   run_link(RESET_COUNT_CYCLES + 200);
-  sink_withdraw_ok[END_B] = 1'b0;
-  enable_checks(1'b1);
-  clear_all_counters();
+  link_reset_checks_on(END_B);
   mlane_start_watch();
 endtask
 
@@ -656,8 +669,6 @@ endtask
 
 // Link reset of either end while a retired lane has failed for good
 
-localparam int RETIRED_ROLE_OFF = 3;
-
 // A lane of the table in force that never comes back after the reset must be dropped within
 // a reinitialization, and the link must then resume within the takeover budget
 localparam int RETIRED_RESUME_LIMIT = MLANE_REINIT_LIMIT + MLANE_TAKEOVER_LIMIT;
@@ -701,15 +712,11 @@ task automatic retired_reset(input string what, input int reset_end, input int r
   logic [31:0] status;
   $display("phase: %s", what);
   mlane_wait_up(what);
-  enable_checks(1'b0);
-  far_reset_mark_all();
-  sink_withdraw_ok[reset_end] = 1'b1;
   for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
   mlane_track_on = 1'b1;
-  $display("  %s: link-domain reset of %s at link cycle %0d", what, end_name(reset_end),
-           mlane_cycle());
+
   // The failed lane of the far end never loses lock on its stuck port, so it may keep sending
-  link_reset_once(reset_end, 1'b1, 8'(1) << retired);
+  link_reset_under_traffic(what, reset_end, 8'(1) << retired);
   released = now();
 
   // Traffic must come back on the other lanes without software
@@ -738,7 +745,7 @@ task automatic retired_reset(input string what, input int reset_end, input int r
 
     // Retire the lane again by software, which must bring the traffic back
     mlane_default_table(roles, directions);
-    roles[retired] = RETIRED_ROLE_OFF;
+    roles[retired] = MLANE_ROLE_OFF;
     for (int e = 0; e < ENDS; e++) mlane_write_table(e, roles, directions);
     released = now();
     mlane_commit(END_A, outcome, cycles_taken);
@@ -760,9 +767,7 @@ task automatic retired_reset(input string what, input int reset_end, input int r
   far_reset_mark_all();
   run_link(RESET_COUNT_CYCLES + 200);
   far_reset_mark_all();
-  sink_withdraw_ok[reset_end] = 1'b0;
-  enable_checks(1'b1);
-  clear_all_counters();
+  link_reset_checks_on(reset_end);
 endtask
 
 // LANES=4: the highest lane is retired by a commit at both ends and then fails for good in both
@@ -806,7 +811,7 @@ task automatic test_mlane_retired_reset();
     // Retire the lane at both ends
     $display("phase: lane %0d retired by a commit at both ends", retired);
     mlane_default_table(roles, directions);
-    roles[retired] = RETIRED_ROLE_OFF;
+    roles[retired] = MLANE_ROLE_OFF;
     for (int e = 0; e < ENDS; e++) mlane_write_table(e, roles, directions);
     mlane_commit_expect("lane retired at A", END_A, MLANE_COMMIT_DONE);
     mlane_expect_maps("lane retired", kept, kept, MLANE_SETTLE_WAIT);
