@@ -320,6 +320,19 @@ task automatic burst_align_phase(input string config_text, input logic [7:0] lan
                     burst_replays - replays, slips_to != BURST_SLIP_NONE);
 endtask
 
+// Forget the groups, figures and problems of earlier trials
+function automatic void burst_clear();
+  burst_groups.delete();
+  burst_worst.delete();
+  burst_count.delete();
+  burst_worst_case.delete();
+  burst_trials = 0;
+  burst_replays = 0;
+  burst_withdrawn = 0;
+  burst_misses = 0;
+  burst_problems.delete();
+endfunction
+
 // Recovery from bursts at one active lane (+ACTIVE=1, the other lanes hot spares) or at full
 // width. +AIMS=FRAME or ALIGN runs one half of the sweep, and +ROTATION fixes the byte rotation
 // of B's receive ports, which decides which words of a pair a burst can leave whole.
@@ -349,15 +362,7 @@ task automatic test_recovery_bursts();
   env.cfg.length_max = 4 * frame_words;
   env.cfg.gap_percent = 0;
   env.cfg.ready_percent = 100;
-  burst_groups.delete();
-  burst_worst.delete();
-  burst_count.delete();
-  burst_worst_case.delete();
-  burst_trials = 0;
-  burst_replays = 0;
-  burst_withdrawn = 0;
-  burst_misses = 0;
-  burst_problems.delete();
+  burst_clear();
   burst_crc16_seen = 0;
   burst_retry_seen = 0;
   if ($value$plusargs("ROTATION=%d", rotation))
@@ -605,15 +610,7 @@ task automatic test_recovery_switch_pair();
   env.cfg.length_max = 4 * FRAME_WORDS;
   env.cfg.gap_percent = 0;
   env.cfg.ready_percent = 100;
-  burst_groups.delete();
-  burst_worst.delete();
-  burst_count.delete();
-  burst_worst_case.delete();
-  burst_trials = 0;
-  burst_replays = 0;
-  burst_withdrawn = 0;
-  burst_misses = 0;
-  burst_problems.delete();
+  burst_clear();
   switch_delays.delete();
   mlane_bring_up();
   raise_error_threshold();
