@@ -312,6 +312,57 @@ module ldg_async_fifo #(
   assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
       $past(i_rd_rst_n) |-> $countones(rd_state_r ^ $past(rd_state_r)) <= 1)
   else $error("read state moved by more than one bit");
+
+  // Tag each entry with the count of writes before it
+  // The count is never reset, so tags keep their order across resets of either
+  // side, and tags are compared only by their difference.
+  logic [31:0] write_count_r;
+  logic [31:0] entry_tag      [DEPTH];
+  logic [31:0] read_tag;
+  logic [31:0] last_tag_r;
+  logic        read_gap_r;
+
+  always_ff @(posedge i_wr_clk) begin
+    if (wr_push) begin
+      entry_tag[wr_binary_r[DEPTH_LOG2-1:0]] <= write_count_r;
+      write_count_r <= write_count_r + 32'd1;
+    end
+  end
+
+  assign read_tag = entry_tag[rd_binary_r[DEPTH_LOG2-1:0]];
+
+  // Track the last entry read, and whether a re-base came since
+  // A read reset empties the FIFO, so anything read after it was written after
+  // it, and the write count stands in for the last entry read.
+  always_ff @(posedge i_rd_clk) begin
+    if (!i_rd_rst_n) begin
+      last_tag_r <= write_count_r - 32'd1;
+      read_gap_r <= 1'b1;
+    end else if (rd_pop) begin
+      last_tag_r <= read_tag;
+      read_gap_r <= 1'b0;
+    end else if (rd_rebase) begin
+      read_gap_r <= 1'b1;
+    end
+  end
+
+  // Entries leave in order and none twice, across resets of either side
+  a_rd_newer :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+      o_rd_valid |-> 32'(read_tag - last_tag_r - 32'd1) < 32'h8000_0000)
+  else $error("entry %0d read after entry %0d", read_tag, last_tag_r);
+
+  // None is lost unless a reset emptied the FIFO
+  a_rd_next :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+      o_rd_valid && !read_gap_r |-> read_tag == last_tag_r + 32'd1)
+  else $error("entry %0d read after entry %0d with no reset between", read_tag, last_tag_r);
+
+  // An entry read was written, and at most DEPTH are held
+  a_rd_held :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+      o_rd_valid |-> 32'(write_count_r - read_tag - 32'd1) < 32'(DEPTH))
+  else $error("entry %0d read with %0d written", read_tag, write_count_r);
 `endif
 
 endmodule
