@@ -392,6 +392,30 @@ module ldg_sched
   ) && ((|grant) == (|eligible)))
   else $error("grant vector inconsistent");
 
+  // Round-robin distance from one VC to the next, a whole turn to itself
+  function automatic int ring_distance(vc_t from, vc_t to);
+    return (int'(to) > int'(from)) ? int'(to) - int'(from) : VCS + int'(to) - int'(from);
+  endfunction
+
+  // Pick whenever a channel that is not isolated was ready when the pick was formed
+  logic [CHANNELS-1:0] free_ready;
+  logic [CHANNELS-1:0] formed_free_r;
+
+  assign free_ready = {i_bc_ready, i_vc_ready & i_credit_ok & slot_open} & ~isolated_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      formed_free_r <= '0;
+    end else begin
+      formed_free_r <= free_ready;
+    end
+  end
+
+  a_pick_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (formed_free_r & ~isolated_r) == '0 || o_pick_valid)
+  else $error("no pick with channels %b ready and not isolated", formed_free_r & ~isolated_r);
+
   // Picked channel is eligible
   a_pick_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -404,6 +428,14 @@ module ldg_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         pick_valid_nxt && !pick_bcast_nxt && eligible_vc[v] |-> vc_key[VC_INDEX_BITS'(pick_vc_nxt)] >= vc_key[v])
     else $error("picked VC beaten by VC %0d", v);
+
+    // Among eligible VCs of the best key, the first after the last one served is picked
+    a_pick_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pick_valid_nxt && !pick_bcast_nxt && eligible_vc[v] &&
+        vc_key[VC_INDEX_BITS'(pick_vc_nxt)] == vc_key[v] |->
+        ring_distance(last_served, pick_vc_nxt) <= ring_distance(last_served, vc_t'(v)))
+    else $error("picked VC %0d where VC %0d came first", pick_vc_nxt, v);
   end
 
   // Count the frames of other VCs taken while a VC waits with the best key
