@@ -145,6 +145,48 @@ module ldg_link_tx_window
       (oldest_nxt == after_ack && !nack_replay))
   else $error("NACK %0d with the last recovery number moves A or starts a replay", i_rx_nack.seq);
 
+  // Count cycles with frames outstanding and A still
+  // A new ACK_TIMEOUT applies from the cycle it arrives, so a count that saw it
+  // change is not judged until the window next restarts it.
+  seq_t        oldest_last_r;
+  logic        switched_last_r;
+  logic [11:0] timeout_last_r;
+  logic [12:0] waited_r;
+  logic        retimed_r;
+  logic        window_still;
+
+  assign window_still = i_rst_n && !i_link_reset && i_link_up && !i_replay_busy && !trigger_r &&
+      !soft_trigger_r && oldest_r != next_r && oldest_r == oldest_last_r;
+
+  always_ff @(posedge i_clk) begin
+    oldest_last_r   <= oldest_r;
+    switched_last_r <= i_auto_switched;
+    timeout_last_r  <= i_ack_timeout;
+    if (!window_still) begin
+      waited_r  <= '0;
+      retimed_r <= 1'b0;
+    end else begin
+      if (waited_r != '1) begin
+        waited_r <= waited_r + 13'd1;
+      end
+      if (i_ack_timeout != timeout_last_r) begin
+        retimed_r <= 1'b1;
+      end
+    end
+  end
+
+  // Replay a window without progress within ACK_TIMEOUT + 1 cycles
+  a_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      retimed_r || waited_r <= 13'(timeout_last_r) + 13'd1)
+  else $error("window without progress for %0d cycles", waited_r);
+
+  // Replay at the frame boundary only after the ACK timeout or an automatic switch
+  a_soft_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      !soft_trigger_r || switched_last_r || retimed_r || waited_r >= 13'(timeout_last_r))
+  else $error("replay at the frame boundary after %0d cycles without a cause", waited_r);
+
 `endif
 
 endmodule
