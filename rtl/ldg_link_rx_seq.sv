@@ -380,6 +380,74 @@ module ldg_link_rx_seq
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept && drop))
   else $error("frame accepted and dropped together");
+
+  // Track whether the frame being received was taken for storing
+  logic frame_taken_r;
+  logic frame_taken;
+
+  assign frame_taken = frame_sof ? start : frame_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      frame_taken_r <= 1'b0;
+    end else begin
+      frame_taken_r <= frame_taken && !drop && !frame_end;
+    end
+  end
+
+  // Take a frame for storing only as the next number
+  a_start_in_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !start || (frame_sof && i_sof_seq == handed_next_r))
+  else $error("frame %0d taken for storing where %0d was next", i_sof_seq, handed_next_r);
+
+  // Store, drop and cut only inside a frame taken for storing
+  a_rows_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(row || drop) || frame_taken)
+  else $error("row stored or dropped outside a frame taken for storing");
+
+  a_cut_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cut || (frame_sof && frame_taken_r))
+  else $error("frame cut with no frame being stored");
+
+  // Track frames from a SOF or stray frame words to their END, and damage between frames
+  logic frame_open_r;
+  logic frame_awaited_r;
+  logic between_damaged_r;
+  logic awaited_sof;
+  logic stray_words;
+
+  assign awaited_sof = frame_sof && i_sof_good && i_sof_seq == handed_next_r;
+  assign stray_words = row_in && !i_sof_valid && !frame_open_r &&
+      (i_end_valid || (i_count != '0 && !i_damaged));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      frame_open_r <= 1'b0;
+      frame_awaited_r <= 1'b0;
+      between_damaged_r <= 1'b0;
+    end else if (row_in) begin
+      if (i_sof_valid || stray_words) begin
+        frame_open_r <= !i_end_valid;
+        frame_awaited_r <= awaited_sof && !i_end_valid;
+        between_damaged_r <= 1'b0;
+      end else if (frame_open_r) begin
+        frame_open_r <= !i_end_valid;
+        frame_awaited_r <= frame_awaited_r && !i_end_valid;
+      end else if (i_damaged) begin
+        between_damaged_r <= 1'b1;
+      end
+    end
+  end
+
+  // In recovery a new recovery needs frame E, a damaged SOF or the timeout
+  a_new_recovery_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(recovery_start && recovering_r) || i_recovery_timeout ||
+      (frame_sof && (!i_sof_good || awaited_sof)) || (row_in && !i_sof_valid && frame_awaited_r) ||
+      (stray_words && (between_damaged_r || i_damaged)))
+  else $error("new recovery in recovery without frame %0d, a damaged SOF or the timeout",
+              handed_next_r);
 `endif
 
 endmodule
