@@ -49,6 +49,29 @@ module ldg_vc_rr_arbiter #(
   a_grant_when_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_request) |-> o_valid)
   else $error("requests left without a grant");
+
+  a_index_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_index) < REQUESTERS)
+  else $error("grant index %0d out of range", o_index);
+
+  // Count the grants to others while each requester keeps asking
+  int passed_r[REQUESTERS];
+
+  for (genvar requester = 0; requester < REQUESTERS; requester++) begin : g_wait_check
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_request[requester] ||
+          (i_take && o_valid && int'(o_index) == requester)) begin
+        passed_r[requester] <= 0;
+      end else if (i_take && o_valid) begin
+        passed_r[requester] <= passed_r[requester] + 1;
+      end
+    end
+
+    // A requester is passed over at most REQUESTERS - 1 times
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r[requester] < REQUESTERS)
+    else $error("requester %0d passed over %0d times", requester, passed_r[requester]);
+  end
 `endif
 
 endmodule
