@@ -316,15 +316,17 @@ module ldg_async_fifo #(
   // Tag each entry with the count of writes before it
   // The count is never reset, so tags keep their order across resets of either
   // side, and tags are compared only by their difference.
-  logic [31:0] write_count_r;
-  logic [31:0] entry_tag      [DEPTH];
-  logic [31:0] read_tag;
-  logic [31:0] last_tag_r;
-  logic        read_gap_r;
+  logic [     31:0] write_count_r;
+  logic [     31:0] entry_tag     [DEPTH];
+  logic [WIDTH-1:0] entry_data    [DEPTH];
+  logic [     31:0] read_tag;
+  logic [     31:0] last_tag_r;
+  logic             read_gap_r;
 
   always_ff @(posedge i_wr_clk) begin
     if (wr_push) begin
       entry_tag[wr_binary_r[DEPTH_LOG2-1:0]] <= write_count_r;
+      entry_data[wr_binary_r[DEPTH_LOG2-1:0]] <= i_wr_data;
       write_count_r <= write_count_r + 32'd1;
     end
   end
@@ -345,6 +347,12 @@ module ldg_async_fifo #(
       read_gap_r <= 1'b1;
     end
   end
+
+  // An entry leaves with the data written with it
+  a_rd_data :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+      o_rd_valid |-> o_rd_data == entry_data[rd_binary_r[DEPTH_LOG2-1:0]])
+  else $error("entry %0d read with other data than written", read_tag);
 
   // Entries leave in order and none twice, across resets of either side
   a_rd_newer :

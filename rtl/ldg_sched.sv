@@ -397,6 +397,9 @@ module ldg_sched
     return (int'(to) > int'(from)) ? int'(to) - int'(from) : VCS + int'(to) - int'(from);
   endfunction
 
+  int pick_distance;
+  assign pick_distance = ring_distance(last_served, pick_vc_nxt);
+
   // Pick whenever a channel that is not isolated was ready when the pick was formed
   logic [CHANNELS-1:0] free_ready;
   logic [CHANNELS-1:0] formed_free_r;
@@ -430,11 +433,13 @@ module ldg_sched
     else $error("picked VC beaten by VC %0d", v);
 
     // Among eligible VCs of the best key, the first after the last one served is picked
+    logic before_pick;
+    assign before_pick = ring_distance(last_served, vc_t'(v)) < pick_distance;
+
     a_pick_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         pick_valid_nxt && !pick_bcast_nxt && eligible_vc[v] &&
-        vc_key[VC_INDEX_BITS'(pick_vc_nxt)] == vc_key[v] |->
-        ring_distance(last_served, pick_vc_nxt) <= ring_distance(last_served, vc_t'(v)))
+        vc_key[VC_INDEX_BITS'(pick_vc_nxt)] == vc_key[v] |-> !before_pick)
     else $error("picked VC %0d where VC %0d came first", pick_vc_nxt, v);
   end
 
