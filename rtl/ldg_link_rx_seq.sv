@@ -446,8 +446,7 @@ module ldg_link_rx_seq
       !(recovery_start && recovering_r) || i_recovery_timeout ||
       (frame_sof && (!i_sof_good || awaited_sof)) || (row_in && !i_sof_valid && frame_awaited_r) ||
       (stray_words && (between_damaged_r || i_damaged)))
-  else $error("new recovery in recovery without frame %0d, a damaged SOF or the timeout",
-              handed_next_r);
+  else $error("new recovery without frame %0d, a damaged SOF or the timeout", handed_next_r);
 `endif
 
 endmodule

@@ -145,6 +145,21 @@ module ldg_link_tx_window
       (oldest_nxt == after_ack && !nack_replay))
   else $error("NACK %0d with the last recovery number moves A or starts a replay", i_rx_nack.seq);
 
+  // Move N by numbering alone, whatever ACK and NACK carry
+  seq_t next_numbered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      next_numbered_r <= '0;
+    end else begin
+      next_numbered_r <= next_r + seq_t'(i_number);
+    end
+  end
+
+  a_next_numbered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset) next_r == next_numbered_r)
+  else $error("N moved to %0d where numbering gives %0d", next_r, next_numbered_r);
+
   // Count cycles with frames outstanding and A still
   // A new ACK_TIMEOUT applies from the cycle it arrives, so a count that saw it
   // change is not judged until the window next restarts it.
