@@ -1723,9 +1723,9 @@ while the store unit ends the open packets of a link reset do not reach the
 unit, as in the receiver. Sequence numbers are 6 bits, so a frame sent 64
 numbers before the expected one carries the expected number and is accepted.
 The 16-frame retry window keeps such a frame off the link, and the proof does
-not cover it. The unit's own assertions of these properties
-(``a_next_in_sequence``, ``a_handed_once`` and ``a_acknowledged_handed``) are
-one-expression concurrent assertions, so the proof reads and proves them too.
+not cover it. The unit's own assertions of these properties (see Assertions
+in simulation) are one-expression concurrent assertions, so the proof reads
+and proves them too.
 Run alone by ``scripts/formal.sh``, which ``make formal`` calls for each
 proof, it took 4 s on the loaded machine.
 
@@ -1738,11 +1738,16 @@ tell a fresh NACK from a stale one. Induction has to know that this copy equals
 the unit's register, so the harness asserts that equality as well. It is
 proved with the other properties and assumed nowhere. The proof also reads the
 unit's own concurrent assertions (``a_window_size``, ``a_forward``,
-``a_fresh_nack``, ``a_ack_window``, ``a_nack_window`` and ``a_nack_stale``),
-which state the same rules on its next-state signals in the one-expression
-form, and proves them too. Induction closes at depth 17, because a window
-without progress can run ACK_TIMEOUT + 1 cycles, up to 16, before the timeout
-property is decided. The proof uses depth 20 to leave a margin. Run alone by
+``a_fresh_nack``, ``a_ack_window``, ``a_nack_window``, ``a_nack_stale``,
+``a_next_numbered``, ``a_timeout`` and ``a_soft_cause``), which state the
+same rules in the one-expression form, and proves them too. The unit counts
+the waiting cycles for its two timeout assertions in its assertion section, as
+the harness does. A new ``ACK_TIMEOUT`` applies from the cycle it arrives, so
+these two assertions do not judge a wait in which the setting changed, until
+the window next moves, empties or is replayed. The proof holds
+``ACK_TIMEOUT`` fixed, and there the unit's rule and the harness's are the
+same. Induction closes at depth 17, because a window without progress can run
+ACK_TIMEOUT + 1 cycles, up to 16, before the timeout property is decided. The proof uses depth 20 to leave a margin. Run alone by
 ``scripts/formal.sh``, which ``make formal`` calls for each proof, it took 6 s
 to 12 s at load averages of 40 to 48 on 8 cores.
 
@@ -1766,16 +1771,95 @@ The scheduler proof states its two properties as the specification's rules
   At most VCS - 1 passes are counted, and no pass goes to a VC with a worse
   key. A broadcast frame is not a pass, because broadcast always goes first.
 
-The arbiter's grant properties, the retry window's size, forward motion,
-fresh-NACK and ignored ACK and NACK properties, the credit bound, the FIFO's
-closed ports in reset and the receiver's sequence properties are also
-concurrent assertions in the RTL, so they are checked in every simulation. So
-are the scheduler's reservation and waiting bound (``a_reservation_kept`` and
-``a_wait_bound`` in ``ldg_sched``), which the sched unit tests and every
-top-level test check. The arbiter's waiting bound, the window's ACK timeout
-properties, which count waiting cycles in the harness, and the FIFO's order
-are checked only by these proofs and, for the FIFO, by the scoreboard of its
-unit test with random clock ratios and resets.
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every property that a proof checks is also a concurrent assertion in the
+unit's RTL, except the credit's bound at the receive region. Each runs with
+assertions on in the unit's own tests (``async_fifo_*`` and ``bcast_*`` for
+the FIFO, ``vc_tx_*`` and ``vc_rx_*`` for the arbiter, ``retry_*`` for the
+retry window, credit and sequence units, ``sched_*`` for the scheduler) and in
+every top-level test. A count that an
+assertion needs is kept beside it in the assertion section, outside synthesis.
+The harnesses also assert invariants that tie their own counts to the unit's
+registers so that induction closes (``a_recovery_copy``, ``a_open``,
+``a_charged``, ``a_limit``, and in the scheduler proof ``a_open_count``,
+``a_cover_stay``, ``a_cover_start``, ``a_positive``, ``a_late_reset``,
+``a_early_open``, ``a_margin_positive``, ``a_margin_unearned``,
+``a_event_bucket``, ``a_watched_range``, ``a_pointer_range`` and
+``a_pass_distance``). These are statements about the harness, not about the
+unit, and have no assertion in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - proof
+     - harness property
+     - assertion in the RTL
+   * - ``ldg_vc_rr_arbiter``
+     - ``a_grant_requested``, ``a_grant_when_requested``, ``a_index_range``,
+       ``a_wait_bound``
+     - the same names in ``ldg_vc_rr_arbiter``. ``a_wait_bound`` keeps a count
+       for every requester, where the harness watches one
+   * - ``ldg_link_tx_window``
+     - ``a_window``, ``a_forward``, ``a_fresh_nack``
+     - ``a_window_size``, ``a_forward`` and ``a_fresh_nack`` in
+       ``ldg_link_tx_window``
+   * -
+     - ``a_ack_outside``, ``a_nack_outside``, ``a_nack_stale``
+     - ``a_ack_window``, ``a_nack_window`` and ``a_nack_stale`` check A and
+       the replay, and ``a_next_numbered`` checks that only numbering moves N
+   * -
+     - ``a_timeout``, ``a_soft_cause``
+     - the same names, with the rule for a changed ``ACK_TIMEOUT`` given above
+   * - ``ldg_link_tx_credit``
+     - ``a_in_region``
+     - ``a_credit_positive`` in ``ldg_link_tx_credit`` for the lower bound.
+       The upper bound, the receive region, has no assertion (see the README's
+       known issues)
+   * -
+     - ``a_room``
+     - ``a_room``, against the frame limit of the cycle before, which is the
+       one the credit flag was formed with
+   * - ``ldg_async_fifo``
+     - ``a_in_order``, ``a_newer``
+     - ``a_rd_data``, ``a_rd_newer`` and ``a_rd_next`` in ``ldg_async_fifo``.
+       Each entry carries a tag, the count of writes before it, which is never
+       reset. An entry read carries the data written with it, is newer than
+       the last one read, and is the next one unless the read side has
+       re-based since
+   * -
+     - ``a_depth``, ``a_written``
+     - ``a_rd_held``: an entry read has been written, and no more than
+       ``2 ** DEPTH_LOG2`` entries, itself included, have been written since
+   * -
+     - ``a_write_closed``, ``a_read_closed``
+     - ``a_wr_reset_closed`` and ``a_rd_reset_closed``
+   * - ``ldg_link_rx_seq``
+     - ``a_next_in_sequence``, ``a_whole_frame``
+     - ``a_next_in_sequence`` and ``a_handed_once`` in ``ldg_link_rx_seq``
+   * -
+     - ``a_ack_covered``, ``a_nack_covered``
+     - ``a_acknowledged_handed``, on E, which ``ldg_link_rx_request`` sends
+       as the number of both
+   * -
+     - ``a_start_in_sequence``, ``a_rows_in_frame``, ``a_cut_in_frame``,
+       ``a_new_recovery_cause``, ``a_damaged_sof``
+     - the same names
+   * - ``ldg_sched_babble``
+     - ``a_reservation_kept``, ``a_wait_bound``
+     - the same names in ``ldg_sched``
+   * -
+     - ``a_pass_key``, ``a_pass_order``
+     - ``a_pick_best`` and ``a_pick_order``, on every eligible VC when the pick
+       is formed
+   * -
+     - ``a_pick_when_eligible``, ``a_event_isolated``
+     - ``a_pick_when_free`` and ``a_babble_flag``
+
+The FIFO's unit test also checks order against its own scoreboard, with random
+clock ratios and resets.
 
 Netlist test
 ------------

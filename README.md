@@ -386,8 +386,10 @@ reservation, and an eligible channel that is not isolated is passed over by at
 most VCS - 1 frames of its own key), all unbounded, and the asynchronous FIFO
 with unrelated clocks and resets of either side bounded at 24 steps.
 [doc/verification.rst](doc/verification.rst) lists each property, its
-assumptions and sizes. Each property is also a concurrent assertion that runs
-in the unit tests. In the clean-clone run the proofs took 15 s (arbiter), 35 s
+assumptions and sizes. Every property of the six units is also a concurrent
+assertion in the unit's RTL, which its unit tests and every top-level test run,
+except the transmit credit's upper bound at the receive region (see Known
+issues). In the clean-clone run the proofs took 15 s (arbiter), 35 s
 (retry window), 30 s (sequence acceptance), 140 s (scheduler), 154 s (credit)
 and 162 s (FIFO) beside the tests, against a time-out of
 1,200 s each.
@@ -443,6 +445,8 @@ The Murphi models (`make model`, outside CI) are described in
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
 | `ldg_link_rx_store.sv` is 728 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it keeps. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
+| the credit proof's bound that a VC's credit never passes the receive region has no concurrent assertion | `ldg_link_tx_credit` knows neither the far end's region size nor which of its reservations are still open frames. Its `a_credit_positive` asserts the lower bound, and the far end's receive buffer asserts that no row is written past its region (`a_region_bound` in `ldg_vc_rx_write`) |
+| an ACK timeout that replays one cycle late is caught only by the retry-window proof | `a_timeout` allows ACK_TIMEOUT + 1 waiting cycles, which a window reaches only when it fills from empty and times out before any ACK moves A. In `top_ack_timeout_l1` every timeout follows a move of A, where the count stays one below the bound, so a copy of the window with that fault passes the test and fails the proof. A replay two cycles late fails the test |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
 | after a lane-set switch made while the link is down, frames taken before it leave with the frame limit they were taken with, up to 64 words on one lane | they are already numbered and in the retry buffer. The retry recovery time of such a frame is not measured. The link monitor allows the old limit until a new frame has ended at the new limit, and does not check that a switch made with the link up holds new frames until its switching ALIGN pair is out |
