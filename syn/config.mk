@@ -34,9 +34,13 @@ export CORNERS = slow fast
 # Hold is repaired on global-route parasitics, and no later stage repairs it.
 # The margin is for the hold slack lost between those and the extracted
 # routed parasitics. That loss has reached 0.27 ns at an SRAM write (slow
-# corner) and 0.53 ns at output ports (fast corner), where the estimate
-# overstates the clock tree's insertion delay, so the outputs still miss.
+# corner). At output ports (fast corner) it has reached 0.53 ns, where the
+# estimate overstates the clock tree's insertion delay, so the outputs get a
+# larger margin of their own during that repair.
 export HOLD_SLACK_MARGIN = 0.4
+export OUTPUT_HOLD_MARGIN = 0.6
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/output_hold_lower.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/output_hold_restore.tcl
 # Hold delay cells added with that margin have cost setup on the receive
 # queue's paths, so setup is repaired with a margin as well.
 export SETUP_SLACK_MARGIN = 0.2
