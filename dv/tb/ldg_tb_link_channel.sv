@@ -45,7 +45,10 @@ module ldg_tb_link_channel
     ACTION_REPLACE,
     ACTION_ALIGN_CODE,
     ACTION_SLIP,
-    ACTION_AIMED
+    ACTION_AIMED,
+    ACTION_SWITCH_AIMED,
+    ACTION_ALIGN_SWAP,
+    ACTION_ALIGN_PITCH
   } action_e;
 
   typedef struct {
@@ -254,6 +257,28 @@ module ldg_tb_link_channel
     post(direction, lane, '{ACTION_AIMED, len, 0, kind, position, mask, value, offset, slip});
   endtask
 
+  // Burst started offset words from the first word of the next switching ALIGN pair, with the
+  // sender's interval for a sender that does not flag its switching pairs
+  task automatic burst_switch_pair(input int direction, input int lane, input int len,
+                                   input int offset, input int interval);
+    post(direction, lane,
+         '{ACTION_SWITCH_AIMED, len, interval, KIND_ALIGN, -1, '0, '0, offset, 0});
+  endtask
+
+  // Sender's ALIGN interval for telling switching pairs from regular ones, given while no switch
+  // is under way
+  task automatic set_align_interval(input int direction, input int lane, input int interval);
+    post(direction, lane, '{ACTION_ALIGN_PITCH, interval, 0, KIND_ANY, 0, '0, '0, 0, 0});
+  endtask
+
+  // Data words (pattern bit clear) or damaged words (set) in place of the next ALIGN words, from
+  // the first word of a regular pair on
+  task automatic replace_align(input int direction, input int lane, input int words,
+                               input logic [7:0] damaged);
+    post(direction, lane,
+         '{ACTION_ALIGN_SWAP, words, int'(damaged), KIND_ALIGN, 0, '0, '0, 0, 0});
+  endtask
+
   task automatic silent_byte(input int direction, input int lane, input int byte_index,
                              input word_kind_e kind = KIND_DATA, input int data_index = 0);
     post(direction, lane, '{ACTION_SILENT, byte_index, 0, kind, data_index, '0, '0, 0, 0});
@@ -405,6 +430,12 @@ module ldg_tb_link_channel
                                requests[A_TO_B][lane].data_index, requests[A_TO_B][lane].lead,
                                requests[A_TO_B][lane].mask, requests[A_TO_B][lane].value,
                                requests[A_TO_B][lane].slip);
+          ACTION_SWITCH_AIMED:
+          u_a_to_b.burst_switch_pair(requests[A_TO_B][lane].count, requests[A_TO_B][lane].lead,
+                                     requests[A_TO_B][lane].bits);
+          ACTION_ALIGN_SWAP:
+          u_a_to_b.replace_align(requests[A_TO_B][lane].count, 8'(requests[A_TO_B][lane].bits));
+          ACTION_ALIGN_PITCH: u_a_to_b.set_align_interval(requests[A_TO_B][lane].count);
           default: u_a_to_b.stuck(requests[A_TO_B][lane].count != 0);
         endcase
       end
@@ -440,6 +471,12 @@ module ldg_tb_link_channel
                                requests[B_TO_A][lane].data_index, requests[B_TO_A][lane].lead,
                                requests[B_TO_A][lane].mask, requests[B_TO_A][lane].value,
                                requests[B_TO_A][lane].slip);
+          ACTION_SWITCH_AIMED:
+          u_b_to_a.burst_switch_pair(requests[B_TO_A][lane].count, requests[B_TO_A][lane].lead,
+                                     requests[B_TO_A][lane].bits);
+          ACTION_ALIGN_SWAP:
+          u_b_to_a.replace_align(requests[B_TO_A][lane].count, 8'(requests[B_TO_A][lane].bits));
+          ACTION_ALIGN_PITCH: u_b_to_a.set_align_interval(requests[B_TO_A][lane].count);
           default: u_b_to_a.stuck(requests[B_TO_A][lane].count != 0);
         endcase
       end

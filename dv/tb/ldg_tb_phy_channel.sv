@@ -29,6 +29,7 @@ module ldg_tb_phy_channel
   localparam int DEPTH = 1 << DEPTH_BITS;
   localparam int MAX_BURST = 8;
   localparam int MAX_LEAD = 4;
+  localparam int MAX_AIM_OFFSET = 300;
 
   // Forced elastic event on a target word
   localparam logic [1:0] SLIP_NONE = 2'd0;
@@ -40,7 +41,8 @@ module ldg_tb_phy_channel
     FAULT_BURST,
     FAULT_SILENT,
     FAULT_REPLACE,
-    FAULT_ALIGN_CODE
+    FAULT_ALIGN_CODE,
+    FAULT_ALIGN_SWAP
   } fault_e;
 
   typedef struct packed {
@@ -114,6 +116,20 @@ module ldg_tb_phy_channel
   bit damage_pending = 1'b0;
   bit damage_report = 1'b0;
   logic [1:0] slip_armed = 2'd0;
+
+  // ALIGN words still to replace, and which of them are damaged rather than sent as data
+  int swap_left = 0;
+  int swap_index = 0;
+  logic [7:0] swap_damaged;
+
+  // Regular ALIGN pitch of the sent stream in words, for an aim at a switching pair
+  bit fault_switch_only = 1'b0;
+  int align_pitch = 0;
+  longint unsigned tx_words = 0;
+  longint unsigned regular_start = 0;
+  longint unsigned pair_start = 0;
+  bit regular_known = 1'b0;
+  bit tx_switching = 1'b0;
 
   // Transmitter
   bit tx_rd = 1'b0;
@@ -189,7 +205,8 @@ module ldg_tb_phy_channel
   // Fault calls
   function automatic bit arm(input fault_e kind_of_fault, input word_kind_e kind,
                              input int data_index);
-    if (fault_armed || flip_words_left != 0 || burst_symbols_left != 0 || aim_wait != 0) begin
+    if (fault_armed || flip_words_left != 0 || burst_symbols_left != 0 || aim_wait != 0 ||
+        swap_left != 0) begin
       $error("%m: a fault is already in progress");
       return 1'b0;
     end
@@ -204,6 +221,7 @@ module ldg_tb_phy_channel
     fault_position = -1;
     fault_offset = 0;
     fault_aimed = 1'b0;
+    fault_switch_only = 1'b0;
     slip_planned = 1'b0;
     slip_done = 1'b0;
     damage_seen = 1'b0;
@@ -248,7 +266,7 @@ module ldg_tb_phy_channel
   function automatic void burst_aimed(input int len, input word_kind_e kind, input int position,
                                       input int offset, input logic [WORD_BITS-1:0] mask,
                                       input logic [WORD_BITS-1:0] value, input int slip);
-    if (len < 1 || len > MAX_BURST || offset < -3 || offset > 8) begin
+    if (len < 1 || len > MAX_BURST || offset < -3 || offset > MAX_AIM_OFFSET) begin
       $error("%m: burst_aimed(%0d, offset %0d) out of range", len, offset);
       return;
     end
@@ -260,6 +278,38 @@ module ldg_tb_phy_channel
     fault_offset = offset;
     fault_slip = 2'(slip);
     fault_aimed = 1'b1;
+  endfunction
+
+  // Burst aimed at the first word of a switching ALIGN pair, one with byte 2 bit 6 set. For a
+  // sender without that flag, a pair that starts neither interval + 2 words after the last
+  // regular pair nor that far after the last pair of any kind is taken as the switching pair.
+  function automatic void burst_switch_pair(input int len, input int offset, input int interval);
+    burst_aimed(len, KIND_ALIGN, -1, offset, 32'h0080_0000, '0, 0);
+    if (!fault_armed) return;
+    fault_switch_only = 1'b1;
+    if (align_pitch != interval + 2) set_align_interval(interval);
+  endfunction
+
+  // Give the sender's ALIGN interval for telling its switching pairs from its regular ones,
+  // while no switch is under way. The next pair is taken as regular.
+  function automatic void set_align_interval(input int interval);
+    align_pitch = interval + 2;
+    regular_known = 1'b0;
+  endfunction
+
+  // Replace the next ALIGN words, from the first word of a regular pair on, one word for each
+  // bit of a pattern: bit 0 for the first. A clear bit sends a data word coded as valid symbols
+  // in its place, and a set bit damages every byte of the ALIGN word.
+  function automatic void replace_align(input int words, input logic [7:0] damaged);
+    if (words < 1 || words > 8) begin
+      $error("%m: replace_align(%0d) out of range", words);
+      return;
+    end
+    if (!arm(FAULT_ALIGN_SWAP, KIND_ALIGN, 0)) return;
+    fault_words = words;
+    fault_mask = 32'h00C0_0000;
+    fault_value = '0;
+    swap_damaged = damaged;
   endfunction
 
   function automatic void silent_byte(input int byte_index, input word_kind_e kind = KIND_DATA,
@@ -313,7 +363,7 @@ module ldg_tb_phy_channel
   // No fault armed or still in progress, so a new one can be armed
   function automatic bit fault_idle();
     return !fault_armed && flip_words_left == 0 && burst_symbols_left == 0 && aim_wait == 0 &&
-        slip_wait == 0;
+        slip_wait == 0 && swap_left == 0;
   endfunction
 
   function automatic void lose_lock(input int cycles);
@@ -361,6 +411,7 @@ module ldg_tb_phy_channel
       return 1'b0;
     if (fault_type == FAULT_SILENT && k[fault_byte]) return 1'b0;
     if (fault_type == FAULT_ALIGN_CODE && fault_lead > 0) return 1'b0;
+    if (fault_switch_only && !tx_switching) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -473,11 +524,26 @@ module ldg_tb_phy_channel
     hit = 1'b0;
     k = i_tx_k;
     word.present = !(i_tx_quiet || i_tx_pd);
+    tx_switching = 1'b0;
     if (!word.present) begin
       tx_rd = 1'b0;
       tx_in_frame = 1'b0;
+      regular_known = 1'b0;
     end else begin
       stats.words_sent++;
+      tx_words++;
+
+      // Sort the first word of each ALIGN pair into regular and switching
+      if (k == CONTROL_K && data[7:0] == CODE_ALIGN && !data[23]) begin
+        tx_switching = data[22] || (align_pitch > 0 && regular_known &&
+                                    tx_words - regular_start != longint'(align_pitch) &&
+                                    tx_words - pair_start != longint'(align_pitch));
+        if (!tx_switching) begin
+          regular_start = tx_words;
+          regular_known = 1'b1;
+        end
+        pair_start = tx_words;
+      end
 
       // Track the position inside a frame
       kind = classify_word(data, i_tx_k);
@@ -515,6 +581,10 @@ module ldg_tb_phy_channel
             k = fault_k;
           end
           FAULT_ALIGN_CODE: word.align_code = 1'b1;
+          FAULT_ALIGN_SWAP: begin
+            swap_left  = fault_words;
+            swap_index = 0;
+          end
           default: begin
             data[fault_byte*BYTE_BITS+:BYTE_BITS] ^= 8'(draw_below(255) + 1);
             word.mark[fault_byte] = 1'b1;
@@ -524,6 +594,20 @@ module ldg_tb_phy_channel
       end
       word.in_frame = i_tx_in_frame;
       if (kind == KIND_END) tx_in_frame = 1'b0;
+
+      // Put a data word or a damaged word in place of an ALIGN word
+      if (swap_left > 0 && kind == KIND_ALIGN) begin
+        if (swap_damaged[swap_index]) begin
+          word.burst_words = 4'd1;
+          stats.words_burst++;
+        end else begin
+          data = draw();
+          k = '0;
+          word.mark = '1;
+        end
+        swap_index++;
+        swap_left--;
+      end
 
       // Slip the first word of a pair as asked
       if (slip_armed != SLIP_NONE && !hit && kind == KIND_ALIGN && !data[23] && !fault_armed) begin

@@ -2577,17 +2577,17 @@ task automatic mlane_keep_table();
   end
 endtask
 
-// Commit a new ALIGN_INTERVAL at both ends in the same cycles, A the master
+// Commit a new ALIGN_INTERVAL at A, the master, and then at B. Where the interval is agreed
+// with the far end, B's commit finds it in force already, and two commits at once would
+// collide and refuse B's.
 task automatic mlane_set_interval(input int interval);
   int outcome[ENDS];
   longint cycles_taken[ENDS];
   mlane_keep_table();
   for (int e = 0; e < ENDS; e++)
     apb_write(e, REG_LINK_CFG, {16'h0000, 8'(interval), 7'd0, 1'(e == END_A)});
-  fork
-    mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
-    mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
-  join
+  mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
+  mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
   align_interval = interval;
   for (int e = 0; e < ENDS; e++)
     if (outcome[e] != MLANE_COMMIT_DONE)
