@@ -635,18 +635,22 @@ Tests
        RX_ERROR equal to the reference, RETRY at A between the trials that
        were resent and twice the trials
    * - ``recovery_switch_pair``
-     - LANES 4 with lanes alternately at 0 and 16 words of skew,
-       ``ALIGN_INTERVAL`` 255
-     - VC 0 of A backlogged with one-frame packets. A commits the highest
-       lane as a hot spare and then the full table again, six times, and a
-       burst of 2 words is aimed at both words of A's switching pair on lane
-       0, 1 or 2 in turn (the first ALIGN word with the new map). Then the
-       commit is timed so that the switching pair directly follows a regular
-       pair, and the burst takes the first regular pair after that run of
-       four ALIGN rows, twice (``+SWITCHES``, ``+RUNS``)
-     - every burst against 234 link cycles to the first resent beat,
-       CRC16_ERR at B unmoved, the run of four reached. Fails on the current
-       design (design review row 82)
+     - LANES 4 and 8 with the skews from A to B listed per test
+       (``+SKEWS_AB``), ``ALIGN_INTERVAL`` 255, and 64 at LANES 8. B's
+       receive ports take no byte rotation
+     - VC 0 of A backlogged with one-frame packets. B commits the highest
+       lane as a hot spare and then the full table again, and A accepts and
+       sends its switching pair at once. A burst of 2, 3 or 4 words covers
+       both words of that pair on each lane that stays active in turn, every
+       burst start that covers both (``+SWITCHES``). The channel model finds
+       the pair by its switching flag (ALIGN byte 2 bit 6), or, from a sender
+       without the flag, as a pair out of the regular pitch. Then A's commit
+       is timed so that its switching pair directly follows a regular pair,
+       and a burst of 2 words takes the first regular pair after that run of
+       four ALIGN rows, twice (``+RUNS``)
+     - the burst hit A's switching pair, every burst against 234 link cycles
+       to the first resent beat, CRC16_ERR at B unmoved, the run of four
+       reached. Fails on the current design
    * - ``apb_smoke``
      - LANES 1
      - register accesses at both ends
@@ -1073,18 +1077,39 @@ Tests
        link-down event
    * - ``align_lengthen``
      - LANES 1 with words 38 to 42 and with word 40 alone (``+POSITIONS``),
-       LANES 4 with words 38 to 42. The byte rotation of lane 0 from A to B
-       is 0
-     - one-frame packets on VC 0 both ways with 40% gaps, ``ALIGN_INTERVAL``
-       40 at both ends. Right after one of A's pairs A commits 255 alone, and
-       the word that A then sends on lane 0 at the given word after that pair
-       gets a code violation on every byte. A trial counts only when it hit
-       that word and A's next pair came 257 rows after the last, and A goes
-       back to 40 after each trial
-     - no LANE_DISCONNECT and no link-down event at either end, RX_ERROR of
-       every lane at B equal to the reference, the next new beat at B within
-       234 link cycles of the damage. Fails on the current design at word
-       40 (design review row 83)
+       LANES 4 with words 38 to 42 and with word 40 alone, LANES 8 with words
+       38 to 42, the skews from A to B listed per test. B's receive ports take
+       no byte rotation
+     - VC 0 backlogged both ways with one-frame packets, ``ALIGN_INTERVAL``
+       40 at both ends, then 255 committed at A. The first interval at 255
+       follows the first regular pair that carries the tag of A's LSET
+       request, or, where LANE_INTERVAL reads zero and A's commit acts alone,
+       the pair right after which A commits. The word that A sends on a lane
+       at the given word after that pair's load gets a code violation on
+       every byte, every lane in turn. A trial counts only when A's next
+       regular pair came 257 rows after that pair, and A goes back to 40
+       after each trial
+     - A's commits done, no LANE_DISCONNECT and no link-down event at either
+       end, RX_ERROR 1 on the damaged lane at B and 0 on every other lane at
+       both ends, the first resent beat at B within 234 link cycles of the
+       damage, CRC16_ERR at B unmoved. Fails on the current design at word 40
+   * - ``align_missing``
+     - LANES 4 and 8, ``ALIGN_INTERVAL`` 64, ERROR_THRESHOLD 3 in a window of
+       3,000 cycles at both ends, B's receive ports without byte rotation,
+       the skews from A to B listed per test
+     - one-frame packets on VC 0 both ways. The four words of two regular
+       ALIGN pairs in a row that A sends on one lane reach B as data words
+       with valid symbols, every lane in turn, twice, with no ALIGN drop or
+       repeat. The ``_dmg`` tests instead damage every byte of all four
+       words, of the words of one pair, or of one word of each pair
+       (``+PATTERNS``), with drops and repeats on
+     - B's transmitter on the lane quiet within 2 * 64 + 9 words of the first
+       replaced word at B's port, plus 4 link cycles, LANE_DISCONNECT 1 at B
+       on the lane, RX_ERROR of the lane at least one per missing pair and
+       damaged word up to the fourth error (where the threshold disconnects)
+       and at most two more for deskew errors, no error or disconnect on
+       other lanes, the lane back in the set at both ends. Fails on the
+       current design
    * - ``qos_stats``
      - LANES 4
      - a 2-word burst and a silent byte in payload words from A, silent bytes

@@ -770,10 +770,10 @@ module ldg_tb_top
   `include "ldg_tb_test_loss.svh"
   `include "ldg_tb_test_qos.svh"
   `include "ldg_tb_test_scramble.svh"
-  `include "ldg_tb_test_align.svh"
   `include "ldg_tb_test_deskew.svh"
   `include "ldg_tb_test_reset_cycle.svh"
   `include "ldg_tb_test_burst_recovery.svh"
+  `include "ldg_tb_test_align.svh"
 
   // Select and run the test
   string test_name;
@@ -894,6 +894,7 @@ module ldg_tb_top
   `LDG_TB_TEST(align_damage)
   `LDG_TB_TEST(align_interval)
   `LDG_TB_TEST(align_lengthen)
+  `LDG_TB_TEST(align_missing)
   `LDG_TB_TEST(mlane_pair_burst)
   `LDG_TB_TEST(mlane_spare_lag)
   `LDG_TB_TEST(recovery_bursts)

@@ -3,6 +3,46 @@
 localparam int ALIGN_RECOVERY_LIMIT = 234;
 localparam int ALIGN_PHASE_CYCLES = 6000;
 
+// Regular ALIGN pairs that each end sends (byte 2 bit 6 clear), with the tag they carry
+bit align_log_on = 1'b0;
+realtime align_regular_time[ENDS][$];
+logic [3:0] align_regular_tag[ENDS][$];
+
+always @(posedge link_clk) begin
+  logic [31:0] word;
+  if (align_log_on) begin
+    for (int e = 0; e < ENDS; e++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (phy_tx_quiet[e][l] || phy_pd[e][l] || phy_tx_k[e][l] != 4'b0001) continue;
+        word = phy_tx_data[e][l];
+        if (word[7:0] != 8'h3C || word[23] || word[22] || crc8(word) != word[31:24]) continue;
+        align_regular_time[e].push_back($realtime);
+        align_regular_tag[e].push_back(word[19:16]);
+        break;
+      end
+    end
+  end
+end
+
+// Index of the regular pair that an end sent at a time, or -1
+function automatic int align_regular_at(input int end_id, input realtime at);
+  foreach (align_regular_time[end_id][i]) if (align_regular_time[end_id][i] == at) return i;
+  return -1;
+endfunction
+
+// Set when the ALIGN interval is agreed with the far end, which LANE_INTERVAL shows. Where it
+// reads zero there is no such register, and an interval committed at one end acts alone.
+localparam logic [11:0] ALIGN_REG_LANE_INTERVAL = 12'h110;
+bit align_agreed;
+
+task automatic align_read_agreed();
+  logic [31:0] value;
+  apb_read(END_A, ALIGN_REG_LANE_INTERVAL, value);
+  align_agreed = value != 0;
+  $display("LANE_INTERVAL at A reads %0d: the ALIGN interval is %s", value,
+           align_agreed ? "agreed with the far end" : "committed at each end alone");
+endtask
+
 // Damaged words per lane, for the RX_ERROR check at B
 int align_hits[TB_MAX_LANES];
 
@@ -142,16 +182,16 @@ endtask
 
 // Wait for two regular pairs from an end and check their spacing
 task automatic align_check_spacing(input int end_id, input int interval);
-  int pairs;
-  realtime first;
-  pairs = mlane_pairs[end_id];
-  while (mlane_pairs[end_id] == pairs) run_link(1);
-  first = mlane_pair_time[end_id];
-  pairs = mlane_pairs[end_id];
-  while (mlane_pairs[end_id] == pairs) run_link(1);
-  if (link_cycles(first, mlane_pair_time[end_id]) != interval + 2)
+  longint spacing;
+  align_regular_time[end_id].delete();
+  align_regular_tag[end_id].delete();
+  align_log_on = 1'b1;
+  while (align_regular_time[end_id].size() < 2) run_link(1);
+  align_log_on = 1'b0;
+  spacing = link_cycles(align_regular_time[end_id][0], align_regular_time[end_id][1]);
+  if (spacing != interval + 2)
     fail($sformatf("ALIGN_INTERVAL %0d at %s: pairs %0d link cycles apart, expected %0d", interval,
-                   end_name(end_id), link_cycles(first, mlane_pair_time[end_id]), interval + 2));
+                   end_name(end_id), spacing, interval + 2));
 endtask
 
 // Commit an ALIGN interval at one end only, with traffic both ways, and run a phase
@@ -163,15 +203,18 @@ task automatic align_commit_one_end(input int end_id, input int interval);
   mlane_keep_table();
   apb_write(end_id, REG_LINK_CFG, {16'h0000, 8'(interval), 7'd0, 1'(end_id == END_A)});
 
-  // The far end's deskew check follows the sender's interval, the longer one while it changes
+  // The far end's deskew check follows the sender's interval, the longer one while it changes.
+  // An agreed interval changes at both ends.
   previous = interval_of[end_id];
-  align_interval_at[end_id] = (interval > previous) ? interval : previous;
+  for (int e = 0; e < ENDS; e++)
+    if (e == end_id || align_agreed)
+      align_interval_at[e] = (interval > previous) ? interval : previous;
   mlane_commit(end_id, outcome, cycles_taken);
   if (outcome != MLANE_COMMIT_DONE)
     fail($sformatf("ALIGN_INTERVAL %0d at %s: commit %s", interval, end_name(end_id),
                    mlane_outcome_text(outcome)));
-  align_check_spacing(end_id, interval);
-  align_interval_at[end_id] = interval;
+  for (int e = 0; e < ENDS; e++) if (e == end_id || align_agreed) align_check_spacing(e, interval);
+  for (int e = 0; e < ENDS; e++) if (e == end_id || align_agreed) align_interval_at[e] = interval;
   mlane_run(ALIGN_PHASE_CYCLES);
   $display("phase: ALIGN_INTERVAL %0d at %s, %0d at %s, %0d link cycles", interval_of[END_A],
            end_name(END_A), interval_of[END_B], end_name(END_B), ALIGN_PHASE_CYCLES);
@@ -196,6 +239,7 @@ task automatic test_align_interval();
   test_rng = new(env.cfg.seed, 32'h702);
   mlane_bring_up();
   mlane_print_skew();
+  align_read_agreed();
   mlane_start_watch();
   mlane_background_traffic(600, 80);
   start = now();
@@ -214,193 +258,348 @@ endtask
 localparam int ALIGN_SHORT = 40;
 localparam int ALIGN_LONG = 255;
 localparam int ALIGN_AIM_TRIES = 4;
-
-// Aim correction in link cycles, learned from the word that each damage hit
-int align_aim_correction = 0;
 string align_problems[$];
 
-// First LINK_STATUS of B with the link down while the poll runs
-bit align_poll_on = 1'b0;
-bit align_down_seen;
-longint align_down_cycle;
-logic [31:0] align_down_status;
-
-task automatic align_poll_link();
-  logic [31:0] status;
-  align_down_seen = 1'b0;
-  while (align_poll_on) begin
-    apb_read(END_B, REG_LINK_STATUS, status);
-    if (!status[24] && !align_down_seen) begin
-      align_down_seen = 1'b1;
-      align_down_cycle = mlane_cycle();
-      align_down_status = status;
-    end
-    run_link(4);
-  end
-endtask
-
-// A's regular pairs come at ALIGN_SHORT and B has measured P from them. A commits ALIGN_LONG at
-// its end alone just after one of its pairs, and the word of lane 0 that A sends `position`
-// words after that pair is damaged on every byte. Gives the word hit, or -1 when A's commit
-// came too late for that interval.
-task automatic align_lengthen_trial(input int position, output int hit_word);
+// A's regular pairs come at ALIGN_SHORT. A commits ALIGN_LONG, and the word of a lane that A
+// sends `position` words after the load of the first regular pair of the long interval is
+// damaged on every byte. Where the interval is agreed, that pair is the first regular pair that
+// carries the tag of A's request. Otherwise A commits alone right after a pair, and that pair
+// starts the long interval when the commit reaches the link side in time. Gives the word hit,
+// or -1 when the long interval did not follow the pair hit.
+task automatic align_lengthen_trial(input string config_text, input int lane, input int position,
+                                    output int hit_word);
+  int lsets;
   int pairs;
-  int reference;
-  longint pair_cycle;
-  longint next_gap;
-  longint cycles;
-  realtime pair_time;
-  realtime damage_time;
-  logic [31:0] status;
+  int index;
+  logic [7:0] tag;
+  longint gap;
+  realtime target;
   counters_t c[ENDS];
+  bit hit;
+  bit first_of_tag;
   string what;
-  wait_fault_idle(AB, 0);
+  logic [7:0] all;
+  all = 8'((1 << LANES) - 1);
+  hit_word = -1;
+  wait_fault_idle(AB, lane);
   clear_all_counters();
+  burst_crc16_seen = 0;
+  burst_retry_seen = 0;
   for (int e = 0; e < ENDS; e++) mlane_link_downs[e] = 0;
-
-  // Commit the long interval at A right after a pair, well before word P of its interval
-  pairs = mlane_pairs[END_A];
-  while (mlane_pairs[END_A] == pairs) run_link(1);
-  pairs = mlane_pairs[END_A];
-  pair_time = mlane_pair_time[END_A];
-  pair_cycle = link_cycles(0, pair_time);
-  apb_write(END_A, REG_LINK_CFG, {16'h0000, 8'(ALIGN_LONG), 8'h01});
-  apb_write(END_A, REG_COMMIT, 1);
-  align_interval_at[END_A] = ALIGN_LONG;
-  if (mlane_cycle() + 2 > pair_cycle + 1 + position + align_aim_correction)
-    fail($sformatf("the commit at A took until link cycle %0d, past word %0d after the pair at %0d",
-                   mlane_cycle(), position, pair_cycle));
-
-  // Damage the word that A sends `position` words after the pair
-  for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
-  mlane_track_on = 1'b1;
-  mlane_wait_cycle(pair_cycle + 1 + position + align_aim_correction);
-  #1ps;
-  u_link.burst(AB, 0, 1);
-  run_link(3);
-  while (!u_link.damage_seen[AB][0]) begin
-    if (link_cycles(pair_time, now()) > 400) fail("the damaged word never reached B");
-    run_link(1);
+  for (int e = 0; e < ENDS; e++) begin
+    align_regular_time[e].delete();
+    align_regular_tag[e].delete();
   end
-  damage_time = u_link.damage_time[AB][0];
-  hit_word = int'(link_cycles(pair_time, u_link.hit_time[AB][0])) - 2;
-  align_aim_correction += position - hit_word;
+  align_log_on = 1'b1;
+  apb_write(END_A, REG_LINK_CFG, {16'h0000, 8'(ALIGN_LONG), 8'h01});
+  what = $sformatf("lane %0d (skew %0d), A's interval %0d to %0d, word %0d of the first long interval",
+                   lane, u_link.skew[AB][lane], ALIGN_SHORT, ALIGN_LONG, position);
 
-  // Time the next new beat at B, and watch B's link status meanwhile
-  align_poll_on = 1'b1;
-  fork
-    align_poll_link();
-  join_none
-  mlane_fail_time = damage_time;
-  mlane_resume_seen[END_B] = 1'b0;
-  mlane_resume_armed[END_B] = 1'b1;
-  while (!mlane_resume_seen[END_B] && link_cycles(damage_time, now()) < 5000) run_link(1);
-  mlane_resume_armed[END_B] = 1'b0;
-  mlane_track_on = 1'b0;
-  cycles = mlane_resume_seen[END_B] ? link_cycles(damage_time, mlane_resume_time[END_B]) : -1;
-  align_poll_on = 1'b0;
-  run_link(16);
+  if (align_agreed) begin
+    // Take the tag from A's request and aim at the first regular pair that carries it
+    lsets = mlane_lsets.size();
+    mlane_log_on = 1'b1;
+    switch_commit_start(END_A);
+    tag = '0;
+    index = lsets;
+    forever begin
+      while (index < mlane_lsets.size()) begin
+        if (mlane_lsets[index].sender == END_A && mlane_lsets[index].kind == MLANE_LSET_KIND_REQUEST)
+          break;
+        index++;
+      end
+      if (index < mlane_lsets.size()) break;
+      if (switch_commit_done) fail($sformatf("%s: A's commit ended without a request", what));
+      run_link(1);
+    end
+    tag = mlane_lsets[index].tag;
+    burst_trial(config_text, lane, 1'b1, 1, -1, position + 2, BURST_SLIP_NONE, 2000, hit,
+                32'h00CF_0000, {12'h000, tag[3:0], 16'h0000}, $sformatf("word %0d", position));
+  end else begin
+    // Arm on A's next regular pair, and commit at A as soon as it has left
+    pairs = align_regular_time[END_A].size();
+    while (align_regular_time[END_A].size() == pairs) run_link(1);
+    pairs = align_regular_time[END_A].size();
+    fork
+      begin
+        while (align_regular_time[END_A].size() == pairs) run_link(1);
+        switch_commit_start(END_A);
+      end
+    join_none
+    burst_trial(config_text, lane, 1'b1, 1, -1, position + 2, BURST_SLIP_NONE, 2000, hit,
+                32'h00C0_0000, '0, $sformatf("word %0d", position));
+  end
+  if (!hit) fail($sformatf("%s: no regular pair of A to aim at", what));
+  switch_commit_end(what, all, END_A);
 
-  // A's next pair shows whether the long interval was in force for this one
-  while (mlane_pairs[END_A] == pairs && link_cycles(pair_time, now()) < ALIGN_LONG + 200)
+  // The pair hit and the gap after it
+  target = u_link.hit_time[AB][lane] - (position + 2) * LINK_PERIOD;
+  while (align_regular_at(END_A, target) >= 0 &&
+         align_regular_at(END_A, target) + 1 >= align_regular_time[END_A].size() &&
+         link_cycles(target, now()) < ALIGN_LONG + 100)
     run_link(1);
-  next_gap = mlane_pairs[END_A] == pairs ? -1 : link_cycles(pair_time, mlane_pair_time[END_A]);
-  run_link(300);
-  apb_read(END_A, REG_COMMIT_STATUS, status);
+  align_log_on = 1'b0;
+  index = align_regular_at(END_A, target);
+  if (index < 0) fail($sformatf("%s: the word hit follows no regular pair of A", what));
+  gap = index + 1 < align_regular_time[END_A].size() ?
+      link_cycles(target, align_regular_time[END_A][index+1]) : -1;
+  first_of_tag = index == 0 || align_regular_tag[END_A][index-1] != align_regular_tag[END_A][index];
+  hit_word = int'(link_cycles(target, u_link.hit_time[AB][lane])) - 2;
+
   for (int e = 0; e < ENDS; e++) read_counters(e, c[e]);
-  what = $sformatf("A's interval %0d to %0d, word %0d after its pair damaged", ALIGN_SHORT,
-                   ALIGN_LONG, hit_word);
-  $display("  %s: damage at B's port at link cycle %0d, A's next pair %0d rows after its last, next new beat at B after %0d link cycles, link down A %0d B %0d",
-           what, link_cycles(0, damage_time), next_gap, cycles, mlane_link_downs[END_A],
-           mlane_link_downs[END_B]);
+  $display("    A's next regular pair %0d rows after the one hit, link-down events A %0d B %0d",
+           gap, mlane_link_downs[END_A], mlane_link_downs[END_B]);
   for (int l = 0; l < LANES; l++)
-    $display("    lane %0d: RX_ERROR at B %0d (reference %0d), LANE_DISCONNECT A %0d B %0d", l,
-             c[END_B].rx_error[l], lane_errors[AB][l] - lane_error_base[AB][l],
-             c[END_A].lane_disconnect[l], c[END_B].lane_disconnect[l]);
-  if (align_down_seen)
-    $display("    B's LINK_STATUS %08x (link down) at link cycle %0d, %0d after the damage",
-             align_down_status, align_down_cycle, align_down_cycle - link_cycles(0, damage_time));
-  if (status[1:0] != 2'(MLANE_COMMIT_DONE))
-    fail($sformatf("%s: COMMIT_STATUS at A %0d", what, status[1:0]));
-  if (next_gap != ALIGN_LONG + 2) begin
-    $display("  %s: the long interval was not yet in force, trial repeated", what);
+    $display("    lane %0d: RX_ERROR at B %0d, LANE_DISCONNECT A %0d B %0d", l,
+             c[END_B].rx_error[l], c[END_A].lane_disconnect[l], c[END_B].lane_disconnect[l]);
+  if (gap != ALIGN_LONG + 2 || (align_agreed && !first_of_tag)) begin
+    $display("  %s: the pair hit did not start the first long interval, trial repeated", what);
     hit_word = -1;
   end else begin
+    // One damaged word is one lane error, on its lane only, and takes no lane or link down
     for (int l = 0; l < LANES; l++) begin
-      reference = lane_errors[AB][l] - lane_error_base[AB][l];
-      if (c[END_B].rx_error[l] != reference)
-        align_problems.push_back($sformatf("%s: RX_ERROR[%0d] at B %0d, reference %0d", what, l,
-                                           c[END_B].rx_error[l], reference));
+      if (c[END_B].rx_error[l] != (l == lane ? 1 : 0))
+        align_problems.push_back($sformatf("%s: RX_ERROR[%0d] at B %0d, expected %0d", what, l,
+                                           c[END_B].rx_error[l], l == lane ? 1 : 0));
+      if (c[END_A].rx_error[l] != 0)
+        align_problems.push_back($sformatf("%s: RX_ERROR[%0d] at A %0d, expected 0", what, l,
+                                           c[END_A].rx_error[l]));
       for (int e = 0; e < ENDS; e++)
         if (c[e].lane_disconnect[l] != 0)
           align_problems.push_back($sformatf("%s: LANE_DISCONNECT[%0d] at %s %0d", what, l,
                                              end_name(e), c[e].lane_disconnect[l]));
     end
-    for (int e = 0; e < ENDS; e++) begin
+    for (int e = 0; e < ENDS; e++)
       if (mlane_link_downs[e] != 0)
         align_problems.push_back($sformatf("%s: %0d link-down events at %s", what,
                                            mlane_link_downs[e], end_name(e)));
-    end
-    if (cycles < 0 || cycles > ALIGN_RECOVERY_LIMIT)
-      align_problems.push_back($sformatf("%s: next new beat at B after %0d link cycles, limit %0d",
-                                         what, cycles, ALIGN_RECOVERY_LIMIT));
   end
 
-  // Back to the short interval at A, with P measured again at B
-  enable_checks(1'b0);
+  // Back to the short interval at A
   apb_write(END_A, REG_LINK_CFG, {16'h0000, 8'(ALIGN_SHORT), 8'h01});
   mlane_commit_expect("short interval again at A", END_A, MLANE_COMMIT_DONE);
-  align_interval_at[END_A] = -1;
   mlane_wait_up(what);
   mlane_run(6 * (ALIGN_SHORT + 2) + 200);
-  enable_checks(1'b1);
 endtask
 
-// Both ends at ALIGN_SHORT, then the far end lengthens its interval alone and one word of the
-// lane is damaged near word P of the first interval, swept over +POSITIONS
+// Both ends at ALIGN_SHORT, then A lengthens its interval and one word of a lane is damaged
+// about word P of the first long interval. Positions come from +POSITIONS, lanes are taken in
+// turn, and the skews from A to B from +SKEWS_AB. Traffic runs both ways, VC 0 backlogged with
+// 256-byte packets at LANES 2 and more.
 task automatic test_align_lengthen();
   int positions[$];
   int hit_word;
   int trials;
+  int lane;
   bit reached;
   string text;
+  string config_text;
   realtime start;
   if (!$value$plusargs("POSITIONS=%s", text)) text = "38,39,40,41,42";
   mlane_parse_list(text, positions);
-  u_link.set_rotation(AB, 0, 0);
+  for (int l = 0; l < LANES; l++) u_link.set_rotation(AB, l, 0);
   env.cfg.length_min = 4 * FRAME_WORDS;
   env.cfg.length_max = 4 * FRAME_WORDS;
-  env.cfg.gap_percent = 40;
+  env.cfg.gap_percent = 0;
   env.cfg.ready_percent = 100;
+  burst_clear();
   mlane_bring_up();
   mlane_print_skew();
   mlane_open_vc0();
+  align_read_agreed();
   mlane_set_interval(ALIGN_SHORT);
-  mlane_touched[0] = 1'b1;
   align_problems.delete();
   start = now();
   env.cfg.packets[END_A][0] = -1;
   env.cfg.packets[END_B][0] = -1;
   mlane_run(2000);
   mlane_start_irq_watch();
+  config_text = $sformatf("LANES %0d, A's interval %0d to %0d", LANES, ALIGN_SHORT, ALIGN_LONG);
   trials = 0;
+  lane = 0;
   foreach (positions[i]) begin
-    $display("phase: A lengthens its interval from %0d to %0d, word %0d after its pair damaged",
-             ALIGN_SHORT, ALIGN_LONG, positions[i]);
-    reached = 1'b0;
-    for (int attempt = 0; attempt < ALIGN_AIM_TRIES && !reached; attempt++) begin
-      align_lengthen_trial(positions[i], hit_word);
-      reached = hit_word == positions[i];
-      if (hit_word >= 0) trials++;
+    for (int n = 0; n < LANES; n++) begin
+      $display("phase: A lengthens its interval from %0d to %0d, lane %0d, word %0d of the first long interval damaged",
+               ALIGN_SHORT, ALIGN_LONG, lane, positions[i]);
+      reached = 1'b0;
+      for (int attempt = 0; attempt < ALIGN_AIM_TRIES && !reached; attempt++) begin
+        align_lengthen_trial(config_text, lane, positions[i], hit_word);
+        reached = hit_word == positions[i];
+        if (reached) trials++;
+      end
+      if (!reached)
+        align_problems.push_back($sformatf("lane %0d, word %0d of the first long interval not hit in %0d tries",
+                                           lane, positions[i], ALIGN_AIM_TRIES));
+      lane = (lane + 1) % LANES;
     end
-    if (!reached)
-      align_problems.push_back($sformatf("word %0d after A's pair not hit in %0d tries",
-                                         positions[i], ALIGN_AIM_TRIES));
   end
   mlane_irq_on = 1'b0;
-  $display("interval lengthened with a damaged word: %0d trials, %0d problems", trials,
-           align_problems.size());
-  mlane_finish("interval lengthened with a damaged word", start, 40 * trials);
+  $display("interval lengthened with a damaged word: %0d trials, %0d recovery misses, worst %0d link cycles, limit %0d",
+           trials, burst_misses, burst_worst_all(), ALIGN_RECOVERY_LIMIT);
+  foreach (burst_groups[i])
+    $display("  %-48s %3d trials, worst %0d (%s)", burst_groups[i], burst_count[burst_groups[i]],
+             burst_worst[burst_groups[i]], burst_worst_case[burst_groups[i]]);
+  scramble_fresh_counts();
+  mlane_run(2000);
+  mlane_finish("interval lengthened with a damaged word", start, 40 * trials + 40);
+  foreach (burst_problems[i]) env.mismatches.push_back(burst_problems[i]);
   foreach (align_problems[i]) env.mismatches.push_back(align_problems[i]);
   report_mismatches("interval lengthened with a damaged word");
+endtask
+
+// Two regular ALIGN pairs in a row lost on one lane, their four words replaced by data words or
+// by damaged words
+
+localparam int MISSING_THRESHOLD = 3;
+localparam int MISSING_WINDOW = 3000;
+localparam int MISSING_WAIT = 4000;
+
+// Link cycles from the word that decides a disconnect at the PHY port to the lane going quiet,
+// as in the first stage of the takeover budget
+localparam int MISSING_DISCONNECT_CYCLES = 4;
+
+string missing_problems[$];
+longint missing_worst;
+
+// Replace the four words of two consecutive regular pairs of A on a lane, each word a data word
+// (pattern bit clear) or damaged on every byte (set), and time B's disconnect of the lane from
+// the first of them at B's PHY port
+task automatic missing_trial(input int trial, input int lane, input logic [3:0] pattern,
+                             input int interval);
+  counters_t c[ENDS];
+  realtime first;
+  realtime start;
+  longint quiet;
+  int damaged;
+  int low;
+  int high;
+  int bound;
+  string what;
+  logic [7:0] all;
+  all = 8'((1 << LANES) - 1);
+  damaged = $countones(pattern);
+  bound = 2 * interval + 9;
+  what = $sformatf("trial %0d, lane %0d (skew %0d), words of two pairs %s", trial, lane,
+                   u_link.skew[AB][lane], pattern == 4'b0000 ? "sent as data" :
+                   $sformatf("damaged %b, last word first", pattern));
+  run_link(50 + test_rng.below(200));
+  wait_fault_idle(AB, lane);
+  clear_all_counters();
+  for (int e = 0; e < ENDS; e++) mlane_link_downs[e] = 0;
+
+  // Wait for the first replaced word at B's port, then for B to take the lane down
+  u_link.replace_align(AB, lane, 4, {4'h0, pattern});
+  run_link(3);
+  start = now();
+  while (!u_link.damage_seen[AB][lane]) begin
+    if (link_cycles(start, now()) > 3 * (interval + 2) + 200)
+      fail($sformatf("%s: no ALIGN pair reached B", what));
+    run_link(1);
+  end
+  first = u_link.damage_time[AB][lane];
+  quiet = -1;
+  while (quiet < 0 && link_cycles(first, now()) < MISSING_WAIT) begin
+    run_link(1);
+    #1ps;
+    if (phy_tx_quiet[END_B][lane] === 1'b1 || phy_pd[END_B][lane] === 1'b1)
+      quiet = link_cycles(first, now());
+  end
+  for (int e = 0; e < ENDS; e++) read_counters(e, c[e]);
+
+  // A lane error for each missing pair and each damaged word, and a disconnect within the
+  // bound. The count stops at the disconnect, which comes at the fourth error by the error
+  // threshold at the latest. A pair that brings no slot may also cost a deskew error.
+  low = damaged + 2 < MISSING_THRESHOLD + 1 ? damaged + 2 : MISSING_THRESHOLD + 1;
+  high = damaged + 4;
+  $display("  %s: first word at B's port at link cycle %0d, lane quiet at B %0s, RX_ERROR %0d (%0d to %0d), LANE_DISCONNECT B %0d A %0d",
+           what, link_cycles(0, first), quiet < 0 ? "never" : $sformatf("+%0d", quiet),
+           c[END_B].rx_error[lane], low, high, c[END_B].lane_disconnect[lane],
+           c[END_A].lane_disconnect[lane]);
+  if (quiet < 0)
+    missing_problems.push_back($sformatf("%s: no disconnect within %0d link cycles, bound %0d words",
+                                         what, MISSING_WAIT, bound));
+  else if (quiet > bound + MISSING_DISCONNECT_CYCLES)
+    missing_problems.push_back($sformatf("%s: lane quiet at B after %0d link cycles, bound %0d words + %0d",
+                                         what, quiet, bound, MISSING_DISCONNECT_CYCLES));
+  if (quiet > missing_worst) missing_worst = quiet;
+  if (quiet < 0) missing_worst = MISSING_WAIT;
+  if (c[END_B].rx_error[lane] < low || c[END_B].rx_error[lane] > high)
+    missing_problems.push_back($sformatf("%s: RX_ERROR[%0d] at B %0d, expected %0d to %0d", what,
+                                         lane, c[END_B].rx_error[lane], low, high));
+  if (c[END_B].lane_disconnect[lane] != 1)
+    missing_problems.push_back($sformatf("%s: LANE_DISCONNECT[%0d] at B %0d, expected 1", what,
+                                         lane, c[END_B].lane_disconnect[lane]));
+  for (int l = 0; l < LANES; l++) begin
+    if (l == lane) continue;
+    if (c[END_B].rx_error[l] != 0)
+      missing_problems.push_back($sformatf("%s: RX_ERROR[%0d] at B %0d, expected 0", what, l,
+                                           c[END_B].rx_error[l]));
+    for (int e = 0; e < ENDS; e++)
+      if (c[e].lane_disconnect[l] != 0)
+        missing_problems.push_back($sformatf("%s: LANE_DISCONNECT[%0d] at %s %0d", what, l,
+                                             end_name(e), c[e].lane_disconnect[l]));
+  end
+
+  // Let the lane come back into the set before the next trial
+  if (quiet >= 0) begin
+    for (int e = 0; e < ENDS; e++) mlane_wait_active(e, lane, MLANE_REINIT_LIMIT + 1000);
+    mlane_expect_maps(what, all, all, MLANE_SETTLE_WAIT);
+    mlane_wait_up(what);
+  end
+  mlane_run(3 * (interval + 2));
+endtask
+
+// Two missing regular pairs on one lane, every lane in turn, with the error threshold at 3 in a
+// window of 3,000 cycles. +PATTERNS lists the damage patterns of the four words (0 sends them
+// all as data words), +ROUNDS the passes over the lanes and patterns, and +ALIGN_INTERVAL the
+// interval at both ends (64 unless given). Traffic runs both ways, VC 0 backlogged.
+task automatic test_align_missing();
+  int interval;
+  int rounds;
+  int trial;
+  int patterns[$];
+  string text;
+  realtime start;
+  if (!$value$plusargs("ALIGN_INTERVAL=%d", interval)) interval = ALIGN_INTERVAL;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 2;
+  if (!$value$plusargs("PATTERNS=%s", text)) text = "0";
+  mlane_parse_list(text, patterns);
+  test_rng = new(env.cfg.seed, 32'h703);
+  for (int l = 0; l < LANES; l++) u_link.set_rotation(AB, l, 0);
+  env.cfg.length_min = 4 * FRAME_WORDS;
+  env.cfg.length_max = 4 * FRAME_WORDS;
+  env.cfg.gap_percent = 20;
+  env.cfg.ready_percent = 100;
+  mlane_bring_up();
+  mlane_print_skew();
+  mlane_open_vc0();
+  if (interval != ALIGN_INTERVAL) mlane_set_interval(interval);
+  commit_both(REG_ERROR_CFG, {8'd0, 8'(MISSING_THRESHOLD), 16'(MISSING_WINDOW)});
+  $display("ERROR_THRESHOLD %0d in a window of %0d cycles at both ends, ALIGN_INTERVAL %0d",
+           MISSING_THRESHOLD, MISSING_WINDOW, interval);
+  missing_problems.delete();
+  missing_worst = 0;
+  start = now();
+  env.cfg.packets[END_A][0] = -1;
+  env.cfg.packets[END_B][0] = -1;
+  mlane_run(2000);
+  trial = 0;
+  for (int r = 0; r < rounds; r++) begin
+    foreach (patterns[p]) begin
+      $display("phase: round %0d, two missing pairs with words damaged as %b on every lane", r,
+               4'(patterns[p]));
+      for (int lane = 0; lane < LANES; lane++) begin
+        missing_trial(trial, lane, 4'(patterns[p]), interval);
+        trial++;
+      end
+    end
+  end
+  $display("missing pairs: %0d trials, worst disconnect %0d link cycles after the first word, bound %0d words + %0d, %0d problems",
+           trial, missing_worst, 2 * interval + 9, MISSING_DISCONNECT_CYCLES,
+           missing_problems.size());
+  scramble_fresh_counts();
+  mlane_run(2000);
+  mlane_finish("missing ALIGN pairs", start, 4 * trial + 40);
+  foreach (missing_problems[i]) env.mismatches.push_back(missing_problems[i]);
+  report_mismatches("missing ALIGN pairs");
 endtask

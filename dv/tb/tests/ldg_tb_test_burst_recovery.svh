@@ -101,7 +101,8 @@ task automatic burst_trial(input string config_text, input int lane, input bit i
                            input int length, input int position, input int offset,
                            input int slip, input int max_wait, output bit hit,
                            input logic [31:0] align_mask = 32'h0080_0000,
-                           input logic [31:0] align_value = '0, input string label = "");
+                           input logic [31:0] align_value = '0, input string label = "",
+                           input int switch_interval = 0);
   realtime start;
   realtime damage_time;
   realtime hit_time;
@@ -126,6 +127,7 @@ task automatic burst_trial(input string config_text, input int lane, input bit i
   nacks_before = env.link.nacks[END_B];
   if (position >= 0)
     u_link.burst_aimed(AB, lane, length, KIND_ANY, position, 0, '0, '0, BURST_SLIP_NONE);
+  else if (switch_interval > 0) u_link.burst_switch_pair(AB, lane, length, offset, switch_interval);
   else u_link.burst_aimed(AB, lane, length, KIND_ALIGN, -1, offset, align_mask, align_value, slip);
   run_link(3);
   start = now();
@@ -463,25 +465,27 @@ task automatic switch_table(input bit spare, output int roles[TB_MAX_LANES],
   map = mlane_mask(roles, MLANE_ROLE_ACTIVE);
 endtask
 
-// Commit a table at A from a process of its own
+// Commit a table at one end from a process of its own
 bit switch_commit_done;
 int switch_commit_outcome;
 
-task automatic switch_commit_start();
+task automatic switch_commit_start(input int end_id = END_A);
   switch_commit_done = 1'b0;
   fork
     begin
       longint unused;
-      mlane_commit(END_A, switch_commit_outcome, unused);
+      mlane_commit(end_id, switch_commit_outcome, unused);
       switch_commit_done = 1'b1;
     end
   join_none
 endtask
 
-task automatic switch_commit_end(input string what, input logic [7:0] map);
+task automatic switch_commit_end(input string what, input logic [7:0] map,
+                                 input int end_id = END_A);
   while (!switch_commit_done) run_link(8);
   if (switch_commit_outcome != MLANE_COMMIT_DONE)
-    fail($sformatf("%s: commit at A %s", what, mlane_outcome_text(switch_commit_outcome)));
+    fail($sformatf("%s: commit at %s %s", what, end_name(end_id),
+                   mlane_outcome_text(switch_commit_outcome)));
   mlane_expect_maps(what, map, map, MLANE_SETTLE_WAIT);
   run_link(300);
 endtask
@@ -516,37 +520,52 @@ task automatic switch_watch_end(input string what, input longint since);
   end
 endtask
 
-// A burst over both ALIGN words of A's switching pair on one map lane
-task automatic switch_pair_trial(input string config_text, input int trial);
+// Bursts over A's switching pair, each of 2 to 4 words and covering both of its words
+localparam int SWITCH_AIMS = 6;
+int switch_lengths[SWITCH_AIMS] = '{2, 3, 3, 4, 4, 4};
+int switch_offsets[SWITCH_AIMS] = '{0, -1, 0, -2, -1, 0};
+
+// B commits a table that makes the highest lane a hot spare, or active again, and A accepts and
+// sends its switching pair at once. A burst over both words of that pair on a lane that stays
+// active is timed to the first resent beat at B.
+task automatic switch_pair_trial(input string config_text, input int trial, input int interval);
   int roles[TB_MAX_LANES];
   int directions[TB_MAX_LANES];
   int lane;
+  int aim;
   longint trigger_at;
   logic [7:0] map;
   bit hit;
   string what;
   switch_table(trial % 2 == 0, roles, directions, map);
   lane = trial % (LANES - 1);
-  what = $sformatf("switching pair %0d to map %b", trial, map);
-  mlane_write_table(END_A, roles, directions);
+  aim = (trial / (LANES - 1)) % SWITCH_AIMS;
+  what = $sformatf("switching pair %0d to map %b, burst of %0d from word %0d", trial, map,
+                   switch_lengths[aim], switch_offsets[aim]);
+  mlane_write_table(END_B, roles, directions);
 
-  // The first ALIGN word of A with the new map on the lane is that of the switching pair
+  // The switching pair is found on the wire by its flag, or by its place out of the pitch
   switch_watch_start();
   trigger_at = mlane_cycle() + 16;
   fork
     begin
       mlane_wait_cycle(trigger_at);
-      switch_commit_start();
+      switch_commit_start(END_B);
     end
   join_none
-  burst_trial(config_text, lane, 1'b1, SWITCH_BURST_LENGTH, -1, 0, BURST_SLIP_NONE,
-              MLANE_COMMIT_WAIT, hit, 32'h0080_FF00, {16'h0000, map, 8'h00}, "switching pair");
+  burst_trial(config_text, lane, 1'b1, switch_lengths[aim], -1, switch_offsets[aim],
+              BURST_SLIP_NONE, MLANE_COMMIT_WAIT, hit, 32'h0080_0000, '0, "switching pair",
+              interval);
   if (!hit) fail($sformatf("%s: the burst found no switching pair on lane %0d", what, lane));
   switch_watch_end(what, trigger_at);
-  switch_delays.push_back(int'(switch_at - trigger_at));
+  if (link_cycles(0, u_link.hit_time[AB][lane]) - switch_offsets[aim] != switch_at)
+    burst_problems.push_back($sformatf(
+                             "%s: the burst was aimed at a pair sent at link cycle %0d, A's switching pair at %0d",
+                             what, link_cycles(0, u_link.hit_time[AB][lane]) - switch_offsets[aim],
+                             switch_at));
   $display("  %s: switching pair at link cycle %0d, %0d rows after the regular pair, %0d after the commit",
            what, switch_at, switch_at - switch_regular_at - 2, switch_at - trigger_at);
-  switch_commit_end(what, map);
+  switch_commit_end(what, map, END_B);
 endtask
 
 // A switch aimed to directly follow a regular pair, and a burst over both ALIGN words of the
@@ -590,8 +609,11 @@ task automatic switch_run_trial(input string config_text, input int trial, input
   switch_commit_end(what, map);
 endtask
 
-// LANES=4 at +ALIGN_INTERVAL (255 unless given): bursts of two words over A's switching pairs
-// (+SWITCHES of them), then over the pair after a run of four ALIGN rows (+RUNS of them)
+// LANES 3 or more at +ALIGN_INTERVAL (255 unless given): bursts over A's switching pairs
+// (+SWITCHES of them, by default every burst aim on every lane that stays active), then
+// bursts of two words over the pair after a run of four ALIGN rows (+RUNS of them). The
+// skews from A to B come from +SKEWS_AB, and B's receive ports take no byte rotation, so
+// that a burst damages every byte of exactly the words it covers.
 task automatic test_recovery_switch_pair();
   int interval;
   int switches;
@@ -603,9 +625,10 @@ task automatic test_recovery_switch_pair();
   realtime start;
   if (LANES < 3) fail("recovery_switch_pair runs at LANES=3 or more");
   if (!$value$plusargs("ALIGN_INTERVAL=%d", interval)) interval = 255;
-  if (!$value$plusargs("SWITCHES=%d", switches)) switches = 6;
+  if (!$value$plusargs("SWITCHES=%d", switches)) switches = SWITCH_AIMS * (LANES - 1);
   if (!$value$plusargs("RUNS=%d", runs)) runs = 2;
   config_text = $sformatf("LANES %0d, ALIGN_INTERVAL %0d", LANES, interval);
+  for (int l = 0; l < LANES; l++) u_link.set_rotation(AB, l, 0);
   env.cfg.length_min = 4 * FRAME_WORDS;
   env.cfg.length_max = 4 * FRAME_WORDS;
   env.cfg.gap_percent = 0;
@@ -623,10 +646,12 @@ task automatic test_recovery_switch_pair();
   start = now();
   env.cfg.packets[END_A][0] = -1;
   run_link(3000);
+  for (int l = 0; l < LANES; l++) u_link.set_align_interval(AB, l, interval);
+  run_link(2 * interval + 100);
 
-  $display("phase: bursts of %0d words over A's switching pairs, %s", SWITCH_BURST_LENGTH,
+  $display("phase: B commits, bursts over A's switching pairs on lanes that stay active, %s",
            config_text);
-  for (int trial = 0; trial < switches; trial++) switch_pair_trial(config_text, trial);
+  for (int trial = 0; trial < switches; trial++) switch_pair_trial(config_text, trial, interval);
 
   $display("phase: bursts of %0d words over the pair after a run of four ALIGN rows, %s",
            SWITCH_BURST_LENGTH, config_text);
