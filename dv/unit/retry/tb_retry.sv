@@ -571,6 +571,7 @@ module tb_retry #(
   int continuation_drops = 0;
   int rx_reset_drops = 0;
   int rx_rows_written[VCS] = '{default: 0};
+  int rx_rows_read[VCS] = '{default: 0};
   int tx_reset_drops = 0;
   int ends_read = 0;
 
@@ -1424,6 +1425,7 @@ module tb_retry #(
         if (rx_committed[v].size() != 0 && random_range(0, 99) < read_percent[v]) begin
           automatic rx_row_t r = rx_committed[v].pop_front();
           freed[v]++;
+          rx_rows_read[v]++;
           for (int b = 0; b < r.bytes; b++) rx_packet[v].push_back(r.data[b/4][8*(b%4)+:8]);
           if (r.last) check_packet(v, r.error);
         end
@@ -2348,6 +2350,142 @@ module tb_retry #(
     $display("[%0d] second error end waited for a freed row, region never overfilled", cycle);
   endtask
 
+  // First frames into an open packet on a stalled VC, then whole packets on another VC
+  // Nothing is read from VC a after the port's output queue of four beats has taken its rows.
+  // Two first frames ending EOF and a short first frame ending EOP arrive on VC a, each within
+  // the credit advertised, so the second and the third each end the open packet with an error
+  // end beat. Six one-frame packets on VC b must be delivered while VC a stays stalled, and VC
+  // a's packets come out as the packet-state rules give them once its port is read.
+  task automatic stalled_port_first_frames();
+    int vc_a;
+    int vc_b;
+    int ids[3];
+    int bytes[3];
+    int charged[VCS];
+    int read_before;
+    int rx_reset_before;
+    int continuation_before;
+    int nacks_before;
+    int errors_before;
+    int delivered_before;
+    bit generating;
+    seq_t seq;
+    expect_t entry;
+
+    if (VCS < 2) begin
+      $display("[%0d] stalled port with first frames: not run, it needs two VCs", cycle);
+      return;
+    end
+    vc_a = 0;
+    vc_b = 1;
+    $display("[%0d] first frames into open packets on stalled VC %0d, then packets on VC %0d",
+             cycle, vc_a, vc_b);
+    generating  = generate_on;
+    generate_on = 1'b0;
+    wait_idle();
+    wait_cycles(300);
+    wait_idle();
+
+    // Start from sequence number 0, and keep the receiver's ACKs from the transmitter
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    link_reset_pulse();
+    for (int v = 0; v < VCS; v++) charged[v] = 0;
+    rx_reset_before = rx_reset_drops;
+    continuation_before = continuation_drops;
+    nacks_before = nacks_sent;
+    errors_before = delivered_error;
+    delivered_before = delivered;
+
+    // Two packets cut by first frames, then a short whole one
+    bytes[0] = limit_rows * ROW_BYTES;
+    bytes[1] = limit_rows * ROW_BYTES;
+    bytes[2] = random_range(1, 16);
+    for (int i = 0; i < 3; i++) begin
+      ids[i] = next_id + i;
+      entry = '{default: 0};
+      entry.id = ids[i];
+      entry.bytes = bytes[i];
+      entry.expect_error = i < 2;
+      entry.prefix_rows = (bytes[i] + ROW_BYTES - 1) / ROW_BYTES;
+      expected[vc_a].push_back(entry);
+    end
+    next_id += 3;
+
+    // Open a packet, and let the port's output queue take four rows of it
+    read_percent[vc_a] = 0;
+    seq = seq_t'(0);
+    send_within_credit(vc_a, seq, 1'b1, 2'b01, ids[0], bytes[0], charged);
+    `WAIT_WHILE(rx_committed[vc_a].size() != limit_rows, 5000, "first frame not stored")
+    read_before = rx_rows_read[vc_a];
+    read_percent[vc_a] = 100;
+    `WAIT_WHILE(rx_rows_read[vc_a] < read_before + 4, 100, "output queue rows not taken")
+    read_percent[vc_a] = 0;
+    wait_cycles(300);
+
+    // End it with a second first frame, then end that one with a short first frame
+    send_within_credit(vc_a, seq, 1'b1, 2'b01, ids[1], bytes[1], charged);
+    send_within_credit(vc_a, seq, 1'b1, 2'b10, ids[2], bytes[2], charged);
+
+    // Six whole packets on the other VC, delivered while VC a stalls
+    for (int i = 0; i < 6; i++) begin
+      entry = '{default: 0};
+      entry.id = next_id;
+      entry.bytes = random_range(1, 2 * ROW_BYTES);
+      entry.prefix_rows = (entry.bytes + ROW_BYTES - 1) / ROW_BYTES;
+      expected[vc_b].push_back(entry);
+      send_within_credit(vc_b, seq, 1'b1, 2'b10, next_id, entry.bytes, charged);
+      next_id++;
+    end
+    `WAIT_WHILE(expected[vc_b].size() != 0, 3000,
+                "packets of VC b not delivered while VC a's port stalls")
+    wait_cycles(20);
+    if (u_link_rx.u_seq.expected_r != seq) begin
+      fail($sformatf("E is %0d after the frames, expected %0d", u_link_rx.u_seq.expected_r, seq));
+    end
+    if (nacks_sent != nacks_before) begin
+      fail($sformatf("%0d NACKs sent for frames within the credit", nacks_sent - nacks_before));
+    end
+    if (rx_reset_drops - rx_reset_before != 2) begin
+      fail($sformatf("DROP_RX_RESET moved by %0d during the stall, expected 2",
+                     rx_reset_drops - rx_reset_before));
+    end
+    $display("[%0d] six packets of VC %0d delivered, VC %0d holds %0d rows unread", cycle, vc_b,
+             vc_a, rx_committed[vc_a].size());
+
+    // Release VC a: two packets end with an error end beat, the short one is whole
+    read_percent[vc_a] = 100;
+    `WAIT_WHILE(expected[vc_a].size() != 0, 5000, "packets of VC a not delivered after release")
+    read_percent[vc_a] = 60;
+    wait_cycles(20);
+    if (delivered - delivered_before != 9 || delivered_error - errors_before != 2) begin
+      fail($sformatf("%0d packets delivered with %0d error ends, expected 9 with 2",
+                     delivered - delivered_before, delivered_error - errors_before));
+    end
+    if (rx_reset_drops - rx_reset_before != 2) begin
+      fail($sformatf("DROP_RX_RESET moved by %0d, expected 2", rx_reset_drops - rx_reset_before));
+    end
+    if (continuation_drops != continuation_before) fail("DROP_CONTINUATION moved");
+    generate_on = generating;
+    $display("[%0d] stalled port held up no other VC, its packets ended as the rules give", cycle);
+  endtask
+
+  // Send a frame of one VC within the credit the receiver advertises
+  // A frame with the first bit is charged one row more than it takes, for the error end row
+  // that its packet may need.
+  task automatic send_within_credit(int vc, inout seq_t seq, input bit first,
+                                    input logic [1:0] kind, input int id, input int bytes,
+                                    inout int charged[VCS]);
+    int rows;
+    rows = (bytes + ROW_BYTES - 1) / ROW_BYTES + int'(first);
+    if (int'(credit_t'(credit_limit[vc] - credit_t'(charged[vc]))) < rows) begin
+      fail($sformatf("frame of %0d rows on VC %0d past the credit limit %0d, %0d rows charged",
+                     rows, vc, credit_limit[vc], charged[vc]));
+    end
+    charged[vc] += rows;
+    inject_frame(vc, seq, first, kind, id, 0, bytes);
+    seq++;
+  endtask
+
   initial begin
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -2380,6 +2518,13 @@ module tb_retry #(
     wait_cycles(3000);
     if (delivered == 0) fail("no packet delivered on a clean link");
     if (retries != 0) fail("replay on a clean link");
+
+    // Run the stalled port case alone when asked
+    if ($test$plusargs("stalled_port")) begin
+      stalled_port_first_frames();
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Run the ignored NACKs alone when asked
     if ($test$plusargs("ignored_nacks")) begin
