@@ -797,33 +797,43 @@ receive buffer was emptied in the middle of a packet, until a frame with the
 first bit. A frame with the first bit that arrives while a packet is open ends
 the open packet with an error end beat and counts once in DROP_RX_RESET.
 
+Such a frame needs one buffer operation for the error end row besides those of
+its own rows, and the buffer takes one operation a cycle. When two or more
+operations of earlier frames are still waiting for the buffer as its SOF is
+taken, the frame is refused like a damaged frame and comes again in the
+replay. This can happen only when such frames, or frames that are cut or
+dropped, follow each other within a few cycles, and it never depends on the
+user port.
+
 Credit
 ------
 
 Credit is counted per VC in rows of the receive buffer, because a frame takes
-whole rows there. A frame of w payload words takes ceil(w / ``LANES``) rows.
-Broadcast frames use no credit.
+whole rows there. A frame of w payload words takes ceil(w / ``LANES``) rows. A
+frame with the first bit is charged one row more, for the error end row that
+its packet may need (see Packet state at the receiver). Broadcast frames use no
+credit.
 
 The receiver advertises a cumulative credit limit, modulo 4,096, in FCT words.
 Its count is the rows freed since the last link reset plus
-``RX_REGION_ROWS - 1``, less the error end rows that the receiver has written
-itself, where rows freed are rows read by the user (rows that the port's output
-queue of four beats has taken from the buffer, so the limit can run four rows
-ahead of the beats taken at the port), rows discarded by a flush and rows of
-accepted frames that were not stored. After a link reset the rows
-still held in the buffer, and the error end rows that the reset makes, count as
-negative freed rows. The limit is the highest count since the last link reset,
-and never below zero, so it never goes back. The first limit after a link reset
-is ``RX_REGION_ROWS - 1`` minus the rows held, error end rows included, or zero
-where the rows held fill the region.
+``RX_REGION_ROWS - 1``. Rows freed are:
 
-One row of each region is kept for an error end. An error end row that the
-receiver writes takes that row, and the count then stays below the limit until
-freed rows make up for it. While the count of a VC is below its limit, or an error
-end of that VC is still on its way to the buffer, a first frame that finds its
-packet open is refused like a damaged frame and comes again in the replay. The
-error end row of a link reset waits until its region has a free row, and
-frames on that VC are refused until it is written.
+* rows read by the user, which are the rows that the port's output queue of
+  four beats has taken from the buffer, so the limit can run four rows ahead
+  of the beats taken at the port;
+* rows discarded by a flush;
+* rows of accepted frames that were not stored, with the extra row of such a
+  frame with the first bit;
+* the extra row of a packet, when its EOP or EEP frame is stored or when the
+  buffer is emptied while the packet is open.
+
+An error end row that the receiver writes takes the extra row of the packet
+that it ends, so it frees nothing until it is read. After a link reset the
+rows still held in the buffer, and the error end rows that the reset makes,
+count as negative freed rows. The limit is the highest count since the last
+link reset, and never below zero, so it never goes back. The first limit after
+a link reset is ``RX_REGION_ROWS - 1`` minus the rows held, error end rows
+included, or zero where the rows held fill the region.
 
 The receiver sends FCT for a VC when its limit has moved by ``FRAME_ROWS`` or
 more since the last FCT it sent for that VC, and every VC, lowest first, once
@@ -831,9 +841,10 @@ every ``FCT_REFRESH + 1`` cycles. Right after a link reset it sends FCT for ever
 
 The transmitter keeps the rows sent per VC, modulo 4,096, from zero at a link
 reset, and a limit of zero until the first FCT. It starts a frame on a VC only
-if the limit minus the rows sent is at least the current frame limit in rows,
-whatever the frame's length, and it adds the rows it actually sends. Replays
-add nothing, because the receiver rewound the rows of the frames it dropped.
+if the limit minus the rows sent is at least the current frame limit in rows
+plus one, whatever the frame's length. It adds the rows it actually sends, and
+one more for a frame with the first bit. Replays add nothing, because the
+receiver rewound the rows of the frames it dropped.
 
 Frame scheduler
 ---------------

@@ -359,8 +359,8 @@ checked, and a data word or END without a frame is accepted until the next SOF.
 The monitor also keeps the credit model. An FCT is taken to reach the far transmitter 40 cycles
 after it was sent, which is the earliest it can. A new data frame may start
 only when the last limit that can have arrived, minus the rows sent on its VC,
-is at least ``FRAME_ROWS``. Rows are ``ceil(words / LANES)`` per frame, counted
-once per sequence number. A frame that lost words is charged as a full frame
+is at least ``FRAME_ROWS + 1``. Rows are ``ceil(words / LANES)`` per frame, and
+one more for a frame with the first bit, counted once per sequence number. A frame that lost words is charged as a full frame
 when it ends with EOF, and otherwise at its replay. Every FCT is checked so that its limit runs at most
 ``RX_REGION_ROWS - 1`` rows ahead of the rows sent and never falls below the last limit of its
 VC since the last link reset. At the end of each test,
@@ -1678,10 +1678,12 @@ one-expression immediate assertions, which is the form Yosys reads.
      - unbounded (k-induction, depth 20)
    * - ``ldg_link_tx_credit``, 2 VCs
      - credit never goes negative or past the receive region, and a VC whose
-       credit flag is set has room for a frame of the frame limit
+       credit flag is set has room for a frame of the frame limit and the row
+       of its packet's error end
      - a VC taken only with its flag set and at most two of its frames open,
        refunds smaller than the open frame, limits that only move forward and
-       stay within the region of the rows sent, a fixed frame limit
+       stay within the region of the rows sent, a fixed charge of two rows or
+       more
      - unbounded (k-induction, depth 4)
    * - ``ldg_async_fifo``, 4 entries, unrelated clocks
      - with no reset after power-up, entries leave in order with none lost

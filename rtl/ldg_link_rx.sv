@@ -54,7 +54,6 @@ module ldg_link_rx
     output logic    [                      5:0] o_free_rows,
     input  credit_t [                  VCS-1:0] i_credit_limit,
     input  logic    [                  VCS-1:0] i_emptied,
-    input  logic    [                  VCS-1:0] i_end_room,
 
     // Broadcast messages
     output logic                          o_bc_valid,
@@ -212,7 +211,6 @@ module ldg_link_rx
       .o_free_vc(o_free_vc),
       .o_free_rows(o_free_rows),
       .i_emptied(i_emptied),
-      .i_end_room(i_end_room),
       .o_drop_continuation(o_drop_continuation),
       .o_drop_rx_reset(o_drop_rx_reset)
   );

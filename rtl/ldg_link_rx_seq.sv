@@ -150,7 +150,7 @@ module ldg_link_rx_seq
           if (i_damaged || (i_sof_bcast && (i_sof_vc != '0 || !i_sof_first))) begin
             raise_new = 1'b1;
           end else if (i_start_blocked) begin
-            // Refuse the frame when the store queue has no room for the extra row,
+            // Refuse the frame when the store queue has no room for its error end row,
             // so that the replay brings it back once the queue has drained.
             raise_new = 1'b1;
           end else begin

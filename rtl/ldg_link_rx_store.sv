@@ -44,7 +44,6 @@ module ldg_link_rx_store
     output vc_t                               o_free_vc,
     output logic  [                      5:0] o_free_rows,
     input  logic  [                  VCS-1:0] i_emptied,
-    input  logic  [                  VCS-1:0] i_end_room,
 
     // Statistics
     output logic o_drop_continuation,
@@ -154,10 +153,6 @@ module ldg_link_rx_store
 
   // Operations queued before each emptying of a VC
   logic [VCS-1:0] epoch_r;
-  logic [VCS-1:0] own_queued_r;
-  logic [VCS-1:0] own_queued;
-  logic [VCS-1:0] own_landed_r;
-  logic [VCS-1:0] room_r;
   logic [VCS-1:0][STALE_BITS-1:0] stale_rows_r;
   logic [VCS-1:0][STALE_BITS-1:0] stale_rows;
 
@@ -172,12 +167,8 @@ module ldg_link_rx_store
   op_t queue_op;
   logic queue_stale;
   logic queue_own_end;
-  logic [1:0] push_own_end;
   logic stale_frame;
   logic first_open;
-  logic sof_end_room;
-  logic sof_own_queued;
-  logic sof_reset_pending;
   logic accept_continuation;
   logic accept_rx_reset;
   logic free_valid;
@@ -192,17 +183,13 @@ module ldg_link_rx_store
   logic [BACKLOG_BITS-1:0] continuation_left_r;
   logic [BACKLOG_BITS-1:0] continuation_total;
 
-  // A first frame on a VC with an open packet needs a queue entry and a row for the error end
-  // The row may be taken while an earlier error end of the VC is in the queue, has just reached
-  // the buffer, or has not yet been paid back by a freed row. The frame is then refused and
-  // comes again in the replay.
+  // A first frame on a VC with an open packet needs a queue entry for the error end
+  // Its row is the one that the open packet's first frame paid for. The buffer writes one row
+  // a cycle, so a run of such frames can outpace it. A frame that finds the queue without room
+  // is refused and comes again in the replay.
   assign first_open = !i_sof_bcast && i_sof_first && vc_bit(open_r & ~i_emptied, i_sof_vc);
-  assign sof_end_room = vc_bit(i_end_room, i_sof_vc);
-  assign sof_own_queued = vc_bit(own_queued_r | own_landed_r, i_sof_vc);
-  assign sof_reset_pending = vc_bit(reset_pending_r, i_sof_vc);
-  assign o_start_blocked = (first_open && (queue_fill > FILL_BITS'(QUEUE_DEPTH - 3) ||
-      !sof_end_room || sof_own_queued)) || (!i_sof_bcast && sof_reset_pending);
-  assign o_resetting = ((reset_pending_r & room_r) != '0) || (reset_rewind_r != '0);
+  assign o_start_blocked = first_open && queue_fill > FILL_BITS'(QUEUE_DEPTH - 3);
+  assign o_resetting = (reset_pending_r != '0) || (reset_rewind_r != '0);
 
   // Turn frame events into buffer operations
   always_comb begin
@@ -280,8 +267,8 @@ module ldg_link_rx_store
 
     // Link reset: drop every write not yet made, rewind every VC, then end the open packets
     // The buffer re-bases its credit on the committed rows in the reset cycle, so a frame
-    // still waiting in the queue is dropped rather than committed afterwards. An error end
-    // waits until its region has a free row.
+    // still waiting in the queue is dropped rather than committed afterwards. The error end of
+    // an open packet takes the row that its first frame paid for.
     if (i_link_reset) begin
       candidate_valid = '0;
       hold_valid = 1'b0;
@@ -301,9 +288,9 @@ module ldg_link_rx_store
       end
       candidate_valid[2] = 1'b1;
       reset_rewind = reset_rewind & (reset_rewind - VCS'(1));
-    end else if ((reset_pending & room_r) != '0 && queue_fill <= FILL_BITS'(QUEUE_DEPTH - 2)) begin
+    end else if (reset_pending != '0 && queue_fill <= FILL_BITS'(QUEUE_DEPTH - 2)) begin
       for (int vc = VCS - 1; vc >= 0; vc--) begin
-        if (reset_pending[vc] && room_r[vc]) begin
+        if (reset_pending[vc]) begin
           op = '0;
           op.write = 1'b1;
           op.wr_vc = vc_t'(vc);
@@ -390,6 +377,7 @@ module ldg_link_rx_store
     end
 
     // Commit an accepted frame with its last row, or free the rows of one not stored
+    // A first frame not stored frees the row it paid for its packet's error end as well.
     if (i_accept) begin
       if (current_store) begin
         hold_final = 1'b1;
@@ -405,7 +393,7 @@ module ldg_link_rx_store
             (i_end_kind == END_EEP ? vc_mask(current_vc) : '0);
       end else if (!i_bcast) begin
         free_valid = 1'b1;
-        free_rows = current_rows;
+        free_rows = current_rows + 6'(current_cut_first);
         accept_continuation = current_continuation;
         accept_rx_reset = current_cut_first;
       end
@@ -480,41 +468,13 @@ module ldg_link_rx_store
     end
   end
 
-  // Note the error ends in the queue, one per VC at most
-  always_comb begin
-    for (int index = 0; index < 2; index++) begin
-      push_own_end[index] =
-          own_end(push_op[index].write, push_op[index].last, push_op[index].bytes);
-    end
-  end
-
-  always_comb begin
-    own_queued = own_queued_r;
-    if (queue_valid && queue_op.commit && queue_own_end) begin
-      own_queued = own_queued & ~vc_mask(queue_op.wr_vc);
-    end
-    for (int index = 0; index < 2; index++) begin
-      if (push[index] && push_own_end[index]) begin
-        own_queued = own_queued | vc_mask(push_op[index].wr_vc);
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       buffer_open_r <= '0;
       epoch_r <= '0;
-      own_queued_r <= '0;
-      own_landed_r <= '0;
-      room_r <= '0;
     end else begin
       buffer_open_r <= buffer_open;
       epoch_r <= epoch_r ^ i_emptied;
-      own_queued_r <= i_link_reset ? '0 : own_queued;
-      own_landed_r <= (queue_valid && queue_op.commit && queue_own_end) ? vc_mask(
-          queue_op.wr_vc
-      ) : '0;
-      room_r <= i_end_room;
     end
   end
 
@@ -547,7 +507,8 @@ module ldg_link_rx_store
     if (stale_frame) begin
       for (int vc = 0; vc < VCS; vc++) begin
         if (queue_op.wr_vc == vc_t'(vc)) begin
-          stale_rows[vc] = stale_rows[vc] + STALE_BITS'(queue_op.rows);
+          stale_rows[vc] = stale_rows[vc] + STALE_BITS'(queue_op.rows) +
+              STALE_BITS'(queue_op.first);
         end
       end
     end
@@ -718,11 +679,11 @@ module ldg_link_rx_store
       32'(continuation_left_r) + 2 < (1 << BACKLOG_BITS))
   else $error("drop counts backed up: %0d and %0d", rx_reset_left_r, continuation_left_r);
 
-  // An error end is made only with a row kept for it
-  a_own_end_room :
+  // An error end is made only with room for it in the queue
+  a_own_end_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start && first_open |-> sof_end_room && !sof_own_queued)
-  else $error("error end made on VC %0d with no row kept for it", i_sof_vc);
+      i_start && first_open |-> queue_fill <= FILL_BITS'(QUEUE_DEPTH - 3))
+  else $error("error end made on VC %0d with the write queue full", i_sof_vc);
 `endif
 
 endmodule

@@ -131,6 +131,7 @@ module ldg_link_tx
   logic refund_valid;
   vc_t refund_vc;
   logic [5:0] refund_rows;
+  logic [5:0] frame_charge_rows;
 
   // Rows to the output stage
   logic row_valid;
@@ -159,17 +160,20 @@ module ldg_link_tx
       .o_soft_trigger(soft_trigger)
   );
 
+  // Reserve a full frame and the error end row that a first frame pays for
+  assign frame_charge_rows = i_frame_limit_rows + 6'd1;
+
   ldg_link_tx_credit #(
       .VCS(VCS)
   ) u_credit (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_link_reset(i_link_reset),
-      .i_frame_limit_rows(i_frame_limit_rows),
+      .i_frame_charge_rows(frame_charge_rows),
       .i_rx_fct(i_rx_fct),
       .i_reserve_valid(take && !i_pick_bcast),
       .i_reserve_vc(i_pick_vc),
-      .i_reserve_rows(i_frame_limit_rows),
+      .i_reserve_rows(frame_charge_rows),
       .i_refund_valid(refund_valid),
       .i_refund_vc(refund_vc),
       .i_refund_rows(refund_rows),

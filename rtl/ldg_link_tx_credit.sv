@@ -8,7 +8,7 @@ module ldg_link_tx_credit
     input  logic           i_clk,
     input  logic           i_rst_n,
     input  logic           i_link_reset,
-    input  logic [    5:0] i_frame_limit_rows,
+    input  logic [    5:0] i_frame_charge_rows,
     input  fct_t [VCS-1:0] i_rx_fct,
     input  logic           i_reserve_valid,
     input  vc_t            i_reserve_vc,
@@ -44,7 +44,7 @@ module ldg_link_tx_credit
         end
         charged_r[vc] <= charged_r[vc] + add - sub;
         // Count this cycle's reservation, so that a VC can be taken again in the next cycle
-        ok_r[vc] <= available[vc] >= add + credit_t'(i_frame_limit_rows);
+        ok_r[vc] <= available[vc] >= add + credit_t'(i_frame_charge_rows);
       end
     end
   end

@@ -207,7 +207,7 @@ module ldg_link_tx_issue
       issue.source = i_pick_bcast ? SOURCE_BCAST : SOURCE_TXB;
       issue.send = 1'b1;
       issue.vc = i_pick_bcast ? '0 : i_pick_vc;
-      issue.reserved = i_pick_bcast ? '0 : i_frame_limit_rows;
+      issue.reserved = i_pick_bcast ? '0 : i_frame_limit_rows + 6'd1;
       issue.epoch = vc_bit(epoch_r, i_pick_vc);
       if (i_pick_bcast) begin
         issue.end_row = BCAST_ROWS == 1;
@@ -221,7 +221,7 @@ module ldg_link_tx_issue
       issue.send = !background;
       issue.vc = new_vc_r;
       issue.row = new_row_r;
-      issue.reserved = new_source_r == SOURCE_BCAST ? '0 : new_limit_r;
+      issue.reserved = new_source_r == SOURCE_BCAST ? '0 : new_limit_r + 6'd1;
       issue.epoch = vc_bit(epoch_r, new_vc_r);
       if (new_source_r == SOURCE_BCAST) begin
         issue.end_row = new_row_r == 6'(BCAST_ROWS - 1);

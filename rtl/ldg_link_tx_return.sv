@@ -261,6 +261,7 @@ module ldg_link_tx_return
   assign o_rtb_wr_data = s3_data_r;
 
   // Give back reserved credit the frame did not use
+  // The row reserved for an error end is kept only by a frame with the first bit.
   always_comb begin
     refund_valid = 1'b0;
     refund_rows  = '0;
@@ -270,7 +271,7 @@ module ldg_link_tx_return
         refund_rows  = s3_r.reserved;
       end else if (s3_keep && s3_frame_end) begin
         refund_valid = 1'b1;
-        refund_rows  = s3_r.reserved - (s3_r.row + 6'd1);
+        refund_rows  = s3_r.reserved - (s3_r.row + 6'd1) - 6'(s3_first_of_packet);
       end
     end
   end

@@ -203,7 +203,6 @@ module ldg_top
   logic [5:0] rxb_free_rows;
   credit_t [VCS-1:0] rxb_credit_limit;
   logic [VCS-1:0] rxb_emptied;
-  logic [VCS-1:0] rxb_end_room;
   logic [1:0] rxb_edac_correct;
   logic [1:0] rxb_edac_fail;
 
@@ -553,7 +552,6 @@ module ldg_top
       .o_free_rows(rxb_free_rows),
       .i_credit_limit(rxb_credit_limit),
       .i_emptied(rxb_emptied),
-      .i_end_room(rxb_end_room),
       .o_bc_valid(bc_rx_msg_valid),
       .o_bc_channel(bc_rx_msg_channel),
       .o_bc_data(bc_rx_msg_data),
@@ -648,7 +646,6 @@ module ldg_top
       .i_free_rows(rxb_free_rows),
       .o_credit_limit(rxb_credit_limit),
       .o_emptied(rxb_emptied),
-      .o_end_room(rxb_end_room),
       .o_rx_tvalid(o_rx_tvalid),
       .i_rx_tready(i_rx_tready),
       .o_rx_tdata(o_rx_tdata),

@@ -28,7 +28,6 @@ module ldg_vc_rx_buf
     input  logic    [                               5:0]                i_free_rows,
     output credit_t [                           VCS-1:0]                o_credit_limit,
     output logic    [                           VCS-1:0]                o_emptied,
-    output logic    [                           VCS-1:0]                o_end_room,
 
     // AXI4-Stream receive ports
     output logic [VCS-1:0]                           o_rx_tvalid,
@@ -197,7 +196,6 @@ module ldg_vc_rx_buf
       .o_visible_clear (link_visible_clear),
       .o_credit_limit  (o_credit_limit),
       .o_emptied       (o_emptied),
-      .o_end_room      (o_end_room),
       .i_settle_start  (link_settle_start),
       .o_ends_emptied  (ends_emptied),
       .o_emptied_packet(emptied_packet),

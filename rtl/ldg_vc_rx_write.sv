@@ -42,7 +42,6 @@ module ldg_vc_rx_write
     output logic [VCS-1:0]                 o_visible_clear,
     output logic [VCS-1:0][COUNT_BITS-1:0] o_credit_limit,
     output logic [VCS-1:0]                 o_emptied,
-    output logic [VCS-1:0]                 o_end_room,
 
     // Packets emptied at a re-base, counted at the settle start
     input  logic                           i_settle_start,
@@ -70,7 +69,6 @@ module ldg_vc_rx_write
   count_t [VCS-1:0] committed_r;
   row_t [VCS-1:0] committed_local_r;
   logic [VCS-1:0] committed_toggle_r;
-  row_t [VCS-1:0] uncharged_r;
   logic [VCS-1:0] tentative_end_r;
   logic [VCS-1:0] tentative_own_r;
   logic own_end_row;
@@ -95,13 +93,8 @@ module ldg_vc_rx_write
   count_t [VCS-1:0] freed;
   count_t [VCS-1:0] credit_count;
   count_t [VCS-1:0] limit_r;
-  count_t [VCS-1:0] held;
-  logic [VCS-1:0] end_room;
-  logic [VCS-1:0] end_room_r;
   logic [VCS-1:0] packet_open_r;
   logic [VCS-1:0] packet_open_nxt;
-  logic [VCS-1:0] reset_end_r;
-  logic [VCS-1:0] reset_end_commit;
 
   // Per-VC events
   logic [VCS-1:0] write_here;
@@ -113,7 +106,6 @@ module ldg_vc_rx_write
   count_t [VCS-1:0] tentative_nxt;
   row_t [VCS-1:0] tentative_local_nxt;
   logic [VCS-1:0] tentative_toggle_nxt;
-  row_t [VCS-1:0] uncharged_nxt;
   logic fold;
 
   always_comb begin
@@ -137,13 +129,11 @@ module ldg_vc_rx_write
       tentative_nxt[v] = tentative_r[v];
       tentative_local_nxt[v] = tentative_local_r[v];
       tentative_toggle_nxt[v] = tentative_toggle_r[v];
-      uncharged_nxt[v] = uncharged_r[v];
       if (write_here[v]) begin
         tentative_nxt[v] = tentative_r[v] + 1'b1;
         tentative_local_nxt[v] = (tentative_local_r[v] == LAST_ROW) ? '0 :
             tentative_local_r[v] + 1'b1;
         tentative_toggle_nxt[v] = tentative_toggle_r[v] ^ i_wr_last;
-        uncharged_nxt[v] = uncharged_r[v] + row_t'(i_wr_bytes == '0);
       end
     end
   end
@@ -158,7 +148,6 @@ module ldg_vc_rx_write
       committed_r <= '0;
       committed_local_r <= '0;
       committed_toggle_r <= '0;
-      uncharged_r <= '0;
     end else begin
       for (int v = 0; v < VCS; v++) begin
         if (zero_here[v]) begin
@@ -168,12 +157,10 @@ module ldg_vc_rx_write
           committed_r[v] <= '0;
           committed_local_r[v] <= '0;
           committed_toggle_r[v] <= 1'b0;
-          uncharged_r[v] <= '0;
         end else if (rewind_here[v]) begin
           tentative_r[v] <= committed_r[v];
           tentative_local_r[v] <= committed_local_r[v];
           tentative_toggle_r[v] <= committed_toggle_r[v];
-          uncharged_r[v] <= '0;
         end else begin
           tentative_r[v] <= tentative_nxt[v];
           tentative_local_r[v] <= tentative_local_nxt[v];
@@ -182,9 +169,6 @@ module ldg_vc_rx_write
             committed_r[v] <= tentative_nxt[v];
             committed_local_r[v] <= tentative_local_nxt[v];
             committed_toggle_r[v] <= tentative_toggle_nxt[v];
-            uncharged_r[v] <= '0;
-          end else begin
-            uncharged_r[v] <= uncharged_nxt[v];
           end
         end
       end
@@ -370,29 +354,23 @@ module ldg_vc_rx_write
       if (zero_here[v]) begin
         packet_open_nxt[v] = 1'b0;
       end
-      reset_end_commit[v] = reset_end_r[v] && commit_here[v] && (uncharged_nxt[v] != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       packet_open_r <= '0;
-      reset_end_r   <= '0;
     end else begin
       packet_open_r <= packet_open_nxt;
-      if (i_link_reset) begin
-        reset_end_r <= packet_open_nxt;
-      end else begin
-        reset_end_r <= reset_end_r & ~(zero_here | reset_end_commit);
-      end
     end
   end
 
   // Move the credit base
-  // A row written with no bytes is an error end made by the receiver. No frame paid for it,
-  // so its row is taken out of the count when it commits. The error end rows of a link reset
-  // are taken out at the reset, because the limit starts again from there, and one that never
-  // comes because its VC was emptied first is put back.
+  // Every first frame pays one row more than it takes, for the error end row that its packet
+  // may need. The row is freed when the far end's packet end commits, or when the VC is
+  // zeroed with the packet open. An error end row of the receiver takes the row paid for by
+  // the packet it closes, so it leaves the count alone. After a link reset nothing is paid
+  // for, so the rows held and the error end rows still to come count against the new base.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_base_r <= {VCS{INITIAL_LIMIT}};
@@ -403,53 +381,47 @@ module ldg_vc_rx_write
               count_t'(packet_open_nxt[v]);
         end else begin
           credit_base_r[v] <= credit_base_r[v] +
-              (free_here[v] ? count_t'(i_free_rows) : '0) -
-              (commit_here[v] ? count_t'(uncharged_nxt[v]) - count_t'(reset_end_commit[v]) : '0) +
-              (zero_here[v] ? discarded_r[v] + count_t'(reset_end_r[v]) : '0);
+              (free_here[v] ? count_t'(i_free_rows) : '0) +
+              count_t'(stored_far_end[v]) +
+              (zero_here[v] ? discarded_r[v] + count_t'(packet_open_r[v]) : '0);
         end
       end
     end
   end
 
   // Advertise the highest count since the last link reset
-  // The count falls by one when an error end row commits. The limit stays, so the row kept
-  // for an error end is taken until a row is freed, and the retry receiver refuses a frame
-  // that would need another one meanwhile. After a link reset the limit starts again from
-  // zero, which it keeps while the rows held fill the region.
+  // After a link reset the limit starts again from zero, which it keeps while the rows held
+  // fill the region.
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
       logic [COUNT_BITS-1:0] ahead;
       credit_count[v] = credit_base_r[v] + freed[v];
       ahead = credit_count[v] - limit_r[v];
       o_credit_limit[v] = (ahead != '0 && !ahead[SIGN_BIT]) ? credit_count[v] : limit_r[v];
-      held[v] = tentative_r[v] - freed[v];
-      end_room[v] = reset_end_r[v] ? (held[v] < REGION_COUNT) :
-          (o_credit_limit[v] == credit_count[v]);
     end
   end
 
-  // Tell the retry receiver a cycle later whether a row is kept for an error end
-  // The receiver covers the cycle in which an error end has committed and the count has not
-  // yet fallen.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limit_r <= {VCS{INITIAL_LIMIT}};
-      end_room_r <= '0;
     end else begin
       limit_r <= i_link_reset ? '0 : o_credit_limit;
-      end_room_r <= end_room;
     end
   end
 
-  assign o_end_room = end_room_r;
-
 `ifndef SYNTHESIS
   for (genvar v = 0; v < VCS; v++) begin : g_check
-    // Credit keeps every write inside the region
+    // Credit keeps every write, and the error end row of an open packet, inside the region
     a_region_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_open)
-        (tentative_r[v] - freed[v]) <= REGION_COUNT)
+        (tentative_r[v] - freed[v] + count_t'(packet_open_r[v])) <= REGION_COUNT)
     else $error("receive region %0d overfilled", v);
+
+    // The count never falls between link resets, so the limit is the count
+    a_count_rises :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_open)
+        !i_link_reset && !$past(i_link_reset) |-> o_credit_limit[v] == credit_count[v])
+    else $error("credit count of VC %0d fell below its limit", v);
 
     // The visible count never passes the committed one
     a_visible_bound :

@@ -9,7 +9,7 @@ module ldg_link_tx_credit_fv
     input logic           i_clk,
     input logic           i_rst_n,
     input logic           i_link_reset,
-    input logic [    5:0] i_frame_limit_rows,
+    input logic [    5:0] i_frame_charge_rows,
     input fct_t [VCS-1:0] i_rx_fct,
     input logic           i_reserve_valid,
     input vc_t            i_reserve_vc,
@@ -21,7 +21,7 @@ module ldg_link_tx_credit_fv
 
   logic    [VCS-1:0] credit_ok;
   logic              started_r = 1'b0;
-  logic    [    5:0] frame_limit_r;
+  logic    [    5:0] frame_charge_r;
   logic              in_reset;
   logic    [    1:0] open_count_r     [VCS];
   logic    [    5:0] oldest_rows_r    [VCS];
@@ -36,7 +36,7 @@ module ldg_link_tx_credit_fv
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_link_reset      (i_link_reset),
-      .i_frame_limit_rows(i_frame_limit_rows),
+      .i_frame_charge_rows(i_frame_charge_rows),
       .i_rx_fct          (i_rx_fct),
       .i_reserve_valid   (i_reserve_valid),
       .i_reserve_vc      (i_reserve_vc),
@@ -49,11 +49,11 @@ module ldg_link_tx_credit_fv
 
   assign in_reset = !i_rst_n || i_link_reset;
 
-  // Start in reset, with one frame limit chosen at the start
+  // Start in reset, with one frame charge chosen at the start
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     if (!started_r) begin
-      frame_limit_r <= i_frame_limit_rows;
+      frame_charge_r <= i_frame_charge_rows;
     end
   end
 
@@ -95,20 +95,21 @@ module ldg_link_tx_credit_fv
   end
 
   // The scheduler takes a VC only with credit, with at most two frames of a
-  // VC open, and refunds part of the oldest open frame at its end. The
-  // receiver's limit only moves forward, never more than its region ahead of
-  // the rows sent.
+  // VC open, and refunds part of the oldest open frame at its end. A frame
+  // reserves the frame limit and one row for the error end of its packet, so
+  // the charge is at least two rows. The receiver's limit only moves forward,
+  // never more than its region ahead of the rows sent.
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
     end
-    assume (i_frame_limit_rows == (started_r ? frame_limit_r : i_frame_limit_rows));
-    assume (i_frame_limit_rows != '0);
+    assume (i_frame_charge_rows == (started_r ? frame_charge_r : i_frame_charge_rows));
+    assume (i_frame_charge_rows >= 6'd2);
     assume (int'(i_reserve_vc) < VCS);
     assume (int'(i_refund_vc) < VCS);
     if (i_reserve_valid) begin
       assume (credit_ok[i_reserve_vc] && open_count_r[i_reserve_vc] != 2'd2);
-      assume (i_reserve_rows != '0 && i_reserve_rows <= i_frame_limit_rows);
+      assume (i_reserve_rows != '0 && i_reserve_rows <= i_frame_charge_rows);
     end
     if (i_refund_valid) begin
       assume (open_count_r[i_refund_vc] != 2'd0);
@@ -142,7 +143,7 @@ module ldg_link_tx_credit_fv
         a_charged : assert (u_dut.charged_r[vc] == charged_r[vc]);
         a_limit : assert (u_dut.limit_r[vc] == limit_r[vc]);
         a_in_region : assert (available <= held && held <= credit_t'(REGION_ROWS));
-        a_room : assert (!credit_ok[vc] || available >= credit_t'(i_frame_limit_rows));
+        a_room : assert (!credit_ok[vc] || available >= credit_t'(i_frame_charge_rows));
       end
     end
   end

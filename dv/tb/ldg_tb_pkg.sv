@@ -1061,7 +1061,7 @@ package ldg_tb_pkg;
       if (!frame.bcast) check_credit(tx_end, frame, now);
     endfunction
 
-    // A new data frame needs a full frame of credit
+    // A new data frame needs a full frame of credit and the row for an error end
     function void check_credit(input int tx_end, input frame_record_t frame, input realtime now);
       int credit;
       int vc;
@@ -1069,7 +1069,7 @@ package ldg_tb_pkg;
       deliver_fcts(tx_end, now);
       credit = (known_limit[tx_end][vc] - charged[tx_end][vc] + CREDIT_MODULO) % CREDIT_MODULO;
       if (credit < lowest_credit[tx_end][vc]) lowest_credit[tx_end][vc] = credit;
-      if (!limit_seen[tx_end][vc] || credit < limit_rows(tx_end) || credit >= CREDIT_MODULO / 2)
+      if (!limit_seen[tx_end][vc] || credit < limit_rows(tx_end) + 1 || credit >= CREDIT_MODULO / 2)
         fail($sformatf(
              "end %s started frame %0d of vc %0d with %0d rows of credit (limit %0d, rows sent %0d)",
              end_name(
@@ -1130,11 +1130,12 @@ package ldg_tb_pkg;
       end
       // Charge each sequence number once, by a copy whose CRC-16 matches the words seen. A frame
       // cut by a quiet lane can end with the END of a later frame, so it waits for its replay.
+      // A first frame pays one row more, for the error end row its packet may need.
       whole = expected == {data[23:16], data[31:24]};
       if (!frame.bcast && !seq_charged[tx_end][frame.seq] && (!frame.broken || whole)) begin
         seq_charged[tx_end][frame.seq] = 1'b1;
-        charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + rows_of(frame.words)) %
-            CREDIT_MODULO;
+        charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + rows_of(frame.words) +
+            int'(frame.first)) % CREDIT_MODULO;
       end
       if (frame.bcast) bc_frames[tx_end]++;
       store_frame(tx_end);

@@ -2395,7 +2395,9 @@ task automatic loss_tail_case(input int reset_end);
       run_link(FCT_REFRESH_RESET + 2 * CHANNEL_LATENCY + 300);
       credit = (env.link.known_limit[sender][0] - env.link.charged[sender][0] + CREDIT_MODULO) %
           CREDIT_MODULO;
-      frames_before = credit / frame_rows;
+      // A frame starts only with the frame limit and one row more left, and the first frame
+      // is charged that row as well
+      frames_before = (credit - 2) / frame_rows;
       if (frames_before < 1)
         fail($sformatf("end %s has %0d rows of credit, less than a frame", end_name(sender),
                        credit));

@@ -621,7 +621,7 @@ task automatic mlane_sample_limits();
         CREDIT_MODULO;
     mlane_sample_cycles++;
     if (outstanding >= 16) mlane_window_cycles++;
-    if (headroom < env.link.limit_rows(END_A)) mlane_credit_cycles++;
+    if (headroom < env.link.limit_rows(END_A) + 1) mlane_credit_cycles++;
   end
 endtask
 

@@ -227,7 +227,6 @@ module tb_retry #(
   logic [5:0] free_rows;
   credit_t [VCS-1:0] credit_limit = '0;
   logic [VCS-1:0] emptied = '0;
-  logic [VCS-1:0] end_room = '0;
   logic bc_valid;
   logic [7:0] bc_channel;
   logic [63:0] bc_data;
@@ -377,7 +376,6 @@ module tb_retry #(
       .o_free_rows(free_rows),
       .i_credit_limit(credit_limit),
       .i_emptied(emptied),
-      .i_end_room(end_room),
       .o_bc_valid(bc_valid),
       .o_bc_channel(bc_channel),
       .o_bc_data(bc_data),
@@ -510,10 +508,8 @@ module tb_retry #(
   rx_row_t rx_pending[VCS][$];
   rx_row_t rx_committed[VCS][$];
   int freed[VCS];
-  int own_ends[VCS];
   int model_limit[VCS];
   bit model_open[VCS];
-  bit reset_end[VCS];
   bit guard[VCS];
   int fct_last[VCS];
   byte unsigned rx_packet[VCS][$];
@@ -1369,17 +1365,14 @@ module tb_retry #(
       end
       if ((free_valid || bc_valid) && measure_armed && measure_replay_seen) measure_done();
 
-      // An error end row of the receiver is paid for by no frame, and one written at a link
-      // reset was taken out of the count at the reset
+      // The far end's packet end frees the row that the packet's first frame paid for its
+      // error end, and an error end row of the receiver takes that row
       if (commit) begin
         vc = int'(frame_vc);
         if (guard[vc]) fail($sformatf("frame committed on VC %0d after it was emptied", vc));
         while (rx_pending[vc].size() != 0) begin
           automatic rx_row_t r = rx_pending[vc].pop_front();
-          if (r.last && r.bytes == 0) begin
-            if (reset_end[vc]) reset_end[vc] = 1'b0;
-            else own_ends[vc]++;
-          end
+          if (r.last && r.bytes != 0) freed[vc]++;
           model_open[vc] = !r.last;
           rx_committed[vc].push_back(r);
         end
@@ -1394,11 +1387,10 @@ module tb_retry #(
       for (int v = 0; v < VCS; v++) begin
         if (emptied[v]) begin
           if (rx_pending[v].size() != 0) fail($sformatf("VC %0d emptied inside a frame", v));
-          freed[v] += rx_committed[v].size() + int'(reset_end[v]);
+          freed[v] += rx_committed[v].size() + int'(model_open[v]);
           rx_committed[v].delete();
           rx_packet[v].delete();
           model_open[v] = 1'b0;
-          reset_end[v] = 1'b0;
         end
       end
 
@@ -1407,8 +1399,6 @@ module tb_retry #(
       if (link_reset) begin
         for (int v = 0; v < VCS; v++) begin
           freed[v] = -rx_committed[v].size() - int'(model_open[v]);
-          own_ends[v] = 0;
-          reset_end[v] = model_open[v];
           model_limit[v] = 0;
           fct_last[v] = -1;
         end
@@ -1430,12 +1420,10 @@ module tb_retry #(
           if (r.last) check_packet(v, r.error);
         end
 
-        // The limit is the highest count since the link reset, and a row is kept for an error
-        // end while the count has caught up with it
-        count = freed[v] + REGION_ROWS - 1 - own_ends[v];
+        // The limit is the highest count since the link reset
+        count = freed[v] + REGION_ROWS - 1;
         if (count > model_limit[v]) model_limit[v] = count;
         credit_limit[v] <= credit_t'(model_limit[v]);
-        end_room[v] <= reset_end[v] ? occupancy < REGION_ROWS : model_limit[v] == count;
       end
       if (bc_valid) begin
         forever begin
@@ -2138,7 +2126,7 @@ module tb_retry #(
         end
         check_emptied_case($sformatf("end frame of %0d rows, emptied %0d cycles from its END",
                                      rows, offset), vc, rx_reset_before, continuation_before,
-                           freed_before, 0, (held > limit_rows) ? 0 : 1, limit_rows + rows);
+                           freed_before, 0, (held > limit_rows) ? 0 : 1, limit_rows + rows + 1);
       end
     end
     $display("[%0d] end frame around the emptying: %0d emptied with its packet, %0d dropped and counted",
@@ -2191,7 +2179,7 @@ module tb_retry #(
       if (held != limit_rows) fail("error end reached the buffer before the emptying");
       check_emptied_case($sformatf("error end queued at the emptying, first frame of %0d rows",
                                    rows), vc, rx_reset_before, continuation_before, freed_before,
-                         1, 0, limit_rows + rows);
+                         1, 0, limit_rows + rows + 2);
     end
   endtask
 
@@ -2240,7 +2228,7 @@ module tb_retry #(
       check_emptied_case($sformatf("error end of a link reset, emptied %0d cycles after it",
                                    offset), vc, rx_reset_before, continuation_before,
                          -limit_rows - 1, (held > limit_rows) ? 1 : 0, 0, limit_rows + 1);
-      if (freed[vc] + REGION_ROWS - 1 - own_ends[vc] != REGION_ROWS - 1) begin
+      if (freed[vc] != 0) begin
         fail("credit count not back to the region less one after the emptying");
       end
       wait_cycles(150);
@@ -2251,16 +2239,16 @@ module tb_retry #(
              cycle, landed, VCS + 4);
   endtask
 
-  // A first frame that needs a second error end row before a row is freed
-  // The row kept for an error end is taken by the first one until a row of the region is
-  // freed, so the receiver refuses the frame. After one row is read it takes the frame, and the
-  // far end then fills its credit with both error end rows unread.
-  task automatic second_error_end_refused();
+  // A first frame that needs a second error end row before a row is read
+  // Each error end row takes the row that the packet it ends paid for, so the frame is taken at
+  // once. The far end then fills its credit with both error end rows unread, and the region
+  // never overfills.
+  task automatic second_error_end_taken();
     int vc;
     int first_bytes;
     int ids[3];
-    int written_before;
     int rx_reset_before;
+    int nacks_before;
     int charged;
     int fill_rows;
     seq_t seq;
@@ -2276,6 +2264,7 @@ module tb_retry #(
     link_reset_pulse();
     read_percent[vc] = 0;
     rx_reset_before = rx_reset_drops;
+    nacks_before = nacks_sent;
 
     // Two packets cut by first frames, then a whole one
     entry = '{default: 0};
@@ -2294,49 +2283,44 @@ module tb_retry #(
     entry.prefix_rows = 1;
     expected[vc].push_back(entry);
 
-    // The first error end takes the kept row
+    // Both first frames that find the packet open are taken with nothing read
     inject_frame(vc, seq_t'(0), 1'b1, 2'b01, ids[0], 0, first_bytes);
     inject_frame(vc, seq_t'(1), 1'b1, 2'b01, ids[1], 0, ROW_BYTES);
     `WAIT_WHILE(rx_committed[vc].size() != limit_rows + 2, 5000, "first two frames not stored")
     wait_cycles(4);
-    if (end_room[vc]) fail("a row is still kept for an error end after the first one");
-
-    // The next first frame is refused
-    written_before = rx_rows_written[vc];
     inject_frame(vc, seq_t'(2), 1'b1, 2'b10, ids[2], 0, ROW_BYTES - 1);
-    wait_cycles(fwd_latency + 40);
-    if (rx_rows_written[vc] != written_before) fail("frame needing a second error end row stored");
-    if (u_link_rx.u_seq.expected_r != seq_t'(2)) fail("frame needing a second error end row taken");
-
-    // Read one row, then the replay is taken with its error end
-    @(negedge clk);
-    read_percent[vc] = 100;
-    @(negedge clk);
-    read_percent[vc] = 0;
-    wait_cycles(4);
-    if (!end_room[vc]) fail("no row kept for an error end after a row was read");
-    inject_frame(vc, seq_t'(2), 1'b1, 2'b10, ids[2], 0, ROW_BYTES - 1);
-    `WAIT_WHILE(u_link_rx.u_seq.expected_r != seq_t'(3), 5000, "replayed frame not taken")
+    `WAIT_WHILE(u_link_rx.u_seq.expected_r != seq_t'(3), 5000,
+                "frame needing a second error end row not taken")
     wait_cycles(10);
-
-    // Fill the credit that the limit gives, with both error end rows unread
-    charged = limit_rows + 2;
-    seq = seq_t'(3);
-    while (model_limit[vc] - charged > 0) begin
-      fill_rows = model_limit[vc] - charged;
-      if (fill_rows > limit_rows) fill_rows = limit_rows;
-      entry = '{default: 0};
-      entry.id = next_id;
-      entry.bytes = fill_rows * ROW_BYTES;
-      entry.prefix_rows = fill_rows;
-      expected[vc].push_back(entry);
-      inject_frame(vc, seq, 1'b1, 2'b10, next_id, 0, fill_rows * ROW_BYTES);
-      next_id++;
-      seq++;
-      charged += fill_rows;
+    if (rx_committed[vc].size() != limit_rows + 4) begin
+      fail($sformatf("%0d rows held after two error ends, expected %0d", rx_committed[vc].size(),
+                     limit_rows + 4));
     end
-    `WAIT_WHILE(u_link_rx.u_seq.expected_r != seq, 20000, "filling frames not taken")
-    wait_cycles(10);
+    if (nacks_sent != nacks_before) fail("frame needing a second error end row refused");
+
+    // Fill the credit that the limit gives with one-frame packets, both error end rows unread
+    charged = limit_rows + 5;
+    seq = seq_t'(3);
+    do begin
+      while (model_limit[vc] - charged >= 2) begin
+        fill_rows = model_limit[vc] - charged - 1;
+        if (fill_rows > limit_rows) fill_rows = limit_rows;
+        entry = '{default: 0};
+        entry.id = next_id;
+        entry.bytes = fill_rows * ROW_BYTES;
+        entry.prefix_rows = fill_rows;
+        expected[vc].push_back(entry);
+        inject_frame(vc, seq, 1'b1, 2'b10, next_id, 0, fill_rows * ROW_BYTES);
+        next_id++;
+        seq++;
+        charged += fill_rows + 1;
+      end
+      `WAIT_WHILE(u_link_rx.u_seq.expected_r != seq, 20000, "filling frames not taken")
+      wait_cycles(10);
+    end while (model_limit[vc] - charged >= 2);
+    if (rx_committed[vc].size() < REGION_ROWS - 2) begin
+      fail($sformatf("credit filled to %0d rows of %0d", rx_committed[vc].size(), REGION_ROWS));
+    end
     $display("[%0d] VC %0d holds %0d rows of %0d with two error end rows unread", cycle, vc,
              rx_committed[vc].size(), REGION_ROWS);
 
@@ -2347,15 +2331,18 @@ module tb_retry #(
     if (rx_reset_drops - rx_reset_before != 2) begin
       fail($sformatf("DROP_RX_RESET moved by %0d, expected 2", rx_reset_drops - rx_reset_before));
     end
-    $display("[%0d] second error end waited for a freed row, region never overfilled", cycle);
+    if (nacks_sent != nacks_before) fail("NACK sent while the credit was filled");
+    $display("[%0d] second error end taken with nothing read, region never overfilled", cycle);
   endtask
 
   // First frames into an open packet on a stalled VC, then whole packets on another VC
   // Nothing is read from VC a after the port's output queue of four beats has taken its rows.
   // Two first frames ending EOF and a short first frame ending EOP arrive on VC a, each within
   // the credit advertised, so the second and the third each end the open packet with an error
-  // end beat. Six one-frame packets on VC b must be delivered while VC a stays stalled, and VC
-  // a's packets come out as the packet-state rules give them once its port is read.
+  // end beat. Six one-frame packets on VC b must be delivered while VC a stays stalled. VC a's
+  // credit is then filled with a packet left open, and after a link reset six more packets on
+  // VC b must be delivered too. VC a's packets come out as the packet-state rules give them
+  // once its port is read.
   task automatic stalled_port_first_frames();
     int vc_a;
     int vc_b;
@@ -2368,6 +2355,7 @@ module tb_retry #(
     int nacks_before;
     int errors_before;
     int delivered_before;
+    int fill_frames;
     bit generating;
     seq_t seq;
     expect_t entry;
@@ -2414,7 +2402,7 @@ module tb_retry #(
     // Open a packet, and let the port's output queue take four rows of it
     read_percent[vc_a] = 0;
     seq = seq_t'(0);
-    send_within_credit(vc_a, seq, 1'b1, 2'b01, ids[0], bytes[0], charged);
+    send_within_credit(vc_a, seq, 1'b1, 2'b01, ids[0], 0, bytes[0], charged);
     `WAIT_WHILE(rx_committed[vc_a].size() != limit_rows, 5000, "first frame not stored")
     read_before = rx_rows_read[vc_a];
     read_percent[vc_a] = 100;
@@ -2423,8 +2411,8 @@ module tb_retry #(
     wait_cycles(300);
 
     // End it with a second first frame, then end that one with a short first frame
-    send_within_credit(vc_a, seq, 1'b1, 2'b01, ids[1], bytes[1], charged);
-    send_within_credit(vc_a, seq, 1'b1, 2'b10, ids[2], bytes[2], charged);
+    send_within_credit(vc_a, seq, 1'b1, 2'b01, ids[1], 0, bytes[1], charged);
+    send_within_credit(vc_a, seq, 1'b1, 2'b10, ids[2], 0, bytes[2], charged);
 
     // Six whole packets on the other VC, delivered while VC a stalls
     for (int i = 0; i < 6; i++) begin
@@ -2433,7 +2421,7 @@ module tb_retry #(
       entry.bytes = random_range(1, 2 * ROW_BYTES);
       entry.prefix_rows = (entry.bytes + ROW_BYTES - 1) / ROW_BYTES;
       expected[vc_b].push_back(entry);
-      send_within_credit(vc_b, seq, 1'b1, 2'b10, next_id, entry.bytes, charged);
+      send_within_credit(vc_b, seq, 1'b1, 2'b10, next_id, 0, entry.bytes, charged);
       next_id++;
     end
     `WAIT_WHILE(expected[vc_b].size() != 0, 3000,
@@ -2452,17 +2440,57 @@ module tb_retry #(
     $display("[%0d] six packets of VC %0d delivered, VC %0d holds %0d rows unread", cycle, vc_b,
              vc_a, rx_committed[vc_a].size());
 
-    // Release VC a: two packets end with an error end beat, the short one is whole
+    // Fill the credit of VC a with a packet left open, then reset the link
+    entry = '{default: 0};
+    entry.id = next_id;
+    entry.expect_error = 1'b1;
+    fill_frames = 0;
+    while (int'(credit_t'(credit_limit[vc_a] - credit_t'(charged[vc_a]))) >= limit_rows + 1) begin
+      send_within_credit(vc_a, seq, fill_frames == 0, 2'b01, next_id,
+                         fill_frames * limit_rows * ROW_BYTES, limit_rows * ROW_BYTES, charged);
+      fill_frames++;
+    end
+    entry.bytes = fill_frames * limit_rows * ROW_BYTES;
+    entry.prefix_rows = fill_frames * limit_rows;
+    expected[vc_a].push_back(entry);
+    next_id++;
+    `WAIT_WHILE(u_link_rx.u_seq.expected_r != seq, 5000, "frames filling VC a not taken")
+    wait_cycles(10);
+    $display("[%0d] VC %0d holds %0d rows of %0d with a packet open", cycle, vc_a,
+             rx_committed[vc_a].size(), REGION_ROWS);
+    link_reset_pulse();
+    if (u_link_rx.u_store.reset_pending_r != '0) fail("error end of the link reset not written");
+
+    // Six more packets on VC b after the reset, delivered while VC a stalls
+    seq = seq_t'(0);
+    for (int v = 0; v < VCS; v++) charged[v] = 0;
+    for (int i = 0; i < 6; i++) begin
+      entry = '{default: 0};
+      entry.id = next_id;
+      entry.bytes = random_range(1, 2 * ROW_BYTES);
+      entry.prefix_rows = (entry.bytes + ROW_BYTES - 1) / ROW_BYTES;
+      expected[vc_b].push_back(entry);
+      send_within_credit(vc_b, seq, 1'b1, 2'b10, next_id, 0, entry.bytes, charged);
+      next_id++;
+    end
+    `WAIT_WHILE(expected[vc_b].size() != 0, 3000,
+                "packets of VC b not delivered after the link reset while VC a's port stalls")
+    wait_cycles(20);
+    if (nacks_sent != nacks_before) begin
+      fail($sformatf("%0d NACKs sent for frames within the credit", nacks_sent - nacks_before));
+    end
+
+    // Release VC a: three packets end with an error end beat, the short one is whole
     read_percent[vc_a] = 100;
     `WAIT_WHILE(expected[vc_a].size() != 0, 5000, "packets of VC a not delivered after release")
     read_percent[vc_a] = 60;
     wait_cycles(20);
-    if (delivered - delivered_before != 9 || delivered_error - errors_before != 2) begin
-      fail($sformatf("%0d packets delivered with %0d error ends, expected 9 with 2",
+    if (delivered - delivered_before != 16 || delivered_error - errors_before != 3) begin
+      fail($sformatf("%0d packets delivered with %0d error ends, expected 16 with 3",
                      delivered - delivered_before, delivered_error - errors_before));
     end
-    if (rx_reset_drops - rx_reset_before != 2) begin
-      fail($sformatf("DROP_RX_RESET moved by %0d, expected 2", rx_reset_drops - rx_reset_before));
+    if (rx_reset_drops - rx_reset_before != 3) begin
+      fail($sformatf("DROP_RX_RESET moved by %0d, expected 3", rx_reset_drops - rx_reset_before));
     end
     if (continuation_drops != continuation_before) fail("DROP_CONTINUATION moved");
     generate_on = generating;
@@ -2473,8 +2501,8 @@ module tb_retry #(
   // A frame with the first bit is charged one row more than it takes, for the error end row
   // that its packet may need.
   task automatic send_within_credit(int vc, inout seq_t seq, input bit first,
-                                    input logic [1:0] kind, input int id, input int bytes,
-                                    inout int charged[VCS]);
+                                    input logic [1:0] kind, input int id, input int first_byte,
+                                    input int bytes, inout int charged[VCS]);
     int rows;
     rows = (bytes + ROW_BYTES - 1) / ROW_BYTES + int'(first);
     if (int'(credit_t'(credit_limit[vc] - credit_t'(charged[vc]))) < rows) begin
@@ -2482,7 +2510,7 @@ module tb_retry #(
                      rows, vc, credit_limit[vc], charged[vc]));
     end
     charged[vc] += rows;
-    inject_frame(vc, seq, first, kind, id, 0, bytes);
+    inject_frame(vc, seq, first, kind, id, first_byte, bytes);
     seq++;
   endtask
 
@@ -2498,10 +2526,8 @@ module tb_retry #(
     verbose = $test$plusargs("verbose");
     for (int v = 0; v < VCS; v++) begin
       freed[v] = 0;
-      own_ends[v] = 0;
       model_limit[v] = REGION_ROWS - 1;
       model_open[v] = 1'b0;
-      reset_end[v] = 1'b0;
       guard[v] = 1'b0;
       fct_last[v] = -1;
       read_percent[v] = 60;
@@ -2727,7 +2753,7 @@ module tb_retry #(
     end_frame_emptied();
     error_end_emptied();
     reset_end_emptied();
-    second_error_end_refused();
+    second_error_end_taken();
 
     $display("packets delivered %0d (%0d with an error end), broadcasts %0d", delivered,
              delivered_error, bc_delivered);

@@ -74,7 +74,6 @@ module tb_vc_rx_buf #(
   logic [5:0] free_rows;
   logic [VCS-1:0][11:0] credit_limit;
   logic [VCS-1:0] emptied;
-  logic [VCS-1:0] end_room;
   logic [VCS-1:0] rx_tvalid;
   logic [VCS-1:0] rx_tready;
   logic [VCS-1:0][LANES*32-1:0] rx_tdata;
@@ -109,7 +108,6 @@ module tb_vc_rx_buf #(
       .i_free_rows    (free_rows),
       .o_credit_limit (credit_limit),
       .o_emptied      (emptied),
-      .o_end_room     (end_room),
       .o_rx_tvalid    (rx_tvalid),
       .i_rx_tready    (rx_tready),
       .o_rx_tdata     (rx_tdata),
@@ -304,7 +302,9 @@ module tb_vc_rx_buf #(
       );
     rows = total_rows - first;
     if (rows > FRAME_ROWS) rows = FRAME_ROWS;
-    rows_sent[vc] += 12'(rows);
+
+    // A first frame pays one row more, for the error end row its packet may need
+    rows_sent[vc] += 12'(rows) + 12'(first == 0);
 
     // A continuation after the buffer was emptied is accepted and not stored
     if (discard_continuation[vc]) begin
@@ -353,7 +353,7 @@ module tb_vc_rx_buf #(
       open_counted[vc] = 1'b0;
       if (deferred[vc]) expected_rx_drops++;
       deferred[vc] = 1'b0;
-    end else if ($urandom_range(99) < abandon_percent && end_room[vc]) begin
+    end else if ($urandom_range(99) < abandon_percent) begin
       abandon(vc);
     end
   endtask
@@ -365,7 +365,6 @@ module tb_vc_rx_buf #(
   // its error end beat closes it in the model as before.
   task automatic abandon(int vc);
     bit cut_here;
-    if (!end_room[vc]) fail($sformatf("VC %0d has no row kept for an error end", vc));
     write_row(vc, packet_id[vc], 0, packet_length[vc], 1'b1, 1'b1);
     end_frame(vc, 1'b1);
     own_end_rows[vc][rows_committed[vc]] = 1'b1;
@@ -417,7 +416,7 @@ module tb_vc_rx_buf #(
         // Open packets are finished even when no new packet may start
         if ((sender_enable || packet_open[vc]) && credit_left(
                 vc
-            ) >= 12'(FRAME_ROWS) && credit_left(
+            ) >= 12'(FRAME_ROWS + 1) && credit_left(
                 vc
             ) < 12'h800) begin
           send_busy = 1'b1;
@@ -1324,16 +1323,13 @@ module tb_vc_rx_buf #(
           committed_base[vc] = rows_committed[vc];
           popped_base[vc] = popped_rows[vc];
         end
-        // With the sinks stalled no error end is written, so that the row kept for one is free
-        // at the reset
+        // Fill the regions with the sinks stalled, error ends of the receiver among the packets
         for (int vc = 0; vc < VCS; vc++) sink_stalled[vc] = 1'b1;
-        abandon_percent = 0;
         sender_enable = 1'b1;
         repeat (300 + $urandom_range(300)) @(posedge user_clk);
         sender_enable = 1'b0;
         sender_pause  = 1'b1;
         do @(posedge link_clk); while (send_busy);
-        abandon_percent = 3;
         repeat (100) @(posedge link_clk);
         @(posedge link_clk);
         credit_check_hold = 4;
