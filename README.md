@@ -205,7 +205,7 @@ missed unless the test is listed under Known issues. Every test runs in
 | takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 182 during a commit, 202 with one active lane | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
 | longest gap in delivery of a backlogged VC across live changes, less the longest gap that the same traffic has without the change, LANES=4 | 156 link cycles | 85 (reservations), 31 (reservations and priorities in one commit), 7 (lane sets) | `make test`: `top_qos_live_l4` |
 | stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 27 | `make test`: `top_mlane_limit_stall_l8` |
-| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.6% | `make test`: `top_mlane_throughput_l8` (known issue) |
+| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 64.3% | `make test`: `top_mlane_throughput_l8` (known issue) |
 | one-row frames, 16-byte packets, LANES=4 | none | 0.115 frames per link cycle (11.5% of the line rate), bound by the 16-frame retry window | `make test`: `top_qos_throughput_l4` |
 
 The random-traffic tests deliver 83 to 88% of the line rate at LANES 1 and 4
@@ -420,7 +420,7 @@ The Murphi models (`make model`, outside CI) are described in
 | the takeover after loss of lock reaches 299 to 307 link cycles at LANES 3 to 5 with ALIGN_INTERVAL 255, and 305 at LANES=4 with 40 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`, `_l5`) |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
 | `top_mlane_spare_lag_l8_d` fails (xfail) | at LANES=8 with one active lane and a hot spare, the active lane the latest lane in both directions (55 link cycles from A to B, 52 back), a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame takes 231 to 246 link cycles to the first resent beat against 234. A starts its replay 123 to 132 cycles after the damage, and the resent 32-word frame crosses that lane and is committed at its END before its first beat can leave the buffer, however the release is paced. The active lane is no longer held to the spare's skew, and the other skews (`_a`, `_b`, `_c`) meet 234 at 219 to 226 |
-| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.5% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
+| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 64.3% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15, and each 256-byte packet is one frame of 8 rows charged 9 rows with the row for its error end: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
 | a packet with an uncorrectable row and an error end of the receiver can count one fewer in DROP_RX_RESET | when a reset empties the buffer after the uncorrectable row was read and before the discard reached the receiver's error end row, or when that row's sideband is itself uncorrectable. Specified in Lost packets and tested by `vc_rx_own_end_*`; a fix would need the link side to know the kind of packet end at the user side's read position |
 | counts made before a second link reset are cleared by it | after two link resets 40 link cycles or more apart, DROP_TX_RESET and DROP_RX_RESET hold only the counts not yet made when the second began, as Lost packets specifies. Software that must see every loss reads the counters before a second reset |
@@ -440,7 +440,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_align_lengthen_l1`, `_l1_p40` and `_l4` fail (xfail) | one damaged word at word P in the first interval after the far end lengthens its interval from 40 to 255 at its end alone takes 341 to 365 link cycles at LANES=1 against 234, with no disconnect, because the early descrambler load leaves the lane's data wrong until the next pair. At LANES=4 it takes 410 to 415 link cycles, the receiving end's link goes down, and each other lane counts one RX_ERROR that the testbench's reference does not give (the specification does not say which lane gets a deskew error from a mark that only one lane has). Damaged words at 38, 39, 41 and 42 meet every check. The stuck-lane disconnect that review row 83 predicts was not seen |
 | a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
-| `ldg_link_rx_store.sv` is 728 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it keeps. Its operation queue and its drop counts are the seams for a split |
+| `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
