@@ -1847,7 +1847,7 @@ unit, and have no assertion in the RTL.
        known issues)
    * -
      - ``a_room``
-     - ``a_room``, against the frame limit of the cycle before, which is the
+     - ``a_room``, against the frame charge of the cycle before, which is the
        one the credit flag was formed with
    * - ``ldg_async_fifo``
      - ``a_in_order``, ``a_newer``

@@ -52,11 +52,11 @@ module ldg_link_tx_credit
   assign o_credit_ok = ok_r;
 
 `ifndef SYNTHESIS
-  // Keep the frame limit that the credit flags were formed with
-  logic [5:0] frame_limit_last_r;
+  // Keep the frame charge that the credit flags were formed with
+  logic [5:0] frame_charge_last_r;
 
   always_ff @(posedge i_clk) begin
-    frame_limit_last_r <= i_frame_limit_rows;
+    frame_charge_last_r <= i_frame_charge_rows;
   end
 
   // Charges never pass the advertised limit
@@ -66,10 +66,10 @@ module ldg_link_tx_credit
         available[vc] < credit_t'(1 << (CREDIT_BITS - 1)))
     else $error("VC %0d charged past its credit limit", vc);
 
-    // A VC that may start a frame has room for one of the frame limit
+    // A VC that may start a frame has room for its whole charge
     a_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
-        !ok_r[vc] || available[vc] >= credit_t'(frame_limit_last_r))
+        !ok_r[vc] || available[vc] >= credit_t'(frame_charge_last_r))
     else $error("VC %0d may start a frame with %0d rows of credit", vc, available[vc]);
   end
 `endif
