@@ -22,7 +22,10 @@ module ldg_lane
     input logic [1:0] i_role,
     input logic [1:0] i_dir,
     input logic i_standby,
-    input logic [7:0] i_align_interval,
+    input logic [7:0] i_rx_interval,
+    input logic i_rx_new_valid,
+    input logic [3:0] i_rx_tag_new,
+    input logic [7:0] i_rx_interval_new,
     input logic [15:0] i_error_window,
     input logic [7:0] i_error_threshold,
     input logic [11:0] i_quiet_time,
@@ -114,6 +117,7 @@ module ldg_lane
   logic alternate_r;
   logic tx_comma;
   logic tx_align;
+  logic tx_regular;
   logic [SCRAMBLE_BITS-1:0] tx_scramble_r;
   word_t tx_mask;
   word_t tx_line;
@@ -156,7 +160,10 @@ module ldg_lane
       .i_active(state_r == LANE_ACTIVE),
       .i_active_next(state_nxt == LANE_ACTIVE),
       .i_rx_unused(rx_unused),
-      .i_align_interval(i_align_interval),
+      .i_rx_interval(i_rx_interval),
+      .i_rx_new_valid(i_rx_new_valid),
+      .i_rx_tag_new(i_rx_tag_new),
+      .i_rx_interval_new(i_rx_interval_new),
       .o_rx_valid(rx_valid),
       .o_rx_word(o_rx_word),
       .o_rx_k(o_rx_k),
@@ -168,7 +175,6 @@ module ldg_lane
       .o_word_ok(cls_word_ok),
       .o_stuck(stuck)
   );
-
 
   // Count good words for the INIT handshake
   always_comb begin
@@ -325,17 +331,20 @@ module ldg_lane
     end
   end
 
-  // Scramble data words, restarting after each ALIGN run
-  assign tx_mask  = scramble_mask(tx_scramble_r);
+  // Scramble data words, restarting after each regular ALIGN run
+  // Switching ALIGN words step the register like any other word, so the far
+  // end stays in step when it cannot read them.
+  assign tx_mask = scramble_mask(tx_scramble_r);
   assign tx_comma = (tx_k_nxt == K_CONTROL) && (tx_data_nxt[7:0] == K28_5);
   assign tx_align = tx_k_nxt[0] && (tx_data_nxt[7:0] == K28_1);
-  assign tx_line  = (tx_k_nxt == K_DATA) ? tx_data_nxt ^ tx_mask : tx_data_nxt;
+  assign tx_regular = tx_align && !tx_data_nxt[ALIGN_SWITCH_BIT];
+  assign tx_line = (tx_k_nxt == K_DATA) ? tx_data_nxt ^ tx_mask : tx_data_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alternate_r   <= 1'b0;
       tx_scramble_r <= LANE_SEED;
-    end else if (tx_align) begin
+    end else if (tx_regular) begin
       tx_scramble_r <= LANE_SEED;
     end else if (!tx_quiet_nxt) begin
       if (tx_comma) begin

@@ -19,7 +19,12 @@ module ldg_lane_rx
     input logic i_active,
     input logic i_active_next,
     input logic i_rx_unused,
-    input logic [7:0] i_align_interval,
+
+    // ALIGN interval by lane-set tag
+    input logic [7:0] i_rx_interval,
+    input logic i_rx_new_valid,
+    input logic [3:0] i_rx_tag_new,
+    input logic [7:0] i_rx_interval_new,
 
     // Multi-lane layer
     output logic o_rx_valid,
@@ -40,18 +45,16 @@ module ldg_lane_rx
   localparam int ROTATION_BITS = 2;
   localparam int OFFSET_BITS = ROTATION_BITS + 1;
   localparam int INTERVAL_BITS = 8;
+  localparam int TAG_BITS = 4;
   localparam int ALIGN_COUNT_BITS = INTERVAL_BITS + 1;
+  localparam int ADVANCE_BITS = 2;
 
   // Equal words in a row that mark a stuck lane. A healthy lane sends two at most.
   localparam int STUCK_RUN = 16;
   localparam int RUN_COUNT_BITS = $clog2(STUCK_RUN + 1);
 
   // ALIGN word fields
-  localparam int ALIGN_SECOND_BIT = 23;
-
-  // Longest ALIGN interval, and where the follower of a pair sent at it is due
-  localparam logic [ALIGN_COUNT_BITS-1:0] INTERVAL_MAX = 255;
-  localparam logic [ALIGN_COUNT_BITS-1:0] ALIGN_BOUND = INTERVAL_MAX + 2;
+  localparam int ALIGN_TAG_LSB = 16;
 
   // Words of an ALIGN pair
   localparam logic [ALIGN_COUNT_BITS-1:0] PAIR_WORDS = 2;
@@ -110,34 +113,47 @@ module ldg_lane_rx
   logic valid_nxt;
   logic word_nxt;
 
-  // ALIGN runs and lost pairs
+  // ALIGN words
+  logic align_second;
+  logic align_switch;
+  logic [TAG_BITS-1:0] align_tag;
+  logic regular_good;
+  logic switch_good;
+
+  // ALIGN slots and seed loads
   logic damaged_word;
   logic damaged_last_r;
-  logic slot;
-  logic slot_last_r;
-  logic first_last_r;
   logic lost_first;
-  logic lost_last_r;
-  logic lost_run_r;
-  logic pair_due;
-  logic overdue;
+  logic regular_second;
+  logic switch_second;
+  logic regular_slot;
+  logic switch_slot;
+  logic slot;
   logic run_end;
-  logic bound_end;
-  logic restart;
+  logic missing_end;
+  logic load;
+  logic regular_run_r;
+  logic run_good_r;
+  logic first_slot_r;
+  logic first_switch_r;
+  logic switch_first_last_r;
+  logic switch_second_last_r;
+  logic [ADVANCE_BITS-1:0] advance;
+  logic [ALIGN_COUNT_BITS-1:0] number;
+  logic [ALIGN_COUNT_BITS:0] number_nxt;
   logic [ALIGN_COUNT_BITS-1:0] since_r;
+  logic synced_r;
   logic align_armed_r;
   logic align_missed_r;
   logic pair_missing;
   logic stuck_lane;
 
-  // Far end's ALIGN interval, measured between runs
-  logic measure;
-  logic [INTERVAL_BITS-1:0] gap_r;
-  logic gap_valid_r;
-  logic [INTERVAL_BITS-1:0] far_interval_r;
-  logic far_known_r;
-  logic [INTERVAL_BITS-1:0] expected_gap;
-  logic gap_trusted;
+  // Interval of the newest tag seen, and of the gap in progress
+  logic [TAG_BITS-1:0] seen_tag_r;
+  logic [INTERVAL_BITS-1:0] seen_interval_r;
+  logic seen_valid_r;
+  logic [INTERVAL_BITS-1:0] tag_interval;
+  logic [INTERVAL_BITS-1:0] gap_interval_r;
 
   // Repeats and runs of equal words
   word_t last_data_r;
@@ -152,6 +168,8 @@ module ldg_lane_rx
   // Descrambler
   logic [SCRAMBLE_BITS-1:0] rx_scramble_r;
   logic [SCRAMBLE_BITS-1:0] rx_scramble_from;
+  logic [SCRAMBLE_BITS-1:0] rx_scramble_once;
+  logic [SCRAMBLE_BITS-1:0] rx_scramble_twice;
   word_t rx_mask;
   word_t rx_plain;
   word_t rx_word_nxt;
@@ -294,89 +312,127 @@ module ldg_lane_rx
     end
   end
 
-  // Expect the far end's next pair where its measured interval puts it
-  // A gap longer than the estimate can mean that the far end has lengthened
-  // its interval, so a lost pair is placed only after a gap that fits it.
-  assign expected_gap = far_known_r ? far_interval_r : i_align_interval;
-  assign gap_trusted = gap_valid_r && (gap_r <= expected_gap);
+  // Split ALIGN words by kind
+  assign align_second = aligned_data[ALIGN_SECOND_BIT];
+  assign align_switch = aligned_data[ALIGN_SWITCH_BIT];
+  assign align_tag = aligned_data[ALIGN_TAG_LSB+:TAG_BITS];
+  assign regular_good = align_good && !align_switch;
+  assign switch_good = align_good && align_switch;
 
   // Take words as ALIGN slots
-  // Besides good ALIGN words, a damaged word stands in for the second word
-  // after a first word, and for a lost pair where its first word was due and
-  // in the word after that.
+  // A damaged word stands in for the first word of a regular pair at word P,
+  // and for the second word of any pair after its first.
   assign damaged_word = word_error || repeat_error;
-  assign pair_due = gap_trusted && !slot_last_r && (since_r == ALIGN_COUNT_BITS'(expected_gap));
-  assign lost_first = pair_due && damaged_word;
-  assign slot = align_good || (damaged_word && (first_last_r || lost_last_r || pair_due));
+  assign lost_first = synced_r && damaged_word && !regular_run_r &&
+      (since_r == ALIGN_COUNT_BITS'(gap_interval_r));
+  assign regular_second = damaged_word && first_slot_r && !first_switch_r;
+  assign switch_second = damaged_word && first_slot_r && first_switch_r;
+  assign regular_slot = regular_good || lost_first || regular_second;
+  assign switch_slot = switch_good || switch_second;
+  assign slot = regular_slot || switch_slot;
 
-  // Restart after each run of slots, and where a pair at the longest interval was due
-  assign run_end = slot_last_r && !slot;
-  assign bound_end = !slot_last_r && !slot && (since_r >= ALIGN_BOUND);
-  assign restart = run_end || bound_end;
-  assign pair_missing = word_nxt && align_armed_r && ((run_end && lost_run_r) || bound_end);
+  // Load the seed after each regular run, or where the follower of a pair that
+  // brought no slot was due
+  assign run_end = regular_run_r && !regular_slot;
+  assign missing_end = synced_r && !regular_run_r && !regular_slot &&
+      ({1'b0, since_r} >= {1'b0, ALIGN_COUNT_BITS'(gap_interval_r)} + {1'b0, PAIR_WORDS});
+  assign load = run_end || missing_end;
+  assign pair_missing = word_nxt && align_armed_r && ((run_end && !run_good_r) || missing_end);
 
-  // Note a pair that has not come where it was expected. A longer interval
-  // at the far end looks the same, so this alone is not an error.
-  assign overdue = gap_trusted && !slot_last_r && !slot &&
-      (since_r == ALIGN_COUNT_BITS'(expected_gap) + PAIR_WORDS);
+  // Count the words that the far end sent for each word received
+  // The far end steps its scrambler on switching ALIGN words, so a word of a
+  // switching pair that the PHY dropped is counted with the word after it, and
+  // a repeated one is not counted.
+  always_comb begin
+    advance = ADVANCE_BITS'(1);
+    if (switch_good && !align_second) begin
+      if (switch_first_last_r) begin
+        advance = '0;
+      end
+    end else if (switch_good) begin
+      if (switch_second_last_r) begin
+        advance = '0;
+      end else if (!switch_first_last_r && !damaged_last_r) begin
+        advance = ADVANCE_BITS'(2);
+      end
+    end
+  end
 
-  // Measure the gap from a restart to a clean run
-  assign measure = align_good && !slot_last_r && !damaged_last_r && (since_r != '0) &&
-      (since_r <= INTERVAL_MAX);
+  assign number = load ? '0 : since_r;
+  assign number_nxt = {1'b0, number} + (ALIGN_COUNT_BITS + 1)'(advance);
+
+  // Resolve the interval of a tag on its first ALIGN word
+  assign tag_interval = (seen_valid_r && (align_tag == seen_tag_r)) ? seen_interval_r :
+      ((i_rx_new_valid && (align_tag == i_rx_tag_new)) ? i_rx_interval_new : i_rx_interval);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_last_r    <= 1'b0;
-      first_last_r   <= 1'b0;
-      lost_last_r    <= 1'b0;
-      lost_run_r     <= 1'b0;
-      damaged_last_r <= 1'b0;
-      since_r        <= '0;
+      regular_run_r        <= 1'b0;
+      run_good_r           <= 1'b0;
+      first_slot_r         <= 1'b0;
+      first_switch_r       <= 1'b0;
+      switch_first_last_r  <= 1'b0;
+      switch_second_last_r <= 1'b0;
+      damaged_last_r       <= 1'b0;
+      since_r              <= '0;
     end else begin
-      slot_last_r    <= slot;
-      first_last_r   <= align_good && !aligned_data[ALIGN_SECOND_BIT];
-      lost_last_r    <= lost_first;
-      lost_run_r     <= slot && (lost_run_r || lost_first) && !align_good;
-      damaged_last_r <= damaged_word;
-      if (restart) begin
-        since_r <= ALIGN_COUNT_BITS'(1);
-      end else if (since_r != '1) begin
-        since_r <= since_r + 1'b1;
-      end
+      regular_run_r        <= regular_slot;
+      run_good_r           <= regular_slot && (regular_good || (regular_run_r && run_good_r));
+      first_slot_r         <= (align_good && !align_second) || lost_first;
+      first_switch_r       <= switch_good;
+      switch_first_last_r  <= switch_good && !align_second;
+      switch_second_last_r <= switch_good && align_second;
+      damaged_last_r       <= damaged_word;
+      since_r              <= number_nxt[ALIGN_COUNT_BITS] ? '1 : number_nxt[ALIGN_COUNT_BITS-1:0];
     end
   end
 
-  // Learn the far end's interval from two equal gaps in a row
-  // A switching pair ends one gap early, and a run of four leaves the next gap
-  // two words short, so a single gap is not taken.
+  // Keep the word numbers from the first regular ALIGN word after lock
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gap_r          <= '0;
-      gap_valid_r    <= 1'b0;
-      far_interval_r <= '0;
-      far_known_r    <= 1'b0;
+      synced_r        <= 1'b0;
+      seen_valid_r    <= 1'b0;
+      seen_tag_r      <= '0;
+      seen_interval_r <= '0;
+      gap_interval_r  <= '0;
     end else if (in_lol_r) begin
-      gap_valid_r <= 1'b0;
-    end else if (measure) begin
-      gap_r       <= INTERVAL_BITS'(since_r);
-      gap_valid_r <= 1'b1;
-      if (gap_valid_r && (gap_r == INTERVAL_BITS'(since_r))) begin
-        far_interval_r <= INTERVAL_BITS'(since_r);
-        far_known_r    <= 1'b1;
+      synced_r     <= 1'b0;
+      seen_valid_r <= 1'b0;
+    end else begin
+      if (align_good) begin
+        seen_valid_r    <= 1'b1;
+        seen_tag_r      <= align_tag;
+        seen_interval_r <= tag_interval;
+      end
+      if (regular_good) begin
+        synced_r <= 1'b1;
+      end
+      if (load) begin
+        gap_interval_r <= seen_interval_r;
       end
     end
   end
 
-  // Descramble from the seed at each restart. A good ALIGN word does not step the register.
-  assign rx_scramble_from = restart ? SEED : rx_scramble_r;
+  // Descramble from the seed at each load
+  // A regular ALIGN slot holds the register, and any other word steps it once
+  // for each word that the far end sent.
+  assign rx_scramble_from = load ? SEED : rx_scramble_r;
+  assign rx_scramble_once = scramble_next(rx_scramble_from);
+  assign rx_scramble_twice = scramble_next(rx_scramble_once);
   assign rx_mask = scramble_mask(rx_scramble_from);
   assign rx_plain = (aligned_k == K_DATA) ? aligned_data ^ rx_mask : aligned_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rx_scramble_r <= SEED;
-    end else if (!align_good) begin
-      rx_scramble_r <= scramble_next(rx_scramble_from);
+    end else if (regular_slot) begin
+      rx_scramble_r <= rx_scramble_from;
+    end else if (advance == ADVANCE_BITS'(1)) begin
+      rx_scramble_r <= rx_scramble_once;
+    end else if (advance == ADVANCE_BITS'(2)) begin
+      rx_scramble_r <= rx_scramble_twice;
+    end else begin
+      rx_scramble_r <= rx_scramble_from;
     end
   end
 
@@ -392,7 +448,7 @@ module ldg_lane_rx
       if (align_good) begin
         align_armed_r  <= 1'b1;
         align_missed_r <= 1'b0;
-      end else if (pair_missing || overdue) begin
+      end else if (pair_missing) begin
         align_missed_r <= 1'b1;
       end
     end
@@ -474,9 +530,15 @@ module ldg_lane_rx
   ))
   else $error("K28.1 passed up outside an ALIGN slot");
 
-  a_far_interval_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) far_known_r |-> (far_interval_r != '0))
-  else $error("measured ALIGN interval of zero");
+  a_number_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      synced_r && !regular_run_r |-> {1'b0, since_r} <= {1'b0, ALIGN_COUNT_BITS'(gap_interval_r)} +
+      (ALIGN_COUNT_BITS + 1)'(PAIR_WORDS + 1))
+  else $error("word number past the window of a regular pair");
+
+  a_load_one_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !regular_slot)
+  else $error("seed loaded inside a regular run");
 `endif
 
 endmodule

@@ -58,9 +58,10 @@ module ldg_mlane_tx
 
   localparam int ENTRY_BITS = $bits(entry_t);
 
-  typedef enum logic {
-    ROW_DATA = 1'b0,
-    ROW_ALIGN_SECOND = 1'b1
+  typedef enum logic [1:0] {
+    ROW_DATA = 2'd0,
+    ROW_REGULAR_SECOND = 2'd1,
+    ROW_SWITCH_SECOND = 2'd2
   } row_state_e;
 
   // Gearbox
@@ -78,11 +79,18 @@ module ldg_mlane_tx
   logic [INDEX_BITS-1:0] next_width;
   row_state_e row_state_r;
   logic [7:0] interval_count_r;
+  logic [7:0] interval_r;
   logic [7:0] align_interval;
   logic switch_pending_r;
+  logic after_pair_r;
   logic grp_ready_r;
   logic grp_take;
+  logic regular_start;
+  logic switch_wanted;
+  logic switch_fits;
+  logic switch_start;
   logic align_start;
+  logic align_second;
   logic [LANES-1:0] align_lanes;
 
   // Row words
@@ -208,14 +216,24 @@ module ldg_mlane_tx
     end
   end
 
-  // ALIGN pair is due
-  // A switching pair sent right after another pair makes one ALIGN run with it. The far end
-  // counts from the start of a run, so the rows of the second pair count toward the interval,
-  // and the next run starts ALIGN_INTERVAL + 2 rows after this one as usual.
+  // Start a regular pair when its interval has passed
+  // The interval is taken with each regular pair, together with the tag that the pair
+  // carries, so the far end knows the gap that follows from the tag.
   assign align_interval = (i_align_interval < ALIGN_INTERVAL_MIN) ? ALIGN_INTERVAL_MIN :
       i_align_interval;
-  assign align_start = (row_state_r == ROW_DATA) &&
-      ((interval_count_r >= align_interval) || switch_pending_r || i_switch_now);
+  assign regular_start = (row_state_r == ROW_DATA) && (interval_count_r >= interval_r);
+
+  // Start a switching pair at once, unless it would touch a regular pair
+  // A row that is no ALIGN row lies between a switching pair and each regular pair, so
+  // that a damaged word there never joins the two runs. A regular pair that comes due
+  // while a switch waits carries the new map itself.
+  assign switch_wanted = switch_pending_r || i_switch_now;
+  assign switch_fits = !after_pair_r &&
+      ({1'b0, interval_count_r} + 9'd2 < {1'b0, interval_r});
+  assign switch_start = (row_state_r == ROW_DATA) && !regular_start && switch_wanted &&
+      switch_fits;
+  assign align_start = regular_start || switch_start;
+  assign align_second = (row_state_r == ROW_REGULAR_SECOND) || (row_state_r == ROW_SWITCH_SECOND);
   assign align_lanes = i_lane_active | map_r | i_hot_map;
 
   // Build the next lane row
@@ -229,13 +247,15 @@ module ldg_mlane_tx
     if (align_start) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (align_lanes[lane] || i_tx_map_next[lane]) begin
-          lane_word_nxt[lane] = make_align(MAX_LANES'(i_tx_map_next), 1'b0, i_tag);
+          lane_word_nxt[lane] = make_align(MAX_LANES'(i_tx_map_next), 1'b0, i_tag, switch_start);
         end
       end
-    end else if (row_state_r == ROW_ALIGN_SECOND) begin
+    end else if (align_second) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (align_lanes[lane]) begin
-          lane_word_nxt[lane] = make_align(MAX_LANES'(map_r), 1'b1, i_tag);
+          lane_word_nxt[lane] = make_align(
+              MAX_LANES'(map_r), 1'b1, i_tag, row_state_r == ROW_SWITCH_SECOND
+          );
         end
       end
     end else if ((fifo_count != '0) && head_entries[0].kind[1]) begin
@@ -260,35 +280,50 @@ module ldg_mlane_tx
   end
 
   // Row state and map in force
+  // Rows of a switching pair count toward the interval like any other row, so
+  // the regular pairs keep their pitch.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       map_r            <= '1;
       width_r          <= INDEX_BITS'(LANES);
       row_state_r      <= ROW_DATA;
       interval_count_r <= '1;
+      interval_r       <= ALIGN_INTERVAL_MIN;
       switch_pending_r <= 1'b0;
+      after_pair_r     <= 1'b0;
       align_sent_r     <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         slot_r[lane] <= INDEX_BITS'(lane);
       end
     end else begin
-      align_sent_r <= (row_state_r == ROW_ALIGN_SECOND);
+      align_sent_r <= align_second;
+      after_pair_r <= align_second;
       if (align_start) begin
         map_r            <= i_tx_map_next;
         slot_r           <= next_slot;
         width_r          <= next_width;
-        row_state_r      <= ROW_ALIGN_SECOND;
-        interval_count_r <= align_sent_r ? (interval_count_r + 8'd2) : '0;
         switch_pending_r <= 1'b0;
-      end else begin
-        if (row_state_r == ROW_ALIGN_SECOND) begin
-          row_state_r <= ROW_DATA;
-        end else if (interval_count_r != '1) begin
-          interval_count_r <= interval_count_r + 8'd1;
+      end else if (i_switch_now) begin
+        switch_pending_r <= 1'b1;
+      end
+
+      unique case (row_state_r)
+        ROW_REGULAR_SECOND: row_state_r <= ROW_DATA;
+        ROW_SWITCH_SECOND: row_state_r <= ROW_DATA;
+        default: begin
+          if (regular_start) begin
+            row_state_r <= ROW_REGULAR_SECOND;
+          end else if (switch_start) begin
+            row_state_r <= ROW_SWITCH_SECOND;
+          end
         end
-        if (i_switch_now) begin
-          switch_pending_r <= 1'b1;
-        end
+      endcase
+
+      if (regular_start) begin
+        interval_count_r <= '0;
+        interval_r       <= align_interval;
+      end else if ((row_state_r != ROW_REGULAR_SECOND) && (interval_count_r != '1)) begin
+        interval_count_r <= interval_count_r + 8'd1;
       end
     end
   end
@@ -332,8 +367,16 @@ module ldg_mlane_tx
       i_grp_valid && !o_grp_ready |=> i_grp_valid);
 
   a_pair_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) align_start |=> align_second ##1 o_align_sent);
+
+  a_switch_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      align_start |=> (row_state_r == ROW_ALIGN_SECOND) ##1 o_align_sent);
+      switch_start |-> !after_pair_r ##1 !regular_start ##1 !regular_start);
+
+  a_regular_pitch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      regular_start |-> (interval_count_r == '1) || (interval_count_r == interval_r))
+  else $error("regular ALIGN pair off its pitch");
 
   // No lane sends a control word other than IDLE and ALIGN twice in a row
   for (genvar lane = 0; lane < LANES; lane++) begin : g_no_repeat

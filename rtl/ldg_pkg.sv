@@ -56,8 +56,12 @@ package ldg_pkg;
   localparam int ALTERNATE_BIT = 11;
   localparam word_t WORD_IDLE_ALTERNATE = 32'h0000_08BC;
 
-  // Data word scrambler x^31 + x^28 + 1, restarted after each ALIGN run. The lane
-  // number goes into the top bits of the seed.
+  // ALIGN byte 2 flags
+  localparam int ALIGN_SECOND_BIT = 23;
+  localparam int ALIGN_SWITCH_BIT = 22;
+
+  // Data word scrambler x^31 + x^28 + 1, restarted after each regular ALIGN run. The
+  // lane number goes into the top bits of the seed.
   localparam int SCRAMBLE_BITS = 31;
   localparam int SCRAMBLE_TAP = 27;
   localparam logic [SCRAMBLE_BITS-1:0] SCRAMBLE_SEED = 31'h05A5_A5A5;
@@ -317,8 +321,9 @@ package ldg_pkg;
     return seal_control(CODE_IDLE_INIT, {5'b00000, link_reset, step}, {5'b00000, lane});
   endfunction
 
-  function automatic word_t make_align(logic [MAX_LANES-1:0] tx_map, logic second, logic [3:0] tag);
-    return seal_control(CODE_ALIGN, tx_map, {second, 3'b000, tag});
+  function automatic word_t make_align(logic [MAX_LANES-1:0] tx_map, logic second, logic [3:0] tag,
+                                       logic switching = 1'b0);
+    return seal_control(CODE_ALIGN, tx_map, {second, switching, 2'b00, tag});
   endfunction
 
   // Word field views

@@ -104,6 +104,11 @@ module ldg_top
   logic [LANES-1:0] rx_map;
   logic rx_align_seen;
   logic [3:0] rx_align_tag;
+  logic [7:0] tx_interval;
+  logic [7:0] rx_interval;
+  logic rx_new_valid;
+  logic [3:0] rx_tag_new;
+  logic [7:0] rx_interval_new;
   logic [LANES-1:0] deskew_error;
   logic link_up;
   logic lset_up;
@@ -259,6 +264,13 @@ module ldg_top
       .o_rst_n(user_rst_n)
   );
 
+  // ALIGN intervals of both directions, the register value at both ends
+  assign tx_interval = cfg.align_interval;
+  assign rx_interval = cfg.align_interval;
+  assign rx_new_valid = 1'b0;
+  assign rx_tag_new = '0;
+  assign rx_interval_new = cfg.align_interval;
+
   // Lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     ldg_lane #(
@@ -277,7 +289,10 @@ module ldg_top
         .i_role(lane_role[lane]),
         .i_dir(lane_dir[lane]),
         .i_standby(cfg.standby[lane]),
-        .i_align_interval(cfg.align_interval),
+        .i_rx_interval(rx_interval),
+        .i_rx_new_valid(rx_new_valid),
+        .i_rx_tag_new(rx_tag_new),
+        .i_rx_interval_new(rx_interval_new),
         .i_error_window(cfg.error_window),
         .i_error_threshold(cfg.error_threshold),
         .i_quiet_time(cfg.quiet_time),
@@ -363,7 +378,7 @@ module ldg_top
       .i_tx_map_next(tx_map_next),
       .i_switch_now(switch_now),
       .i_hot_map(hot_map),
-      .i_align_interval(cfg.align_interval),
+      .i_align_interval(tx_interval),
       .i_tag(lane_tag),
       .i_grp_valid(grp_valid),
       .o_grp_ready(grp_ready),

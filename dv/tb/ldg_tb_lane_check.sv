@@ -47,18 +47,17 @@ module ldg_tb_lane_check
   bit last_known = 1'b0;
   int run_length = 0;
 
-  // ALIGN slots, numbered from the last seed load, with the far end's interval as measured
-  localparam int ALIGN_BOUND = 257;
-  bit slot_last = 1'b0;
+  // ALIGN slots, numbered from the last seed load, with the far end's interval as the gap
+  // that follows each regular pair
+  bit regular_last = 1'b0;
+  bit run_good = 1'b0;
   bit first_last = 1'b0;
-  bit lost_last = 1'b0;
-  bit lost_run = 1'b0;
+  bit first_switch = 1'b0;
+  bit switch_first_last = 1'b0;
+  bit switch_second_last = 1'b0;
   bit damaged_last = 1'b0;
   int since = 0;
   int gap = 0;
-  bit gap_valid = 1'b0;
-  int far = 0;
-  bit far_known = 1'b0;
 
   initial begin
     trace = $test$plusargs("LANE_TRACE");
@@ -110,14 +109,14 @@ module ldg_tb_lane_check
     bit same;
     bit repeat_word;
     bit damaged;
-    bit expected_known;
-    int expected;
-    bit trusted;
-    bit due;
+    bit regular;
+    bit switching;
     bit lost_first;
+    bit regular_slot;
     bit slot;
     bit run_over;
-    bit bound;
+    bit overdue;
+    int advance;
 
     // Count from the test's enable until loss of lock or a run of equal words, which
     // disconnect the lane
@@ -137,12 +136,11 @@ module ldg_tb_lane_check
       counting = 1'b0;
       previous_valid = 1'b0;
       pair_known = 1'b0;
-      slot_last = 1'b0;
+      regular_last = 1'b0;
       first_last = 1'b0;
-      lost_last = 1'b0;
-      lost_run = 1'b0;
       damaged_last = 1'b0;
-      gap_valid = 1'b0;
+      switch_first_last = 1'b0;
+      switch_second_last = 1'b0;
       run_known = 1'b0;
       last_run = 1'b0;
       last_known = 1'b0;
@@ -171,37 +169,44 @@ module ldg_tb_lane_check
         last_known = 1'b1;
 
         // Take the word as an ALIGN slot or not, and find the seed loads. A
-        // damaged word stands in for a pair's second word after a good first
-        // word, and for a lost pair where its first word was due.
+        // damaged word stands in for the first word of a regular pair where it
+        // was due, and for the second word of any pair after its first word.
         damaged = repeat_word || word_error(data, k, cv);
-        expected = far_known ? far : i_align_interval;
-        trusted = gap_valid && gap <= expected;
-        due = trusted && !slot_last && since == expected;
-        lost_first = due && damaged;
-        slot = is_align || (damaged && (first_last || lost_last || due));
-        run_over = slot_last && !slot;
-        bound = !slot_last && !slot && since >= ALIGN_BOUND;
-        missing = pair_known && ((run_over && lost_run) || bound);
+        regular = is_align && !data[22];
+        switching = is_align && data[22];
+        lost_first = pair_known && damaged && !regular_last && since == gap;
+        regular_slot = regular || lost_first || (damaged && first_last && !first_switch);
+        slot = regular_slot || switching || (damaged && first_last && first_switch);
+        run_over = regular_last && !regular_slot;
+        overdue = pair_known && !regular_last && !regular_slot && since >= gap + 2;
+        missing = pair_known && ((run_over && !run_good) || overdue);
         if (missing) missing_pairs++;
-        if (is_align && !slot_last && !damaged_last && since > 0 && since <= 255) begin
-          if (gap_valid && gap == since) begin
-            far = since;
-            far_known = 1'b1;
-          end
-          gap = since;
-          gap_valid = 1'b1;
-        end
-        if (is_align) pair_known = 1'b1;
         if (missing || repeat_word || word_error(data, k, cv))
           count($sformatf("%s word %08x k %04b cv %04b, word %0d after the seed load",
                           missing ? "missing pair at" : (repeat_word ? "repeated" : "damaged"),
                           data, k, cv, since));
-        lost_run = slot && (lost_run || lost_first) && !is_align;
-        slot_last = slot;
-        first_last = is_align && !data[23];
-        lost_last = lost_first;
+
+        // Count the words sent, a switching word dropped or repeated by the PHY included
+        advance = 1;
+        if (switching && !data[23]) begin
+          if (switch_first_last) advance = 0;
+        end else if (switching) begin
+          if (switch_second_last) advance = 0;
+          else if (!switch_first_last && !damaged_last) advance = 2;
+        end
+        if (run_over || overdue) begin
+          since = 0;
+          gap = i_far_interval;
+        end
+        since += advance;
+        if (regular) pair_known = 1'b1;
+        run_good = regular_slot && (regular || (regular_last && run_good));
+        regular_last = regular_slot;
+        first_last = (is_align && !data[23]) || lost_first;
+        first_switch = switching;
+        switch_first_last = switching && !data[23];
+        switch_second_last = switching && data[23];
         damaged_last = damaged;
-        since = (run_over || bound) ? 1 : ((since < 511) ? since + 1 : since);
         if (run_length == STUCK_RUN && counting) begin
           if (trace)
             $display("  %s: link cycle %0d, run of %0d equal words, the lane disconnects", name,

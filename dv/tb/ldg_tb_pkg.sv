@@ -47,8 +47,9 @@ package ldg_tb_pkg;
     return crc;
   endfunction
 
-  // Lane scrambler x^31 + x^28 + 1 as the sender runs it: seeded after every ALIGN word and
-  // stepped 32 times for every other word sent, data words masked by the 32 output bits
+  // Lane scrambler x^31 + x^28 + 1 as the sender runs it: seeded after every regular ALIGN
+  // word and stepped 32 times for every other word sent, switching ALIGN words included, data
+  // words masked by the 32 output bits
   typedef logic [30:0] scramble_state_t;
 
   function automatic scramble_state_t scramble_seed(input int lane);
@@ -75,7 +76,7 @@ package ldg_tb_pkg;
   function automatic scramble_state_t scramble_take(input scramble_state_t state, input int lane,
                                                     input logic [31:0] data, input logic [3:0] k);
     scramble_state_t value;
-    if (align_word(data, k)) return scramble_seed(lane);
+    if (align_word(data, k) && !data[22]) return scramble_seed(lane);
     value = state;
     for (int j = 0; j < 32; j++) value = {value[29:0], value[30] ^ value[27]};
     return value;

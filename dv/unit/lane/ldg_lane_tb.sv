@@ -16,8 +16,9 @@ module ldg_lane_tb;
   // run, the channel word ahead of the lane, the input and classify stages
   localparam int STUCK_LIMIT = 16 + 6;
 
-  // Word after a seed load where the follower of a pair at the longest interval is due
-  localparam int ALIGN_BOUND = 257;
+  // Cycles from a word at the PHY port to the disconnect pulse that it causes: the input,
+  // rotation and classify stages and the disconnect register
+  localparam int DISCONNECT_STAGES = 6;
 
   // Constant payload words sent in the constant-payload case
   localparam int CONSTANT_WORDS = 600;
@@ -30,8 +31,12 @@ module ldg_lane_tb;
   // Configuration shared by every lane
   logic [7:0] align_interval;
 
-  // Interval that end A sends at, which the test may set apart from the lanes' own setting
+  // Interval that end A sends at, and the intervals by tag that B's lane receiver is given
   logic [7:0] send_interval_a;
+  logic [7:0] b_rx_interval;
+  logic b_rx_new_valid;
+  logic [3:0] b_rx_tag_new;
+  logic [7:0] b_rx_interval_new;
   logic [15:0] error_window;
   logic [7:0] error_threshold;
   logic [11:0] quiet_time;
@@ -149,7 +154,10 @@ module ldg_lane_tb;
       .i_role(role_a),
       .i_dir(dir_a),
       .i_standby(standby_a),
-      .i_align_interval(align_interval),
+      .i_rx_interval(align_interval),
+      .i_rx_new_valid(1'b0),
+      .i_rx_tag_new(4'h0),
+      .i_rx_interval_new(align_interval),
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
@@ -182,7 +190,10 @@ module ldg_lane_tb;
       .i_role(role_b),
       .i_dir(dir_b),
       .i_standby(standby_b),
-      .i_align_interval(align_interval),
+      .i_rx_interval(b_rx_interval),
+      .i_rx_new_valid(b_rx_new_valid),
+      .i_rx_tag_new(b_rx_tag_new),
+      .i_rx_interval_new(b_rx_interval_new),
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
@@ -285,7 +296,10 @@ module ldg_lane_tb;
       .i_clk(clk),
       .i_rst_n(rst_b_n),
       .i_cycle(cycle),
-      .i_align_interval(align_interval),
+      .i_rx_interval(b_rx_interval),
+      .i_rx_new_valid(b_rx_new_valid),
+      .i_rx_tag_new(b_rx_tag_new),
+      .i_rx_interval_new(b_rx_interval_new),
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_phy_rx_lol(b_rx_lol),
@@ -311,7 +325,10 @@ module ldg_lane_tb;
       .i_clk(clk),
       .i_rst_n(rst_a_n),
       .i_cycle(cycle),
-      .i_align_interval(align_interval),
+      .i_rx_interval(align_interval),
+      .i_rx_new_valid(1'b0),
+      .i_rx_tag_new(4'h0),
+      .i_rx_interval_new(align_interval),
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_phy_rx_lol(a_rx_lol),
@@ -347,7 +364,10 @@ module ldg_lane_tb;
       .i_role(ROLE_ACTIVE),
       .i_dir(DIR_BOTH),
       .i_standby(1'b0),
-      .i_align_interval(align_interval),
+      .i_rx_interval(align_interval),
+      .i_rx_new_valid(1'b0),
+      .i_rx_tag_new(4'h0),
+      .i_rx_interval_new(align_interval),
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
@@ -380,7 +400,10 @@ module ldg_lane_tb;
       .i_role(ROLE_ACTIVE),
       .i_dir(DIR_BOTH),
       .i_standby(1'b0),
-      .i_align_interval(align_interval),
+      .i_rx_interval(align_interval),
+      .i_rx_new_valid(1'b0),
+      .i_rx_tag_new(4'h0),
+      .i_rx_interval_new(align_interval),
       .i_error_window(error_window),
       .i_error_threshold(error_threshold),
       .i_quiet_time(quiet_time),
@@ -553,7 +576,15 @@ module ldg_lane_tb;
     errors_b = u_monitor_b.errors_seen;
     u_channel_ab.elastic_percent = 60;
     u_channel_ba.elastic_percent = 60;
-    step(12000);
+    step(6000);
+
+    // Switching pairs as well, which the far end steps its scrambler over
+    for (int i = 0; i < 40; i++) begin
+      u_source_a.switch_tag = 4'($urandom);
+      u_source_a.switch_interval = 0;
+      u_source_a.switch_request = 1'b1;
+      step(150);
+    end
     u_channel_ab.elastic_percent = 10;
     u_channel_ba.elastic_percent = 10;
     drops = u_channel_ab.drops + u_channel_ba.drops - drops;
@@ -687,46 +718,206 @@ module ldg_lane_tb;
     u_channel_ab.elastic_percent = 10;
   endtask
 
-  // Case: end A sends at ALIGN intervals other than B's own setting
-  task automatic case_interval_mismatch();
+  // Lose the next regular pair from A to B and check the lane errors that it gives
+  task automatic lose_regular_pair(string what);
     int errors;
-    int disconnects;
-    int overdue;
-    logic [7:0] saved_threshold;
-    logic [7:0] intervals[6] = '{8'd40, 8'd48, 8'd56, 8'd255, 8'd44, 8'd64};
-    $display("[%0d] case: far end ALIGN interval apart from B's own %0d", cycle, align_interval);
-    wait_active(3000, "interval mismatch");
+    int missing;
     errors = u_monitor_b.errors_seen;
-    disconnects = u_monitor_b.disconnects;
-    overdue = u_monitor_b.pairs_overdue;
-    foreach (intervals[i]) begin
-      send_interval_a = intervals[i];
-      step(6000);
-      $display("[%0d]   A sends at %0d: B measured %0d, %0d lane errors, %0d pairs overdue", cycle,
-               intervals[i], u_monitor_b.far_interval, u_monitor_b.errors_seen - errors,
-               u_monitor_b.pairs_overdue - overdue);
-      check_equal("far interval in the model", u_monitor_b.far_interval, int'(intervals[i]));
-      check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 0);
-    end
+    missing = u_monitor_b.missing_pairs;
+    u_channel_ab.target_regular = 1'b1;
+    inject_ab(2, 1'b1);
+    u_channel_ab.target_regular = 1'b0;
+    step(2 * 256);
+    check_equal($sformatf("lane errors at B, %s", what), u_monitor_b.errors_seen - errors, 3);
+    check_equal($sformatf("missing pairs, %s", what), u_monitor_b.missing_pairs - missing, 1);
+  endtask
 
-    // Lose a whole pair at each interval, which the lane must place where A sent it
+  // Ask A for a switching pair a few rows after a regular pair, and wait until it is sent
+  task automatic switch_a(logic [3:0] tag, int interval);
+    int sent;
+    while (u_source_a.rows != 5) step(1);
+    sent = u_source_a.switches_sent + u_source_a.switches_taken_by_regular;
+    u_source_a.switch_tag = tag;
+    u_source_a.switch_interval = interval;
+    u_source_a.switch_request = 1'b1;
+    while (u_source_a.switches_sent + u_source_a.switches_taken_by_regular == sent) step(1);
+  endtask
+
+  // Case: B takes the interval of each gap from the tag of the pair before it
+  // A's tag 3 is in force at B. Tag 4 is agreed and awaited, at another interval, and A
+  // switches to it. Lost regular pairs are placed at the interval of the newest tag seen,
+  // before the switch, after it, and once B has put tag 4 in force. A damaged switching
+  // pair leaves the data right.
+  task automatic case_interval_by_tag();
+    int errors;
+    int missing;
+    int disconnects;
+    int new_interval;
+    logic [7:0] saved_threshold;
+    new_interval = (align_interval >= 8'd150) ? 48 : int'(align_interval) + 90;
+    $display("[%0d] case: ALIGN interval by tag, %0d then %0d", cycle, align_interval,
+             new_interval);
+    wait_active(3000, "interval by tag");
     saved_threshold = error_threshold;
     error_threshold = 8'd255;
     u_channel_ab.elastic_percent = 0;
-    foreach (intervals[i]) begin
-      send_interval_a = intervals[i];
-      step(3 * int'(intervals[i]) + 300);
-      errors = u_monitor_b.errors_seen;
-      inject_ab(2, 1'b1);
-      step(2 * int'(intervals[i]) + 100);
-      check_equal($sformatf("lane errors at B for a lost pair at interval %0d", intervals[i]),
-                  u_monitor_b.errors_seen - errors, 3);
-    end
+    disconnects = u_monitor_b.disconnects;
+    u_source_a.tag_now = 4'd3;
+    u_source_a.interval_now = int'(align_interval);
+    u_source_a.fixed_tag = 1'b1;
+    step(3 * 256);
+    lose_regular_pair("old tag in force");
+
+    b_rx_tag_new = 4'd4;
+    b_rx_interval_new = 8'(new_interval);
+    b_rx_new_valid = 1'b1;
+    step(100);
+    errors = u_monitor_b.errors_seen;
+    switch_a(4'd4, new_interval);
+    $display("[%0d]   A switched to tag 4", cycle);
+    lose_regular_pair("first regular pair of the new tag");
+    step(3 * 256);
+    check_equal("gap of the new tag at B", u_monitor_b.gap_interval, new_interval);
+
+    b_rx_interval = 8'(new_interval);
+    b_rx_new_valid = 1'b0;
+    step(3 * 256);
+    lose_regular_pair("new tag in force");
+
+    // Switch back with a damaged switching pair
+    b_rx_tag_new = 4'd5;
+    b_rx_interval_new = align_interval;
+    b_rx_new_valid = 1'b1;
+    step(100);
+    errors = u_monitor_b.errors_seen;
+    missing = u_monitor_b.missing_pairs;
+    u_channel_ab.target_switching = 1'b1;
+    u_channel_ab.damage_at_align = 1'b1;
+    u_channel_ab.damage_left = 2;
+    switch_a(4'd5, int'(align_interval));
+    while (u_channel_ab.damage_left > 0) step(1);
+    u_channel_ab.target_switching = 1'b0;
+    step(3 * 256);
+    check_equal("lane errors at B for a damaged switching pair", u_monitor_b.errors_seen - errors,
+                2);
+    check_equal("missing pairs for a damaged switching pair", u_monitor_b.missing_pairs - missing,
+                0);
+    check_equal("gap of the tag after the damaged switch", u_monitor_b.gap_interval,
+                int'(align_interval));
+    b_rx_interval = align_interval;
+    b_rx_new_valid = 1'b0;
+    step(3 * 256);
+    lose_regular_pair("back at the first interval");
+
+    check_equal("disconnects at B", u_monitor_b.disconnects - disconnects, 0);
+    u_source_a.fixed_tag = 1'b0;
+    u_source_a.interval_now = 0;
     u_channel_ab.elastic_percent = 10;
     error_threshold = saved_threshold;
-    send_interval_a = align_interval;
-    step(6000);
+  endtask
+
+  // Case: bursts of 2 to 4 words at every offset around a regular or a switching pair
+  task automatic case_burst_offsets(bit switching);
+    int errors;
+    int disconnects;
+    logic [7:0] saved_threshold;
+    $display("[%0d] case: bursts around a %s pair", cycle, switching ? "switching" : "regular");
+    wait_active(3000, "burst offsets");
+    saved_threshold = error_threshold;
+    error_threshold = 8'd255;
+    u_channel_ab.elastic_percent = 0;
+    disconnects = u_monitor_b.disconnects;
+    step(3 * 256);
+    for (int words = 2; words <= 4; words++) begin
+      for (int start = -words; start <= 1; start++) begin
+        errors = u_monitor_b.errors_seen;
+        u_channel_ab.target_regular = !switching;
+        u_channel_ab.target_switching = switching;
+        if (start < 0) begin
+          u_channel_ab.damage_lead = -start;
+          u_channel_ab.damage_at_align = 1'b0;
+        end else begin
+          u_channel_ab.damage_lead = 0;
+          u_channel_ab.damage_align_skip = start;
+          u_channel_ab.damage_at_align = 1'b1;
+        end
+        u_channel_ab.damage_left = words;
+        if (switching) switch_a(4'($urandom), 0);
+        while (u_channel_ab.damage_left > 0) step(1);
+        step(2 * 256);
+        $display("[%0d]   %0d words from word %0d of the pair: %0d lane errors", cycle, words,
+                 start, u_monitor_b.errors_seen - errors);
+        if (u_monitor_b.errors_seen - errors < words) fail("burst not counted in full");
+      end
+    end
+    u_channel_ab.target_regular = 1'b0;
+    u_channel_ab.target_switching = 1'b0;
+    u_channel_ab.damage_lead = 0;
     check_equal("disconnects at B", u_monitor_b.disconnects - disconnects, 0);
+    u_channel_ab.elastic_percent = 10;
+    error_threshold = saved_threshold;
+  endtask
+
+  // Case: the words of two regular ALIGN pairs in a row replaced, found as two
+  // missing pairs within 2 * ALIGN_INTERVAL + 9 words of the first
+  task automatic case_missing_pairs(logic [3:0] damaged_words, string what);
+    int errors;
+    int missing;
+    int disconnects;
+    int limit;
+    longint unsigned start;
+    $display("[%0d] case: words of two ALIGN pairs replaced by %s words", cycle, what);
+    wait_active(3000, what);
+    u_channel_ab.elastic_percent = 0;
+    step(3 * 256);
+    errors = u_monitor_b.errors_seen;
+    missing = u_monitor_b.missing_pairs;
+    disconnects = u_monitor_b.disconnects;
+    u_channel_ab.target_regular = 1'b1;
+    u_channel_ab.replace_index = 0;
+    u_channel_ab.replace_damaged = damaged_words;
+    u_channel_ab.replace_left = 4;
+    while (u_channel_ab.replace_index == 0) step(1);
+    start = cycle;
+    limit = 2 * int'(align_interval) + 9 + DISCONNECT_STAGES;
+    wait_disconnect_b(disconnects, limit, what);
+    $display("[%0d]   disconnected %0d cycles after the first replaced word (limit %0d)", cycle,
+             cycle - start, limit);
+    u_channel_ab.replace_left = 0;
+    u_channel_ab.target_regular = 1'b0;
+    check_equal("missing pairs", u_monitor_b.missing_pairs - missing, 2);
+    if (damaged_words == 4'b0000) check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 2);
+    u_channel_ab.elastic_percent = 10;
+    wait_active(REINIT_LIMIT + 500, "after two missing pairs");
+    check_reinit(what);
+  endtask
+
+  // Case: a regular pair lost right after the lane comes up is placed at word P
+  task automatic case_lost_after_lock();
+    int errors;
+    int missing;
+    logic [7:0] saved_threshold;
+    $display("[%0d] case: pair lost right after lock", cycle);
+    wait_active(3000, "lost after lock");
+    saved_threshold = error_threshold;
+    error_threshold = 8'd255;
+    u_channel_ab.elastic_percent = 0;
+    u_channel_ab.lol_force = 1'b1;
+    step(10);
+    u_channel_ab.lol_force = 1'b0;
+    while (b_active) step(1);
+    while (!b_active) step(1);
+    errors = u_monitor_b.errors_seen;
+    missing = u_monitor_b.missing_pairs;
+    u_channel_ab.target_regular = 1'b1;
+    u_channel_ab.damage_align_skip = 2;
+    inject_ab(2, 1'b1);
+    u_channel_ab.target_regular = 1'b0;
+    step(3 * 256);
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 3);
+    check_equal("missing pairs", u_monitor_b.missing_pairs - missing, 1);
+    u_channel_ab.elastic_percent = 10;
+    error_threshold = saved_threshold;
   endtask
 
   // Case: loss of lock disconnects
@@ -779,15 +970,9 @@ module ldg_lane_tb;
     u_channel_ab.stuck = 1'b1;
   endtask
 
-  // A lane that fails with a changing pattern is found when its pair is overdue
-  // and none has come by word 257 after the last seed load. At the longest
-  // interval the two fall on one word, and the next pair position is needed.
-  function automatic int stuck_missing_pairs();
-    return (u_monitor_b.far_interval < 255) ? 1 : 2;
-  endfunction
-
+  // A lane that fails with a changing pattern is found at its second missing pair
   function automatic int stuck_pairs_limit();
-    return stuck_missing_pairs() * ALIGN_BOUND + 20;
+    return 2 * int'(align_interval) + 9 + DISCONNECT_STAGES;
   endfunction
 
   // Case: stuck lane that flips one data bit every word, so that it makes no
@@ -808,8 +993,8 @@ module ldg_lane_tb;
     u_channel_ab.stuck = 1'b0;
     u_channel_ab.stuck_toggle = 1'b0;
     $display("[%0d]   disconnected %0d cycles after the lane stuck", cycle, cycle - start);
-    check_equal("missing pairs", u_monitor_b.missing_pairs - missing, stuck_missing_pairs());
-    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, stuck_missing_pairs());
+    check_equal("missing pairs", u_monitor_b.missing_pairs - missing, 2);
+    check_equal("lane errors at B", u_monitor_b.errors_seen - errors, 2);
     wait_active(REINIT_LIMIT + 500, "after stuck lane");
     check_reinit("stuck lane");
   endtask
@@ -1239,6 +1424,10 @@ module ldg_lane_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("align_interval=%d", align_interval)) align_interval = 64;
     send_interval_a = align_interval;
+    b_rx_interval = align_interval;
+    b_rx_new_valid = 1'b0;
+    b_rx_tag_new = 4'h0;
+    b_rx_interval_new = align_interval;
     if (!$value$plusargs("error_window=%d", error_window)) error_window = 16384;
     if (!$value$plusargs("error_threshold=%d", error_threshold)) error_threshold = 8;
     if (!$value$plusargs("quiet_time=%d", quiet_time)) quiet_time = 128;
@@ -1273,7 +1462,13 @@ module ldg_lane_tb;
     case_second_align_damaged(1);
     case_second_align_damaged(3);
     case_align_code_damage();
-    case_interval_mismatch();
+    case_interval_by_tag();
+    case_burst_offsets(1'b0);
+    case_burst_offsets(1'b1);
+    case_lost_after_lock();
+    case_missing_pairs(4'b0000, "undamaged");
+    case_missing_pairs(4'b1111, "damaged");
+    case_missing_pairs(4'b1001, "damaged and undamaged");
     case_loss_of_lock();
     case_stuck();
     case_stuck_run(STUCK_ON_CONTROL, STUCK_LIMIT, "a control word");

@@ -60,6 +60,16 @@ module ldg_lane_tb_channel #(
   bit stuck;
   bit stuck_toggle;
 
+  // ALIGN words that damage and replacement aim at: every kind, regular only or switching only
+  bit target_regular;
+  bit target_switching;
+
+  // ALIGN words to replace, each by an undamaged data word or, where its bit of
+  // replace_damaged is set, by a damaged word
+  int replace_left;
+  int replace_index;
+  logic [3:0] replace_damaged;
+
   // Results read by the test
   int injected;
   int drops;
@@ -88,6 +98,11 @@ module ldg_lane_tb_channel #(
 
   function automatic bit is_align(line_word_t word);
     return !word.dark && (word.k == 4'b0001) && (word.data[7:0] == 8'h3C);
+  endfunction
+
+  function automatic bit is_target(line_word_t word);
+    return is_align(word) && !(target_regular && word.data[22]) &&
+        !(target_switching && !word.data[22]);
   endfunction
 
   // Damage a word in sent order so that it is exactly one lane error
@@ -202,7 +217,7 @@ module ldg_lane_tb_channel #(
     k = out.k;
     cv = 4'h0;
     damaged = 1'b0;
-    if (damage_at_align && is_align(out)) begin
+    if (damage_at_align && is_target(out)) begin
       if (damage_align_skip > 0) begin
         damage_align_skip--;
       end else begin
@@ -214,7 +229,7 @@ module ldg_lane_tb_channel #(
     // Keep damage for the word that lies damage_lead words before the first word of a pair
     lead_ok = 1'b1;
     if (damage_lead > 0) begin
-      lead_ok = !is_align(out) && (line.size() >= damage_lead) && is_align(line[damage_lead-1]);
+      lead_ok = !is_align(out) && (line.size() >= damage_lead) && is_target(line[damage_lead-1]);
       for (int i = 0; i < damage_lead - 1 && i < line.size(); i++) begin
         if (is_align(line[i])) lead_ok = 1'b0;
       end
@@ -226,9 +241,26 @@ module ldg_lane_tb_channel #(
       damage(data, k, cv);
       damaged = 1'b1;
       damage_left--;
+
+      // Run a burst that starts ahead of a pair on over its ALIGN words
+      if (damage_lead > 0) begin
+        damage_lead = 0;
+        damage_over_align = 1'b1;
+      end
       if (damage_left == 0) begin
         damage_over_align = 1'b0;
       end
+    end
+    if (!out.dark && (replace_left > 0) && is_target(out)) begin
+      if (replace_damaged[replace_index%4]) begin
+        damage(data, k, cv);
+        damaged = 1'b1;
+      end else begin
+        data = next_random();
+        k = 4'h0;
+      end
+      replace_left--;
+      replace_index++;
     end
     if (damage_all) begin
       cv = 4'hF;

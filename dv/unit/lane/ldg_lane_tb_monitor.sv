@@ -11,7 +11,10 @@ module ldg_lane_tb_monitor
     input longint unsigned i_cycle,
 
     // Configuration of the receiving lane
-    input logic [ 7:0] i_align_interval,
+    input logic [7:0] i_rx_interval,
+    input logic i_rx_new_valid,
+    input logic [3:0] i_rx_tag_new,
+    input logic [7:0] i_rx_interval_new,
     input logic [15:0] i_error_window,
     input logic [ 7:0] i_error_threshold,
 
@@ -54,11 +57,7 @@ module ldg_lane_tb_monitor
     logic [31:0] plain;
     logic slot;
     logic missing;
-    logic overdue;
   } record_t;
-
-  // Word after which no legal ALIGN interval leaves a pair outstanding
-  localparam int ALIGN_BOUND = 257;
 
   // Results read by the test
   int words_checked;
@@ -66,10 +65,10 @@ module ldg_lane_tb_monitor
   int errors_expected;
   int injected_seen;
   int missing_pairs;
-  int pairs_overdue;
   int slots_damaged;
   int align_codes_outside;
-  int far_interval;
+  int gap_interval;
+  int switch_pairs_seen;
   int repeats;
   int longest_run;
   int disconnects;
@@ -109,22 +108,24 @@ module ldg_lane_tb_monitor
   int run_length;
 
   // Descrambler and ALIGN slot model over the delivered words, numbered from
-  // the last seed load, with the far end's interval as the lane measures it
+  // the last seed load, with the interval of the newest tag seen
   localparam logic [30:0] SEED = 31'h05A5_A5A5 ^ {3'(LANE_INDEX), 28'h0};
   logic [30:0] scramble_state = SEED;
-  bit model_slot_last = 1'b0;
+  bit model_regular_last = 1'b0;
+  bit model_run_good = 1'b0;
   bit model_first_last = 1'b0;
-  bit model_lost_last = 1'b0;
-  bit model_lost_run = 1'b0;
+  bit model_first_switch = 1'b0;
+  bit model_switch_first_last = 1'b0;
+  bit model_switch_second_last = 1'b0;
   bit model_damaged_last = 1'b0;
+  bit model_synced = 1'b0;
   int model_since = 0;
   int model_gap = 0;
-  bit model_gap_valid = 1'b0;
-  int model_far = 0;
-  bit model_far_known = 1'b0;
+  bit model_seen_valid = 1'b0;
+  logic [3:0] model_seen_tag;
+  int model_seen_interval = 0;
   record_t model_last;
   bit model_last_known = 1'b0;
-  int model_overdue = 0;
 
   // Error window model
   longint unsigned active_start;
@@ -205,9 +206,6 @@ module ldg_lane_tb_monitor
       missing_pairs++;
       if (pair_missed) expect_disconnect("stuck lane");
       pair_missed = 1'b1;
-    end else if (pair_armed && want.overdue) begin
-      pair_missed = 1'b1;
-      pairs_overdue++;
     end
     word_index++;
 
@@ -289,9 +287,10 @@ module ldg_lane_tb_monitor
   always @(posedge i_clk) begin
     record_t seen;
 
-    // Measure gaps again after loss of lock
+    // Find the pairs again after loss of lock
     if (i_phy_rx_lol) begin
-      model_gap_valid  = 1'b0;
+      model_synced = 1'b0;
+      model_seen_valid = 1'b0;
       model_last_known = 1'b0;
     end
 
@@ -308,14 +307,15 @@ module ldg_lane_tb_monitor
       begin
         bit damaged;
         bit align;
-        bit trusted;
-        bit due;
+        bit regular;
+        bit switching;
         bit lost_first;
+        bit regular_slot;
         bit slot;
         bit run_end;
-        bit bound;
-        bit restart;
-        int expected;
+        bit overdue;
+        bit load;
+        int advance;
         logic [30:0] value;
 
         // A repeated control word is damaged as well
@@ -324,43 +324,67 @@ module ldg_lane_tb_monitor
             !model_last.damaged && (i_record_k == K_CONTROL) &&
             (i_record_data[7:0] != CODE_IDLE_INIT) && (i_record_data[7:0] != CODE_ALIGN));
         align = good_align(word);
-        expected = model_far_known ? model_far : int'(i_align_interval);
-        trusted = model_gap_valid && (model_gap <= expected);
-        due = trusted && !model_slot_last && (model_since == expected);
-        lost_first = due && damaged;
-        slot = align || (damaged && (model_first_last || model_lost_last || due));
-        run_end = model_slot_last && !slot;
-        bound = !model_slot_last && !slot && (model_since >= ALIGN_BOUND);
-        restart = run_end || bound;
+        regular = align && !i_record_data[22];
+        switching = align && i_record_data[22];
+
+        // Slots: a damaged word in place of a regular pair's first word at word P, and in
+        // place of any pair's second word after its first
+        lost_first = model_synced && damaged && !model_regular_last && (model_since == model_gap);
+        regular_slot = regular || lost_first ||
+            (damaged && model_first_last && !model_first_switch);
+        slot = regular_slot || switching || (damaged && model_first_last && model_first_switch);
+        run_end = model_regular_last && !regular_slot;
+        overdue = model_synced && !model_regular_last && !regular_slot &&
+            (model_since >= model_gap + 2);
+        load = run_end || overdue;
         word.slot = slot;
-        word.missing = (run_end && model_lost_run) || bound;
-        word.overdue = trusted && !model_slot_last && !slot && (model_since == expected + 2);
+        word.missing = (run_end && !model_run_good) || overdue;
 
-        // Learn the far end's interval from two equal gaps in a row
-        if (align && !model_slot_last && !model_damaged_last && model_since > 0 && model_since <= 255) begin
-          if (model_gap_valid && model_gap == model_since) begin
-            model_far = model_since;
-            model_far_known = 1'b1;
-            far_interval = model_far;
-          end
-          model_gap = model_since;
-          model_gap_valid = 1'b1;
+        // Words that the far end sent for this one, which a switching word dropped or
+        // repeated by the PHY changes
+        advance = 1;
+        if (switching && !i_record_data[23]) begin
+          if (model_switch_first_last) advance = 0;
+        end else if (switching) begin
+          if (model_switch_second_last) advance = 0;
+          else if (!model_switch_first_last && !model_damaged_last) advance = 2;
         end
+        if (switching && !i_record_data[23]) switch_pairs_seen++;
 
-        if (!align) begin
-          value = restart ? SEED : scramble_state;
+        if (load) begin
+          model_since = 0;
+          model_gap = model_seen_interval;
+          gap_interval = model_gap;
+        end
+        if (!regular_slot) begin
+          value = load ? SEED : scramble_state;
           for (int j = 0; j < 32; j++) begin
             if (i_record_k == K_DATA) word.plain[j] = i_record_data[j] ^ value[30] ^ value[27];
-            value = {value[29:0], value[30] ^ value[27]};
+            if (advance > 0) value = {value[29:0], value[30] ^ value[27]};
+          end
+          if (advance > 1) begin
+            for (int j = 0; j < 32; j++) value = {value[29:0], value[30] ^ value[27]};
           end
           scramble_state = value;
         end
-        model_lost_run = slot && (model_lost_run || lost_first) && !align;
-        model_slot_last = slot;
-        model_first_last = align && !i_record_data[23];
-        model_lost_last = lost_first;
+
+        // Interval of a tag, taken on its first ALIGN word
+        if (align && !(model_seen_valid && (i_record_data[19:16] == model_seen_tag))) begin
+          model_seen_tag = i_record_data[19:16];
+          model_seen_interval = (i_rx_new_valid && (i_record_data[19:16] == i_rx_tag_new)) ?
+              int'(i_rx_interval_new) : int'(i_rx_interval);
+        end
+        if (align) model_seen_valid = 1'b1;
+        if (regular) model_synced = 1'b1;
+
+        model_since = (model_since + advance < 511) ? model_since + advance : 511;
+        model_run_good = regular_slot && (regular || (model_regular_last && model_run_good));
+        model_regular_last = regular_slot;
+        model_first_last = (align && !i_record_data[23]) || lost_first;
+        model_first_switch = switching;
+        model_switch_first_last = switching && !i_record_data[23];
+        model_switch_second_last = switching && i_record_data[23];
         model_damaged_last = damaged;
-        model_since = restart ? 1 : ((model_since < 511) ? model_since + 1 : model_since);
         model_last = word;
         model_last_known = 1'b1;
       end

@@ -43,8 +43,24 @@ module ldg_lane_tb_source
   bit constant_payload;
   logic [31:0] constant_word;
 
-  // Scrambler and alternation model: the scrambler state, seeded after each ALIGN
-  // word sent, and the alternation bit of the next K28.5 word
+  // Set by the test: a fixed tag for ALIGN words instead of random ones, the interval
+  // of that tag (0 for i_align_interval), and a switching pair to a new tag and interval
+  bit fixed_tag;
+  logic [3:0] tag_now;
+  int interval_now;
+  bit switch_request;
+  logic [3:0] switch_tag;
+  int switch_interval;
+  int switches_sent;
+  int switches_taken_by_regular;
+
+  // ALIGN pair being sent
+  int gap_now;
+  bit pair_switching;
+  bit after_pair;
+
+  // Scrambler and alternation model: the scrambler state, seeded after each regular
+  // ALIGN word sent, and the alternation bit of the next K28.5 word
   localparam logic [30:0] SEED = 31'h05A5_A5A5 ^ {3'(LANE_INDEX), 28'h0};
   logic [30:0] scramble_state;
   bit alternate;
@@ -104,6 +120,13 @@ module ldg_lane_tb_source
     endcase
   endfunction
 
+  // Tag of the next ALIGN word
+  function automatic logic [3:0] align_tag();
+    logic [31:0] value;
+    value = next_random();
+    return fixed_tag ? tag_now : value[3:0];
+  endfunction
+
   // Generate the next word as the multi-lane layer would
   always @(posedge i_clk) begin
     if (!started) begin
@@ -111,17 +134,46 @@ module ldg_lane_tb_source
       started = 1'b1;
     end
     if (!i_active) begin
-      rows = int'(i_align_interval);
+      rows = 1000;
+      gap_now = 0;
       align_words = 0;
+      after_pair = 1'b0;
       o_tx_word <= WORD_IDLE;
       o_tx_k <= K_CONTROL;
-    end else if (align_words > 0 || rows >= int'(i_align_interval)) begin
-      logic [31:0] tag;
-      tag = next_random();
-      o_tx_word <= make_align(8'(1 << LANE_INDEX), align_words == 1, tag[3:0]);
+    end else if (align_words > 0) begin
+      // Second word of the pair
+      o_tx_word <= make_align(8'(1 << LANE_INDEX), 1'b1, align_tag(), pair_switching);
       o_tx_k <= K_CONTROL;
-      align_words = (align_words == 0) ? 1 : 0;
+      align_words = 0;
+      after_pair = 1'b1;
+      if (pair_switching) rows++;
+      words_sent++;
+    end else if (rows >= gap_now) begin
+      // Regular pair, which takes a switch still waiting
+      if (switch_request) begin
+        tag_now = switch_tag;
+        interval_now = switch_interval;
+        switch_request = 1'b0;
+        switches_taken_by_regular++;
+      end
+      gap_now = (interval_now > 0) ? interval_now : int'(i_align_interval);
+      pair_switching = 1'b0;
+      o_tx_word <= make_align(8'(1 << LANE_INDEX), 1'b0, align_tag(), 1'b0);
+      o_tx_k <= K_CONTROL;
+      align_words = 1;
       rows = 0;
+      words_sent++;
+    end else if (switch_request && !after_pair && (rows + 2 < gap_now)) begin
+      // Switching pair, a row apart from every regular pair
+      tag_now = switch_tag;
+      interval_now = switch_interval;
+      switch_request = 1'b0;
+      switches_sent++;
+      pair_switching = 1'b1;
+      o_tx_word <= make_align(8'(1 << LANE_INDEX), 1'b0, align_tag(), 1'b1);
+      o_tx_k <= K_CONTROL;
+      align_words = 1;
+      rows++;
       words_sent++;
     end else begin
       int choice;
@@ -142,6 +194,7 @@ module ldg_lane_tb_source
         o_tx_word <= next_random();
         o_tx_k <= K_DATA;
       end
+      after_pair = 1'b0;
       rows++;
       words_sent++;
     end
@@ -221,7 +274,7 @@ module ldg_lane_tb_source
           alternate = !alternate;
           k28_5_sent++;
         end
-        if (i_phy_tx_k[0] && i_phy_tx_data[7:0] == CODE_ALIGN) begin
+        if (i_phy_tx_k[0] && i_phy_tx_data[7:0] == CODE_ALIGN && !i_phy_tx_data[22]) begin
           scramble_state = SEED;
         end else begin
           scramble_state = scramble_step(scramble_state);

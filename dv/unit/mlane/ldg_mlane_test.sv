@@ -392,11 +392,12 @@ module ldg_mlane_test
   logic [LANES-1:0] row_hot;
   logic [LANES-1:0] pair_map;
   bit pair_open;
-  bit switch_seen;
+  bit pair_switching;
   int run_rows;
   bit after_pair;
   int align_pairs;
-  int merged_runs;
+  int switch_pairs;
+  int deferred_switches;
   int stripe_words_checked;
   int rows_by_width[LANES+1];
   word_t last_tx_word[LANES];
@@ -406,12 +407,13 @@ module ldg_mlane_test
     if (!rst_n) begin
       check_map = '1;
       pair_open = 1'b0;
-      switch_seen = 1'b0;
+      pair_switching = 1'b0;
       run_rows = 0;
       after_pair = 1'b0;
     end else begin
       automatic bit align_row = 1'b0;
       automatic bit second = 1'b0;
+      automatic bit switching = 1'b0;
 
       // No lane carries a control word other than IDLE and ALIGN twice in a row
       for (int lane = 0; lane < LANES; lane++) begin
@@ -428,6 +430,7 @@ module ldg_mlane_test
         if (tx_k[lane] == K_CONTROL && tx_word[lane][7:0] == CODE_ALIGN) begin
           align_row = 1'b1;
           second = tx_word[lane][23];
+          switching = tx_word[lane][22];
         end
       end
 
@@ -442,21 +445,26 @@ module ldg_mlane_test
         end
         if (pair_open) fail("first ALIGN word inside a pair");
 
-        // A pair right after another one extends its run, and the next run still starts
-        // ALIGN_INTERVAL + 2 rows after the start of this one
-        if (after_pair) begin
-          merged_runs++;
+        // Regular pairs start ALIGN_INTERVAL + 2 rows apart, whatever switching pairs lie
+        // between them, and no pair follows another directly
+        if (after_pair) fail("ALIGN pair right after another pair");
+        if (switching) begin
+          switch_pairs++;
+          if (run_rows + 3 > align_rows + 2) begin
+            fail($sformatf("switching pair %0d rows before a regular pair", align_rows + 2 - run_rows));
+          end
         end else begin
-          if (!switch_seen && run_rows != align_rows + 2 && align_pairs > 0) begin
-            fail($sformatf("%0d lane rows from one ALIGN run to the next, expected %0d", run_rows,
-                           align_rows + 2));
+          if (run_rows != align_rows + 2 && align_pairs > 0) begin
+            fail($sformatf("%0d lane rows from one regular ALIGN pair to the next, expected %0d",
+                           run_rows, align_rows + 2));
           end
           run_rows = 0;
         end
         lanes = row_active | check_map | row_hot | next_map;
         for (int lane = 0; lane < LANES; lane++) begin
           if (lanes[lane] && (tx_k[lane] != K_CONTROL ||
-                              tx_word[lane] != make_align(MAX_LANES'(next_map), 1'b0, tag))) begin
+                              tx_word[lane] != make_align(MAX_LANES'(next_map), 1'b0, tag,
+                                                          switching))) begin
             fail($sformatf("lane %0d carries %h in the first ALIGN row", lane, tx_word[lane]));
           end
           if (!lanes[lane] && !is_idle(tx_word[lane], tx_k[lane])) begin
@@ -465,13 +473,14 @@ module ldg_mlane_test
         end
         pair_map = next_map;
         pair_open = 1'b1;
-        switch_seen = 1'b0;
+        pair_switching = switching;
       end else if (align_row) begin
         automatic logic [LANES-1:0] lanes = row_active | pair_map | row_hot;
         if (!pair_open) fail("second ALIGN word without a first");
         for (int lane = 0; lane < LANES; lane++) begin
           if (lanes[lane] && (tx_k[lane] != K_CONTROL ||
-                              tx_word[lane] != make_align(MAX_LANES'(pair_map), 1'b1, tag))) begin
+                              tx_word[lane] != make_align(MAX_LANES'(pair_map), 1'b1, tag,
+                                                          pair_switching))) begin
             fail($sformatf("lane %0d carries %h in the second ALIGN row", lane, tx_word[lane]));
           end
           if (!lanes[lane] && !is_idle(tx_word[lane], tx_k[lane])) begin
@@ -535,7 +544,6 @@ module ldg_mlane_test
           if (width != 0) rows_by_width[width]++;
         end
       end
-      if (switch_now) switch_seen = 1'b1;
       run_rows++;
     end
     row_active = lane_active;
@@ -865,10 +873,12 @@ module ldg_mlane_test
     tx_map_next <= map;
     hot_map <= hot;
 
-    // Time a merged switch to land while the second row of a regular pair is built
+    // Time a switch to land while the second row of a regular pair is built, where
+    // it must wait for a row that is no ALIGN row
     if (merge) begin
       @(posedge clk);
-      while (u_tx.row_state_r != 1'b1) @(posedge clk);
+      while (u_tx.row_state_r != 2'd1) @(posedge clk);
+      deferred_switches++;
     end
     switch_now <= 1'b1;
     @(posedge clk);
@@ -1041,9 +1051,10 @@ module ldg_mlane_test
     for (int width = 1; width <= LANES; width++) begin
       if (rows_by_width[width] == 0) fail($sformatf("no lane row of %0d stripe words", width));
     end
-    if (merged_runs == 0) fail("no switching pair was sent right after another pair");
-    $display("mlane: %0d stripe words checked on the lanes, %0d ALIGN pairs (%0d merged into the run before), rows by width %p",
-             stripe_words_checked, align_pairs, merged_runs, rows_by_width);
+    if (deferred_switches == 0) fail("no switch was asked for during a regular pair");
+    if (switch_pairs == 0) fail("no switching pair was sent");
+    $display("mlane: %0d stripe words checked on the lanes, %0d ALIGN pairs (%0d switching, %0d switches asked for during a regular pair), rows by width %p",
+             stripe_words_checked, align_pairs, switch_pairs, deferred_switches, rows_by_width);
     $display("mlane: gearbox peaks %0d words transmit, %0d receive", tx_peak, rx_peak);
 
     // Put the latest lane 19 or more words behind the earliest on an idle link, then bring it back
