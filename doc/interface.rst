@@ -244,8 +244,8 @@ bytes 0 to 2 with a CRC-8 in byte 3.
    * - ALIGN
      - K28.1 (0x3C)
      - sender TX lane map, bit per lane
-     - [7] second word of the pair, [3:0] low bits of the tag of the set in
-       force, others zero
+     - [7] second word of the pair, [6] switching pair, [3:0] low bits of the
+       tag of the set in force, others zero
      - CRC-8
    * - SOF
      - K27.7 (0xFB)
@@ -326,52 +326,60 @@ step shifts the register left by one bit and puts bit 30 XOR bit 27 into bit 0,
 and that new bit is the step's output. The seed of lane n is 0x05A5_A5A5 with
 n XOR-ed into bits 30:28, so it is never zero.
 
-The transmitter loads the seed with every ALIGN word it sends and steps the
-register 32 times with every other word it sends, data or control. The output
-of step j masks bit j of a data word (XOR). The first word after an ALIGN pair
-(or after a run of four ALIGN words) is therefore always masked from the seed.
-Control words are sent unchanged. The mask never repeats from one word to the
-next, because a 31-bit register with a primitive polynomial never shows the
-same 32 output bits twice in a row, so a constant payload word never forms a
-run of two equal words on the line.
+The transmitter loads the seed with every regular ALIGN word that it sends
+and steps the register 32 times with every other word that it sends, data,
+control and switching ALIGN words alike. The output of step j masks bit j of a
+data word (XOR). The first word after a regular pair is therefore always
+masked from the seed. Control words are sent unchanged. The mask never repeats
+from one word to the next, because a 31-bit register with a primitive
+polynomial never shows the same 32 output bits twice in a row, so a constant
+payload word never forms a run of two equal words on the line.
 
-The receiver runs the same register over the aligned words it receives, and
-descrambles every data word with it. It loads the seed at the first word after
-each run of ALIGN slots (below), which is where the transmitter loaded it. When
-no slot has come, it also loads the seed at word 257, where the first word
-after a pair sent at the longest interval of 255 rows is due. Every other word
-steps the register once, and a good ALIGN word (no lane error, good CRC-8)
-neither steps nor loads it.
+The receiver runs the same register over the aligned words that it receives,
+and descrambles every data word with it. It loads the seed at the first word
+after each run of regular ALIGN slots (below), which is where the transmitter
+loaded it, and where the follower of a missing pair was due (see Lane errors
+and disconnection). A regular slot holds the register. Every other word steps
+it once for each word that the far end sent in its place. That is once for a
+data, control or damaged word. A good switching ALIGN word steps it once, but
+not at all when it repeats the word before it (the PHY repeated it), and twice
+when it is a second word that follows neither a first word of its pair nor a
+damaged word (the PHY dropped the first).
 
-Words are numbered from the last load, which is word 0. The receiver expects
-the far end's next pair at word P, where P is the far end's ALIGN interval as
-the receiver measures it. A gap is the number of the first word of a run when
-that word is a good ALIGN word, the word before it has no lane error and the
-number is 255 or less. P is a gap that was measured twice in a row, and this
-end's own ``ALIGN_INTERVAL`` until then. Loss of lock clears the gaps measured
-but not P. A word is an ALIGN slot if it is one of these:
+Words are numbered from the last load, which is word 0, and counted as the far
+end sent them, in the same way. The gap that follows a regular pair is the
+interval of the lane-set table whose tag the pair carries (see Striping). A
+lane takes the interval of a tag at its first good ALIGN word with that tag.
+It is the interval of the newest table that is agreed or requested and whose
+ALIGN rows from the far end this end still awaits, when the tag is that
+table's, and the interval of the lane set in force at this end's receiver
+otherwise. At each load, P becomes the interval of the newest tag that the
+lane has seen, and the far end's next regular pair is due at word P. P is
+known from the first good regular ALIGN word after lock. Loss of lock clears
+it. A word is a regular ALIGN slot if it is one of these:
 
-1. A good ALIGN word.
-2. A damaged word directly after a good ALIGN word with the second-word bit
-   clear. It took the place of the pair's second word.
-3. A damaged word numbered P, when no slot has come since the load and a gap
-   of P or less was the last one measured. It took the place of the first word
-   of a lost pair.
-4. A damaged word directly after a slot of the third kind, in place of the lost
-   pair's second word.
+1. A good regular ALIGN word.
+2. A damaged word numbered P, when P is known and no regular slot has come
+   since the load. It took the place of the first word of a lost pair.
+3. A damaged word directly after a good regular ALIGN word with the
+   second-word bit clear, or directly after a slot of the second kind. It took
+   the place of the pair's second word.
 
-A lost pair is placed only after a gap of P or less, because a longer gap can
-mean that the far end has lengthened its interval and sends its pairs later
-than word P. Because a load follows the end of a run, an ALIGN word that the
-PHY drops or repeats changes nothing, and a damaged word damages no other word.
-These rules keep the receiver in step after any single damaged word, and after
-any burst of up to four words once a gap of P or less has been measured. When
-the PHY drops or repeats a word of the same pair that such a burst hits, the
-load can come one word early or late. The same happens when a damaged word
-falls on word P in the first interval after the far end lengthens its
-interval. The data words of that lane are then wrong until the next ALIGN run,
-and their frames fail the CRC-16 check and are sent again, so nothing is lost,
-but the recovery can take up to one ALIGN interval longer.
+A good switching ALIGN word is a switching slot, and so is a damaged word
+directly after a good switching ALIGN word with the second-word bit clear.
+Switching slots neither end nor extend a run of regular slots.
+
+Because a load follows the end of a run, an ALIGN word of a regular pair that
+the PHY drops or repeats changes nothing, and a damaged word damages no other
+word. A switching ALIGN word that the PHY drops or repeats changes nothing
+either, because the words are counted as sent. These rules keep the receiver
+in step after any single damaged word and after any burst of up to four words,
+wherever it falls around a regular or a switching pair. When the PHY drops or
+repeats a word of the same pair that such a burst hits, or drops the first
+word of a switching pair that directly follows a burst, the load or the count
+can be one word off. The data words of that lane are then wrong until its next
+regular pair, and their frames fail the CRC-16 check and are sent again, so
+nothing is lost, but the recovery can take up to one ALIGN interval longer.
 
 The word passed to the multi-lane layer is the descrambled data word, or the
 control word as received. A damaged word that is an ALIGN slot reads as K28.1,
@@ -492,21 +500,21 @@ second copy of an ACK, NACK, FCT, LSET, SOF or END word to the layers above,
 however long it stays stuck.
 
 The missing-pair rule uses the word numbers, ALIGN slots and seed loads of
-Scrambling and alternation. It follows the far end's interval as this end
-measures it, and neither end's ``ALIGN_INTERVAL`` register, so the two ends
-may hold different values, and you may commit ``ALIGN_INTERVAL`` at one end
-alone. A pair is missing at the load after a run of slots that holds no good
-ALIGN word (a lost pair), and at the load at word 257 when no slot has come.
-That word has the missing-pair error. The word numbering and the loads run in
-every lane state, so a lane enters ACTIVE at any point of an interval, but the
-rule starts only at the first good ALIGN word that the lane receives in ACTIVE.
-Before that word no pair is missing and no ALIGN position counts toward a
-stuck lane. A lane leaves ACTIVE at loss of lock, so after lock returns the
-rule starts again at its first good ALIGN word in ACTIVE. Word 257 follows the
-latest place of a pair sent at the longest legal interval, so a pair that
-arrives from a far end at any legal interval is never taken as missing. A word
-that has the missing-pair error and is damaged as well is one lane-error
-cycle.
+Scrambling and alternation. It follows the interval that the far end sends at,
+which the tags in its ALIGN words name. ``ALIGN_INTERVAL`` is agreed with the
+far end as part of the lane-set table (see Lane sets), so a commit of it at one
+end makes no lane count an error. A regular pair is missing in two cases:
+
+* Its run of regular slots holds no good ALIGN word (a lost pair). The first
+  word after the run has the missing-pair error.
+* No regular slot has come by word P + 2. That word has the missing-pair error,
+  and the seed is loaded there, where the follower of the pair was due.
+
+The rule starts only at the first good ALIGN word that the lane receives in
+ACTIVE. Before that word no pair is missing and no pair counts toward a stuck
+lane. A lane leaves ACTIVE at loss of lock, so after lock returns the rule
+starts again at its first good ALIGN word in ACTIVE. A word that has the
+missing-pair error and is damaged as well is one lane-error cycle.
 
 Deskew adds its own lane error to RX_ERROR (see Deskew), in a later cycle than
 the words of the lane and in one without another lane error of that lane. A
@@ -514,19 +522,14 @@ lane whose ALIGN pair brings no slot at all, while another lane of the receive
 set brings its pair, gets one such error, unless Deskew reads the words in
 place of the pair as damaged words. These rules give the count of a burst:
 
-* A burst that damages an ALIGN pair counts each damaged word, plus the
+* A burst that damages a regular ALIGN pair counts each damaged word, plus the
   missing-pair error when no good ALIGN word of the pair is left and the load
-  after it is not damaged. A lost pair that the receiver places (slots of the
-  third and fourth kind) has its load where the pair's first follower was due.
-  One that it cannot place, because no gap has been measured since the lane
-  locked or the last one is longer than P, has no slot. The lane's next load
-  is then the far end's next pair, or word 257 when that pair is later, and
-  only the load at word 257 has the missing-pair error. With the far end at an
-  interval of 127 rows or less its next pair comes first, so the burst counts
-  only its damaged words. The lane also gets the deskew error when Deskew
-  drops the words in place of the pair, or when it is a hot spare that leaves
-  the set for want of a mark (see Deskew). A damaged word after the burst (a
-  disparity error found one symbol late) counts like any other.
+  after it is not damaged. The load after a lost pair is where the pair's
+  first follower was due. A burst that damages a switching pair counts only
+  its damaged words. In both cases the lane also gets the deskew error when
+  Deskew drops the words in place of the pair, or when it is a hot spare that
+  leaves the set for want of a mark (see Deskew). A damaged word after the
+  burst (a disparity error found one symbol late) counts like any other.
 * A burst that straddles an edge of the error window counts in RX_ERROR in
   full. The window only decides the disconnection, and each window compares
   its own part of the burst with ``ERROR_THRESHOLD``.
@@ -558,32 +561,14 @@ Scrambling and alternation). A payload that varies forms a run of 16 only if
 it follows the scrambler's own output on that lane, a chance of 2^-480 for
 random data.
 
-Missing ALIGN pairs at two ALIGN positions in a row are a stuck lane as well.
-An ALIGN position is a missing pair, or word P + 2 when no slot has come since
-the load and the last gap measured is P or less, and a good ALIGN word ends the
-count. A pair that is only overdue at word P + 2 is not a lane error, because
-a far end that has lengthened its interval looks the same. A damaged word at
-word P places a lost pair, so the load after it is a missing pair. This rule
-therefore finds a lane that fails with a changing pattern at an ALIGN
-position that comes, counted in words from the first word of the failure, no
-later than the bound below. The lane disconnects two link cycles after the
-word in that position is at the PHY port.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Words of the failing lane
-     - Bound, P below 255 and a gap of P or less measured last
-     - Bound otherwise
-   * - all undamaged
-     - 257
-     - 515
-   * - all damaged
-     - 2P + 5
-     - 515
-   * - damaged and undamaged
-     - P + 260
-     - 515
+Missing ALIGN pairs at two regular pair positions in a row are a stuck lane as
+well, and a good ALIGN word between them ends the count. Each missing pair is a
+lane error. A regular pair is found missing by word P + 2, and the next one is
+due P + 2 words after that, so this rule finds a lane that fails with a
+changing pattern of undamaged words, damaged words or both within
+``2 * ALIGN_INTERVAL + 9`` words of the first word of the failure. The lane
+disconnects two link cycles after the word in that position is at the PHY
+port.
 
 Multi-lane layer
 ----------------
@@ -604,13 +589,15 @@ twice the deskew range of 18 words apart. The pair of a lane-set switch can
 follow a regular pair more closely (see Deskew for how a joining lane tells
 them apart).
 
-The ALIGN pair of a lane-set switch is sent at once (see Lane sets). When it
-directly follows another pair, the two form one run of four ALIGN rows, and the
-rows of the second pair count toward the interval. The next pair then starts
-``ALIGN_INTERVAL + 2`` rows after the first row of the run, as after a single
-pair, because the far end numbers its words from the start of the run (see Lane
-errors and disconnection). A word repeated by the PHY in such a run is then
-not a missing pair.
+The gap after a regular pair is the interval of the lane-set table whose tag
+the pair carries, so a new interval takes effect from the first regular pair
+with the new tag. The ALIGN pair of a lane-set switch (a switching pair, with
+byte 2 bit 6 set) is sent at once (see Lane sets), but never next to a regular
+pair. It waits until a row that is no ALIGN row lies between it and the
+regular pairs on either side, which delays it by two rows at most. A regular
+pair that comes due while a switch waits carries the new map and tag itself,
+and no switching pair follows. A switching pair does not move the regular
+pairs, and its rows count toward the interval like any other row.
 
 NACK words are sent as a whole lane row, the same word on every active lane,
 and while the link is down on every hot lane as well (see Failure handling).

@@ -394,8 +394,8 @@ the lane-error reference at that port, which applies the lane-error rules of
 the specification to the received words (code violations, K flags outside
 byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8, missing
 ALIGN pairs, and the deskew error of a pair with no ALIGN slot). It finds the
-ALIGN slots and measures the far end's interval from the received words as the
-specification says, starting from the receiving end's own ``ALIGN_INTERVAL``. The
+ALIGN slots from the received words as the specification says, with the far
+end's interval as the gap after each regular pair. The
 reference realigns the received words with the byte rotation of the channel
 model. It counts from the time the test has seen the lane ACTIVE until the
 lane loses lock. Other counters are compared with what the

@@ -228,10 +228,8 @@ module ldg_mlane_tx
   // that a damaged word there never joins the two runs. A regular pair that comes due
   // while a switch waits carries the new map itself.
   assign switch_wanted = switch_pending_r || i_switch_now;
-  assign switch_fits = !after_pair_r &&
-      ({1'b0, interval_count_r} + 9'd2 < {1'b0, interval_r});
-  assign switch_start = (row_state_r == ROW_DATA) && !regular_start && switch_wanted &&
-      switch_fits;
+  assign switch_fits = !after_pair_r && ({1'b0, interval_count_r} + 9'd2 < {1'b0, interval_r});
+  assign switch_start = (row_state_r == ROW_DATA) && !regular_start && switch_wanted && switch_fits;
   assign align_start = regular_start || switch_start;
   assign align_second = (row_state_r == ROW_REGULAR_SECOND) || (row_state_r == ROW_SWITCH_SECOND);
   assign align_lanes = i_lane_active | map_r | i_hot_map;
@@ -253,9 +251,8 @@ module ldg_mlane_tx
     end else if (align_second) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (align_lanes[lane]) begin
-          lane_word_nxt[lane] = make_align(
-              MAX_LANES'(map_r), 1'b1, i_tag, row_state_r == ROW_SWITCH_SECOND
-          );
+          lane_word_nxt[lane] =
+              make_align(MAX_LANES'(map_r), 1'b1, i_tag, row_state_r == ROW_SWITCH_SECOND);
         end
       end
     end else if ((fifo_count != '0) && head_entries[0].kind[1]) begin
@@ -309,7 +306,7 @@ module ldg_mlane_tx
 
       unique case (row_state_r)
         ROW_REGULAR_SECOND: row_state_r <= ROW_DATA;
-        ROW_SWITCH_SECOND: row_state_r <= ROW_DATA;
+        ROW_SWITCH_SECOND:  row_state_r <= ROW_DATA;
         default: begin
           if (regular_start) begin
             row_state_r <= ROW_REGULAR_SECOND;
