@@ -221,11 +221,11 @@ module ldg_tb_lane_check
         // other lanes release. The lane is then out of the deskewed set until
         // its next run.
         //
-        // The far end's next pair is due its ALIGN_INTERVAL + 1 words after
-        // the last word of a run, whatever the PHY dropped or repeated, and a
-        // run of four (switching ALIGN rows right after a pair) is followed by
-        // a pair that late. Wait from the end of the run, so that a pair that
-        // comes after word ALIGN_INTERVAL + 4 of the run is not taken as missing.
+        // The far end's next regular pair is due its ALIGN_INTERVAL + 1 words
+        // after the last word of a regular run, whatever the PHY dropped or
+        // repeated, and sooner after a switching run. Wait from the end of the
+        // run, so that a pair that comes after word ALIGN_INTERVAL + 4 of the
+        // run is not taken as missing.
         is_run = slot;
         run_missing = 1'b0;
         if (is_run) begin

@@ -431,9 +431,8 @@ function automatic longint burst_worst_all();
   return worst;
 endfunction
 
-// Bursts over ALIGN pairs that do not come at the far end's interval: the pair of a lane-set
-// switch, sent at once, and the first regular pair after a switch that directly follows another
-// pair (a run of four ALIGN rows)
+// Bursts over the pair of a lane-set switch, sent at once, and over the first regular pair
+// after a switch asked for as a regular pair ends, which waits for one row that is no ALIGN row
 
 localparam int SWITCH_BURST_LENGTH = 2;
 localparam int SWITCH_RUN_TRIES = 24;
@@ -550,7 +549,7 @@ task automatic switch_pair_trial(input string config_text, input int trial);
 endtask
 
 // A switch aimed to directly follow a regular pair, and a burst over both ALIGN words of the
-// first regular pair after that run of four ALIGN rows. Gives whether the run was reached.
+// first regular pair after it. Gives whether the switch came one row after the regular pair.
 task automatic switch_run_trial(input string config_text, input int trial, input int interval,
                                 output bit reached);
   int roles[TB_MAX_LANES];
@@ -564,7 +563,7 @@ task automatic switch_run_trial(input string config_text, input int trial, input
   string what;
   switch_table(trial % 2 == 0, roles, directions, map);
   lane = trial % (LANES - 1);
-  what = $sformatf("run of four, try %0d to map %b", trial, map);
+  what = $sformatf("switch after a pair, try %0d to map %b", trial, map);
   mlane_write_table(END_A, roles, directions);
 
   // Trigger the commit so that the switching pair lands right after a regular pair
@@ -577,21 +576,24 @@ task automatic switch_run_trial(input string config_text, input int trial, input
   switch_commit_start();
   switch_watch_end(what, trigger_at);
   switch_delays.push_back(int'(switch_at - trigger_at));
-  reached = switch_at - switch_regular_at == 2;
+  if (switch_at - switch_regular_at == 2)
+    burst_problems.push_back($sformatf("%s: switching pair right after the regular pair", what));
+  reached = switch_at - switch_regular_at == 3;
   $display("  %s: switching pair %0d rows after the regular pair (aimed at 0), %0d after the commit",
            what, switch_at - switch_regular_at - 2, switch_at - trigger_at);
 
   // The next first ALIGN word on the lane is that of the pair after the run
   if (reached) begin
     burst_trial(config_text, lane, 1'b1, SWITCH_BURST_LENGTH, -1, 0, BURST_SLIP_NONE,
-                interval + 200, hit, 32'h0080_0000, '0, "pair after a run of four");
+                interval + 200, hit, 32'h0080_0000, '0, "pair after a switch");
     if (!hit) fail($sformatf("%s: the burst found no pair after the run on lane %0d", what, lane));
   end
   switch_commit_end(what, map);
 endtask
 
 // LANES=4 at +ALIGN_INTERVAL (255 unless given): bursts of two words over A's switching pairs
-// (+SWITCHES of them), then over the pair after a run of four ALIGN rows (+RUNS of them)
+// (+SWITCHES of them), then over the regular pair after a switch asked for as a regular pair
+// ends (+RUNS of them)
 task automatic test_recovery_switch_pair();
   int interval;
   int switches;
@@ -628,7 +630,7 @@ task automatic test_recovery_switch_pair();
            config_text);
   for (int trial = 0; trial < switches; trial++) switch_pair_trial(config_text, trial);
 
-  $display("phase: bursts of %0d words over the pair after a run of four ALIGN rows, %s",
+  $display("phase: bursts of %0d words over the regular pair after a switch that follows one, %s",
            SWITCH_BURST_LENGTH, config_text);
   reached_runs = 0;
   tries = 0;
@@ -638,7 +640,7 @@ task automatic test_recovery_switch_pair();
     if (reached) reached_runs++;
   end
   if (reached_runs < runs)
-    burst_problems.push_back($sformatf("a run of four ALIGN rows reached %0d times in %0d tries, %0d asked",
+    burst_problems.push_back($sformatf("a switch one row after a regular pair reached %0d times in %0d tries, %0d asked",
                                        reached_runs, tries, runs));
 
   $display("bursts over switching pairs, %s: %0d trials, %0d with a replay, limit %0d link cycles",
