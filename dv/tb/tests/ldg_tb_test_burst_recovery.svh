@@ -433,9 +433,8 @@ function automatic longint burst_worst_all();
   return worst;
 endfunction
 
-// Bursts over ALIGN pairs that do not come at the far end's interval: the pair of a lane-set
-// switch, sent at once, and the first regular pair after a switch that directly follows another
-// pair (a run of four ALIGN rows)
+// Bursts over the pair of a lane-set switch, sent at once, and over the first regular pair
+// after a switch asked for as a regular pair ends, which waits for one row that is no ALIGN row
 
 localparam int SWITCH_BURST_LENGTH = 2;
 localparam int SWITCH_RUN_TRIES = 24;
@@ -569,7 +568,7 @@ task automatic switch_pair_trial(input string config_text, input int trial, inpu
 endtask
 
 // A switch aimed to directly follow a regular pair, and a burst over both ALIGN words of the
-// first regular pair after that run of four ALIGN rows. Gives whether the run was reached.
+// first regular pair after it. Gives whether the switch came one row after the regular pair.
 task automatic switch_run_trial(input string config_text, input int trial, input int interval,
                                 output bit reached);
   int roles[TB_MAX_LANES];
@@ -583,7 +582,7 @@ task automatic switch_run_trial(input string config_text, input int trial, input
   string what;
   switch_table(trial % 2 == 0, roles, directions, map);
   lane = trial % (LANES - 1);
-  what = $sformatf("run of four, try %0d to map %b", trial, map);
+  what = $sformatf("switch after a pair, try %0d to map %b", trial, map);
   mlane_write_table(END_A, roles, directions);
 
   // Trigger the commit so that the switching pair lands right after a regular pair
@@ -596,14 +595,16 @@ task automatic switch_run_trial(input string config_text, input int trial, input
   switch_commit_start();
   switch_watch_end(what, trigger_at);
   switch_delays.push_back(int'(switch_at - trigger_at));
-  reached = switch_at - switch_regular_at == 2;
+  if (switch_at - switch_regular_at == 2)
+    burst_problems.push_back($sformatf("%s: switching pair right after the regular pair", what));
+  reached = switch_at - switch_regular_at == 3;
   $display("  %s: switching pair %0d rows after the regular pair (aimed at 0), %0d after the commit",
            what, switch_at - switch_regular_at - 2, switch_at - trigger_at);
 
   // The next first ALIGN word on the lane is that of the pair after the run
   if (reached) begin
     burst_trial(config_text, lane, 1'b1, SWITCH_BURST_LENGTH, -1, 0, BURST_SLIP_NONE,
-                interval + 200, hit, 32'h0080_0000, '0, "pair after a run of four");
+                interval + 200, hit, 32'h0080_0000, '0, "pair after a switch");
     if (!hit) fail($sformatf("%s: the burst found no pair after the run on lane %0d", what, lane));
   end
   switch_commit_end(what, map);
@@ -611,9 +612,9 @@ endtask
 
 // LANES 3 or more at +ALIGN_INTERVAL (255 unless given): bursts over A's switching pairs
 // (+SWITCHES of them, by default every burst aim on every lane that stays active), then
-// bursts of two words over the pair after a run of four ALIGN rows (+RUNS of them). The
-// skews from A to B come from +SKEWS_AB, and B's receive ports take no byte rotation, so
-// that a burst damages every byte of exactly the words it covers.
+// bursts of two words over the regular pair after a switch asked for as a regular pair ends
+// (+RUNS of them). The skews from A to B come from +SKEWS_AB, and B's receive ports take no
+// byte rotation, so that a burst damages every byte of exactly the words it covers.
 task automatic test_recovery_switch_pair();
   int interval;
   int switches;
@@ -653,7 +654,7 @@ task automatic test_recovery_switch_pair();
            config_text);
   for (int trial = 0; trial < switches; trial++) switch_pair_trial(config_text, trial, interval);
 
-  $display("phase: bursts of %0d words over the pair after a run of four ALIGN rows, %s",
+  $display("phase: bursts of %0d words over the regular pair after a switch that follows one, %s",
            SWITCH_BURST_LENGTH, config_text);
   reached_runs = 0;
   tries = 0;
@@ -663,7 +664,7 @@ task automatic test_recovery_switch_pair();
     if (reached) reached_runs++;
   end
   if (reached_runs < runs)
-    burst_problems.push_back($sformatf("a run of four ALIGN rows reached %0d times in %0d tries, %0d asked",
+    burst_problems.push_back($sformatf("a switch one row after a regular pair reached %0d times in %0d tries, %0d asked",
                                        reached_runs, tries, runs));
 
   $display("bursts over switching pairs, %s: %0d trials, %0d with a replay, limit %0d link cycles",

@@ -35,10 +35,11 @@ The specification of everything seen at the ports and registers is
   scrambled per lane and IDLE and INIT words alternate, so a run of 16 equal
   words marks a stuck lane whatever it is stuck on and whatever the ALIGN
   interval, and a repeated control word is damaged, so a stuck lane never
-  hands a second copy of an ACK or NACK to the retry layer. The missing-pair
-  rule follows the far end's ALIGN interval as the receiver measures it, so
-  the two ends may hold different `ALIGN_INTERVAL` settings, and a damaged
-  word is taken as an ALIGN word only where the far end's pair is due.
+  hands a second copy of an ACK or NACK to the retry layer. The receiver
+  knows the far end's ALIGN interval from the lane-set tag in its ALIGN words,
+  places a lost pair where it was due, and finds two missing pairs in a row
+  within 2 × `ALIGN_INTERVAL` + 9 words whatever the failing lane carries. A
+  damaged lane-set switching pair leaves the lane's data right.
 - Multi-lane layer: striping over any number of active lanes through a
   word-interleaved banked gearbox, ALIGN pairs carrying the lane map at an
   interval of at least 40 rows (smaller settings are taken as 40), per-lane
@@ -435,9 +436,8 @@ The Murphi models (`make model`, outside CI) are described in
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
-| a lane that fails with a changing pattern, rather than a repeated word, is found as stuck up to 257 words after the failure when its words are undamaged, 2P + 5 when they are all damaged and P + 260 when it mixes them (P the far end's measured interval), and 515 at P 255 or before a gap of P or less is measured. It disconnects two link cycles later, so the 312-cycle takeover target is missed for such a failure | the missing-pair rule follows the far end's measured interval and waits to word 257 when no pair has come, so that `ALIGN_INTERVAL` can be committed at one end alone. It was 2 × `ALIGN_INTERVAL` + 9 (137 at 64) when both ends had to hold one setting. The bounds are from a probe of the lane's receive path swept over the interval, and the lane unit test covers only an undamaged toggling word. A lane stuck on any one word is still found by its run of 16 equal words, and the takeover sweeps fail lanes that way and by loss of lock |
+| a PHY drop of the first word of a lane-set switching pair that directly follows a burst puts the receiver's word count and descrambler one word off | the receiver takes the damaged word before the pair's second word as its first word. The lane's data is then wrong until its next regular pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
 | `top_align_missing_l4`, `_l8`, `_dmg_l4` and `_dmg_l8` fail (xfail) | with the four words of two regular ALIGN pairs in a row on one lane from A sent on as data words, at `ALIGN_INTERVAL` 64 and ERROR_THRESHOLD 3 in 3,000 cycles, B counts one RX_ERROR on the lane and does not take it down within 4,000 link cycles, in all 8 trials at LANES=4 and all 16 at LANES=8, against one lane error per missing pair and a disconnect within 2 × 64 + 9 words. With all four words damaged the error threshold takes the lane down 69 link cycles after the first word. A damaged pair followed by two data words, a data pair followed by a damaged pair, and one damaged word in each pair are not taken down (RX_ERROR 3 or 4) |
-| a pair lost to a burst is not placed before a gap has been measured since lock, and a PHY drop or repeat in the same pair as a burst can place the restart and the deskew mark one word off | the lane's data is then wrong until its next pair, so that recovery can take up to one interval longer. Found by reasoning, not tested. The first interval after the far end lengthens its interval is tested by `top_align_lengthen_*` |
 | `top_mlane_retired_reset_b_l4`, `_a_l4` and `top_mlane_retired_spare_b_l4` fail (xfail) | with lane 3 retired by a commit, or replaced by a hot spare, and then stuck for good, a reset of the link domain of either end returns both ends to the table of the reset LANE_CFG, and the link stays down (12,000 link cycles watched, against 2,655) until a commit leaves lane 3 out, after which traffic resumes within 234 to 305 link cycles with nothing lost. A lane that has not been ACTIVE since the reset does not count as down for failure handling, as Failure handling in the specification states, so no automatic request drops it (review row 87). A power-up with a dead lane behaves the same way |
 | `top_recovery_switch_pair_l4`, `_l4_b`, `_l8` and `_l8_i64` fail (xfail) | B commits a table that makes the highest lane a hot spare, or active again, and a burst of 2 to 4 words covers both words of A's switching ALIGN pair on a lane that stays active. At `ALIGN_INTERVAL` 255 every trial misses 234 link cycles: 324 to 389 at LANES=4 (40 trials over skews 0 to 16) and 323 to 350 at LANES=8 (44 trials), each count with two bursts over the pair after a run of four ALIGN rows. The lost pair is not placed, so the lane's descrambler is not loaded, CRC16_ERR moves with no ALIGN drop or repeat, and the replay sent after A's next regular pair is the first one delivered. At `ALIGN_INTERVAL` 64 and LANES=8 every trial meets 234 (175 to 204) but 10 of 44 move CRC16_ERR, the same fault. Nothing is lost |
 | `top_align_lengthen_l1`, `_l1_p40`, `_l4`, `_l4_p40` and `_l8` fail (xfail) | one word damaged on every byte at word 40 of the first interval after A lengthens its interval from 40 to 255 takes 359 and 366 link cycles to the first resent beat at LANES=1, 414 to 1,433 at LANES=4 and 260 to 1,174 at LANES=8 against 234, on every lane and at every skew listed. B takes the word as the first word of a lost pair, counts 2 RX_ERROR on the lane where 1 is due, and loads the lane's descrambler where A did not. At LANES 4 and 8 B's link also goes down and every other lane counts one RX_ERROR. Words 38, 39, 41 and 42 meet every check. On this design A's commit acts alone (LANE_INTERVAL reads zero) |
