@@ -709,10 +709,12 @@ transmitter acts on a NACK whose recovery number differs from that of the last
 NACK it received, whether acted on or not, and whose number lies in the window.
 It records the recovery number of every NACK with a good CRC-8. Acting on a
 NACK, it sets A to the named number, abandons the frame in progress at once,
-and sends again every frame from A up to N, then continues with new frames. An
-abandoned frame is not ended. The receiver ends it at the next SOF. The rest of
-an abandoned new frame is still moved from the transmit buffer into the retry
-buffer before the replay starts, so it is not lost.
+and sends again every frame from A up to N, then continues with new frames.
+Frame words that are already queued for the lanes are dropped with it, so the
+replay does not wait behind them. Control words queued among them still go out
+in order. An abandoned frame is not ended. The receiver ends it at the next
+SOF. The rest of an abandoned new frame is still moved from the transmit buffer
+into the retry buffer before the replay starts, so it is not lost.
 
 When frames are outstanding and A has not moved for ``ACK_TIMEOUT`` cycles,
 the transmitter sends again every frame from A, starting at the next frame

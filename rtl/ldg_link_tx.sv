@@ -20,6 +20,7 @@ module ldg_link_tx
     input logic [11:0] i_ack_timeout,
 
     // Word groups to the multi-lane layer
+    output logic                          o_grp_flush,
     output logic                          o_grp_valid,
     input  logic                          i_grp_ready,
     output logic  [$clog2(LANES + 3)-1:0] o_grp_count,
@@ -348,6 +349,7 @@ module ldg_link_tx
   );
 
   assign o_pick_take = take;
+  assign o_grp_flush = trigger;
 
 `ifndef SYNTHESIS
   // Never write a slot of an unacknowledged frame

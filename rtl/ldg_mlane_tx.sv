@@ -19,6 +19,7 @@ module ldg_mlane_tx
     input logic [3:0] i_tag,
 
     // Word groups from the retry layer
+    input logic i_grp_flush,
     input logic i_grp_valid,
     output logic o_grp_ready,
     input logic [$clog2(LANES+3)-1:0] i_grp_count,
@@ -93,6 +94,13 @@ module ldg_mlane_tx
   logic align_sent_r;
   logic [INDEX_BITS-1:0] stripe_run;
 
+  // Frame words queued ahead of a replay
+  logic [COUNT_BITS-1:0] stale_r;
+  logic stale_held_r;
+  logic [COUNT_BITS-1:0] stale_popped;
+  logic [LANES-1:0] stale_frame;
+  logic [INDEX_BITS-1:0] discard_run;
+
   // Control words that would repeat on their lane
   logic [LANES-1:0] stripe_repeat;
   logic [LANES-1:0] slot_repeat;
@@ -145,6 +153,49 @@ module ldg_mlane_tx
   end
 
   assign o_grp_ready = grp_ready_r;
+
+  // Drop the frame words queued before a replay
+  // A NACK cuts the frame in progress, so the frame words waiting here would only delay the
+  // replay, by up to a gearbox of words at one active lane. They are popped up to LANES a cycle
+  // and never sent, and control words among them still go out in order.
+  function automatic logic frame_entry(entry_t entry);
+    return (entry.kind == ENTRY_DATA) || ((entry.kind == ENTRY_CONTROL) &&
+        ((entry.word[7:0] == CODE_SOF) || (entry.word[7:0] == CODE_END)));
+  endfunction
+
+  always_comb begin
+    logic open;
+    discard_run = '0;
+    open = 1'b1;
+    for (int slot = 0; slot < LANES; slot++) begin
+      stale_frame[slot] = (32'(slot) < 32'(fifo_count)) && (32'(slot) < 32'(stale_r)) &&
+          frame_entry(head_entries[slot]);
+      if (open && stale_frame[slot]) begin
+        discard_run = INDEX_BITS'(slot + 1);
+      end else begin
+        open = 1'b0;
+      end
+    end
+  end
+
+  // Count down the words queued before the flush, and the group that waited in front of it
+  assign stale_popped = (COUNT_BITS'(pop_count) < stale_r) ? COUNT_BITS'(pop_count) : stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+      stale_held_r <= 1'b0;
+    end else if (i_grp_flush) begin
+      stale_r <= COUNT_BITS'(fifo_count + COUNT_BITS'(push_count) - COUNT_BITS'(pop_count));
+      stale_held_r <= i_grp_valid && !grp_take;
+    end else begin
+      stale_r <= stale_r - stale_popped +
+          ((stale_held_r && grp_take) ? COUNT_BITS'(push_count) : '0);
+      if (grp_take) begin
+        stale_held_r <= 1'b0;
+      end
+    end
+  end
 
   // Slot of each lane in the next map
   always_comb begin
@@ -200,7 +251,7 @@ module ldg_mlane_tx
     open = 1'b1;
     for (int slot = 0; slot < LANES; slot++) begin
       if (open && (32'(slot) < 32'(fifo_count)) && (INDEX_BITS'(slot) < width_r) &&
-          !head_entries[slot].kind[1] && !slot_repeat[slot]) begin
+          !head_entries[slot].kind[1] && !slot_repeat[slot] && !stale_frame[slot]) begin
         stripe_run = INDEX_BITS'(slot + 1);
       end else begin
         open = 1'b0;
@@ -227,17 +278,21 @@ module ldg_mlane_tx
     end
 
     if (align_start) begin
+      pop_count = discard_run;
       for (int lane = 0; lane < LANES; lane++) begin
         if (align_lanes[lane] || i_tx_map_next[lane]) begin
           lane_word_nxt[lane] = make_align(MAX_LANES'(i_tx_map_next), 1'b0, i_tag);
         end
       end
     end else if (row_state_r == ROW_ALIGN_SECOND) begin
+      pop_count = discard_run;
       for (int lane = 0; lane < LANES; lane++) begin
         if (align_lanes[lane]) begin
           lane_word_nxt[lane] = make_align(MAX_LANES'(map_r), 1'b1, i_tag);
         end
       end
+    end else if (discard_run != '0) begin
+      pop_count = discard_run;
     end else if ((fifo_count != '0) && head_entries[0].kind[1]) begin
       // Replicated word on its own row, after a row of IDLE if it would repeat
       if (!row_repeat) begin
@@ -330,6 +385,9 @@ module ldg_mlane_tx
   a_group_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grp_valid && !o_grp_ready |=> i_grp_valid);
+
+  a_stale_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r <= fifo_count);
 
   a_pair_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

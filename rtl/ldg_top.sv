@@ -116,6 +116,7 @@ module ldg_top
   logic [2:0][WORD_BITS-1:0] lset_rx_words;
 
   // Link transmit to multi-lane
+  logic grp_flush;
   logic grp_valid;
   logic grp_ready;
   logic [GROUP_COUNT_BITS-1:0] grp_count;
@@ -365,6 +366,7 @@ module ldg_top
       .i_hot_map(hot_map),
       .i_align_interval(cfg.align_interval),
       .i_tag(lane_tag),
+      .i_grp_flush(grp_flush),
       .i_grp_valid(grp_valid),
       .o_grp_ready(grp_ready),
       .i_grp_count(grp_count),
@@ -425,6 +427,7 @@ module ldg_top
       .i_take_hold(take_hold),
       .o_tx_queued(tx_queued),
       .i_ack_timeout(cfg.ack_timeout),
+      .o_grp_flush(grp_flush),
       .o_grp_valid(grp_valid),
       .i_grp_ready(grp_ready),
       .o_grp_count(grp_count),

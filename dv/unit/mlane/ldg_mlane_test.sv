@@ -85,6 +85,7 @@ module ldg_mlane_test
       .i_hot_map(hot_map),
       .i_align_interval(8'(align_interval)),
       .i_tag(tag),
+      .i_grp_flush(1'b0),
       .i_grp_valid(grp_valid),
       .o_grp_ready(grp_ready),
       .i_grp_count(grp_count),

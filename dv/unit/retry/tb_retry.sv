@@ -251,6 +251,7 @@ module tb_retry #(
       .i_take_hold(1'b0),
       .o_tx_queued(),
       .i_ack_timeout(12'(ACK_TIMEOUT)),
+      .o_grp_flush(),
       .o_grp_valid(grp_valid),
       .i_grp_ready(grp_ready),
       .o_grp_count(grp_count),

@@ -419,7 +419,6 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_mlane_takeover_l5` is listed as failing (xfail) | it passes in this revision's run (worst 306), only because its trials' timing moved. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
 | the takeover after loss of lock reaches 299 to 307 link cycles at LANES 3 to 5 with ALIGN_INTERVAL 255, and 305 at LANES=4 with 40 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`, `_l5`) |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
-| `top_mlane_spare_lag_l8_d` fails (xfail) | at LANES=8 with one active lane and a hot spare, the active lane the latest lane in both directions (55 link cycles from A to B, 52 back), a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame takes 231 to 246 link cycles to the first resent beat against 234. A starts its replay 123 to 132 cycles after the damage, and the resent 32-word frame crosses that lane and is committed at its END before its first beat can leave the buffer, however the release is paced. The active lane is no longer held to the spare's skew, and the other skews (`_a`, `_b`, `_c`) meet 234 at 219 to 226 |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.5% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
 | a first frame that finds its packet open is refused while an error end of its VC is still owed a row, so a stalled receive port on that VC stalls the link | found by reasoning. The far end must send a first frame into an open packet twice before any row of that VC is read, which this design's own transmitter never does. The error end row of a link reset waits for a free row in the same way. `retry_l4_v4_s1` shows the refusal itself |
