@@ -713,8 +713,13 @@ and sends again every frame from A up to N, then continues with new frames.
 Frame words that are already queued for the lanes are dropped with it, so the
 replay does not wait behind them. Control words queued among them still go out
 in order. An abandoned frame is not ended. The receiver ends it at the next
-SOF. The rest of an abandoned new frame is still moved from the transmit buffer
-into the retry buffer before the replay starts, so it is not lost.
+SOF.
+
+An abandoned new frame is not lost. The rows of it that were not yet read from
+the transmit buffer are moved into the retry buffer while the frames before it
+are replayed. When the replay reaches that frame, it sends the rows that are
+already in the retry buffer and goes on with the rest from the transmit buffer
+as for a new frame, so the replay does not wait for the rest of the frame.
 
 When frames are outstanding and A has not moved for ``ACK_TIMEOUT`` cycles,
 the transmitter sends again every frame from A, starting at the next frame
@@ -727,11 +732,11 @@ transmitter starts, whatever the cause: a NACK acted on, the ACK timeout or an
 automatic lane-set switch. A NACK that is ignored, because its recovery number
 equals the last one received or its number lies outside the window, starts no
 replay and is not counted. A NACK acted on while an earlier replay is still
-waiting to start (for the rest of a cut frame, or for a pending lane-set
-switch) joins that replay, which counts once. A NACK acted on after a replay
-has started abandons it and starts a new one, which counts again. With no
-frame outstanding there is nothing to send again, so a switch then starts no
-replay. The receiver that sends a NACK counts nothing in RETRY.
+waiting to start (for a pending lane-set switch) joins that replay, which
+counts once. A NACK acted on after a replay has started abandons it and starts
+a new one, which counts again. With no frame outstanding there is nothing to
+send again, so a switch then starts no replay. The receiver that sends a NACK
+counts nothing in RETRY.
 
 A replayed frame is the same frame again: the same SOF, the same payload rows
 and the same end kind. A row of the retry buffer with an uncorrectable error

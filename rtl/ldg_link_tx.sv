@@ -215,6 +215,8 @@ module ldg_link_tx
       .o_rtb_rd_row(o_rtb_rd_row),
       .i_replay_info(replay_info),
       .i_s3(s3),
+      .i_s3_keep(s3_keep),
+      .i_s3_frame_end(s3_frame_end),
       .i_fail_event(fail_event),
       .o_issue(issue),
       .o_p1(p1),

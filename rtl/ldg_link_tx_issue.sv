@@ -53,6 +53,8 @@ module ldg_link_tx_issue
 
     // Return stage
     input issue_t i_s3,
+    input logic   i_s3_keep,
+    input logic   i_s3_frame_end,
     input logic   i_fail_event,
 
     // Rows on their way through the read latency
@@ -104,6 +106,10 @@ module ldg_link_tx_issue
   logic [5:0] replay_row;
   slot_info_t replay_info;
   logic replay_start_ok;
+  logic replay_on_open;
+  logic replay_row_ready;
+  logic replay_engaged;
+  logic handover;
   logic replay_issue;
   logic replay_done;
   logic replay_unsent_r;
@@ -117,6 +123,8 @@ module ldg_link_tx_issue
   logic new_abort;
   logic background;
   logic [2:0] pending_r;
+  logic open_frame_r;
+  logic [5:0] open_rows_r;
   logic [VCS-1:0] epoch_r;
   logic [2:0] hold_r;
   vc_t hold_vc_r;
@@ -153,10 +161,16 @@ module ldg_link_tx_issue
   assign replay_info = i_replay_info;
   assign replay_row = replay_busy_r ? replay_row_r : '0;
 
-  // A replayed frame that is still being written waits for its last row
-  assign replay_start_ok = !i_replay_hold && !soft_pending_r && (replay_seq != i_next) &&
-      !((replay_seq == seq_t'(i_next - seq_t'(1))) && background_open);
-  assign replay_issue = replay_active_r && !i_trigger && room && !port_busy &&
+  // Replay the frame that a NACK cut up to the rows already written, then go on sending it
+  // from the transmit buffer. Its rows are read into the retry buffer in the gaps of the
+  // replay until the replay reaches it, and not after, so that the replay catches up.
+  assign replay_start_ok = !i_replay_hold && !soft_pending_r && (replay_seq != i_next);
+  assign replay_on_open = open_frame_r && (replay_seq == seq_t'(i_next - seq_t'(1)));
+  assign replay_row_ready = !replay_on_open || (replay_row < open_rows_r);
+  assign replay_engaged = replay_active_r && replay_on_open && (replay_busy_r || replay_start_ok);
+  assign handover = replay_active_r && replay_busy_r && !i_trigger && replay_on_open &&
+      new_busy_r && (replay_row_r == new_row_r);
+  assign replay_issue = replay_active_r && !i_trigger && room && !port_busy && replay_row_ready &&
       (replay_busy_r || replay_start_ok);
   assign replay_done = replay_active_r && !replay_busy_r && !soft_pending_r &&
       (replay_seq == i_next) && !background_open && (pending_r == '0);
@@ -171,9 +185,10 @@ module ldg_link_tx_issue
   assign new_abort = i_fail_event && new_busy_r && (new_source_r == SOURCE_TXB) &&
       (new_vc_r == s3_r.vc);
 
-  // A frame cut off by a NACK is still written in full, in the gaps of the replay
-  assign background = replay_active_r || i_trigger;
-  assign new_issue = new_busy_r && !new_abort && (background ? !replay_issue : room);
+  // Write a frame cut off by a NACK in the gaps of the replay
+  assign background = (replay_active_r && !handover) || i_trigger;
+  assign new_issue = new_busy_r && !new_abort &&
+      (background ? (!replay_issue && !replay_engaged) : room);
 
   // Start a new frame from the pick
   // The pick was formed from readiness one cycle old, which misses the last row
@@ -235,7 +250,7 @@ module ldg_link_tx_issue
       issue.send = 1'b1;
       issue.vc = replay_info.vc;
       issue.row = replay_row;
-      issue.end_row = replay_row == replay_info.rows - 6'd1;
+      issue.end_row = !replay_on_open && (replay_row == replay_info.rows - 6'd1);
       issue.seq = replay_seq;
       issue.bcast = replay_info.bcast;
       issue.first = replay_info.first;
@@ -281,6 +296,9 @@ module ldg_link_tx_issue
       replay_busy_r <= 1'b0;
       replay_seq_r <= i_oldest;
       replay_row_r <= '0;
+    end else if (handover) begin
+      replay_active_r <= 1'b0;
+      replay_busy_r   <= 1'b0;
     end else if (replay_issue) begin
       replay_busy_r <= !issue.end_row;
       replay_row_r  <= replay_row + 6'd1;
@@ -315,6 +333,17 @@ module ldg_link_tx_issue
       soft_pending_r <= 1'b0;
     end else if (i_soft_trigger) begin
       soft_pending_r <= 1'b1;
+    end
+  end
+
+  // Track the frame numbered last while its rows are written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_link_reset) begin
+      open_frame_r <= 1'b0;
+      open_rows_r  <= '0;
+    end else if (i_s3_keep && s3_new) begin
+      open_frame_r <= !i_s3_frame_end;
+      open_rows_r  <= s3_r.row + 6'd1;
     end
   end
 
@@ -388,6 +417,18 @@ module ldg_link_tx_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
       replay_issue && replay_unsent_r |-> !replay_busy_r && replay_row == '0)
   else $error("replay counted at row %0d", replay_row);
+
+  // A frame is open only while rows of it are still to come
+  a_open_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      open_frame_r |-> background_open)
+  else $error("frame %0d open with no row of it left", seq_t'(i_next - seq_t'(1)));
+
+  // The replay reads a row of the open frame only once it is written
+  a_open_row_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+      replay_issue && replay_on_open |-> replay_row < open_rows_r && !issue.end_row)
+  else $error("replay of row %0d before it was written", replay_row);
 
   // No new frame during a replay
   a_no_take_in_replay :

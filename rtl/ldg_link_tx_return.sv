@@ -122,6 +122,8 @@ module ldg_link_tx_return
   seq_t current_seq_r;
   logic [6:0] frame_words_r;
   logic replay_fail_r;
+  logic open_fail_r;
+  end_kind_e s3_packet_kind;
   logic [VCS-1:0] mid_packet_r;
   logic [VCS-1:0] fail_active_r;
   logic [VCS-1:0] fail_epoch_r;
@@ -250,6 +252,11 @@ module ldg_link_tx_return
         end
       end
     endcase
+    // End a frame as EEP when a replayed row of it failed before it went on from the buffer
+    s3_packet_kind = s3_end_kind;
+    if (s3_new && open_fail_r && s3_r.row != '0) begin
+      s3_end_kind = END_EEP;
+    end
     s3_sof = make_sof(s3_bcast, s3_first_of_packet, s3_sof_vc, s3_seq);
     s3_frame_words = (s3_r.row == '0 ? 7'd0 : frame_words_r) + 7'(s3_words_r);
   end
@@ -281,6 +288,7 @@ module ldg_link_tx_return
       current_seq_r <= '0;
       frame_words_r <= '0;
       replay_fail_r <= 1'b0;
+      open_fail_r <= 1'b0;
       mid_packet_r <= '0;
       fail_active_r <= '0;
       fail_epoch_r <= '0;
@@ -300,6 +308,11 @@ module ldg_link_tx_return
       end
       if (s3_keep && !s3_new) begin
         replay_fail_r <= (replay_fail_r && s3_r.row != '0) || s3_fail_r;
+      end
+      if (s3_keep && s3_new && s3_r.row == '0) begin
+        open_fail_r <= 1'b0;
+      end else if (s3_keep && !s3_new && s3_fail_r && s3_r.seq == current_seq_r) begin
+        open_fail_r <= 1'b1;
       end
 
       // Report a frame dropped before its first row as ended, so that the scheduler
@@ -329,7 +342,7 @@ module ldg_link_tx_return
           sent_words_r <= s3_frame_words;
           for (int vc = 0; vc < VCS; vc++) begin
             if (!s3_bcast && s3_r.vc == vc_t'(vc)) begin
-              mid_packet_r[vc] <= s3_end_kind == END_EOF;
+              mid_packet_r[vc] <= s3_packet_kind == END_EOF;
             end
           end
         end
@@ -381,7 +394,7 @@ module ldg_link_tx_return
   assign o_fail_event = fail_event;
   assign o_s3_slot = s3_seq[SLOT_BITS-1:0];
   assign o_s3_bcast = s3_bcast;
-  assign o_s3_end_kind = s3_end_kind;
+  assign o_s3_end_kind = s3_packet_kind;
   assign o_s3_fail = s3_fail_r;
   assign o_s3_held_end = s3_held_end_r;
   assign o_fail_active = fail_active_r;

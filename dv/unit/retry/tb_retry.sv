@@ -2049,6 +2049,88 @@ module tb_retry #(
     generate_on = generating;
   endtask
 
+  // A NACK that names the frame still being read from the transmit buffer, early in that frame
+  // The replay must start (RETRY) before the frame's last row has been read, because it sends
+  // the rows already kept and then goes on from the transmit buffer.
+  task automatic cut_frame_replay();
+    int tries;
+    int cut_row;
+    int rows_read;
+    int rows_at_start;
+    int frame_rows;
+    int delivered_before;
+    int retries_before;
+    seq_t cut_seq;
+    longint unsigned nack_cycle;
+    bit sof_seen;
+
+    // Cut the frame at rows 1 to 4, three rows before the NACK takes effect, leaving four rows
+    // or more unread
+    for (int trial = 0; trial < 4; trial++) begin
+      cut_row = 1 + trial;
+      if (cut_row + 7 > limit_rows) break;
+      $display("[%0d] NACK naming the frame in progress at row %0d of %0d", cycle, cut_row,
+               limit_rows);
+      generate_on = 1'b0;
+      wait_idle();
+      wait_cycles(300);
+      wait_idle();
+      delivered_before = delivered;
+      retries_before = retries;
+      make_packet(0, 4 * FRAME_WORDS);
+
+      // Wait for the first frame of the packet, read up to the cut row
+      tries = 0;
+      forever begin
+        @(negedge clk);
+        tries++;
+        if (tries > 20000) fail("no frame found for the NACK");
+        if (u_link_tx.u_issue.new_busy_r && u_link_tx.u_issue.new_row_r == 6'(cut_row) &&
+            !u_link_tx.u_issue.replay_active_r && !u_link_rx.u_seq.recovering_r &&
+            u_link_rx.u_seq.expected_r == seq_t'(u_link_tx.u_window.next_r +
+                                               seq_t'(u_link_tx.u_issue.pending_r) - seq_t'(1)) &&
+            u_link_tx.u_window.oldest_r == u_link_rx.u_seq.expected_r) begin
+          break;
+        end
+      end
+      frame_rows = int'(u_link_tx.u_issue.new_limit_r);
+      rows_read = cut_row;
+      cut_seq = u_link_rx.u_seq.expected_r;
+      early_nack_seq = cut_seq;
+      early_nack_recovery = nack_recovery_seen + recovery_t'(1);
+      early_nack = 1'b1;
+      nack_cycle = cycle;
+
+      // Count the rows read until the replay starts, then wait for its SOF
+      rows_at_start = -1;
+      sof_seen = 1'b0;
+      tries = 0;
+      while (!sof_seen) begin
+        if (rows_at_start < 0 && retries != retries_before) rows_at_start = rows_read;
+        if (txb_rd_en) rows_read++;
+        if (rows_at_start >= 0 && grp_valid && grp_ready && grp_control[0] &&
+            grp_words[0][7:0] == CODE_SOF && grp_words[0][21:16] == cut_seq) begin
+          sof_seen = 1'b1;
+        end
+        @(negedge clk);
+        if (++tries > 2000) fail("replayed SOF not seen");
+      end
+      $display("[%0d] replay started with %0d of %0d rows read, SOF taken %0d cycles after the NACK",
+               cycle, rows_at_start, frame_rows, cycle - nack_cycle);
+      if (rows_at_start >= frame_rows) begin
+        fail($sformatf("replay of frame %0d waited for all %0d of its rows", cut_seq,
+                       frame_rows));
+      end
+
+      // Deliver the packet after exactly one replay
+      wait_cycles(600);
+      wait_quiet(5000);
+      if (retries != retries_before + 1) fail("the NACK did not start exactly one replay");
+      `WAIT_WHILE(delivered == delivered_before, 20000, "packet not delivered after the replay")
+    end
+    generate_on = 1'b1;
+  endtask
+
   // The buffer side of a VC with no frame in progress and no operation this cycle
   function automatic bit buffer_idle(int vc);
     return rx_pending[vc].size() == 0 && !(wr_valid && int'(wr_vc) == vc) &&
@@ -2381,6 +2463,14 @@ module tb_retry #(
     wait_cycles(3000);
     if (delivered == 0) fail("no packet delivered on a clean link");
     if (retries != 0) fail("replay on a clean link");
+
+    // Run the replay of a cut frame alone when asked
+    if ($test$plusargs("cut_replay")) begin
+      cut_frame_replay();
+      $display("frames new %0d, replayed %0d, replays %0d", frames_new, frames_replayed, retries);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Run the ignored NACKs alone when asked
     if ($test$plusargs("ignored_nacks")) begin
