@@ -186,15 +186,17 @@ tests, the runner counted 808 s for conversion, 6,999 s for compilation and
 
 Each figure is printed by the named test, which fails when its limit is
 missed unless the test is listed under Known issues. Every test runs in
-`make test`, and the figures are from the clean-clone run of Build and test.
+`make test`, and the figures are from the clean-clone run of Build and test,
+except those with one active lane in the two burst rows, which are from those
+tests run on their own on this revision.
 
 | figure | target | measured | make target and test |
 |---|---|---|---|
 | recovery from a damaged word, 40-cycle channel, LANES=1 | 234 link cycles | worst 223 over 66 frame positions, PHY-detected and CRC-only | `make test`: `top_recovery_time_l1` |
 | same, LANES=4 with lane skew | 234 link cycles | worst 213 over 834 damaged words | `make test`: `top_recovery_time_l4` |
 | same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 223 over 800 damaged words | `make test`: `top_mlane_recovery_l4` |
-| recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 200 (LANES=1, 147 trials; 199 with no byte rotation), 214 (LANES=4, 243 trials), 200 (LANES=4 with one active lane and hot spares, 192 trials), 222 (LANES=8, 243 trials), 227 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
-| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a later hot spare | 234 link cycles | worst 223 (LANES=4) and 230 (LANES=8) over ALIGN pairs; with one active lane and a later hot spare 187 (LANES=4) and 219 to 226 (LANES=8); at LANES=8 with the active lane the latest both ways, 246 (known issue) | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
+| recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 200 (LANES=1, 147 trials; 199 with no byte rotation), 214 (LANES=4, 243 trials), 188 (LANES=4 with one active lane and hot spares, 192 trials), 222 (LANES=8, 243 trials), 201 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
+| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a hot spare | 234 link cycles | worst 223 (LANES=4) and 230 (LANES=8) over ALIGN pairs; with one active lane and a hot spare 184 (LANES=4) and 191 to 215 (LANES=8), 215 with the active lane the latest lane both ways | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
 | same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | worst 199 (LANES=4) and 196 (LANES=8) at ALIGN_INTERVAL 64 and 255, the link kept up | `make test`: `top_align_damage_*` |
 | same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 196 (four lanes), 203 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 363 at LANES=1, 376 to 415 at LANES 3 to 5 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_*` |
