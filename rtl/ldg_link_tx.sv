@@ -20,6 +20,7 @@ module ldg_link_tx
     input logic [11:0] i_ack_timeout,
 
     // Word groups to the multi-lane layer
+    output logic                          o_grp_flush,
     output logic                          o_grp_valid,
     input  logic                          i_grp_ready,
     output logic  [$clog2(LANES + 3)-1:0] o_grp_count,
@@ -218,6 +219,8 @@ module ldg_link_tx
       .o_rtb_rd_row(o_rtb_rd_row),
       .i_replay_info(replay_info),
       .i_s3(s3),
+      .i_s3_keep(s3_keep),
+      .i_s3_frame_end(s3_frame_end),
       .i_fail_event(fail_event),
       .o_issue(issue),
       .o_p1(p1),
@@ -352,6 +355,7 @@ module ldg_link_tx
   );
 
   assign o_pick_take = take;
+  assign o_grp_flush = trigger;
 
 `ifndef SYNTHESIS
   // Never write a slot of an unacknowledged frame
