@@ -491,6 +491,7 @@ endtask
 
 // Watch from now for A's next switching pair, and note its cycle and the regular pair's
 bit switch_seen;
+bit switch_flagged;
 longint switch_at;
 longint switch_regular_at;
 
@@ -506,6 +507,7 @@ task automatic switch_watch_start();
       end
       switch_at = link_cycles(0, mlane_pair_time[END_A]);
       switch_regular_at = link_cycles(0, mlane_pair_before[END_A]);
+      switch_flagged = mlane_pair_switching[END_A];
       switch_seen = 1'b1;
     end
   join_none
@@ -555,8 +557,17 @@ task automatic switch_pair_trial(input string config_text, input int trial, inpu
   burst_trial(config_text, lane, 1'b1, switch_lengths[aim], -1, switch_offsets[aim],
               BURST_SLIP_NONE, MLANE_COMMIT_WAIT, hit, 32'h0080_0000, '0, "switching pair",
               interval);
-  if (!hit) fail($sformatf("%s: the burst found no switching pair on lane %0d", what, lane));
   switch_watch_end(what, trigger_at);
+
+  // Withdraw the trial when the switch fell on a regular pair, which then carried the new map
+  if (!hit && !switch_flagged) begin
+    $display("  %s: the new map came with the regular pair at link cycle %0d, so no switching pair was sent, trial withdrawn",
+             what, switch_at);
+    burst_withdrawn++;
+    switch_commit_end(what, map, END_B);
+    return;
+  end
+  if (!hit) fail($sformatf("%s: the burst found no switching pair on lane %0d", what, lane));
   if (link_cycles(0, u_link.hit_time[AB][lane]) - switch_offsets[aim] != switch_at)
     burst_problems.push_back($sformatf(
                              "%s: the burst was aimed at a pair sent at link cycle %0d, A's switching pair at %0d",
@@ -587,7 +598,7 @@ task automatic switch_run_trial(input string config_text, input int trial, input
 
   // Trigger the commit so that the switching pair lands right after a regular pair
   delay = switch_common_delay();
-  next_regular = link_cycles(0, mlane_pair_time[END_A]);
+  next_regular = link_cycles(0, mlane_regular_time[END_A]);
   do next_regular += interval + 2; while (next_regular + 2 - delay < mlane_cycle() + 8);
   trigger_at = next_regular + 2 - delay;
   mlane_wait_cycle(trigger_at);
@@ -669,6 +680,8 @@ task automatic test_recovery_switch_pair();
 
   $display("bursts over switching pairs, %s: %0d trials, %0d with a replay, limit %0d link cycles",
            config_text, burst_trials, burst_replays, BURST_RECOVERY_LIMIT);
+  if (burst_withdrawn > 0)
+    $display("  %0d switches came with a regular pair and were withdrawn", burst_withdrawn);
   foreach (burst_groups[i])
     $display("  %-48s %3d trials, worst %0d (%s)", burst_groups[i], burst_count[burst_groups[i]],
              burst_worst[burst_groups[i]], burst_worst_case[burst_groups[i]]);

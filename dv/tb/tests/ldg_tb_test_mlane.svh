@@ -1571,7 +1571,12 @@ realtime mlane_pair_time[ENDS];
 realtime mlane_pair_before[ENDS];
 logic [3:0] mlane_pair_tag[ENDS];
 bit mlane_pair_new_tag[ENDS];
+bit mlane_pair_switching[ENDS];
 int mlane_pairs[ENDS] = '{0, 0};
+
+// Regular pairs alone, which keep their pitch whatever switching pairs come between them
+realtime mlane_regular_time[ENDS];
+int mlane_regular_pairs[ENDS] = '{0, 0};
 
 // Log one LSET header per row, and note where each ALIGN pair starts
 always @(posedge link_clk) begin
@@ -1595,7 +1600,12 @@ always @(posedge link_clk) begin
         mlane_pair_time[e] = $realtime;
         mlane_pair_new_tag[e] = mlane_pairs[e] > 0 && word[19:16] != mlane_pair_tag[e];
         mlane_pair_tag[e] = word[19:16];
+        mlane_pair_switching[e] = word[22];
         mlane_pairs[e]++;
+        if (!word[22]) begin
+          mlane_regular_time[e] = $realtime;
+          mlane_regular_pairs[e]++;
+        end
       end
     end
   end
@@ -2217,7 +2227,7 @@ task automatic mlane_join_trial(input int trial, input int variant, input int ta
   // Schedule the restart and the trigger from the regular pairs of the switching end
   lead = mlane_up_delay[tx] > mlane_up_delay[rx] - arrival ? mlane_up_delay[tx] :
       mlane_up_delay[rx] - arrival;
-  last_pair = link_cycles(0, mlane_pair_time[tx]);
+  last_pair = link_cycles(0, mlane_regular_time[tx]);
   first_pair = last_pair;
   do begin
     first_pair += MLANE_PAIR_ROWS;
@@ -2604,14 +2614,15 @@ task automatic mlane_set_interval(input int interval);
     apb_read(e, REG_LINK_CFG, value);
     if (int'(value[15:8]) != interval)
       fail($sformatf("ALIGN_INTERVAL %0d: LINK_CFG at %s reads %08x", interval, end_name(e), value));
-    pairs = mlane_pairs[e];
-    while (mlane_pairs[e] == pairs) run_link(1);
-    first = mlane_pair_time[e];
-    pairs = mlane_pairs[e];
-    while (mlane_pairs[e] == pairs) run_link(1);
-    if (link_cycles(first, mlane_pair_time[e]) != interval + 2)
-      fail($sformatf("ALIGN_INTERVAL %0d: pairs from %s %0d link cycles apart, expected %0d",
-                     interval, end_name(e), link_cycles(first, mlane_pair_time[e]), interval + 2));
+    pairs = mlane_regular_pairs[e];
+    while (mlane_regular_pairs[e] == pairs) run_link(1);
+    first = mlane_regular_time[e];
+    pairs = mlane_regular_pairs[e];
+    while (mlane_regular_pairs[e] == pairs) run_link(1);
+    if (link_cycles(first, mlane_regular_time[e]) != interval + 2)
+      fail($sformatf("ALIGN_INTERVAL %0d: regular pairs from %s %0d link cycles apart, expected %0d",
+                     interval, end_name(e), link_cycles(first, mlane_regular_time[e]),
+                     interval + 2));
   end
 endtask
 
@@ -2834,7 +2845,7 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
       aim = sent + mlane_arrival[direction][lane] + (position == 1 ? FRAME_ROWS / 2 : 0);
     end
     MLANE_AIM_ALIGN: begin
-      aim = link_cycles(0, mlane_pair_time[tx]) + mlane_align_aim(position, interval) +
+      aim = link_cycles(0, mlane_regular_time[tx]) + mlane_align_aim(position, interval) +
           mlane_arrival[direction][lane];
       while (aim < mlane_cycle() + 2) aim += period;
     end
@@ -2856,7 +2867,7 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
                     mlane_arrival[position < 2 ? AB : BA][lane] : 0);
     end
     MLANE_AIM_WORD: begin
-      aim = link_cycles(0, mlane_pair_time[tx]) + mlane_arrival[direction][lane] +
+      aim = link_cycles(0, mlane_regular_time[tx]) + mlane_arrival[direction][lane] +
           mlane_word_step * period / mlane_word_steps;
       while (aim < mlane_cycle() + 2) aim += period;
     end
