@@ -38,6 +38,7 @@ package ldg_pkg;
   localparam logic [7:0] K28_4 = 8'h9C;
   localparam logic [7:0] K28_6 = 8'hDC;
   localparam logic [7:0] K23_7 = 8'hF7;
+  localparam logic [7:0] K30_7 = 8'hFE;
 
   localparam logic [7:0] CODE_IDLE_INIT = K28_5;
   localparam logic [7:0] CODE_ALIGN = K28_1;
@@ -49,6 +50,13 @@ package ldg_pkg;
   localparam logic [7:0] CODE_LSET = K28_4;
   localparam logic [7:0] CODE_LSET_ROLES = K28_6;
   localparam logic [7:0] CODE_LSET_DIRS = K23_7;
+  localparam logic [7:0] CODE_LSET_INTERVAL = K30_7;
+
+  // LSET header, roles, directions and interval words
+  localparam int LSET_WORDS = 4;
+
+  // ALIGN interval of the reset lane-set table, in rows
+  localparam logic [7:0] ALIGN_INTERVAL_RESET = 8'd64;
 
   localparam word_t WORD_IDLE = 32'h0000_00BC;
 

@@ -38,6 +38,7 @@ package ldg_tb_8b10b_pkg;
   localparam logic [7:0] CODE_LSET = K28_4;
   localparam logic [7:0] CODE_LSET_ROLE = K28_6;
   localparam logic [7:0] CODE_LSET_DIR = K23_7;
+  localparam logic [7:0] CODE_LSET_INTERVAL = K30_7;
   localparam logic [WORD_BITS-1:0] IDLE_WORD = 32'h0000_00BC;
   localparam logic [WORD_BYTES-1:0] CONTROL_K = 4'b0001;
 
@@ -54,6 +55,7 @@ package ldg_tb_8b10b_pkg;
     KIND_LSET,
     KIND_LSET_ROLE,
     KIND_LSET_DIR,
+    KIND_LSET_INTERVAL,
     KIND_DATA,
     KIND_OTHER
   } word_kind_e;
@@ -97,6 +99,7 @@ package ldg_tb_8b10b_pkg;
       CODE_LSET: return KIND_LSET;
       CODE_LSET_ROLE: return KIND_LSET_ROLE;
       CODE_LSET_DIR: return KIND_LSET_DIR;
+      CODE_LSET_INTERVAL: return KIND_LSET_INTERVAL;
       default: return KIND_OTHER;
     endcase
   endfunction

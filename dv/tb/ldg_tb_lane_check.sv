@@ -66,7 +66,7 @@ module ldg_tb_lane_check
   end
 
   function automatic bit known_code(input logic [7:0] code);
-    return code inside {8'hBC, 8'h3C, 8'hFB, 8'hFD, 8'h1C, 8'h5C, 8'h7C, 8'h9C, 8'hDC, 8'hF7};
+    return code inside {8'hBC, 8'h3C, 8'hFB, 8'hFD, 8'h1C, 8'h5C, 8'h7C, 8'h9C, 8'hDC, 8'hF7, 8'hFE};
   endfunction
 
   // Apply the lane-error rules to one word in sender alignment

@@ -949,7 +949,7 @@ package ldg_tb_pkg;
       code = data[7:0];
 
       // Row-wide words appear once per lane
-      if (code inside {8'h5C, 8'h9C, 8'hDC, 8'hF7}) begin
+      if (code inside {8'h5C, 8'h9C, 8'hDC, 8'hF7, 8'hFE}) begin
         foreach (cycle_words[tx_end][i]) begin
           if (cycle_words[tx_end][i] == data) begin
             if (code == 8'h5C) add_window_word(tx_end, lane, data, now);
