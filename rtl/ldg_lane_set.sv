@@ -12,6 +12,7 @@ module ldg_lane_set
     // Configuration
     input logic [LANES-1:0][1:0] i_cfg_role,
     input logic [LANES-1:0][1:0] i_cfg_dir,
+    input logic [7:0] i_cfg_interval,
     input logic i_cfg_master,
     input logic i_commit,
     output logic o_commit_done,
@@ -28,6 +29,7 @@ module ldg_lane_set
     output logic [LANES-1:0][1:0] o_lane_dir,
     output logic [LANES-1:0][1:0] o_table_role,
     output logic [LANES-1:0][1:0] o_table_dir,
+    output logic [7:0] o_table_interval,
     input logic [LANES-1:0] i_tx_map,
     output logic [LANES-1:0] o_tx_map_next,
     output logic o_switch_now,
@@ -36,6 +38,13 @@ module ldg_lane_set
     output logic [LANES-1:0] o_hot_map,
     output logic [LANES-1:0] o_rx_set,
     output logic [3:0] o_tag,
+
+    // ALIGN intervals of both directions
+    output logic [7:0] o_tx_interval,
+    output logic [7:0] o_rx_interval,
+    output logic o_rx_new_valid,
+    output logic [3:0] o_rx_tag_new,
+    output logic [7:0] o_rx_interval_new,
 
     // Link state
     output logic o_link_up,
@@ -46,9 +55,9 @@ module ldg_lane_set
     // LSET words
     output logic o_lset_valid,
     input logic i_lset_ready,
-    output logic [2:0][WORD_BITS-1:0] o_lset_words,
+    output logic [LSET_WORDS-1:0][WORD_BITS-1:0] o_lset_words,
     input logic i_lset_valid,
-    input logic [2:0][WORD_BITS-1:0] i_lset_words
+    input logic [LSET_WORDS-1:0][WORD_BITS-1:0] i_lset_words
 );
 
   localparam int COUNT_BITS = $clog2(LANES + 1);
@@ -71,10 +80,12 @@ module ldg_lane_set
   typedef logic [LANES-1:0] map_t;
   typedef logic [TAG_BITS-1:0] tag_t;
   typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [7:0] interval_t;
 
   // Table in force
   field_t role_r;
   field_t dir_r;
+  interval_t interval_r;
   count_t size_r;
   logic [ALIGN_TAG_BITS-1:0] set_align_tag;
   logic synced_r;
@@ -86,6 +97,7 @@ module ldg_lane_set
   logic request_warm_r;
   field_t request_role_r;
   field_t request_dir_r;
+  interval_t request_interval_r;
   tag_t tag_r;
   logic request_due_r;
   logic request_hold;
@@ -108,6 +120,7 @@ module ldg_lane_set
   logic far_switch;
   field_t rx_roles;
   field_t rx_dirs;
+  interval_t rx_interval;
   tag_t rx_tag;
   logic rx_automatic;
   logic rx_warm;
@@ -134,6 +147,7 @@ module ldg_lane_set
   logic job_request_warm;
   field_t job_request_role;
   field_t job_request_dir;
+  interval_t job_request_interval;
 
   // Switch
   logic switch_event;
@@ -160,6 +174,7 @@ module ldg_lane_set
       .i_rx_roles(rx_roles),
       .i_rx_dirs(rx_dirs),
       .i_rx_tag(rx_tag),
+      .i_rx_interval(rx_interval),
       .i_rx_automatic(rx_automatic),
       .i_rx_warm(rx_warm),
       .i_request_loaded(request_loaded),
@@ -168,15 +183,18 @@ module ldg_lane_set
       .i_job_request_warm(job_request_warm),
       .i_job_request_role(job_request_role),
       .i_job_request_dir(job_request_dir),
+      .i_job_request_interval(job_request_interval),
       .i_auto_request(auto_request),
       .i_auto_role(auto_role),
       .i_auto_dir(auto_dir),
       .i_lane_active(i_lane_active),
       .i_rx_map(i_rx_map),
+      .i_rx_align_seen(i_rx_align_seen),
       .i_rx_align_tag(i_rx_align_tag),
       .i_own_switch_done(own_switch_done),
       .o_role(role_r),
       .o_dir(dir_r),
+      .o_interval(interval_r),
       .o_size(size_r),
       .o_set_align_tag(set_align_tag),
       .o_synced(synced_r),
@@ -185,11 +203,16 @@ module ldg_lane_set
       .o_lane_dir(o_lane_dir),
       .o_hot_map(o_hot_map),
       .o_rx_set(o_rx_set),
+      .o_rx_interval(o_rx_interval),
+      .o_rx_new_valid(o_rx_new_valid),
+      .o_rx_tag_new(o_rx_tag_new),
+      .o_rx_interval_new(o_rx_interval_new),
       .o_pending(pending_r),
       .o_request_automatic(request_automatic_r),
       .o_request_warm(request_warm_r),
       .o_request_role(request_role_r),
       .o_request_dir(request_dir_r),
+      .o_request_interval(request_interval_r),
       .o_request_tag(tag_r),
       .o_request_due(request_due_r),
       .o_request_hold(request_hold),
@@ -218,6 +241,7 @@ module ldg_lane_set
       .i_request_automatic(request_automatic_r),
       .i_request_role(request_role_r),
       .i_request_dir(request_dir_r),
+      .i_request_interval(request_interval_r),
       .i_request_tag(tag_r),
       .i_switch_event(switch_event),
       .i_up(up),
@@ -229,6 +253,7 @@ module ldg_lane_set
       .o_far_switch(far_switch),
       .o_rx_roles(rx_roles),
       .o_rx_dirs(rx_dirs),
+      .o_rx_interval(rx_interval),
       .o_rx_tag(rx_tag),
       .o_rx_automatic(rx_automatic),
       .o_rx_warm(rx_warm),
@@ -252,6 +277,7 @@ module ldg_lane_set
       .i_cfg_master(i_cfg_master),
       .i_role(role_r),
       .i_dir(dir_r),
+      .i_interval(interval_r),
       .i_answer_due(answer_due_r),
       .i_far_accepted(far_accepted_r),
       .i_far_automatic(far_automatic_r),
@@ -264,6 +290,7 @@ module ldg_lane_set
       .i_request_warm(request_warm_r),
       .i_request_role(request_role_r),
       .i_request_dir(request_dir_r),
+      .i_request_interval(request_interval_r),
       .i_request_tag(tag_r),
       .o_request_loaded(request_loaded),
       .o_request_repeat(request_repeat),
@@ -316,11 +343,13 @@ module ldg_lane_set
       .i_far_reset(i_far_reset),
       .i_cfg_role(i_cfg_role),
       .i_cfg_dir(i_cfg_dir),
+      .i_cfg_interval(i_cfg_interval),
       .i_commit(i_commit),
       .o_commit_done(o_commit_done),
       .o_commit_refused(o_commit_refused),
       .i_role(role_r),
       .i_dir(dir_r),
+      .i_interval(interval_r),
       .i_synced(synced_r),
       .i_up(up),
       .i_align_sent(i_align_sent),
@@ -340,6 +369,7 @@ module ldg_lane_set
       .o_job_request_warm(job_request_warm),
       .o_job_request_role(job_request_role),
       .o_job_request_dir(job_request_dir),
+      .o_job_request_interval(job_request_interval),
       .i_restore_clear(restore_clear),
       .o_job(job_r),
       .o_warm_map(warm_map_r),
@@ -363,6 +393,7 @@ module ldg_lane_set
       .i_role(role_r),
       .i_dir(dir_r),
       .i_set_align_tag(set_align_tag),
+      .i_interval(interval_r),
       .o_own_switch_done(own_switch_done),
       .o_switch_busy(switch_busy),
       .i_lane_active(i_lane_active),
@@ -374,6 +405,7 @@ module ldg_lane_set
       .o_switch_now(o_switch_now),
       .o_take_hold(o_take_hold),
       .o_tag(o_tag),
+      .o_tx_interval(o_tx_interval),
       .o_link_up(o_link_up),
       .o_auto_switched(o_auto_switched),
       .o_frame_limit_rows(o_frame_limit_rows)
@@ -384,11 +416,8 @@ module ldg_lane_set
 
   assign o_table_role = role_r;
   assign o_table_dir = dir_r;
+  assign o_table_interval = interval_r;
   assign o_replay_hold = request_hold || switch_busy;
-
-  // The far end's ALIGN registers are read as levels
-  logic unused_inputs;
-  assign unused_inputs = i_rx_align_seen;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -415,6 +444,8 @@ module ldg_lane_set
   a_far_reset_forgets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_far_reset |=> !pending_r && !answer_due_r && !job_r && synced_r && (set_align_tag == '0) &&
+      (interval_r == ALIGN_INTERVAL_RESET) && (o_rx_interval == ALIGN_INTERVAL_RESET) &&
+      !o_rx_new_valid &&
       (role_r == {LANES{2'(ROLE_ACTIVE)}}) && (dir_r == {LANES{2'(DIR_BOTH)}}));
 `endif
 

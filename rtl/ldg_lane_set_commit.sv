@@ -15,6 +15,7 @@ module ldg_lane_set_commit
     // Configuration
     input logic [LANES-1:0][1:0] i_cfg_role,
     input logic [LANES-1:0][1:0] i_cfg_dir,
+    input logic [7:0] i_cfg_interval,
     input logic i_commit,
     output logic o_commit_done,
     output logic o_commit_refused,
@@ -22,6 +23,7 @@ module ldg_lane_set_commit
     // Table in force and lane state
     input logic [LANES-1:0][1:0] i_role,
     input logic [LANES-1:0][1:0] i_dir,
+    input logic [7:0] i_interval,
     input logic i_synced,
     input logic [LANES-1:0] i_up,
     input logic i_align_sent,
@@ -45,6 +47,7 @@ module ldg_lane_set_commit
     output logic o_job_request_warm,
     output logic [LANES-1:0][1:0] o_job_request_role,
     output logic [LANES-1:0][1:0] o_job_request_dir,
+    output logic [7:0] o_job_request_interval,
 
     // Commit in progress and its restore
     input logic i_restore_clear,
@@ -57,6 +60,7 @@ module ldg_lane_set_commit
 
   typedef logic [LANES-1:0][1:0] field_t;
   typedef logic [LANES-1:0] map_t;
+  typedef logic [7:0] interval_t;
 
   // Steps of a commit
   typedef enum logic [1:0] {
@@ -119,6 +123,7 @@ module ldg_lane_set_commit
   logic held_r;
   field_t held_role_r;
   field_t held_dir_r;
+  interval_t held_interval_r;
 
   // Commit being carried out
   logic job_r;
@@ -126,6 +131,7 @@ module ldg_lane_set_commit
   logic job_report_r;
   field_t job_role_r;
   field_t job_dir_r;
+  interval_t job_interval_r;
   map_t warm_map_r;
   field_t saved_role_r;
   field_t saved_dir_r;
@@ -139,11 +145,13 @@ module ldg_lane_set_commit
   logic held_nxt;
   field_t held_role_nxt;
   field_t held_dir_nxt;
+  interval_t held_interval_nxt;
   logic job_nxt;
   job_step_e job_step_nxt;
   logic job_report_nxt;
   field_t job_role_nxt;
   field_t job_dir_nxt;
+  interval_t job_interval_nxt;
   map_t warm_map_nxt;
   field_t saved_role_nxt;
   field_t saved_dir_nxt;
@@ -172,6 +180,7 @@ module ldg_lane_set_commit
   logic job_request_warm;
   field_t job_request_role;
   field_t job_request_dir;
+  interval_t job_request_interval;
 
   // Lanes a commit must warm up first
   // Cold and off lanes that the table powers, and active one-way lanes whose
@@ -194,7 +203,8 @@ module ldg_lane_set_commit
     end
   end
 
-  assign held_same = (held_role_r == i_role) && (held_live == i_dir);
+  assign held_same = (held_role_r == i_role) && (held_live == i_dir) &&
+      (held_interval_r == i_interval);
   assign held_ready = lanes_ready(
       held_role_r, held_dir_r, i_up | warm_need
   ) && usable(
@@ -205,17 +215,20 @@ module ldg_lane_set_commit
   assign job_start = held_r && !job_r && i_idle && !i_auto_wanted && !i_lset_valid &&
       !i_join_busy && !i_far_reset;
 
-  assign cfg_same = (i_cfg_role == i_role) && (live_dirs(i_cfg_role, i_cfg_dir) == i_dir);
+  assign cfg_same = (i_cfg_role == i_role) && (live_dirs(i_cfg_role, i_cfg_dir) == i_dir) &&
+      (i_cfg_interval == i_interval);
 
   always_comb begin
     held_nxt = held_r;
     held_role_nxt = held_role_r;
     held_dir_nxt = held_dir_r;
+    held_interval_nxt = held_interval_r;
     job_nxt = job_r;
     job_step_nxt = job_step_r;
     job_report_nxt = job_report_r;
     job_role_nxt = job_role_r;
     job_dir_nxt = job_dir_r;
+    job_interval_nxt = job_interval_r;
     warm_map_nxt = warm_map_r;
     saved_role_nxt = saved_role_r;
     saved_dir_nxt = saved_dir_r;
@@ -228,6 +241,7 @@ module ldg_lane_set_commit
     job_request_warm = 1'b0;
     job_request_role = held_role_r;
     job_request_dir = held_live;
+    job_request_interval = held_interval_r;
 
     // Step the commit on the fate of its own request
     // A lost collision, or a failure request that took its place, counts as a
@@ -280,6 +294,7 @@ module ldg_lane_set_commit
         job_request_warm = 1'b0;
         job_request_role = job_role_r;
         job_request_dir = job_dir_r;
+        job_request_interval = job_interval_r;
       end else begin
         job_nxt = 1'b0;
         job_refused = 1'b1;
@@ -292,6 +307,7 @@ module ldg_lane_set_commit
       held_nxt = 1'b0;
       job_role_nxt = held_role_r;
       job_dir_nxt = held_live;
+      job_interval_nxt = held_interval_r;
       warm_map_nxt = warm_need;
       saved_role_nxt = i_role;
       saved_dir_nxt = i_dir;
@@ -306,6 +322,7 @@ module ldg_lane_set_commit
         job_request_warm = warm_need != '0;
         job_request_role = (warm_need != '0) ? warm_role : held_role_r;
         job_request_dir = (warm_need != '0) ? warm_dir : held_live;
+        job_request_interval = (warm_need != '0) ? i_interval : held_interval_r;
       end
     end
 
@@ -332,6 +349,7 @@ module ldg_lane_set_commit
         held_nxt = 1'b1;
         held_role_nxt = i_cfg_role;
         held_dir_nxt = i_cfg_dir;
+        held_interval_nxt = i_cfg_interval;
       end
     end else if (job_start) begin
       job_report_nxt = 1'b1;
@@ -359,6 +377,8 @@ module ldg_lane_set_commit
         saved_role_r[lane] <= ROLE_ACTIVE;
         saved_dir_r[lane]  <= DIR_BOTH;
       end
+      held_interval_r  <= ALIGN_INTERVAL_RESET;
+      job_interval_r   <= ALIGN_INTERVAL_RESET;
       held_r           <= 1'b0;
       job_r            <= 1'b0;
       job_step_r       <= JOB_REQUEST;
@@ -376,6 +396,8 @@ module ldg_lane_set_commit
       job_dir_r        <= job_dir_nxt;
       saved_role_r     <= saved_role_nxt;
       saved_dir_r      <= saved_dir_nxt;
+      held_interval_r  <= held_interval_nxt;
+      job_interval_r   <= job_interval_nxt;
       held_r           <= held_nxt;
       job_r            <= job_nxt;
       job_step_r       <= job_step_nxt;
@@ -395,6 +417,7 @@ module ldg_lane_set_commit
   assign o_job_request_warm = job_request_warm;
   assign o_job_request_role = job_request_role;
   assign o_job_request_dir  = job_request_dir;
+  assign o_job_request_interval = job_request_interval;
   assign o_job              = job_r;
   assign o_warm_map         = warm_map_r;
   assign o_saved_role       = saved_role_r;

@@ -14,7 +14,7 @@ module ldg_lane_set_lset_rx
 
     // Received words
     input logic i_lset_valid,
-    input logic [2:0][WORD_BITS-1:0] i_lset_words,
+    input logic [LSET_WORDS-1:0][WORD_BITS-1:0] i_lset_words,
     input logic i_cfg_master,
 
     // Table in force and own request
@@ -24,6 +24,7 @@ module ldg_lane_set_lset_rx
     input logic i_request_automatic,
     input logic [LANES-1:0][1:0] i_request_role,
     input logic [LANES-1:0][1:0] i_request_dir,
+    input logic [7:0] i_request_interval,
     input logic [TAG_BITS-1:0] i_request_tag,
     input logic i_switch_event,
 
@@ -39,6 +40,7 @@ module ldg_lane_set_lset_rx
     output logic o_far_switch,
     output logic [LANES-1:0][1:0] o_rx_roles,
     output logic [LANES-1:0][1:0] o_rx_dirs,
+    output logic [7:0] o_rx_interval,
     output logic [TAG_BITS-1:0] o_rx_tag,
     output logic o_rx_automatic,
     output logic o_rx_warm,
@@ -131,12 +133,13 @@ module ldg_lane_set_lset_rx
   tag_t rx_tag;
   field_t rx_roles;
   field_t rx_dirs;
+  logic [7:0] rx_interval;
   logic rx_words_ok;
   logic request_in;
   logic answer_in;
   logic far_wins;
-  logic [2*FIELD_BITS-1:0] rx_key;
-  logic [2*FIELD_BITS-1:0] own_key;
+  logic [2*FIELD_BITS+7:0] rx_key;
+  logic [2*FIELD_BITS+7:0] own_key;
   logic same_kind;
   logic far_lower;
   logic joint;
@@ -161,19 +164,22 @@ module ldg_lane_set_lset_rx
   assign rx_tag = rx_header[23:16];
   assign rx_roles = i_lset_words[1][8+:FIELD_BITS];
   assign rx_dirs = mirror(live_dirs(rx_roles, i_lset_words[2][8+:FIELD_BITS]));
+  assign rx_interval = i_lset_words[3][15:8];
   assign rx_words_ok = i_lset_valid && (rx_header[7:0] == CODE_LSET) &&
-      (i_lset_words[1][7:0] == CODE_LSET_ROLES) && (i_lset_words[2][7:0] == CODE_LSET_DIRS);
+      (i_lset_words[1][7:0] == CODE_LSET_ROLES) && (i_lset_words[2][7:0] == CODE_LSET_DIRS) &&
+      (i_lset_words[3][7:0] == CODE_LSET_INTERVAL);
   assign request_in = rx_words_ok && (rx_op == LSET_REQUEST);
   assign answer_in = rx_words_ok && i_pending && (rx_tag == i_request_tag) &&
       ((rx_op == LSET_ACCEPT) || (rx_op == LSET_REFUSE));
 
   // Settle a collision, automatic first, then the master
   // With equal master bits the lower table wins, then the lower tag, both
-  // compared as sent, so both ends pick the same winner. Two automatic
+  // compared as sent, so both ends pick the same winner. The interval is the
+  // lowest field of a table. Two automatic
   // requests that also tie on the tag and name the same table are both
   // accepted, which commits one table and one tag at both ends.
-  assign rx_key = {rx_roles, live_dirs(rx_roles, i_lset_words[2][8+:FIELD_BITS])};
-  assign own_key = {i_request_role, live_dirs(i_request_role, i_request_dir)};
+  assign rx_key = {rx_roles, live_dirs(rx_roles, i_lset_words[2][8+:FIELD_BITS]), rx_interval};
+  assign own_key = {i_request_role, live_dirs(i_request_role, i_request_dir), i_request_interval};
   assign same_kind = rx_automatic == i_request_automatic;
   assign far_lower = (rx_key < own_key) || ((rx_key == own_key) && (rx_tag < i_request_tag));
   assign joint = rx_automatic && i_request_automatic && (rx_key == own_key) &&
@@ -184,7 +190,7 @@ module ldg_lane_set_lset_rx
   assign same_failure = rx_automatic && i_request_automatic && (rx_roles == i_request_role) &&
       (rx_dirs == live_dirs(
       i_request_role, i_request_dir
-  ));
+  )) && (rx_interval == i_request_interval);
   assign far_wins = (rx_automatic && !i_request_automatic) ||
       (same_kind && (rx_master != i_cfg_master) && rx_master) ||
       (same_kind && (rx_master == i_cfg_master) && (far_lower || joint));
@@ -307,6 +313,7 @@ module ldg_lane_set_lset_rx
   assign o_far_switch    = far_switch;
   assign o_rx_roles      = rx_roles;
   assign o_rx_dirs       = rx_dirs;
+  assign o_rx_interval   = rx_interval;
   assign o_rx_tag        = rx_tag;
   assign o_rx_automatic  = rx_automatic;
   assign o_rx_warm       = rx_warm;
@@ -324,7 +331,8 @@ module ldg_lane_set_lset_rx
     rx_header[31:24],
     rx_header[15:13],
     i_lset_words[1][31:8+FIELD_BITS],
-    i_lset_words[2][31:8+FIELD_BITS]
+    i_lset_words[2][31:8+FIELD_BITS],
+    i_lset_words[3][31:16]
   };
 
 `ifndef SYNTHESIS

@@ -14,6 +14,7 @@ module ldg_lane_set_lset_tx
     // Table in force, for answers
     input logic [LANES-1:0][1:0] i_role,
     input logic [LANES-1:0][1:0] i_dir,
+    input logic [7:0] i_interval,
 
     // Answer owed to the far end
     input logic i_answer_due,
@@ -30,6 +31,7 @@ module ldg_lane_set_lset_tx
     input logic i_request_warm,
     input logic [LANES-1:0][1:0] i_request_role,
     input logic [LANES-1:0][1:0] i_request_dir,
+    input logic [7:0] i_request_interval,
     input logic [TAG_BITS-1:0] i_request_tag,
     output logic o_request_loaded,
     output logic o_request_repeat,
@@ -37,7 +39,7 @@ module ldg_lane_set_lset_tx
     // LSET words
     output logic o_lset_valid,
     input logic i_lset_ready,
-    output logic [2:0][WORD_BITS-1:0] o_lset_words
+    output logic [LSET_WORDS-1:0][WORD_BITS-1:0] o_lset_words
 );
 
   localparam int FIELD_BITS = 2 * LANES;
@@ -55,6 +57,10 @@ module ldg_lane_set_lset_tx
     return seal_control(code, bits[7:0], bits[15:8]);
   endfunction
 
+  function automatic word_t interval_word(logic [7:0] interval);
+    return seal_control(CODE_LSET_INTERVAL, interval, 8'h00);
+  endfunction
+
   function automatic word_t header_word(lset_op_e op, logic is_automatic, logic warm, logic master,
                                         tag_t tag);
     return seal_control(CODE_LSET, {3'b000, warm, master, is_automatic, op}, tag);
@@ -62,11 +68,11 @@ module ldg_lane_set_lset_tx
 
   logic send_busy_r;
   logic send_request_r;
-  word_t [2:0] send_words_r;
+  word_t [LSET_WORDS-1:0] send_words_r;
   logic [REPEAT_BITS-1:0] repeat_count_r;
   logic send_busy_nxt;
   logic send_request_nxt;
-  word_t [2:0] send_words_nxt;
+  word_t [LSET_WORDS-1:0] send_words_nxt;
   logic [REPEAT_BITS-1:0] repeat_count_nxt;
   logic load_answer;
   logic load_request;
@@ -100,6 +106,7 @@ module ldg_lane_set_lset_tx
       );
       send_words_nxt[1] = table_word(CODE_LSET_ROLES, i_role, ROLE_OFF);
       send_words_nxt[2] = table_word(CODE_LSET_DIRS, i_dir, DIR_BOTH);
+      send_words_nxt[3] = interval_word(i_interval);
     end
     if (load_request) begin
       send_busy_nxt = 1'b1;
@@ -108,6 +115,7 @@ module ldg_lane_set_lset_tx
                                       i_cfg_master, i_request_tag);
       send_words_nxt[1] = table_word(CODE_LSET_ROLES, i_request_role, ROLE_OFF);
       send_words_nxt[2] = table_word(CODE_LSET_DIRS, i_request_dir, DIR_BOTH);
+      send_words_nxt[3] = interval_word(i_request_interval);
     end
 
     // Repeat an unanswered request

@@ -18,6 +18,7 @@ module ldg_lane_set_switch
     input logic [LANES-1:0][1:0] i_role,
     input logic [LANES-1:0][1:0] i_dir,
     input logic [ALIGN_TAG_BITS-1:0] i_set_align_tag,
+    input logic [7:0] i_interval,
     output logic o_own_switch_done,
     output logic o_switch_busy,
 
@@ -31,6 +32,7 @@ module ldg_lane_set_switch
     output logic o_switch_now,
     output logic o_take_hold,
     output logic [ALIGN_TAG_BITS-1:0] o_tag,
+    output logic [7:0] o_tx_interval,
 
     // Link state
     output logic o_link_up,
@@ -126,6 +128,7 @@ module ldg_lane_set_switch
   logic take_hold_r;
   logic [DRAIN_BITS-1:0] drain_count_r;
   logic [ALIGN_TAG_BITS-1:0] hold_tag_r;
+  logic [7:0] hold_interval_r;
   count_t switch_tx_count;
   logic limit_changes;
   logic hold_start;
@@ -163,13 +166,15 @@ module ldg_lane_set_switch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_far_reset) begin
-      hold_r        <= 1'b0;
-      drain_count_r <= '0;
-      hold_tag_r    <= '0;
+      hold_r          <= 1'b0;
+      drain_count_r   <= '0;
+      hold_tag_r      <= '0;
+      hold_interval_r <= ALIGN_INTERVAL_RESET;
     end else if (hold_start) begin
-      hold_r        <= 1'b1;
-      drain_count_r <= '0;
-      hold_tag_r    <= i_set_align_tag;
+      hold_r          <= 1'b1;
+      drain_count_r   <= '0;
+      hold_tag_r      <= i_set_align_tag;
+      hold_interval_r <= i_interval;
     end else if (hold_release) begin
       hold_r <= 1'b0;
     end else if (hold_r) begin
@@ -252,6 +257,7 @@ module ldg_lane_set_switch
   assign o_switch_now       = switch_now_r;
   assign o_take_hold        = take_hold_r;
   assign o_tag              = hold_r ? hold_tag_r : i_set_align_tag;
+  assign o_tx_interval      = hold_r ? hold_interval_r : i_interval;
   assign o_link_up          = link_up_r;
   assign o_auto_switched    = auto_switched_r;
   assign o_frame_limit_rows = limit_rows_r;

@@ -20,6 +20,7 @@ module ldg_lane_set_table
     input logic [LANES-1:0][1:0] i_rx_roles,
     input logic [LANES-1:0][1:0] i_rx_dirs,
     input logic [TAG_BITS-1:0] i_rx_tag,
+    input logic [7:0] i_rx_interval,
     input logic i_rx_automatic,
     input logic i_rx_warm,
 
@@ -32,6 +33,7 @@ module ldg_lane_set_table
     input logic i_job_request_warm,
     input logic [LANES-1:0][1:0] i_job_request_role,
     input logic [LANES-1:0][1:0] i_job_request_dir,
+    input logic [7:0] i_job_request_interval,
     input logic i_auto_request,
     input logic [LANES-1:0][1:0] i_auto_role,
     input logic [LANES-1:0][1:0] i_auto_dir,
@@ -39,12 +41,14 @@ module ldg_lane_set_table
     // Far end and own transmitter
     input logic [LANES-1:0] i_lane_active,
     input logic [LANES-1:0] i_rx_map,
+    input logic i_rx_align_seen,
     input logic [ALIGN_TAG_BITS-1:0] i_rx_align_tag,
     input logic i_own_switch_done,
 
     // Table in force
     output logic [LANES-1:0][1:0] o_role,
     output logic [LANES-1:0][1:0] o_dir,
+    output logic [7:0] o_interval,
     output logic [$clog2(LANES+1)-1:0] o_size,
     output logic [ALIGN_TAG_BITS-1:0] o_set_align_tag,
     output logic o_synced,
@@ -54,12 +58,19 @@ module ldg_lane_set_table
     output logic [LANES-1:0] o_hot_map,
     output logic [LANES-1:0] o_rx_set,
 
+    // ALIGN interval of the far end's rows
+    output logic [7:0] o_rx_interval,
+    output logic o_rx_new_valid,
+    output logic [ALIGN_TAG_BITS-1:0] o_rx_tag_new,
+    output logic [7:0] o_rx_interval_new,
+
     // Own request
     output logic o_pending,
     output logic o_request_automatic,
     output logic o_request_warm,
     output logic [LANES-1:0][1:0] o_request_role,
     output logic [LANES-1:0][1:0] o_request_dir,
+    output logic [7:0] o_request_interval,
     output logic [TAG_BITS-1:0] o_request_tag,
     output logic o_request_due,
     output logic o_request_hold,
@@ -77,6 +88,8 @@ module ldg_lane_set_table
   typedef logic [LANES-1:0] map_t;
   typedef logic [TAG_BITS-1:0] tag_t;
   typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [7:0] interval_t;
+  typedef logic [ALIGN_TAG_BITS-1:0] align_tag_t;
 
   // Table of the reset LANE_CFG
   localparam field_t RESET_ROLE = {LANES{2'(ROLE_ACTIVE)}};
@@ -128,6 +141,7 @@ module ldg_lane_set_table
   // Committed table and lane set in force
   field_t role_r;
   field_t dir_r;
+  interval_t interval_r;
   count_t size_r;
   tag_t   set_tag_r;
   logic   synced_r;
@@ -142,13 +156,21 @@ module ldg_lane_set_table
   logic   request_warm_r;
   field_t request_role_r;
   field_t request_dir_r;
+  interval_t request_interval_r;
   tag_t   tag_r;
   logic   request_due_r;
   logic   confirm_r;
 
+  // Sets whose far-end ALIGN rows are awaited, oldest first
+  interval_t rx_interval_r;
+  logic [1:0] await_valid_r;
+  align_tag_t [1:0] await_tag_r;
+  interval_t [1:0] await_interval_r;
+
   // Next state
   field_t role_nxt;
   field_t dir_nxt;
+  interval_t interval_nxt;
   count_t size_nxt;
   tag_t   set_tag_nxt;
   logic   synced_nxt;
@@ -161,14 +183,24 @@ module ldg_lane_set_table
   logic   request_warm_nxt;
   field_t request_role_nxt;
   field_t request_dir_nxt;
+  interval_t request_interval_nxt;
   tag_t   tag_nxt;
   logic   request_due_nxt;
   logic   confirm_nxt;
+  interval_t rx_interval_nxt;
+  logic [1:0] await_valid_nxt;
+  align_tag_t [1:0] await_tag_nxt;
+  interval_t [1:0] await_interval_nxt;
+  logic   own_dropped;
+  logic   set_record;
+  align_tag_t record_tag;
+  interval_t record_interval;
 
   // Switch
   logic   switch_event;
   field_t switch_role;
   field_t switch_dir;
+  interval_t switch_interval;
   tag_t   switch_tag;
   logic   switch_automatic;
   logic   switch_resize;
@@ -204,6 +236,7 @@ module ldg_lane_set_table
   always_comb begin
     role_nxt = role_r;
     dir_nxt = dir_r;
+    interval_nxt = interval_r;
     size_nxt = size_r;
     set_tag_nxt = set_tag_r;
     synced_nxt = synced_r;
@@ -216,16 +249,22 @@ module ldg_lane_set_table
     request_warm_nxt = request_warm_r;
     request_role_nxt = request_role_r;
     request_dir_nxt = request_dir_r;
+    request_interval_nxt = request_interval_r;
     tag_nxt = tag_r;
     request_due_nxt = request_due_r;
     confirm_nxt = confirm_r;
     switch_event = 1'b0;
     switch_role = role_r;
     switch_dir = dir_r;
+    switch_interval = interval_r;
     switch_tag = set_tag_r;
     switch_automatic = 1'b0;
     switch_resize = 1'b0;
     switch_warm = 1'b0;
+    own_dropped = 1'b0;
+    set_record = 1'b0;
+    record_tag = new_tag[ALIGN_TAG_BITS-1:0];
+    record_interval = request_interval_r;
 
     // Mark the request sent, or due again when unanswered
     if (i_request_loaded) begin
@@ -244,14 +283,18 @@ module ldg_lane_set_table
       confirm_nxt = 1'b0;
       tag_nxt = new_tag;
       request_due_nxt = 1'b1;
+      own_dropped = 1'b1;
+      set_record = 1'b1;
     end else if (i_answer_in) begin
       pending_nxt = 1'b0;
       request_due_nxt = 1'b0;
       confirm_nxt = 1'b0;
+      own_dropped = !i_answer_accept;
       if (i_answer_accept && !confirm_r) begin
         switch_event = 1'b1;
         switch_role = request_role_r;
         switch_dir = request_dir_r;
+        switch_interval = request_interval_r;
         switch_tag = tag_r;
         switch_automatic = request_automatic_r;
         switch_resize = !request_automatic_r && !request_warm_r;
@@ -264,6 +307,7 @@ module ldg_lane_set_table
       pending_nxt = 1'b0;
       request_due_nxt = 1'b0;
       confirm_nxt = 1'b0;
+      own_dropped = 1'b1;
     end
 
     // Commit at once on a win over the far end's request for the same failure
@@ -275,6 +319,7 @@ module ldg_lane_set_table
       switch_event = 1'b1;
       switch_role = request_role_r;
       switch_dir = request_dir_r;
+      switch_interval = request_interval_r;
       switch_tag = tag_r;
       switch_automatic = 1'b1;
     end
@@ -284,7 +329,11 @@ module ldg_lane_set_table
       switch_event = 1'b1;
       switch_role = i_rx_roles;
       switch_dir = i_rx_dirs;
+      switch_interval = i_rx_interval;
       switch_tag = i_rx_tag;
+      set_record = 1'b1;
+      record_tag = i_rx_tag[ALIGN_TAG_BITS-1:0];
+      record_interval = i_rx_interval;
       switch_automatic = i_rx_automatic;
       switch_resize = !i_rx_automatic && !i_rx_warm;
       switch_warm = i_rx_warm;
@@ -297,8 +346,11 @@ module ldg_lane_set_table
       request_warm_nxt = i_job_request_warm;
       request_role_nxt = i_job_request_role;
       request_dir_nxt = i_job_request_dir;
+      request_interval_nxt = i_job_request_interval;
       tag_nxt = new_tag;
       request_due_nxt = 1'b1;
+      set_record = 1'b1;
+      record_interval = i_job_request_interval;
     end
 
     // Start an automatic request
@@ -308,8 +360,11 @@ module ldg_lane_set_table
       request_warm_nxt = 1'b0;
       request_role_nxt = i_auto_role;
       request_dir_nxt = i_auto_dir;
+      request_interval_nxt = interval_r;
       tag_nxt = new_tag;
       request_due_nxt = 1'b1;
+      set_record = 1'b1;
+      record_interval = interval_r;
     end
 
     // Switch to the new table
@@ -321,6 +376,7 @@ module ldg_lane_set_table
     if (switch_event) begin
       role_nxt = switch_role;
       dir_nxt = switch_live;
+      interval_nxt = switch_interval;
       set_tag_nxt = switch_tag;
       set_warm_nxt = switch_warm;
       if (switch_resize) begin
@@ -360,6 +416,7 @@ module ldg_lane_set_table
       switch_event = 1'b0;
       role_nxt = RESET_ROLE;
       dir_nxt = RESET_DIR;
+      interval_nxt = ALIGN_INTERVAL_RESET;
       size_nxt = count_t'(LANES);
       set_tag_nxt = '0;
       synced_nxt = 1'b1;
@@ -372,16 +429,92 @@ module ldg_lane_set_table
       request_warm_nxt = 1'b0;
       request_role_nxt = RESET_ROLE;
       request_dir_nxt = RESET_DIR;
+      request_interval_nxt = ALIGN_INTERVAL_RESET;
       tag_nxt = '0;
       request_due_nxt = 1'b0;
       confirm_nxt = 1'b0;
     end
   end
 
+  // Follow the ALIGN interval of the far end's rows
+  // A set is awaited from this end's request or its accept of a far request
+  // until the far end's ALIGN rows name it. Two can be awaited when a failure
+  // request replaces a manual request that the far end may have accepted
+  // already, and the far end then sends rows of both, oldest first.
+  always_comb begin
+    rx_interval_nxt = rx_interval_r;
+    await_valid_nxt = await_valid_r;
+    await_tag_nxt = await_tag_r;
+    await_interval_nxt = await_interval_r;
+
+    // Take the interval of a set once the far end's rows name it
+    // Only a fresh release counts, because the tag it leaves behind is not
+    // cleared when the far end resets.
+    if (i_rx_align_seen && await_valid_r[1] && (i_rx_align_tag == await_tag_r[1])) begin
+      rx_interval_nxt = await_interval_r[1];
+      await_valid_nxt = '0;
+    end else if (i_rx_align_seen && await_valid_r[0] && (i_rx_align_tag == await_tag_r[0])) begin
+      rx_interval_nxt = await_interval_r[0];
+      await_valid_nxt = {1'b0, await_valid_r[1]};
+      await_tag_nxt[0] = await_tag_r[1];
+      await_interval_nxt[0] = await_interval_r[1];
+    end
+
+    // Forget the own request once it is refused or lost
+    if (own_dropped) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (await_tag_nxt[slot] == tag_r[ALIGN_TAG_BITS-1:0]) begin
+          await_valid_nxt[slot] = 1'b0;
+        end
+      end
+      if (!await_valid_nxt[0]) begin
+        await_valid_nxt = {1'b0, await_valid_nxt[1]};
+        await_tag_nxt[0] = await_tag_nxt[1];
+        await_interval_nxt[0] = await_interval_nxt[1];
+      end
+    end
+
+    // Await the set just requested or accepted
+    if (set_record) begin
+      if (await_valid_nxt[0]) begin
+        await_valid_nxt[1] = 1'b1;
+        await_tag_nxt[1] = record_tag;
+        await_interval_nxt[1] = record_interval;
+      end else begin
+        await_valid_nxt[0] = 1'b1;
+        await_tag_nxt[0] = record_tag;
+        await_interval_nxt[0] = record_interval;
+      end
+    end
+
+    // Start again from the reset table with the far end
+    if (i_far_reset) begin
+      rx_interval_nxt = ALIGN_INTERVAL_RESET;
+      await_valid_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_interval_r <= ALIGN_INTERVAL_RESET;
+      await_valid_r <= '0;
+    end else begin
+      rx_interval_r <= rx_interval_nxt;
+      await_valid_r <= await_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    await_tag_r      <= await_tag_nxt;
+    await_interval_r <= await_interval_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       role_r              <= RESET_ROLE;
       dir_r               <= RESET_DIR;
+      interval_r          <= ALIGN_INTERVAL_RESET;
+      request_interval_r  <= ALIGN_INTERVAL_RESET;
       role_out_r          <= RESET_ROLE;
       dir_out_r           <= RESET_DIR;
       request_role_r      <= RESET_ROLE;
@@ -400,6 +533,8 @@ module ldg_lane_set_table
     end else begin
       role_r              <= role_nxt;
       dir_r               <= dir_nxt;
+      interval_r          <= interval_nxt;
+      request_interval_r  <= request_interval_nxt;
       role_out_r          <= role_out_nxt;
       dir_out_r           <= dir_out_nxt;
       request_role_r      <= request_role_nxt;
@@ -420,6 +555,7 @@ module ldg_lane_set_table
 
   assign o_role = role_r;
   assign o_dir = dir_r;
+  assign o_interval = interval_r;
   assign o_size = size_r;
   assign o_set_align_tag = set_tag_r[ALIGN_TAG_BITS-1:0];
   assign o_synced = synced_r;
@@ -433,10 +569,15 @@ module ldg_lane_set_table
   assign o_request_warm = request_warm_r;
   assign o_request_role = request_role_r;
   assign o_request_dir = request_dir_r;
+  assign o_request_interval = request_interval_r;
   assign o_request_tag = tag_r;
   assign o_request_due = request_due_r;
   assign o_request_hold = pending_r && !request_joins && !confirm_r;
   assign o_switch_event = switch_event;
+  assign o_rx_interval = rx_interval_r;
+  assign o_rx_new_valid = await_valid_r[0];
+  assign o_rx_tag_new = await_tag_r[0];
+  assign o_rx_interval_new = await_interval_r[0];
   assign o_switch_automatic = switch_automatic;
   assign o_switch_role = switch_role;
   assign o_switch_live = switch_live;
@@ -487,6 +628,13 @@ module ldg_lane_set_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       confirm_r |-> pending_r && request_automatic_r)
   else $error("early commit kept for a request that is not an automatic failure request");
+
+  a_one_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_far_switch && (i_job_request || i_auto_request)) && !(i_job_request && i_auto_request));
+
+  a_await_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) await_valid_r[1] |-> await_valid_r[0]);
 
   a_new_tag_differs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

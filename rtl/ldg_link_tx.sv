@@ -40,7 +40,7 @@ module ldg_link_tx
     input  credit_t         i_fct_limit,
     output logic            o_fct_taken,
     input  logic            i_lset_valid,
-    input  word_t     [2:0] i_lset_words,
+    input  word_t     [LSET_WORDS-1:0] i_lset_words,
     output logic            o_lset_ready,
 
     // Received link control

@@ -37,7 +37,7 @@ module ldg_link_tx_out
     input  credit_t         i_fct_limit,
     output logic            o_fct_taken,
     input  logic            i_lset_valid,
-    input  word_t     [2:0] i_lset_words,
+    input  word_t     [LSET_WORDS-1:0] i_lset_words,
     output logic            o_lset_ready,
 
     // Word groups to the multi-lane layer
@@ -58,10 +58,11 @@ module ldg_link_tx_out
   localparam logic [1:0] MODE_NACK = 2'd1;
   localparam logic [1:0] MODE_LSET = 2'd2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LSET_IDLE,
     LSET_ROLES,
     LSET_DIRECTIONS,
+    LSET_INTERVAL,
     LSET_HANDOVER
   } lset_state_e;
 
@@ -261,7 +262,8 @@ module ldg_link_tx_out
 
   always_comb begin
     select = SELECT_NONE;
-    if (lset_state_r == LSET_ROLES || lset_state_r == LSET_DIRECTIONS) begin
+    if (lset_state_r == LSET_ROLES || lset_state_r == LSET_DIRECTIONS ||
+        lset_state_r == LSET_INTERVAL) begin
       if (lset_open) begin
         select = SELECT_LSET;
       end
@@ -307,7 +309,7 @@ module ldg_link_tx_out
     end
   end
 
-  // Step through the three LSET words
+  // Step through the four LSET words
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_link_reset) begin
       lset_state_r <= LSET_IDLE;
@@ -315,6 +317,7 @@ module ldg_link_tx_out
       unique case (lset_state_r)
         LSET_IDLE: lset_state_r <= LSET_ROLES;
         LSET_ROLES: lset_state_r <= LSET_DIRECTIONS;
+        LSET_DIRECTIONS: lset_state_r <= LSET_INTERVAL;
         default: lset_state_r <= LSET_HANDOVER;
       endcase
     end else if (lset_done) begin
@@ -329,7 +332,7 @@ module ldg_link_tx_out
       out_lset_last_r <= 1'b0;
     end else if (load) begin
       out_valid_r <= select != SELECT_NONE;
-      out_lset_last_r <= (select == SELECT_LSET) && (lset_state_r == LSET_DIRECTIONS);
+      out_lset_last_r <= (select == SELECT_LSET) && (lset_state_r == LSET_INTERVAL);
     end
   end
 
@@ -345,7 +348,8 @@ module ldg_link_tx_out
           unique case (lset_state_r)
             LSET_IDLE: out_words_r[0] <= i_lset_words[0];
             LSET_ROLES: out_words_r[0] <= i_lset_words[1];
-            default: out_words_r[0] <= i_lset_words[2];
+            LSET_DIRECTIONS: out_words_r[0] <= i_lset_words[2];
+            default: out_words_r[0] <= i_lset_words[3];
           endcase
         end
         // Send the NACK of a link that is down on the hot spares too
@@ -402,7 +406,7 @@ module ldg_link_tx_out
   a_lset_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
       lset_state_r != LSET_IDLE |-> i_lset_valid)
-  else $error("LSET request dropped before its third word was sent");
+  else $error("LSET request dropped before its last word was sent");
 `endif
 
 endmodule

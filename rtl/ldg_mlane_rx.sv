@@ -38,7 +38,7 @@ module ldg_mlane_rx
     output nack_t o_nack,
     output fct_t [VCS-1:0] o_fct,
     output logic o_lset_valid,
-    output logic [2:0][WORD_BITS-1:0] o_lset_words,
+    output logic [LSET_WORDS-1:0][WORD_BITS-1:0] o_lset_words,
     output logic [3:0] o_crc8_errors
 );
 
@@ -52,9 +52,10 @@ module ldg_mlane_rx
 
   // LSET assembly
   typedef enum logic [1:0] {
-    LSET_WAIT_HEADER = 2'd0,
-    LSET_WAIT_ROLES  = 2'd1,
-    LSET_WAIT_DIRS   = 2'd2
+    LSET_WAIT_HEADER   = 2'd0,
+    LSET_WAIT_ROLES    = 2'd1,
+    LSET_WAIT_DIRS     = 2'd2,
+    LSET_WAIT_INTERVAL = 2'd3
   } lset_state_e;
 
   logic [TIME_BITS-1:0] now_r;
@@ -105,6 +106,7 @@ module ldg_mlane_rx
   logic [LANES-1:0] is_lset_header;
   logic [LANES-1:0] is_lset_roles;
   logic [LANES-1:0] is_lset_dirs;
+  logic [LANES-1:0] is_lset_interval;
   logic [LANES-1:0] lset_scope;
 
   // Frame words packed for the row former
@@ -130,12 +132,14 @@ module ldg_mlane_rx
   logic row_header;
   logic row_roles;
   logic row_dirs;
+  logic row_interval;
   logic row_suspect;
   word_t header_word;
   word_t roles_word;
   word_t dirs_word;
+  word_t interval_word;
   lset_state_e lset_state_r;
-  word_t [2:0] lset_words_r;
+  word_t [LSET_WORDS-1:0] lset_words_r;
   logic lset_valid_r;
 
   // Time stamps for marks
@@ -248,16 +252,17 @@ module ldg_mlane_rx
       control = row_control_r[lane];
       code = row_word_r[lane][7:0];
       known = control && (code inside {CODE_IDLE_INIT, CODE_SOF, CODE_END, CODE_ACK, CODE_NACK,
-          CODE_FCT, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS});
+          CODE_FCT, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS, CODE_LSET_INTERVAL});
 
       // A map lane that gave no word leaves a damaged slot
       slot_damaged[lane] = row_valid_r && row_map_r[lane] &&
           (!row_present_r[lane] || row_damaged_r[lane] || !(!control || known));
 
       checked[lane] = row_valid_r && row_present_r[lane] && !row_damaged_r[lane] && control &&
-          (code inside {CODE_ACK, CODE_NACK, CODE_FCT, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS});
+          (code inside {CODE_ACK, CODE_NACK, CODE_FCT, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS,
+          CODE_LSET_INTERVAL});
       lset_scope[lane] = row_valid_r && row_present_r[lane] &&
-          (code inside {CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS});
+          (code inside {CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS, CODE_LSET_INTERVAL});
       crc_good[lane] = crc8_ok(row_word_r[lane]);
 
       // Link control from map lanes, LSET and NACK from every lane of the set
@@ -270,6 +275,7 @@ module ldg_mlane_rx
       is_lset_header[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET);
       is_lset_roles[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET_ROLES);
       is_lset_dirs[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET_DIRS);
+      is_lset_interval[lane] = checked[lane] && crc_good[lane] && (code == CODE_LSET_INTERVAL);
 
       frame_word[lane] = slot_damaged[lane] || (row_valid_r && row_map_r[lane] &&
           (!control || ((code == CODE_SOF) || (code == CODE_END))));
@@ -362,9 +368,11 @@ module ldg_mlane_rx
     row_header = 1'b0;
     row_roles = 1'b0;
     row_dirs = 1'b0;
+    row_interval = 1'b0;
     header_word = '0;
     roles_word = '0;
     dirs_word = '0;
+    interval_word = '0;
     errors = 0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (is_ack[lane]) begin
@@ -394,6 +402,10 @@ module ldg_mlane_rx
         row_dirs  = 1'b1;
         dirs_word = row_word_r[lane];
       end
+      if (is_lset_interval[lane]) begin
+        row_interval  = 1'b1;
+        interval_word = row_word_r[lane];
+      end
       errors = errors + int'(crc_bad[lane]);
     end
     crc8_errors_nxt = 4'(errors);
@@ -414,7 +426,7 @@ module ldg_mlane_rx
     end
   end
 
-  // Assemble header, roles and directions from consecutive LSET rows
+  // Assemble header, roles, directions and interval from consecutive LSET rows
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lset_state_r <= LSET_WAIT_HEADER;
@@ -429,10 +441,13 @@ module ldg_mlane_rx
         lset_state_r    <= LSET_WAIT_DIRS;
         lset_words_r[1] <= roles_word;
       end else if (row_dirs && (lset_state_r == LSET_WAIT_DIRS)) begin
-        lset_state_r    <= LSET_WAIT_HEADER;
+        lset_state_r    <= LSET_WAIT_INTERVAL;
         lset_words_r[2] <= dirs_word;
+      end else if (row_interval && (lset_state_r == LSET_WAIT_INTERVAL)) begin
+        lset_state_r    <= LSET_WAIT_HEADER;
+        lset_words_r[3] <= interval_word;
         lset_valid_r    <= 1'b1;
-      end else if (row_roles || row_dirs || row_suspect) begin
+      end else if (row_roles || row_dirs || row_interval || row_suspect) begin
         lset_state_r <= LSET_WAIT_HEADER;
       end
     end

@@ -91,12 +91,14 @@ module ldg_top
   logic [LANES-1:0][1:0] lane_dir;
   logic [LANES-1:0][1:0] table_role;
   logic [LANES-1:0][1:0] table_dir;
+  logic [7:0] table_interval;
 
   // Lane set
   logic [LANES-1:0] tx_map;
   logic [LANES-1:0] hot_map;
   logic [LANES-1:0] rx_set;
   logic [3:0] lane_tag;
+  logic [7:0] tx_interval;
   logic switch_now;
   logic [LANES-1:0] tx_map_next;
   logic align_sent;
@@ -111,9 +113,9 @@ module ldg_top
   logic auto_switched;
   logic lset_tx_valid;
   logic lset_tx_ready;
-  logic [2:0][WORD_BITS-1:0] lset_tx_words;
+  logic [LSET_WORDS-1:0][WORD_BITS-1:0] lset_tx_words;
   logic lset_rx_valid;
-  logic [2:0][WORD_BITS-1:0] lset_rx_words;
+  logic [LSET_WORDS-1:0][WORD_BITS-1:0] lset_rx_words;
 
   // Link transmit to multi-lane
   logic grp_valid;
@@ -319,6 +321,7 @@ module ldg_top
       .i_far_reset(link_reset),
       .i_cfg_role(cfg.role[LANES-1:0]),
       .i_cfg_dir(cfg.dir[LANES-1:0]),
+      .i_cfg_interval(cfg.align_interval),
       .i_cfg_master(cfg.master),
       .i_commit(cfg_commit),
       .o_commit_done(cfg_lanes_done),
@@ -333,6 +336,7 @@ module ldg_top
       .o_lane_dir(lane_dir),
       .o_table_role(table_role),
       .o_table_dir(table_dir),
+      .o_table_interval(table_interval),
       .i_tx_map(tx_map),
       .o_tx_map_next(tx_map_next),
       .o_switch_now(switch_now),
@@ -341,6 +345,11 @@ module ldg_top
       .o_hot_map(hot_map),
       .o_rx_set(rx_set),
       .o_tag(lane_tag),
+      .o_tx_interval(tx_interval),
+      .o_rx_interval(),
+      .o_rx_new_valid(),
+      .o_rx_tag_new(),
+      .o_rx_interval_new(),
       .o_link_up(link_up),
       .o_replay_hold(replay_hold),
       .o_auto_switched(auto_switched),
@@ -363,7 +372,7 @@ module ldg_top
       .i_tx_map_next(tx_map_next),
       .i_switch_now(switch_now),
       .i_hot_map(hot_map),
-      .i_align_interval(cfg.align_interval),
+      .i_align_interval(tx_interval),
       .i_tag(lane_tag),
       .i_grp_valid(grp_valid),
       .o_grp_ready(grp_ready),
@@ -735,6 +744,7 @@ module ldg_top
       .i_lane_state(lane_state),
       .i_table_role(table_role),
       .i_table_dir(table_dir),
+      .i_table_interval(table_interval),
       .i_lane_active(lane_active),
       .i_tx_map(tx_map),
       .i_rx_map(rx_map),

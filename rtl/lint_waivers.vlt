@@ -10,3 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sram_models/*"
 // The package holds constants for every unit, and a lint run of one unit
 // uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/ldg_pkg.sv"
+
+// The lane receivers measure the far end's ALIGN interval, so the lane set's
+// receive interval outputs are left open in the top level
+lint_off -rule PINCONNECTEMPTY -file "*rtl/ldg_top.sv" -match "*o_rx_*"

@@ -22,9 +22,10 @@ module ldg_lane_set_tb
     int due;
     bit is_align;
     map_t lanes;
-    word_t [2:0] words;
+    word_t [LSET_WORDS-1:0] words;
     map_t map;
     logic [3:0] tag;
+    logic [7:0] interval;
   } message_t;
 
   logic clk = 1'b0;
@@ -38,6 +39,7 @@ module ldg_lane_set_tb
   // Ports of both ends
   field_t cfg_role[ENDS];
   field_t cfg_dir[ENDS];
+  logic [7:0] cfg_interval[ENDS];
   logic commit[ENDS];
   logic master[ENDS];
   bit equal_masters;
@@ -53,6 +55,12 @@ module ldg_lane_set_tb
   field_t lane_dir[ENDS];
   field_t table_role[ENDS];
   field_t table_dir[ENDS];
+  logic [7:0] table_interval[ENDS];
+  logic [7:0] tx_interval[ENDS];
+  logic [7:0] rx_interval[ENDS];
+  logic rx_new_valid[ENDS];
+  logic [3:0] rx_tag_new[ENDS];
+  logic [7:0] rx_interval_new[ENDS];
   map_t tx_map[ENDS];
   map_t tx_map_next[ENDS];
   logic switch_now[ENDS];
@@ -67,9 +75,9 @@ module ldg_lane_set_tb
   logic [5:0] frame_limit_rows[ENDS];
   logic lset_valid[ENDS];
   logic lset_ready[ENDS];
-  word_t [2:0] lset_words[ENDS];
+  word_t [LSET_WORDS-1:0] lset_words[ENDS];
   logic lset_in_valid[ENDS];
-  word_t [2:0] lset_in_words[ENDS];
+  word_t [LSET_WORDS-1:0] lset_in_words[ENDS];
 
   for (genvar e = 0; e < ENDS; e++) begin : g_end
     ldg_lane_set #(
@@ -80,6 +88,7 @@ module ldg_lane_set_tb
         .i_far_reset(far_reset[e]),
         .i_cfg_role(cfg_role[e]),
         .i_cfg_dir(cfg_dir[e]),
+        .i_cfg_interval(cfg_interval[e]),
         .i_cfg_master(master[e]),
         .i_commit(commit[e]),
         .o_commit_done(commit_done[e]),
@@ -94,6 +103,7 @@ module ldg_lane_set_tb
         .o_lane_dir(lane_dir[e]),
         .o_table_role(table_role[e]),
         .o_table_dir(table_dir[e]),
+        .o_table_interval(table_interval[e]),
         .i_tx_map(tx_map[e]),
         .o_tx_map_next(tx_map_next[e]),
         .o_switch_now(switch_now[e]),
@@ -102,6 +112,11 @@ module ldg_lane_set_tb
         .o_hot_map(hot_map[e]),
         .o_rx_set(rx_set[e]),
         .o_tag(tag[e]),
+        .o_tx_interval(tx_interval[e]),
+        .o_rx_interval(rx_interval[e]),
+        .o_rx_new_valid(rx_new_valid[e]),
+        .o_rx_tag_new(rx_tag_new[e]),
+        .o_rx_interval_new(rx_interval_new[e]),
         .o_link_up(link_up[e]),
         .o_replay_hold(replay_hold[e]),
         .o_auto_switched(auto_switched[e]),
@@ -194,7 +209,7 @@ module ldg_lane_set_tb
   endfunction
 
   // Damage one word so that the receiver drops the set
-  function automatic bit lset_lost(int from, word_t [2:0] words);
+  function automatic bit lset_lost(int from, word_t [LSET_WORDS-1:0] words);
     int index;
     index = (words[0][9:8] == LSET_REQUEST) ? lose_request_word[from] : lose_answer_word[from];
     if (index < 0) return 1'b0;
@@ -204,6 +219,29 @@ module ldg_lane_set_tb
     else lose_answer_word[from] = -1;
     lost_count++;
     return 1'b1;
+  endfunction
+
+  // Interval that a lane receiver takes for the gap after a pair, by its tag
+  // The pair is checked against the interval that the far end's transmitter
+  // sent it with, and the set it names must be the one in force afterwards.
+  int interval_checks[ENDS];
+  int interval_due[ENDS];
+  logic [7:0] interval_expected[ENDS];
+  logic [3:0] interval_tag[ENDS];
+  int lset_taken_at[ENDS];
+
+  function automatic void check_align_interval(int e, message_t message);
+    logic [7:0] taken;
+    taken = (rx_new_valid[e] && rx_tag_new[e] == message.tag) ? rx_interval_new[e] :
+        rx_interval[e];
+    if (taken != message.interval) begin
+      fail($sformatf("end %0d takes interval %0d for a pair with tag %0d sent at interval %0d", e,
+                     taken, message.tag, message.interval));
+    end
+    interval_checks[e]++;
+    interval_due[e] = cycle + 2;
+    interval_expected[e] = message.interval;
+    interval_tag[e] = message.tag;
   endfunction
 
   // Clear what an end sends and what it has taken from the far end
@@ -263,6 +301,7 @@ module ldg_lane_set_tb
           message.lanes = lane_active[e] | tx_map[e] | hot_map[e] | tx_map_next[e];
           message.map = tx_map_next[e];
           message.tag = tag[e];
+          message.interval = tx_interval[e];
           push(e, message);
           pair_second[e] = 1;
           align_count[e] = 0;
@@ -304,6 +343,7 @@ module ldg_lane_set_tb
           usable  = message.lanes & ~broken[far] & rx_set[e] & lane_active[e];
           if (message.is_align) begin
             if (usable != '0) begin
+              check_align_interval(e, message);
               rx_map[e] <= message.map;
               rx_align_tag[e] <= message.tag;
               rx_align_seen[e] <= 1'b1;
@@ -312,6 +352,7 @@ module ldg_lane_set_tb
           end else if ((usable & deskewed[e]) != '0) begin
             lset_in_valid[e] <= 1'b1;
             lset_in_words[e] <= message.words;
+            lset_taken_at[e] = cycle;
           end
         end
       end
@@ -453,6 +494,10 @@ module ldg_lane_set_tb
   int answers_sent[ENDS];
   int first_request_cycle[ENDS];
   logic [7:0] last_request_tag[ENDS];
+  logic [7:0] last_answer_tag[ENDS];
+  logic [7:0] last_answer_interval[ENDS];
+  logic [7:0] last_request_interval[ENDS];
+  int awaits_checked[ENDS];
   logic link_up_before[ENDS];
 
   always @(posedge clk) begin
@@ -470,7 +515,36 @@ module ldg_lane_set_tb
         link_up_before[e] = link_up[e];
 
         // Count LSET words as they leave
+        // From the first copy of a request, and of an accept of a manual
+        // request, the set is awaited from the far end with its interval.
+        if (lset_ready[e]) begin
+          automatic word_t header = lset_words[e][0];
+          automatic word_t interval_word = lset_words[e][3];
+          automatic bit first_copy;
+          if (interval_word[7:0] != CODE_LSET_INTERVAL || interval_word[23:16] != 8'h00 ||
+              !crc8_ok(interval_word)) begin
+            fail($sformatf("end %0d LSET interval word %08x", e, interval_word));
+          end
+          if (header[9:8] == LSET_REQUEST) begin
+            first_copy = requests_sent[e] == 0 || header[23:16] != last_request_tag[e];
+          end else begin
+            first_copy = answers_sent[e] == 0 || header[23:16] != last_answer_tag[e];
+            last_answer_tag[e] = header[23:16];
+            last_answer_interval[e] = interval_word[15:8];
+          end
+          if (first_copy && (header[9:8] == LSET_REQUEST ||
+                             (header[9:8] == LSET_ACCEPT && !header[10]))) begin
+            if (!rx_new_valid[e]) fail($sformatf("end %0d awaits no set as %08x leaves", e, header));
+            if (!header[10] && (rx_tag_new[e] != header[19:16] ||
+                                rx_interval_new[e] != interval_word[15:8])) begin
+              fail($sformatf("end %0d awaits tag %0d interval %0d as %08x %08x leaves", e,
+                             rx_tag_new[e], rx_interval_new[e], header, interval_word));
+            end
+            awaits_checked[e]++;
+          end
+        end
         if (lset_ready[e] && lset_words[e][0][9:8] == LSET_REQUEST) begin
+          last_request_interval[e] = lset_words[e][3][15:8];
           if (requests_sent[e] == 0) first_request_cycle[e] = cycle;
           requests_sent[e]++;
           last_request_tag[e] = lset_words[e][0][23:16];
@@ -487,6 +561,23 @@ module ldg_lane_set_tb
 
   int limit_due[ENDS];
   bit limit_known[ENDS];
+
+  // The transmit interval moves with the switching ALIGN rows, or with the
+  // reset table at a reset of either end
+  logic [7:0] tx_interval_before[ENDS];
+  bit interval_reset_before[ENDS];
+
+  always @(negedge clk) begin
+    for (int e = 0; e < ENDS; e++) begin
+      if (rst_n && !interval_reset_before[e] && tx_interval[e] != tx_interval_before[e] &&
+          !switch_now[e]) begin
+        fail($sformatf("end %0d transmit interval moved from %0d to %0d without a switch", e,
+                       tx_interval_before[e], tx_interval[e]));
+      end
+      tx_interval_before[e] = tx_interval[e];
+      interval_reset_before[e] = !rst_n || !end_rst_n[e] || far_reset[e];
+    end
+  end
 
   // Invariants every cycle
   always @(negedge clk) begin
@@ -511,6 +602,20 @@ module ldg_lane_set_tb
     if (rst_n) begin
       for (int e = 0; e < ENDS; e++) begin
         automatic int far = 1 - e;
+
+        // Check that the receiver is on the set its far end's rows named
+        // A switching pair sent at once can overtake the automatic request
+        // that set it up, and that request is then awaited until the next pair.
+        if (interval_due[e] == cycle && end_rst_n[e] && !far_reset[e]) begin
+          if (rx_interval[e] != interval_expected[e]) begin
+            fail($sformatf("end %0d receive interval %0d after rows at interval %0d", e,
+                           rx_interval[e], interval_expected[e]));
+          end
+          if (rx_new_valid[e] && rx_tag_new[e] == interval_tag[e] &&
+              lset_taken_at[e] < cycle - 2) begin
+            fail($sformatf("end %0d still awaits tag %0d after its rows", e, interval_tag[e]));
+          end
+        end
         if ((tx_map[e] & ~powered(lane_role[e])) != '0) begin
           fail($sformatf("end %0d sends on a lane it powered down, map %b", e, tx_map[e]));
         end
@@ -549,8 +654,10 @@ module ldg_lane_set_tb
     for (int e = 0; e < ENDS; e++) begin
       cfg_role[e] <= fill_roles(ROLE_ACTIVE);
       cfg_dir[e]  <= '0;
+      cfg_interval[e] <= ALIGN_INTERVAL_RESET;
       commit[e]   <= 1'b0;
       master[e]   <= (e == 0) && !equal_masters;
+      interval_due[e] = 0;
       broken[e] = '0;
       deskew_fault[e] = '0;
       lose_request_word[e] = -1;
@@ -655,6 +762,12 @@ module ldg_lane_set_tb
       if (tx_map[e] !== tx_map_next[e]) fail($sformatf("%s: end %0d has not switched", step, e));
       if (rx_map[1-e] !== tx_map[e])
         fail($sformatf("%s: end %0d map not seen by far end", step, e));
+      if (table_interval[e] !== table_interval[1-e] || tx_interval[e] !== table_interval[e] ||
+          rx_interval[1-e] !== table_interval[e] || rx_new_valid[1-e]) begin
+        fail($sformatf("%s: end %0d interval %0d, sends at %0d, far end receives at %0d%s", step,
+                       e, table_interval[e], tx_interval[e], rx_interval[1-e],
+                       rx_new_valid[1-e] ? " and still awaits a set" : ""));
+      end
     end
     $display("lane_set_tb: %s settled at cycle %0d, roles %p", step, cycle, lane_role[0]);
   endtask
@@ -733,6 +846,26 @@ module ldg_lane_set_tb
     settle(step);
     expect_table(step, spare_table(), '0);
     expect_answers(step, 0, 1, 0);
+  endtask
+
+  // A legal ALIGN interval, the ends of the range often
+  function automatic logic [7:0] random_interval();
+    case ($urandom_range(3))
+      0: return 8'd40;
+      1: return 8'd255;
+      2: return ALIGN_INTERVAL_RESET;
+      default: return 8'($urandom_range(255, 40));
+    endcase
+  endfunction
+
+  task automatic expect_interval(string step, logic [7:0] interval);
+    for (int e = 0; e < ENDS; e++) begin
+      if (table_interval[e] != interval || tx_interval[e] != interval ||
+          rx_interval[e] != interval) begin
+        fail($sformatf("%s: end %0d interval %0d, sends at %0d, receives at %0d, expected %0d",
+                       step, e, table_interval[e], tx_interval[e], rx_interval[e], interval));
+      end
+    end
   endtask
 
   // Cases
@@ -988,13 +1121,13 @@ module ldg_lane_set_tb
     field_t roles = spare_table();
     reset_all();
     setup_spare("loss setup");
-    for (int kind = 0; kind < 6; kind++) begin
+    for (int kind = 0; kind < 2 * LSET_WORDS; kind++) begin
       int start;
       int from = kind % 2;
       roles[LANES-1] = (roles[LANES-1] == ROLE_HOT) ? ROLE_ACTIVE : ROLE_HOT;
       roles[LANES-2] = (roles[LANES-2] == ROLE_HOT) ? ROLE_ACTIVE : ROLE_HOT;
-      if (kind < 3) lose_request_word[from] = kind;
-      else lose_answer_word[1-from] = kind - 3;
+      if (kind < LSET_WORDS) lose_request_word[from] = kind;
+      else lose_answer_word[1-from] = kind - LSET_WORDS;
       start = cycle;
       commit_at(from, roles, '0);
       settle($sformatf("lost word %0d", kind));
@@ -1003,9 +1136,9 @@ module ldg_lane_set_tb
         fail($sformatf("lost word %0d: no word was damaged", kind));
       end
     end
-    expect_answers("lost words", 0, 4, 0);
-    expect_answers("lost words", 1, 3, 0);
-    if (lost_count != 6) fail("lost words: not every kind damaged once");
+    expect_answers("lost words", 0, 5, 0);
+    expect_answers("lost words", 1, 4, 0);
+    if (lost_count != 2 * LSET_WORDS) fail("lost words: not every kind damaged once");
   endtask
 
   task automatic case_collide_manual();
@@ -1490,6 +1623,120 @@ module ldg_lane_set_tb
     end
   endtask
 
+  // The ALIGN interval committed at one end is agreed with the far end
+  task automatic case_interval_commit();
+    int checks = awaits_checked[0] + awaits_checked[1];
+    reset_all();
+    expect_interval("interval after reset", ALIGN_INTERVAL_RESET);
+
+    // The interval alone, at one end
+    cfg_interval[0] <= 8'd100;
+    commit_at(0, fill_roles(ROLE_ACTIVE), '0);
+    settle("interval alone");
+    expect_table("interval alone", fill_roles(ROLE_ACTIVE), '0);
+    expect_interval("interval alone", 8'd100);
+    expect_answers("interval alone", 0, 1, 0);
+    if (last_request_interval[0] != 8'd100 || last_answer_interval[1] != 8'd100) begin
+      fail($sformatf("interval alone: request carried %0d and accept %0d",
+                     last_request_interval[0], last_answer_interval[1]));
+    end
+
+    // The same table at the far end is done at once
+    cfg_interval[1] <= 8'd100;
+    commit_at(1, fill_roles(ROLE_ACTIVE), '0);
+    @(posedge clk);
+    #1;
+    if (done_count[1] != 1) fail("interval in force: commit not done in the next cycle");
+    if (lset_valid[0] || lset_valid[1]) fail("interval in force: LSET sent");
+
+    // A commit of the far end with its older interval asks for that again
+    cfg_interval[1] <= 8'd255;
+    commit_at(1, fill_roles(ROLE_ACTIVE), '0);
+    settle("interval of the far end");
+    expect_interval("interval of the far end", 8'd255);
+    expect_answers("interval of the far end", 1, 2, 0);
+
+    // A warm-up keeps the interval in force until the committed table
+    if (LANES >= 3) begin
+      field_t roles = spare_table();
+      field_t wanted;
+      int start;
+      bit seen_warm;
+      roles[LANES-1] = ROLE_COLD;
+      cfg_interval[0] <= 8'd255;
+      commit_at(0, roles, '0);
+      settle("interval warm-up setup");
+      expect_interval("interval warm-up setup", 8'd255);
+      wanted = roles;
+      wanted[LANES-1] = ROLE_ACTIVE;
+      cfg_interval[0] <= 8'd40;
+      start = cycle;
+      seen_warm = 0;
+      commit_at(0, wanted, '0);
+      while (outstanding[0] != 0) begin
+        @(posedge clk);
+        #1;
+        if (lane_role[0][LANES-1] == ROLE_HOT && lane_role[1][LANES-1] == ROLE_HOT) begin
+          seen_warm = 1;
+          if (table_interval[0] != 8'd255 || table_interval[1] != 8'd255) begin
+            fail($sformatf("interval warm-up: intervals %0d and %0d in the warm-up table",
+                           table_interval[0], table_interval[1]));
+          end
+        end
+        if (cycle - start > 6000) fail("interval warm-up: commit not answered");
+      end
+      settle("interval warm-up");
+      expect_table("interval warm-up", wanted, '0);
+      expect_interval("interval warm-up", 8'd40);
+      if (!seen_warm) fail("interval warm-up: no warm-up table");
+    end
+    if (awaits_checked[0] + awaits_checked[1] == checks) fail("interval: no awaited set checked");
+  endtask
+
+  // Two manual commits that differ only in the interval: the lower wins, and
+  // the roles decide over the interval
+  task automatic case_interval_collision();
+    equal_masters = 1;
+    reset_all();
+    cfg_interval[0] <= 8'd100;
+    cfg_interval[1] <= 8'd80;
+    commit_both(fill_roles(ROLE_ACTIVE), '0, fill_roles(ROLE_ACTIVE), '0);
+    settle("interval collision");
+    expect_interval("interval collision", 8'd80);
+    expect_answers("interval collision", 0, 0, 1);
+    expect_answers("interval collision", 1, 1, 0);
+    if (LANES >= 2) begin
+      field_t roles0 = fill_roles(ROLE_ACTIVE);
+      field_t roles1 = fill_roles(ROLE_ACTIVE);
+      roles0[LANES-1] = ROLE_HOT;
+      roles1[0] = ROLE_HOT;
+      cfg_interval[0] <= 8'd40;
+      cfg_interval[1] <= 8'd250;
+      commit_both(roles0, '0, roles1, '0);
+      settle("roles over interval");
+      expect_table("roles over interval", roles1, '0);
+      expect_interval("roles over interval", 8'd250);
+      expect_answers("roles over interval", 0, 0, 2);
+      expect_answers("roles over interval", 1, 2, 0);
+    end
+    equal_masters = 0;
+  endtask
+
+  // A reset of either end's link domain returns both to the reset interval
+  task automatic case_interval_reset(int reset_end);
+    string step;
+    step = $sformatf("link reset of end %0d at interval 200", reset_end);
+    reset_all();
+    cfg_interval[1-reset_end] <= 8'd200;
+    commit_at(1 - reset_end, fill_roles(ROLE_ACTIVE), '0);
+    settle({step, ", setup"});
+    expect_interval({step, ", setup"}, 8'd200);
+    link_reset(reset_end, 20 + $urandom_range(100));
+    settle(step, 40000);
+    expect_interval(step, ALIGN_INTERVAL_RESET);
+    if (far_resets[1-reset_end] == 0) fail({step, ": the far end's reset was never seen"});
+  endtask
+
   // Random failures, repairs, losses and commits, then calm
   task automatic case_random(int rounds, bit resets = 0);
     reset_all();
@@ -1504,13 +1751,14 @@ module ldg_lane_set_tb
           broken[0] = '0;
           broken[1] = '0;
         end
-        2: lose_request_word[$urandom_range(1)] = $urandom_range(2);
-        3: lose_answer_word[$urandom_range(1)] = $urandom_range(2);
+        2: lose_request_word[$urandom_range(1)] = $urandom_range(LSET_WORDS - 1);
+        3: lose_answer_word[$urandom_range(1)] = $urandom_range(LSET_WORDS - 1);
         default: begin
           automatic int e = $urandom_range(1);
           automatic field_t roles;
           for (int lane = 0; lane < LANES; lane++) roles[lane] = $urandom_range(2);
           roles[$urandom_range(LANES-1)] = ROLE_ACTIVE;
+          if ($urandom_range(2) == 0) cfg_interval[e] <= random_interval();
           if (outstanding[e] == 0) commit_at(e, roles, '0);
         end
         6: link_reset($urandom_range(1), 10 + $urandom_range(150));
@@ -1582,6 +1830,7 @@ module ldg_lane_set_tb
     settle(step, 40000);
     expect_table(step, fill_roles(ROLE_ACTIVE), '0);
     expect_dirs(step, fill_roles(ROLE_ACTIVE), '0);
+    expect_interval(step, ALIGN_INTERVAL_RESET);
     if (far_resets[other] == 0) fail({step, ": the far end's reset was never seen"});
     if (done_count[other] + refused_count[other] != answers) begin
       fail($sformatf("%s: end %0d answered %0d commits, expected %0d", step, other,
@@ -1721,6 +1970,10 @@ module ldg_lane_set_tb
     equal_masters = 0;
 
     case_unchanged();
+    case_interval_commit();
+    case_interval_collision();
+    case_interval_reset(0);
+    case_interval_reset(1);
     if (LANES == 1) begin
       case_one_lane();
     end else if (LANES == 2) begin
@@ -1782,6 +2035,10 @@ module ldg_lane_set_tb
       end
       case_random(40, 1);
     end
+    $display("lane_set_tb: %0d and %0d pairs checked against the interval they were sent at",
+             interval_checks[0], interval_checks[1]);
+    $display("lane_set_tb: %0d and %0d awaited sets checked as requests and accepts left",
+             awaits_checked[0], awaits_checked[1]);
     $display("lane_set_tb: %0d and %0d switches waited for the transmit queue", limit_holds[0],
              limit_holds[1]);
     $display("lane_set_tb: %0d and %0d switches changed the limit with the link down",

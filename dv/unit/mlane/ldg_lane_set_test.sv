@@ -35,7 +35,7 @@ module ldg_lane_set_test
   logic auto_switched;
   logic [5:0] frame_limit_rows;
   logic lset_valid;
-  logic [2:0][WORD_BITS-1:0] lset_words;
+  logic [LSET_WORDS-1:0][WORD_BITS-1:0] lset_words;
 
   ldg_lane_set #(
       .LANES(LANES)
@@ -45,6 +45,7 @@ module ldg_lane_set_test
       .i_far_reset(1'b0),
       .i_cfg_role(cfg_role),
       .i_cfg_dir(cfg_dir),
+      .i_cfg_interval(ALIGN_INTERVAL_RESET),
       .i_cfg_master(1'b0),
       .i_commit(commit),
       .o_commit_done(commit_done),
@@ -59,6 +60,7 @@ module ldg_lane_set_test
       .o_lane_dir(lane_dir),
       .o_table_role(),
       .o_table_dir(),
+      .o_table_interval(),
       .i_tx_map(tx_map),
       .o_tx_map_next(tx_map_next),
       .o_switch_now(switch_now),
@@ -67,6 +69,11 @@ module ldg_lane_set_test
       .o_hot_map(hot_map),
       .o_rx_set(rx_set),
       .o_tag(tag),
+      .o_tx_interval(),
+      .o_rx_interval(),
+      .o_rx_new_valid(),
+      .o_rx_tag_new(),
+      .o_rx_interval_new(),
       .o_link_up(link_up),
       .o_replay_hold(replay_hold),
       .o_auto_switched(auto_switched),
@@ -219,8 +226,12 @@ module ldg_lane_set_test
       if (!lset_valid || lset_words[0][7:0] != CODE_LSET || lset_words[0][9:8] != LSET_REQUEST) begin
         fail("changed table sent no LSET request");
       end
-      if (!crc8_ok(lset_words[0]) || !crc8_ok(lset_words[1]) || !crc8_ok(lset_words[2])) begin
+      if (!crc8_ok(lset_words[0]) || !crc8_ok(lset_words[1]) || !crc8_ok(lset_words[2]) ||
+          !crc8_ok(lset_words[3])) begin
         fail("LSET request with a bad CRC-8");
+      end
+      if (lset_words[3][23:0] != {8'h00, ALIGN_INTERVAL_RESET, CODE_LSET_INTERVAL}) begin
+        fail($sformatf("LSET interval word %08x, expected the interval in force", lset_words[3]));
       end
       if (lset_words[2][9:8] != DIR_OUT) fail("LSET directions not written from the sender");
       repeat (200) @(posedge clk);

@@ -70,7 +70,7 @@ module ldg_mlane_test
   nack_t nack;
   fct_t [VCS-1:0] fct;
   logic lset_valid;
-  logic [2:0][WORD_BITS-1:0] lset_words;
+  logic [LSET_WORDS-1:0][WORD_BITS-1:0] lset_words;
   logic [3:0] crc8_errors;
 
   ldg_mlane_tx #(
@@ -161,7 +161,7 @@ module ldg_mlane_test
   seq_t expected_acks[$];
   nack_t expected_nacks[$];
   credit_t expected_fcts[VCS][$];
-  word_t expected_lsets[$][3];
+  word_t expected_lsets[$][LSET_WORDS];
   bit damaged_positions[int];
   int expected_crc_errors;
   int seen_crc_errors;
@@ -258,18 +258,19 @@ module ldg_mlane_test
     end
 
     if (pick < 5) begin
-      word_t trio[3];
-      trio[0] = seal_control(CODE_LSET, 8'($urandom_range(1, 3)), 8'($urandom));
-      trio[1] = seal_control(CODE_LSET_ROLES, 8'($urandom), 8'($urandom));
-      trio[2] = seal_control(CODE_LSET_DIRS, 8'($urandom), 8'($urandom));
-      for (int i = 0; i < 3; i++) begin
+      word_t set[LSET_WORDS];
+      set[0] = seal_control(CODE_LSET, 8'($urandom_range(1, 3)), 8'($urandom));
+      set[1] = seal_control(CODE_LSET_ROLES, 8'($urandom), 8'($urandom));
+      set[2] = seal_control(CODE_LSET_DIRS, 8'($urandom), 8'($urandom));
+      set[3] = seal_control(CODE_LSET_INTERVAL, 8'($urandom), 8'h00);
+      for (int i = 0; i < LSET_WORDS; i++) begin
         group.mode = 2'd2;
         group.count = 1;
-        group.words[0] = trio[i];
+        group.words[0] = set[i];
         group.control[0] = 1'b1;
         pending.push_back(group);
       end
-      expected_lsets.push_back(trio);
+      expected_lsets.push_back(set);
       sent_controls++;
       return;
     end
@@ -488,7 +489,8 @@ module ldg_mlane_test
         after_pair = 1'b0;
         for (int lane = LANES - 1; lane >= 0; lane--) if (check_map[lane]) first_lane = lane;
         if (first_lane >= 0 && tx_k[first_lane] == K_CONTROL &&
-            (tx_word[first_lane][7:0] inside {CODE_NACK, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS})) begin
+            (tx_word[first_lane][7:0] inside {CODE_NACK, CODE_LSET, CODE_LSET_ROLES, CODE_LSET_DIRS,
+                                               CODE_LSET_INTERVAL})) begin
           // Replicated row, on the map lanes and for LSET on the hot lanes too
           automatic word_t word = tx_word[first_lane];
           automatic logic [1:0] mode = (word[7:0] == CODE_NACK) ? 2'd1 : 2'd2;
@@ -814,7 +816,7 @@ module ldg_mlane_test
       end
       if (lset_valid) begin
         if (expected_lsets.size() == 0) fail("unexpected LSET");
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < LSET_WORDS; i++) begin
           if (lset_words[i] !== expected_lsets[0][i]) fail($sformatf("LSET word %0d differs", i));
         end
         void'(expected_lsets.pop_front());

@@ -59,6 +59,9 @@ module tb_retry #(
   localparam logic [7:0] CODE_NACK = 8'h5C;
   localparam logic [7:0] CODE_FCT = 8'h7C;
 
+  // LSET header, roles, directions and interval
+  localparam int LSET_WORDS = 4;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #(PERIOD / 2) clk = ~clk;
@@ -142,7 +145,7 @@ module tb_retry #(
   credit_t a_fct_limit = '0;
   logic a_fct_taken;
   logic a_lset_valid = 1'b0;
-  word_t [2:0] a_lset_words = '0;
+  word_t [LSET_WORDS-1:0] a_lset_words = '0;
   logic a_lset_ready;
 
   ack_t rx_ack = '0;
@@ -557,7 +560,7 @@ module tb_retry #(
   bit in_frame = 1'b0;
   int lset_step = 0;
   word_t control_expected[$];
-  word_t lset_expected[3];
+  word_t lset_expected[LSET_WORDS];
 
   // Statistics
   int frames_new = 0;
@@ -820,7 +823,7 @@ module tb_retry #(
     if (grp_mode == 2'd2) begin
       if (words != 1 || !grp_control[0]) fail("LSET group shape");
       if (grp_words[0] != lset_expected[lset_step]) fail("LSET word out of order");
-      lset_step = (lset_step + 1) % 3;
+      lset_step = (lset_step + 1) % LSET_WORDS;
       if (lset_step == 0) lsets_checked++;
       return;
     end
@@ -1215,11 +1218,11 @@ module tb_retry #(
       if (a_lset_ready) begin
         a_lset_valid <= 1'b0;
       end else if (!a_lset_valid && random_range(0, 999) == 0) begin
-        word_t words[3];
-        for (int i = 0; i < 3; i++) words[i] = {$urandom} | 32'h0000_0001;
-        for (int i = 0; i < 3; i++) lset_expected[i] = words[i];
+        word_t words[LSET_WORDS];
+        for (int i = 0; i < LSET_WORDS; i++) words[i] = {$urandom} | 32'h0000_0001;
+        for (int i = 0; i < LSET_WORDS; i++) lset_expected[i] = words[i];
         a_lset_valid <= 1'b1;
-        a_lset_words <= {words[2], words[1], words[0]};
+        a_lset_words <= {words[3], words[2], words[1], words[0]};
       end
 
       // Group port: monitor and forward
