@@ -46,6 +46,7 @@ module ldg_mgmt_link
     input logic [LANES-1:0][2:0] i_lane_state,
     input logic [LANES-1:0][1:0] i_table_role,
     input logic [LANES-1:0][1:0] i_table_dir,
+    input logic [7:0] i_table_interval,
     input logic [LANES-1:0] i_lane_active,
     input logic [LANES-1:0] i_tx_map,
     input logic [LANES-1:0] i_rx_map,
@@ -81,6 +82,8 @@ module ldg_mgmt_link
       ACCESS_INDEX_BITS'((int'(ADDR_ISOLATION) - int'(ADDR_LINK_BASE)) / 4);
   localparam logic [ACCESS_INDEX_BITS-1:0] LANE_TABLE_INDEX =
       ACCESS_INDEX_BITS'((int'(ADDR_LANE_TABLE) - int'(ADDR_LINK_BASE)) / 4);
+  localparam logic [ACCESS_INDEX_BITS-1:0] LANE_INTERVAL_INDEX =
+      ACCESS_INDEX_BITS'((int'(ADDR_LANE_INTERVAL) - int'(ADDR_LINK_BASE)) / 4);
   localparam link_cfg_t CFG_RESET = cfg_reset(LANES);
 
   typedef logic [INCREMENT_BITS-1:0] increment_t;
@@ -202,6 +205,8 @@ module ldg_mgmt_link
       for (int lane = 0; lane < LANES; lane++) begin
         read_data[4*lane+:4] = {i_table_dir[lane], i_table_role[lane]};
       end
+    end else if (index == LANE_INTERVAL_INDEX) begin
+      read_data[7:0] = i_table_interval;
     end else if (counter_hit) begin
       for (int c = 0; c < COUNTERS; c++) begin
         if (counter_index == ACCESS_INDEX_BITS'(c)) begin

@@ -34,6 +34,7 @@ package ldg_mgmt_pkg;
   localparam address_t ADDR_LANE_STATE = 12'h104;
   localparam address_t ADDR_ISOLATION = 12'h108;
   localparam address_t ADDR_LANE_TABLE = 12'h10C;
+  localparam address_t ADDR_LANE_INTERVAL = 12'h110;
   localparam address_t ADDR_RX_ERROR = 12'h180;
   localparam address_t ADDR_LANE_DISCONNECT = 12'h1A0;
   localparam address_t ADDR_RETRY = 12'h1C0;

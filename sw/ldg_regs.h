@@ -41,6 +41,7 @@
 #define LDG_LANE_STATE                0x104u
 #define LDG_ISOLATION                 0x108u
 #define LDG_LANE_TABLE                0x10Cu
+#define LDG_LANE_INTERVAL             0x110u
 #define LDG_RX_ERROR_BASE             0x180u
 #define LDG_RX_ERROR_STRIDE           0x4u
 #define LDG_RX_ERROR(l)               (LDG_RX_ERROR_BASE + LDG_RX_ERROR_STRIDE * (l))
@@ -79,6 +80,7 @@
 #define LDG_VC_SLOTS_HI_RESET         0xFFFFFFFFu
 #define LDG_LANE_STATE_RESET          0x00000000u
 #define LDG_ISOLATION_RESET           0x00000000u
+#define LDG_LANE_INTERVAL_RESET       0x00000040u
 #define LDG_RX_ERROR_RESET            0x00000000u
 #define LDG_LANE_DISCONNECT_RESET     0x00000000u
 #define LDG_RETRY_RESET               0x00000000u
@@ -218,6 +220,10 @@
 #define LDG_LANE_TABLE_ROLE_MASK(l)           (0x3u << LDG_LANE_TABLE_ROLE_SHIFT(l))
 #define LDG_LANE_TABLE_DIRECTION_SHIFT(l)     (4u * (l) + 2u)
 #define LDG_LANE_TABLE_DIRECTION_MASK(l)      (0x3u << LDG_LANE_TABLE_DIRECTION_SHIFT(l))
+
+/* LANE_INTERVAL, ALIGN interval of the table in force */
+#define LDG_LANE_INTERVAL_ALIGN_INTERVAL_SHIFT 0u
+#define LDG_LANE_INTERVAL_ALIGN_INTERVAL_MASK  0x000000FFu
 
 /* ISOLATION fields */
 #define LDG_ISOLATION_VC_SHIFT                0u

@@ -61,6 +61,7 @@ module tb_mgmt
   logic [LANES-1:0][2:0] lane_state;
   logic [LANES-1:0][1:0] table_role;
   logic [LANES-1:0][1:0] table_dir;
+  logic [7:0] table_interval;
   logic [LANES-1:0] lane_active;
   logic [LANES-1:0] tx_map;
   logic [LANES-1:0] rx_map;
@@ -100,6 +101,7 @@ module tb_mgmt
       .i_lane_state(lane_state),
       .i_table_role(table_role),
       .i_table_dir(table_dir),
+      .i_table_interval(table_interval),
       .i_lane_active(lane_active),
       .i_tx_map(tx_map),
       .i_rx_map(rx_map),
@@ -200,6 +202,7 @@ module tb_mgmt
     add(12'h104, "LANE_STATE", RO, 0, 0);
     add(12'h108, "ISOLATION", W1C, 0, 0);
     add(12'h10C, "LANE_TABLE", RO, lane_table('0, '0), 0);
+    add(12'h110, "LANE_INTERVAL", RO, 64, 0);
     for (int c = 0; c < COUNTERS; c++) begin
       if (c < 16 && (c % 8) >= LANES) continue;
       add(counter_address(c), counter_name(c), WO, 0, 0);
@@ -686,6 +689,7 @@ module tb_mgmt
       for (int l = 0; l < LANES; l++) lane_state[l] = 3'($urandom_range(6));
       table_role = (2 * LANES)'($urandom);
       table_dir = (2 * LANES)'($urandom);
+      table_interval = 8'($urandom_range(255, 40));
       isolated = VCS'($urandom);
       bc_isolated = $urandom_range(1);
       expected = 0;
@@ -706,6 +710,7 @@ module tb_mgmt
       expected[8] = bc_isolated;
       check_read(12'h108, expected, "ISOLATION");
       check_read(12'h10C, lane_table(table_role, table_dir), "LANE_TABLE");
+      check_read(12'h110, {24'h0, table_interval}, "LANE_INTERVAL");
     end
     $display("mgmt: link reads took %0d to %0d wait states", fewest, most);
     if (fewest < 1 || most >= LINK_TIMEOUT) fail("link-register wait states out of range");
@@ -1056,6 +1061,7 @@ module tb_mgmt
     lane_state = '0;
     table_role = '0;
     table_dir = '0;
+    table_interval = 8'd64;
     lane_active = '0;
     tx_map = '0;
     rx_map = '0;
