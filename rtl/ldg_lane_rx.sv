@@ -244,7 +244,8 @@ module ldg_lane_rx
 
   always_comb begin
     unique case (aligned_code)
-      K28_5, K28_1, K27_7, K29_7, K28_0, K28_2, K28_3, K28_4, K28_6, K23_7, K30_7: known_code = 1'b1;
+      K28_5, K28_1, K27_7, K29_7, K28_0, K28_2, K28_3, K28_4, K28_6, K23_7, K30_7:
+      known_code = 1'b1;
       default: known_code = 1'b0;
     endcase
   end

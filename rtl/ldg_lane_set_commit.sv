@@ -215,8 +215,9 @@ module ldg_lane_set_commit
   assign job_start = held_r && !job_r && i_idle && !i_auto_wanted && !i_lset_valid &&
       !i_join_busy && !i_far_reset;
 
-  assign cfg_same = (i_cfg_role == i_role) && (live_dirs(i_cfg_role, i_cfg_dir) == i_dir) &&
-      (i_cfg_interval == i_interval);
+  assign cfg_same = (i_cfg_role == i_role) && (live_dirs(
+      i_cfg_role, i_cfg_dir
+  ) == i_dir) && (i_cfg_interval == i_interval);
 
   always_comb begin
     held_nxt = held_r;
@@ -411,18 +412,18 @@ module ldg_lane_set_commit
     end
   end
 
-  assign o_commit_done      = commit_done_r && !i_commit;
-  assign o_commit_refused   = commit_refused_r && !i_commit;
-  assign o_job_request      = job_request;
-  assign o_job_request_warm = job_request_warm;
-  assign o_job_request_role = job_request_role;
-  assign o_job_request_dir  = job_request_dir;
+  assign o_commit_done          = commit_done_r && !i_commit;
+  assign o_commit_refused       = commit_refused_r && !i_commit;
+  assign o_job_request          = job_request;
+  assign o_job_request_warm     = job_request_warm;
+  assign o_job_request_role     = job_request_role;
+  assign o_job_request_dir      = job_request_dir;
   assign o_job_request_interval = job_request_interval;
-  assign o_job              = job_r;
-  assign o_warm_map         = warm_map_r;
-  assign o_saved_role       = saved_role_r;
-  assign o_saved_dir        = saved_dir_r;
-  assign o_restore_due      = restore_due_r;
+  assign o_job                  = job_r;
+  assign o_warm_map             = warm_map_r;
+  assign o_saved_role           = saved_role_r;
+  assign o_saved_dir            = saved_dir_r;
+  assign o_restore_due          = restore_due_r;
 
 `ifndef SYNTHESIS
   // Assertions

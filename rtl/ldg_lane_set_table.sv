@@ -143,23 +143,23 @@ module ldg_lane_set_table
   field_t dir_r;
   interval_t interval_r;
   count_t size_r;
-  tag_t   set_tag_r;
-  logic   synced_r;
-  logic   set_warm_r;
+  tag_t set_tag_r;
+  logic synced_r;
+  logic set_warm_r;
   field_t role_out_r;
   field_t dir_out_r;
-  map_t   rx_keep_r;
+  map_t rx_keep_r;
 
   // Own request
-  logic   pending_r;
-  logic   request_automatic_r;
-  logic   request_warm_r;
+  logic pending_r;
+  logic request_automatic_r;
+  logic request_warm_r;
   field_t request_role_r;
   field_t request_dir_r;
   interval_t request_interval_r;
-  tag_t   tag_r;
-  logic   request_due_r;
-  logic   confirm_r;
+  tag_t tag_r;
+  logic request_due_r;
+  logic confirm_r;
 
   // Sets whose far-end ALIGN rows are awaited, oldest first
   interval_t rx_interval_r;
@@ -172,45 +172,45 @@ module ldg_lane_set_table
   field_t dir_nxt;
   interval_t interval_nxt;
   count_t size_nxt;
-  tag_t   set_tag_nxt;
-  logic   synced_nxt;
-  logic   set_warm_nxt;
+  tag_t set_tag_nxt;
+  logic synced_nxt;
+  logic set_warm_nxt;
   field_t role_out_nxt;
   field_t dir_out_nxt;
-  map_t   rx_keep_nxt;
-  logic   pending_nxt;
-  logic   request_automatic_nxt;
-  logic   request_warm_nxt;
+  map_t rx_keep_nxt;
+  logic pending_nxt;
+  logic request_automatic_nxt;
+  logic request_warm_nxt;
   field_t request_role_nxt;
   field_t request_dir_nxt;
   interval_t request_interval_nxt;
-  tag_t   tag_nxt;
-  logic   request_due_nxt;
-  logic   confirm_nxt;
+  tag_t tag_nxt;
+  logic request_due_nxt;
+  logic confirm_nxt;
   interval_t rx_interval_nxt;
   logic [1:0] await_valid_nxt;
   align_tag_t [1:0] await_tag_nxt;
   interval_t [1:0] await_interval_nxt;
-  logic   own_dropped;
-  logic   set_record;
+  logic own_dropped;
+  logic set_record;
   align_tag_t record_tag;
   interval_t record_interval;
 
   // Switch
-  logic   switch_event;
+  logic switch_event;
   field_t switch_role;
   field_t switch_dir;
   interval_t switch_interval;
-  tag_t   switch_tag;
-  logic   switch_automatic;
-  logic   switch_resize;
-  logic   switch_warm;
+  tag_t switch_tag;
+  logic switch_automatic;
+  logic switch_resize;
+  logic switch_warm;
   field_t switch_live;
-  tag_t   tag_step;
-  tag_t   new_tag;
-  map_t   far_tx_expected;
-  logic   far_switched;
-  logic   request_joins;
+  tag_t tag_step;
+  tag_t new_tag;
+  map_t far_tx_expected;
+  logic far_switched;
+  logic request_joins;
 
   // Let replays go on while the own request only adds lanes
   // Such a request can stay pending while the far end holds it, and every lane

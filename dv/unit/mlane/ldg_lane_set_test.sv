@@ -226,8 +226,15 @@ module ldg_lane_set_test
       if (!lset_valid || lset_words[0][7:0] != CODE_LSET || lset_words[0][9:8] != LSET_REQUEST) begin
         fail("changed table sent no LSET request");
       end
-      if (!crc8_ok(lset_words[0]) || !crc8_ok(lset_words[1]) || !crc8_ok(lset_words[2]) ||
-          !crc8_ok(lset_words[3])) begin
+      if (!crc8_ok(
+              lset_words[0]
+          ) || !crc8_ok(
+              lset_words[1]
+          ) || !crc8_ok(
+              lset_words[2]
+          ) || !crc8_ok(
+              lset_words[3]
+          )) begin
         fail("LSET request with a bad CRC-8");
       end
       if (lset_words[3][23:0] != {8'h00, ALIGN_INTERVAL_RESET, CODE_LSET_INTERVAL}) begin
