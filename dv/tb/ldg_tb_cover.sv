@@ -151,6 +151,7 @@ module ldg_tb_cover
       bins lset_refuse_damaged = {[HIT_LSET_REFUSE : HIT_LSET_REFUSE + 15]};
       bins lset_roles_damaged = {[16 * KIND_LSET_ROLE : 16 * KIND_LSET_ROLE + 15]};
       bins lset_directions_damaged = {[16 * KIND_LSET_DIR : 16 * KIND_LSET_DIR + 15]};
+      bins lset_interval_damaged = {[16 * KIND_LSET_INTERVAL : 16 * KIND_LSET_INTERVAL + 15]};
     }
     cp_burst: coverpoint burst_words {
       bins words_2 = {2};

@@ -154,27 +154,36 @@ task automatic align_check_spacing(input int end_id, input int interval);
                    end_name(end_id), link_cycles(first, mlane_pair_time[end_id]), interval + 2));
 endtask
 
-// Commit an ALIGN interval at one end only, with traffic both ways, and run a phase
+// Commit an ALIGN interval at one end only, with traffic both ways, and run a phase. The far end
+// takes it by LSET, so both ends must end on it.
 task automatic align_commit_one_end(input int end_id, input int interval);
   int outcome;
   int previous;
   longint cycles_taken;
+  logic [31:0] value;
   counters_t c;
   mlane_keep_table();
   apb_write(end_id, REG_LINK_CFG, {16'h0000, 8'(interval), 7'd0, 1'(end_id == END_A)});
 
-  // The far end's deskew check follows the sender's interval, the longer one while it changes
+  // The deskew check follows each sender's interval, the longer one while it changes
   previous = interval_of[end_id];
-  align_interval_at[end_id] = (interval > previous) ? interval : previous;
+  for (int e = 0; e < ENDS; e++) align_interval_at[e] = (interval > previous) ? interval : previous;
   mlane_commit(end_id, outcome, cycles_taken);
   if (outcome != MLANE_COMMIT_DONE)
     fail($sformatf("ALIGN_INTERVAL %0d at %s: commit %s", interval, end_name(end_id),
                    mlane_outcome_text(outcome)));
-  align_check_spacing(end_id, interval);
-  align_interval_at[end_id] = interval;
+  for (int e = 0; e < ENDS; e++) begin
+    align_check_spacing(e, interval);
+    apb_read(e, MLANE_REG_LANE_INTERVAL, value);
+    if (value != 32'(interval))
+      fail($sformatf("ALIGN_INTERVAL %0d committed at %s: LANE_INTERVAL at %s reads %08x",
+                     interval, end_name(end_id), end_name(e), value));
+  end
+  for (int e = 0; e < ENDS; e++) align_interval_at[e] = interval;
   mlane_run(ALIGN_PHASE_CYCLES);
-  $display("phase: ALIGN_INTERVAL %0d at %s, %0d at %s, %0d link cycles", interval_of[END_A],
-           end_name(END_A), interval_of[END_B], end_name(END_B), ALIGN_PHASE_CYCLES);
+  $display("phase: ALIGN_INTERVAL %0d committed at %s, %0d at A and %0d at B, %0d link cycles",
+           interval, end_name(end_id), interval_of[END_A], interval_of[END_B],
+           ALIGN_PHASE_CYCLES);
   for (int e = 0; e < ENDS; e++) begin
     read_counters(e, c);
     for (int l = 0; l < LANES; l++) begin
@@ -189,7 +198,7 @@ task automatic align_commit_one_end(input int end_id, input int interval);
   report_mismatches($sformatf("ALIGN_INTERVAL %0d at %s alone", interval, end_name(end_id)));
 endtask
 
-// Each end in turn commits ALIGN intervals that the other end does not
+// Each end in turn commits ALIGN intervals that the other end takes by LSET
 task automatic test_align_interval();
   int steps[5] = '{40, 48, 56, 255, ALIGN_INTERVAL};
   realtime start;
@@ -206,7 +215,7 @@ task automatic test_align_interval();
     foreach (steps[i]) align_commit_one_end(e, steps[i]);
   end
   mlane_irq_on = 1'b0;
-  mlane_finish("ALIGN intervals apart", start, 0);
+  mlane_finish("ALIGN intervals committed at one end", start, 0);
 endtask
 
 // A damaged word about word P in the first interval after the far end lengthens its interval

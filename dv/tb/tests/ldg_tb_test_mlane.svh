@@ -16,6 +16,7 @@ localparam int MLANE_SETTLE_WAIT = 8000;
 localparam int MLANE_DISAGREE_LIMIT = 2000;
 localparam logic [11:0] MLANE_REG_VC_THRESHOLD = 12'h084;
 localparam logic [11:0] MLANE_REG_LANE_TABLE = 12'h10C;
+localparam logic [11:0] MLANE_REG_LANE_INTERVAL = 12'h110;
 
 typedef struct {
   logic [7:0] tx_map;
@@ -998,11 +999,12 @@ task automatic test_mlane_lset_damage();
   realtime start;
   logic [7:0] all;
   logic [7:0] active;
-  word_kind_e kinds[4] = '{KIND_LSET, KIND_LSET_ROLE, KIND_LSET_DIR, KIND_LSET};
-  int kind_direction[4] = '{AB, AB, AB, BA};
-  logic [31:0] kind_mask[4] = '{MLANE_LSET_TYPE_MASK, 32'h0, 32'h0, MLANE_LSET_TYPE_MASK};
-  logic [31:0] kind_value[4] = '{MLANE_LSET_REQUEST, 32'h0, 32'h0, MLANE_LSET_ACCEPT};
-  string kind_text[4] = '{"request header", "roles word", "directions word", "accept"};
+  word_kind_e kinds[5] = '{KIND_LSET, KIND_LSET_ROLE, KIND_LSET_DIR, KIND_LSET_INTERVAL, KIND_LSET};
+  int kind_direction[5] = '{AB, AB, AB, BA, BA};
+  logic [31:0] kind_mask[5] = '{MLANE_LSET_TYPE_MASK, 32'h0, 32'h0, 32'h0, MLANE_LSET_TYPE_MASK};
+  logic [31:0] kind_value[5] = '{MLANE_LSET_REQUEST, 32'h0, 32'h0, 32'h0, MLANE_LSET_ACCEPT};
+  string kind_text[5] = '{"request header", "roles word", "directions word",
+                          "accept's interval word", "accept"};
   int hit;
   int spare;
   int other;
@@ -2577,17 +2579,16 @@ task automatic mlane_keep_table();
   end
 endtask
 
-// Commit a new ALIGN_INTERVAL at both ends in the same cycles, A the master
+// Commit a new ALIGN_INTERVAL at A, which B takes by LSET, with A the master. B's register is
+// written too, so that its own commits carry the interval in force.
 task automatic mlane_set_interval(input int interval);
   int outcome[ENDS];
   longint cycles_taken[ENDS];
   mlane_keep_table();
   for (int e = 0; e < ENDS; e++)
     apb_write(e, REG_LINK_CFG, {16'h0000, 8'(interval), 7'd0, 1'(e == END_A)});
-  fork
-    mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
-    mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
-  join
+  mlane_commit(END_A, outcome[END_A], cycles_taken[END_A]);
+  mlane_commit(END_B, outcome[END_B], cycles_taken[END_B]);
   align_interval = interval;
   for (int e = 0; e < ENDS; e++)
     if (outcome[e] != MLANE_COMMIT_DONE)
@@ -2596,7 +2597,7 @@ task automatic mlane_set_interval(input int interval);
   $display("phase: ALIGN_INTERVAL %0d at both ends", interval);
   mlane_run(3 * (interval + 2) + 200);
 
-  // Check that both ends read the interval back and send their regular pairs at it
+  // Check that both ends hold the interval in force and send their regular pairs at it
   for (int e = 0; e < ENDS; e++) begin
     logic [31:0] value;
     int pairs;
@@ -2604,6 +2605,10 @@ task automatic mlane_set_interval(input int interval);
     apb_read(e, REG_LINK_CFG, value);
     if (int'(value[15:8]) != interval)
       fail($sformatf("ALIGN_INTERVAL %0d: LINK_CFG at %s reads %08x", interval, end_name(e), value));
+    apb_read(e, MLANE_REG_LANE_INTERVAL, value);
+    if (value != 32'(interval))
+      fail($sformatf("ALIGN_INTERVAL %0d: LANE_INTERVAL at %s reads %08x", interval, end_name(e),
+                     value));
     pairs = mlane_pairs[e];
     while (mlane_pairs[e] == pairs) run_link(1);
     first = mlane_pair_time[e];

@@ -161,22 +161,17 @@ task automatic test_scramble_constant();
   check_both(expected_a, expected_b);
 endtask
 
-// Commit one ALIGN interval at both ends at once, so neither end misses two pairs. Every commit
-// carries the lane table, so both ends get the table in force.
+// Commit one ALIGN interval at A, which B takes by LSET, then the same table at B, which is
+// then the table in force. Every commit carries the lane table, so both ends get the table in
+// force.
 task automatic scramble_set_interval(input int interval, input int roles[TB_MAX_LANES],
                                      input int directions[TB_MAX_LANES]);
   mlane_write_table(END_A, roles, directions);
   mlane_write_table(END_B, roles, directions);
-  fork
-    begin
-      apb_write(END_A, REG_LINK_CFG, {16'h0000, 8'(interval), 8'h01});
-      mlane_commit_expect("ALIGN interval at A", END_A, MLANE_COMMIT_DONE);
-    end
-    begin
-      apb_write(END_B, REG_LINK_CFG, {16'h0000, 8'(interval), 8'h00});
-      mlane_commit_expect("ALIGN interval at B", END_B, MLANE_COMMIT_DONE);
-    end
-  join
+  apb_write(END_A, REG_LINK_CFG, {16'h0000, 8'(interval), 8'h01});
+  apb_write(END_B, REG_LINK_CFG, {16'h0000, 8'(interval), 8'h00});
+  mlane_commit_expect("ALIGN interval at A", END_A, MLANE_COMMIT_DONE);
+  mlane_commit_expect("ALIGN interval at B", END_B, MLANE_COMMIT_DONE);
   align_interval = interval;
   $display("ALIGN_INTERVAL %0d at both ends", interval);
 endtask
