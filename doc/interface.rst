@@ -289,6 +289,11 @@ bytes 0 to 2 with a CRC-8 in byte 3.
      - directions of lanes 0 to 3, two bits each
      - directions of lanes 4 to 7
      - CRC-8
+   * - LSET interval
+     - K30.7 (0xFE)
+     - ALIGN interval in rows
+     - 0x00
+     - CRC-8
 
 K28.5 and K28.1 contain the comma. Any other K character, a K flag on bytes 1
 to 3, a K28.5 word that is neither one of the two IDLE words nor an INIT word,
@@ -1037,15 +1042,17 @@ Lane sets
 Each lane has a role (active, hot spare, cold spare, off) and a direction
 (both, outbound only, inbound only). The direction applies to active lanes
 only. Hot spares always run in both directions, so that they stay deskewed, and
-the direction of a lane that is not active is ignored and read as both. The
-table of roles and directions in force is agreed with the far end by LSET.
+the direction of a lane that is not active is ignored and read as both. A
+table holds the roles and directions of every lane and one ALIGN interval,
+which applies to both directions of the link. The table in force is agreed
+with the far end by LSET.
 
-A request is the LSET word with a new tag, then the roles word and the
-directions word, and it is repeated every 64 cycles until it is answered. An
-accept or a refusal is sent in the same three words, the LSET word with the
-request's tag followed by the roles and directions words of the answering end's
-table in force. The receiver of an answer does not check the table words, but
-takes no answer without them. The far end accepts a manual request if every lane that it must receive on is up
+A request is the LSET word with a new tag, then the roles, directions and
+interval words, and it is repeated every 64 cycles until it is answered. An
+accept or a refusal is sent in the same four words, the LSET word with the
+request's tag followed by the roles, directions and interval words of the
+answering end's table in force. The receiver of an answer does not check the
+table words, but takes no answer without them. The far end accepts a manual request if every lane that it must receive on is up
 and deskewed, and refuses it otherwise. It answers a repeated tag again with
 the same answer until the far end's link domain resets. The table in a request
 is written from the sender's side, and the receiver applies its mirror image (a
@@ -1093,11 +1100,19 @@ frame taken while the link was still up and queued since then follows the
 switching ALIGN rows with the limit it was taken with, as a replay does. Such frames leave before
 any frame taken after the switch, which takes the new limit.
 
+Each end's transmitter sends its ALIGN pairs at the interval of the table
+whose tag they carry, from its own switch to that table on (see Striping).
+Its receiver expects the far end's pairs at the interval of the table that
+their tag names. This end knows that table, because the far end's ALIGN rows
+can only name the table in force or one that this end has requested or
+accepted.
+
 ALIGN words name the lane set in force by the low four bits of the tag of
 the request that set it up. A new request takes the next tag after this end's
 last request, after 0 following a reset of the link domain of either end,
 whose low four bits differ from those of the set in force. After such a reset,
-both ends hold the table of the reset LANE_CFG under tag 0. An end
+both ends hold the table of the reset LANE_CFG and the reset ALIGN interval
+of 64 rows under tag 0. An end
 sends no request of its own until the far end's ALIGN rows name the set it has
 committed, so an answer still in flight can't be overtaken by a new request,
 and older ALIGN rows can't be taken for the new set.
@@ -1110,18 +1125,18 @@ order, and both ends reach the same outcome:
    master bits differ.
 3. When the master bits are equal (both are 0 after reset), the request with
    the lower table wins. Tables are compared as one unsigned number, the roles
-   field of the request above its directions field, each as sent, with lane 0
-   in the low bits and the directions of lanes that are not active read as
-   both.
+   field of the request above its directions field and the directions above
+   its interval, each as sent, with lane 0 in the low bits and the directions
+   of lanes that are not active read as both.
 4. With equal tables as sent, the request with the lower tag wins.
 5. Two automatic requests with equal tables and tags that name the same table
    (after the mirror image) are both accepted. Both ends then commit that
    table under that tag. Any other full tie is refused at both ends.
 
 The losing request is refused, and the end whose request lost drops it as
-refused. An automatic request is built from the table in force, which both
-ends hold. Two automatic requests made for one failure therefore name the same
-table, and whichever wins, both ends commit it. Two made for different
+refused. An automatic request is built from the table in force, interval
+included, which both ends hold. Two automatic requests made for one failure
+therefore name the same table, and whichever wins, both ends commit it. Two made for different
 failures differ in their roles and have one winner. A link needs no master
 bit to recover from lane failures. Set the master bit at one end if one end's
 manual commits must win over the other's, because two manual requests that
@@ -1151,8 +1166,9 @@ Targets).
 Commits
 ~~~~~~~
 
-Every COMMIT carries the whole table of the LANE_CFG registers, and every
-commit ends as done or refused in COMMIT_STATUS. Nothing that you commit is
+Every COMMIT carries a whole table, the roles and directions of the LANE_CFG
+registers and the ``ALIGN_INTERVAL`` of LINK_CFG, and every commit ends as
+done or refused in COMMIT_STATUS. Nothing that you commit is
 dropped. A commit is carried out on the link side in this order:
 
 1. It waits until no request of this end is pending, the far end's ALIGN rows
@@ -1160,7 +1176,8 @@ dropped. A commit is carried out on the link side in this order:
    of the far end has been held here for less than 2,343 cycles. A commit that
    reaches the link side while an earlier one is still being carried out waits
    behind it.
-2. A table equal to the one in force completes as done at once.
+2. A table equal to the one in force, interval included, completes as done
+   at once.
 3. The warm-up set is every lane that is cold spare or off in force and active
    or hot spare in the table, and every lane that is active and one-way in
    force and whose committed entry needs its quiet direction (a hot spare,
@@ -1172,9 +1189,9 @@ dropped. A commit is carried out on the link side in this order:
 5. With an empty warm-up set a request with the table is sent. Its accept
    completes the commit as done and a refusal as refused.
 6. Otherwise a warm-up request is sent first. Its table is the one in force
-   with every lane of the warm-up set made a hot spare, and its LSET word has
-   the warm-up bit, so that neither end takes its active set as the committed
-   size. A refusal, or a
+   with every lane of the warm-up set made a hot spare, interval included,
+   and its LSET word has the warm-up bit, so that neither end takes its
+   active set as the committed size. A refusal, or a
    warm-up table that leaves no active lane in a direction, completes the
    commit as refused with nothing changed. After the accept the lanes of the
    warm-up set initialize in both directions as hot spares while traffic stays
@@ -1289,8 +1306,9 @@ Resets
        error end beat. Whole packets waiting in the transmit buffer are sent
        after the link is back, and complete packets in the receive buffer are
        delivered. Lost packets are counted as described under Lost packets.
-       The lane set returns to the table of the reset LANE_CFG under tag 0,
-       as the far end does, and forgets the far end's last request. A request
+       The lane set returns to the table of the reset LANE_CFG and an ALIGN
+       interval of 64 under tag 0, as the far end does, and forgets the far
+       end's last request. A request
        of this end is dropped, and a commit being carried out completes as
        refused (see Commits). The lanes can bring the flag at different
        times. A flag that arrives while a lane of this end that receives is
@@ -1506,7 +1524,8 @@ domain's answer reaches the user domain.
      - RW
      - 0x0000_4000
      - [0] master, [15:8] ALIGN_INTERVAL (rows, 40 to 255). A value below
-       40 is stored and read back as 40.
+       40 is stored and read back as 40. A commit requests it from the far
+       end with the lane table (see Commits).
    * - 0x00C
      - COMMIT
      - WO
@@ -1613,6 +1632,11 @@ domain's answer reaches the user domain.
        of the table in force at this end, coded as in LANE_CFG. The direction
        of a lane that is not active reads as both. Lanes at or above
        ``LANES`` read 0x3.
+   * - 0x110
+     - LANE_INTERVAL
+     - RO, link
+     - 64
+     - [7:0] ALIGN_INTERVAL of the table in force at this end (rows)
    * - 0x180 + 4l
      - RX_ERROR[l]
      - RC, link
@@ -1678,23 +1702,24 @@ domain's answer reaches the user domain.
 RW registers at 0x008 to 0x0FF other than IRQ_ENABLE are shadows. Writing them
 changes nothing until a commit. IRQ_ENABLE takes effect at once. A commit
 written while the link domain is in reset completes as refused. A commit that
-is refused by the far end leaves the lane roles and directions as they were,
-and every other setting of the commit is applied. Every setting of a commit
-other than the lane roles and directions acts from the cycle in which the
-commit reaches the link side, before the far end answers and whatever it
-answers. RC counters are 32-bit, saturate at 0xFFFF_FFFF and clear when
-written with any value. A counter event in the same link cycle as the clear is
+is refused by the far end leaves the lane roles, directions and ALIGN
+interval as they were, and every other setting of the commit is applied.
+Every setting of a commit other than the lane roles, directions and ALIGN
+interval acts from the cycle in which the commit reaches the link side,
+before the far end answers and whatever it answers. RC counters are 32-bit,
+saturate at 0xFFFF_FFFF and clear when written with any value. A counter event in the same link cycle as the clear is
 counted after it.
 
 The default LANE_CFG makes every lane of the build active, bidirectional and
 started, so a link comes up without software.
 
-LANE_CFG holds the table you last wrote, not the table in force. A request
-from the far end and failure handling change the table in force, which
-LANE_TABLE shows, and leave LANE_CFG as it was. Because every commit carries
-the LANE_CFG table, copy the role and direction fields of LANE_TABLE into
-LANE_CFG before you commit other settings at that end, or the commit requests
-your older table again.
+LANE_CFG and the ``ALIGN_INTERVAL`` field of LINK_CFG hold the table you last
+wrote, not the table in force. A request from the far end and failure
+handling change the table in force, which LANE_TABLE and LANE_INTERVAL show,
+and leave LANE_CFG and LINK_CFG as they were. Because every commit carries
+the whole table, copy the role and direction fields of LANE_TABLE into
+LANE_CFG and LANE_INTERVAL into ``ALIGN_INTERVAL`` before you commit other
+settings at that end, or the commit requests your older table again.
 
 Where requests meet
 -------------------

@@ -200,7 +200,7 @@ The models fix these rules. The specification must state them and the RTL must f
 * A lane is not rejoined while a commit is in progress or its undo is due, and at the far end not while the table in force is a warm-up table, so that failure handling does not take a warm-up lane into the set before the committed table.
 * An automatic request makes the failed lane a hot spare and picks the lowest hot spare that is up at the requesting end.
 * The committed size is set by manual commits only.
-* The three LSET words of a request are one unit. If one is damaged the request is lost and its repeat covers it.
+* The four LSET words of a request are one unit. If one is damaged the request is lost and its repeat covers it.
 * ALIGN rows go on every lane that is powered and up, so a lane waiting to be powered down still carries them.
 * At a reset of the far end's link domain an end returns to the reset table under tag 0, drops its own request, refuses a commit in progress and forgets the far end's last request and any held request. The far end does the same at its own reset, so both hold one table, and the far end's first request after its reset, which takes tag 1 again, is judged as new.
 * A lane that has not been up since the last link reset of either end is not a failure, so the lanes of a starting link are not dropped one by one.
@@ -236,6 +236,7 @@ What the lane-set models leave out
 
 * A lane failure during a commit, and an automatic request that meets a manual one. The commit model has no failure. A copy of the commit model with one failure allowed after the commit, from a hot spare only, did not finish within five minutes. The unit test cases ``case_collide_auto`` and ``case_fail_during_change`` and the random cases of the lane-set testbench cover them in simulation.
 * More than two lanes, the off role and one-way lanes. The directions word is not modelled, and neither is the warm-up of a one-way lane whose quiet direction is needed again, or the comparison of the directions words in a collision.
+* The ALIGN interval of a table. It is one more table field, compared below the directions in a collision, so it adds nothing to what the models check about ownership, order and progress. The lane-set testbench checks it in the RTL, with the interval that each end's receiver takes for the far end's ALIGN pairs.
 * Different master bits in the commit, rejoin and reset models. There both are at their reset value, so collisions are settled by tables and tags only. The master failure model sets end 0's bit.
 * A commit that overtakes another one, which the specification allows only after a user-domain reset. There is one manual commit per run.
 * The two ALIGN pairs that the RTL waits for after the warm-up lanes are up, and the 2,343-cycle warm-up bound. The bound is a rule that may fire at any time.

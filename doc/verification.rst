@@ -700,10 +700,10 @@ Tests
        one-way lane against 2,343 link cycles, maps as committed (row 12)
    * - ``mlane_lset_damage``
      - LANES 4
-     - lanes 2 and 3 swapped four times from A under traffic, with A's
-       request header, roles word and directions word and then B's accept
-       damaged on every lane, then both ends asking at once with A's refusal
-       damaged on every lane
+     - lanes 2 and 3 swapped five times from A under traffic, with A's
+       request header, roles word and directions word, then the interval word
+       of B's accept and then B's accept damaged on every lane, then both ends
+       asking at once with A's refusal damaged on every lane
      - every targeted word damaged, every swap done, the master's request
        done and the other refused, maps as committed, ends never apart on the
        lane set for more than 2,000 cycles (row 6)
@@ -1066,11 +1066,11 @@ Tests
    * - ``align_interval``
      - LANES 4 and 8
      - random traffic both ways. A commits ``ALIGN_INTERVAL`` 40, 48, 56, 255
-       and 64 in turn while B keeps 64, then B does the same while A keeps
-       64, with 6,000 link cycles after each commit
-     - each commit done and the committing end's pairs at its new interval,
-       RX_ERROR and LANE_DISCONNECT zero at both ends after every phase, no
-       link-down event
+       and 64 in turn at its end alone, then B does the same, with 6,000 link
+       cycles after each commit
+     - each commit done, LANE_INTERVAL at both ends the new interval and the
+       pairs of both ends at it, RX_ERROR and LANE_DISCONNECT zero at both
+       ends after every phase, no link-down event
    * - ``align_lengthen``
      - LANES 1 with words 38 to 42 and with word 40 alone (``+POSITIONS``),
        LANES 4 with words 38 to 42. The byte rotation of lane 0 from A to B
@@ -2019,7 +2019,8 @@ them.
    * - every LSET word damaged once, both ends asking at once
      - ``cg_line_fault.cp_fault`` bins ``lset_request_damaged``,
        ``lset_accept_damaged``, ``lset_refuse_damaged``,
-       ``lset_roles_damaged`` and ``lset_directions_damaged``, and
+       ``lset_roles_damaged``, ``lset_directions_damaged`` and
+       ``lset_interval_damaged``, and
        ``cg_case.cp_case`` bins ``both_ends_ask`` and ``lset_refused``
      - ``mlane_lset_damage``, ``mlane_manual_both`` and the lane failure
        tests

@@ -49,18 +49,19 @@ The specification of everything seen at the ports and registers is
   lanes of the receive map set the pace of the release, hot spares are kept in
   step without holding them up, and a lane whose ALIGN pair a burst removed
   stays in the set.
-- Lane sets: roles (active, hot spare, cold spare, off) and directions agreed
-  with the far end by the LSET handshake, with repeats, collisions settled by
-  the master bit or, with equal master bits, by table and tag, automatic
-  requests on a lane failure, automatic requests that add a lane held until
-  the lane is deskewed at the accepting end, an automatic request that takes
-  a lane out committed at once when it wins a collision, NACK rows on the
-  lanes and hot spares that are up while the link is down, a LANE_TABLE
-  register with the
-  table in force, one-commit promotion of a cold spare or change of direction
-  through a warm-up step, and a switch that lowers the frame limit held until
+- Lane sets: roles (active, hot spare, cold spare, off), directions and one
+  ALIGN interval for both directions agreed with the far end by the LSET
+  handshake, with repeats, collisions settled by the master bit or, with
+  equal master bits, by table and tag, automatic requests on a lane failure,
+  automatic requests that add a lane held until the lane is deskewed at the
+  accepting end, an automatic request that takes a lane out committed at
+  once when it wins a collision, NACK rows on the lanes and hot spares that
+  are up while the link is down, LANE_TABLE and LANE_INTERVAL registers with
+  the table in force, one-commit promotion of a cold spare or change of
+  direction through a warm-up step, and a switch that lowers the frame limit held until
   the frames taken before it have left. A reset of the link domain of either
-  end returns both ends to the table of the reset LANE_CFG under tag 0.
+  end returns both ends to the table of the reset LANE_CFG and interval 64
+  under tag 0.
 - Retry layer: frames of up to 256 bytes with CRC-16 computed in a word stage
   and a combine stage, control words with CRC-8, 6-bit sequence numbers, a
   16-frame retry buffer in one-port SRAM with SECDED, cumulative ACK, NACK with
