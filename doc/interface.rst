@@ -1217,10 +1217,12 @@ pending, the end that sees it sends an automatic request that replaces the
 lane with the lowest hot spare that is up and deskewed at that end, which
 takes over the failed lane's direction, or drops it when there is none.
 The failed lane becomes a hot spare. The far end accepts such a request at
-once. A lane that has not been ACTIVE since the last link reset of either end
-is not down in this sense, so the lanes of a starting link are not dropped one
-by one, and a lane that does not come up keeps the link down until a commit
-leaves it out.
+once. After a link reset of either end, and at power-up, a lane that has not
+been ACTIVE since then is down in this sense only once 2,343 cycles (30 us)
+have passed since the first lane of this end reached ACTIVE. The lanes of a
+starting link are therefore not dropped one by one, and a lane of the active
+set that does not come up within that time is replaced or dropped as above,
+so the link comes up on the lanes that work without a commit.
 
 A manual request of this end that is still pending (a commit waiting for its
 answer) does not hold the failure request back. The automatic request

@@ -865,18 +865,28 @@ Tests
        is dropped after the counts of the reset are made
    * - ``mlane_retired_reset``
      - LANES 4 with ``+RESET_END=B`` (far end) and ``A``, and with B and
-       ``+RETIRE=SPARE``
+       ``+RETIRE=SPARE``. LANES 8 with B, A, and A with ``+RETIRE=SPARE``
      - random traffic on every VC both ways. The highest lane is turned off
        by a commit at A, with the same table written at both ends, and then
        stuck for good in both directions. With ``+RETIRE=SPARE`` the next
        lane down is made a hot spare and takes over when the highest lane
        sticks. The link domain of B, or of A, is then reset under traffic
-     - a new beat at both RX AXI ports within 2,655 link cycles of the end of
-       the reset (a reinitialization of 2,343 and the takeover of 312), with
-       no commit by software. If none comes within 12,000 cycles, the lane
-       states and LANE_TABLE are printed and a commit at A of the table
-       without that lane must bring traffic back. Fails on the current design,
-       as Failure handling specifies it (design review row 87)
+     - a new beat at both RX AXI ports within 2,655 link cycles (a
+       reinitialization of 2,343 and the takeover of 312) of the first lane
+       ACTIVE at either end after the reset, with no commit by software, and
+       LANE_TABLE at both ends with every lane active but the stuck one, which
+       is a hot spare. If no beat comes within 12,000 cycles, the lane states
+       and LANE_TABLE are printed and a commit at A of the table without that
+       lane must bring traffic back
+   * - ``mlane_dead_power_up``
+     - LANES 4 with lane 1 and LANES 8 with lane 6 (``+DEAD_LANE``)
+     - the lane is held without lock at both ends from before either end
+       leaves reset, and random traffic on every VC both ways starts as the
+       resets end
+     - a beat at both RX AXI ports within 2,655 link cycles of the first lane
+       ACTIVE at either end, with no commit by software, the link up with the
+       dead lane left out of both maps, LANE_TABLE at both ends with the dead
+       lane a hot spare, and every packet delivered once and in order
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are

@@ -63,6 +63,10 @@ module ldg_lane_set
   // the same bound
   localparam logic [WARM_BITS-1:0] JOIN_LIMIT = WARM_LIMIT;
 
+  // Cycles from the first lane up after a link reset until a lane of the
+  // active set that is not up counts as failed, the same bound
+  localparam logic [WARM_BITS-1:0] START_LIMIT = WARM_LIMIT;
+
   // ALIGN pairs sent after the warm-up lanes are ready, so that the far end
   // has deskewed them before the final request arrives
   localparam int WARM_PAIRS = 2;
@@ -274,7 +278,9 @@ module ldg_lane_set
 
   // Failure and rejoin policy
   ldg_lane_set_policy #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .START_BITS(WARM_BITS),
+      .START_LIMIT(START_LIMIT)
   ) u_policy (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -3,7 +3,9 @@
 module ldg_lane_set_policy
   import ldg_pkg::*;
 #(
-    parameter int LANES = 4
+    parameter int LANES = 4,
+    parameter int START_BITS = 12,
+    parameter logic [START_BITS-1:0] START_LIMIT = START_BITS'(2343)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -92,6 +94,9 @@ module ldg_lane_set_policy
   endfunction
 
   map_t was_up_r;
+  logic [START_BITS-1:0] start_count_r;
+  logic start_over;
+  map_t counted;
   map_t up;
   map_t down;
   map_t spares;
@@ -121,10 +126,23 @@ module ldg_lane_set_policy
     end
   end
 
+  // Time the start from the first lane that comes up
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_far_reset) begin
+      start_count_r <= '0;
+    end else if (((was_up_r | i_lane_active) != '0) && !start_over) begin
+      start_count_r <= start_count_r + 1'b1;
+    end
+  end
+
+  assign start_over = start_count_r == START_LIMIT;
+
   // Pick a failed active lane and a spare that can take over
-  // A lane that has not come up since reset is not a failure, so the lanes of a
-  // starting link are not dropped one by one.
-  assign down = role_is(i_role, ROLE_ACTIVE) & ~i_lane_active & was_up_r;
+  // A lane that has not come up since reset is a failure only once the start
+  // bound has passed, so the lanes of a starting link are not dropped one by
+  // one and a lane that never comes up does not hold the link down.
+  assign counted = was_up_r | {LANES{start_over}};
+  assign down = role_is(i_role, ROLE_ACTIVE) & ~i_lane_active & counted;
   assign spares = role_is(i_role, ROLE_HOT) & up;
   assign failed_pick = lowest(down);
   assign spare_pick = lowest(spares);
@@ -202,5 +220,18 @@ module ldg_lane_set_policy
   assign o_auto_request = auto_wanted && !i_lset_valid;
   assign o_auto_role = (fail_wanted || !restore_wanted) ? fail_role : restore_role;
   assign o_auto_dir = (fail_wanted || !restore_wanted) ? fail_dir : restore_dir;
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_start_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_count_r <= START_LIMIT);
+
+  a_start_waits_for_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (was_up_r == '0) |-> (start_count_r == '0));
+
+  a_down_only_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (down & ~was_up_r) != '0 |-> start_over);
+`endif
 
 endmodule

@@ -45,7 +45,8 @@ module ldg_tb_link_channel
     ACTION_REPLACE,
     ACTION_ALIGN_CODE,
     ACTION_SLIP,
-    ACTION_AIMED
+    ACTION_AIMED,
+    ACTION_DEAD
   } action_e;
 
   typedef struct {
@@ -289,6 +290,11 @@ module ldg_tb_link_channel
     post(direction, lane, '{ACTION_STUCK, int'(on), 0, KIND_ANY, 0, '0, '0, 0, 0});
   endtask
 
+  // Hold a lane direction without lock, as from power-up when called at time zero
+  task automatic dead(input int direction, input int lane, input bit on);
+    post(direction, lane, '{ACTION_DEAD, int'(on), 0, KIND_ANY, 0, '0, '0, 0, 0});
+  endtask
+
   // Stick a lane on the first word at its receive port that matches, such as one ACK word
   task automatic freeze_on(input int direction, input int lane, input logic [WORD_BITS-1:0] mask,
                            input logic [WORD_BITS-1:0] value, input logic [WORD_BYTES-1:0] k);
@@ -400,6 +406,7 @@ module ldg_tb_link_channel
           u_a_to_b.align_code(requests[A_TO_B][lane].kind, requests[A_TO_B][lane].data_index,
                             requests[A_TO_B][lane].count);
           ACTION_SLIP: u_a_to_b.slip_next_pair(requests[A_TO_B][lane].count);
+          ACTION_DEAD: u_a_to_b.dead(requests[A_TO_B][lane].count != 0);
           ACTION_AIMED:
           u_a_to_b.burst_aimed(requests[A_TO_B][lane].count, requests[A_TO_B][lane].kind,
                                requests[A_TO_B][lane].data_index, requests[A_TO_B][lane].lead,
@@ -435,6 +442,7 @@ module ldg_tb_link_channel
           u_b_to_a.align_code(requests[B_TO_A][lane].kind, requests[B_TO_A][lane].data_index,
                             requests[B_TO_A][lane].count);
           ACTION_SLIP: u_b_to_a.slip_next_pair(requests[B_TO_A][lane].count);
+          ACTION_DEAD: u_b_to_a.dead(requests[B_TO_A][lane].count != 0);
           ACTION_AIMED:
           u_b_to_a.burst_aimed(requests[B_TO_A][lane].count, requests[B_TO_A][lane].kind,
                                requests[B_TO_A][lane].data_index, requests[B_TO_A][lane].lead,

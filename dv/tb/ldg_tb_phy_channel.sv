@@ -139,6 +139,7 @@ module ldg_tb_phy_channel
   bit locked = 1'b0;
   int lock_wait;
   bit stuck_on = 1'b0;
+  bit dead_on = 1'b0;
   int fixed_rotation = -1;
 
   // Freeze armed on a presented word, and the word it froze on
@@ -325,6 +326,11 @@ module ldg_tb_phy_channel
   function automatic void stuck(input bit on);
     stuck_on = on;
     if (!on) freeze_armed = 1'b0;
+  endfunction
+
+  // Hold loss of lock whatever arrives, as a receiver that has failed for good
+  function automatic void dead(input bit on);
+    dead_on = on;
   endfunction
 
   // Stick the port on the first presented word whose masked bits and K flags match
@@ -722,7 +728,7 @@ module ldg_tb_phy_channel
     logic [WORD_BYTES-1:0] mark;
 
     // Follow signal and lock
-    if (!rx_previous.present || i_rx_pd) begin
+    if (!rx_previous.present || i_rx_pd || dead_on) begin
       locked = 1'b0;
       lock_wait = LOCK_CYCLES;
     end else if (!locked) begin

@@ -669,13 +669,68 @@ endtask
 
 // Link reset of either end while a retired lane has failed for good
 
-// A lane of the table in force that never comes back after the reset must be dropped within
-// a reinitialization, and the link must then resume within the takeover budget
+// A lane of the table in force that is not ACTIVE a reinitialization after the first lane is
+// failed, and the link must then resume within the takeover target
 localparam int RETIRED_RESUME_LIMIT = MLANE_REINIT_LIMIT + MLANE_TAKEOVER_LIMIT;
 localparam int RETIRED_WAIT = 12000;
 
 // Misses of the resume limit, reported once delivery has been checked
 string retired_problems[$];
+
+// Link cycle at which a lane of each end first reached ACTIVE after all of its lanes had left it
+bit retired_active_armed = 1'b0;
+bit retired_lanes_left[ENDS];
+longint retired_first_active[ENDS];
+
+for (genvar e = 0; e < ENDS; e++) begin : gen_retired_active
+  always @(posedge link_clk) begin
+    if (retired_active_armed && retired_first_active[e] < 0) begin
+      if (gen_end[e].u_dut.lane_active == '0) retired_lanes_left[e] = 1'b1;
+      else if (retired_lanes_left[e]) retired_first_active[e] = mlane_cycle();
+    end
+  end
+end
+
+// Watch for the first lane in ACTIVE, from lanes that are ACTIVE now or from lanes in reset
+function automatic void retired_arm_active(input bit lanes_down);
+  for (int e = 0; e < ENDS; e++) begin
+    retired_lanes_left[e] = lanes_down;
+    retired_first_active[e] = -1;
+  end
+  retired_active_armed = 1'b1;
+endfunction
+
+// Check the first new beat at both ends against the first lane in ACTIVE at either end
+function automatic void retired_check_resume(input string what, input realtime released);
+  longint first;
+  longint taken;
+  retired_active_armed = 1'b0;
+  first = -1;
+  for (int e = 0; e < ENDS; e++) begin
+    if (retired_first_active[e] >= 0) begin
+      $display("  %s: first lane ACTIVE at %s %0d link cycles after the reset ended", what,
+               end_name(e), retired_first_active[e] - link_cycles(0, released));
+      if (first < 0 || retired_first_active[e] < first) first = retired_first_active[e];
+    end
+  end
+  if (first < 0) begin
+    retired_problems.push_back($sformatf("%s: no lane reached ACTIVE at either end", what));
+    return;
+  end
+  for (int e = 0; e < ENDS; e++) begin
+    taken = link_cycles(0, mlane_resume_time[e]) - first;
+    $display("  %s: first new beat at %s %0d link cycles after the first lane ACTIVE (limit %0d)",
+             what, end_name(e), taken, RETIRED_RESUME_LIMIT);
+    if (taken > RETIRED_RESUME_LIMIT)
+      retired_problems.push_back($sformatf(
+                                 "%s: first new beat at %s %0d link cycles after the first lane ACTIVE, limit %0d",
+                                 what,
+                                 end_name(e),
+                                 taken,
+                                 RETIRED_RESUME_LIMIT
+                                 ));
+  end
+endfunction
 
 // Arm the resume watch at both ends from a time, and wait for a new beat at both or for a limit
 task automatic retired_wait_resume(input realtime since, input int limit, output bit resumed);
@@ -716,23 +771,20 @@ task automatic retired_reset(input string what, input int reset_end, input int r
   mlane_track_on = 1'b1;
 
   // The failed lane of the far end never loses lock on its stuck port, so it may keep sending
+  retired_arm_active(1'b0);
   link_reset_under_traffic(what, reset_end, 8'(1) << retired);
   released = now();
 
-  // Traffic must come back on the other lanes without software
+  // Traffic must come back on the other lanes without software, with the failed lane a hot spare
   retired_wait_resume(released, RETIRED_WAIT, resumed);
   retired_print_state(what);
   if (resumed) begin
-    $display("  %s: first new beat at A %0d and at B %0d link cycles after the reset ended (limit %0d)",
-             what, link_cycles(released, mlane_resume_time[END_A]),
-             link_cycles(released, mlane_resume_time[END_B]), RETIRED_RESUME_LIMIT);
-    for (int e = 0; e < ENDS; e++)
-      if (link_cycles(released, mlane_resume_time[e]) > RETIRED_RESUME_LIMIT)
-        retired_problems.push_back($sformatf("%s: first new beat at %s %0d link cycles after the reset, limit %0d",
-                                           what, end_name(e),
-                                           link_cycles(released, mlane_resume_time[e]),
-                                           RETIRED_RESUME_LIMIT));
+    retired_check_resume(what, released);
+    mlane_default_table(roles, directions);
+    roles[retired] = MLANE_ROLE_HOT;
+    mlane_check_tables(what, roles, directions);
   end else begin
+    retired_active_armed = 1'b0;
     retired_problems.push_back($sformatf("%s: no new beat at%s%s within %0d link cycles of the reset, limit %0d",
                                          what, pick(mlane_resume_seen[END_A], "", " A"),
                                          pick(mlane_resume_seen[END_B], "", " B"), RETIRED_WAIT,
@@ -839,7 +891,72 @@ task automatic test_mlane_retired_reset();
   report_mismatches("link reset with a retired lane");
 endtask
 
+// A lane of the reset table (+DEAD_LANE, lane 1 unless given) without lock at both ends from
+// power-up, with traffic both ways from the first cycle: the link must come up on the other
+// lanes without software, with the dead lane a hot spare at both ends and nothing lost
+task automatic test_mlane_dead_power_up();
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int dead;
+  bit resumed;
+  string what;
+  realtime start;
+  logic [7:0] kept;
+  if (!$value$plusargs("DEAD_LANE=%d", dead)) dead = 1;
+  if (LANES < 2 || dead < 0 || dead >= LANES)
+    fail($sformatf("mlane_dead_power_up: lane %0d at LANES=%0d", dead, LANES));
+  kept = 8'((1 << LANES) - 1) & ~(8'(1) << dead);
+  what = $sformatf("power-up with lane %0d without lock at both ends", dead);
+  $display("phase: %s", what);
+
+  // Kill the lane before either end leaves reset
+  run_link(1);
+  u_link.dead(AB, dead, 1'b1);
+  u_link.dead(BA, dead, 1'b1);
+  mlane_touched[dead] = 1'b1;
+  mlane_print_skew();
+
+  // Release both ends with traffic queued at once
+  fork
+    release_link_reset(END_A, 8);
+    release_link_reset(END_B, 8);
+    release_user_reset(END_A, 8);
+    release_user_reset(END_B, 8);
+  join
+  start = now();
+  retired_arm_active(1'b1);
+  monitor_enable = 1'b1;
+  env.running = 1'b1;
+  for (int e = 0; e < ENDS; e++) mlane_sent[e].delete();
+  mlane_track_on = 1'b1;
+  mlane_background_traffic(600, 80);
+
+  // Traffic must flow both ways without software
+  retired_wait_resume(start, RETIRED_WAIT, resumed);
+  mlane_track_on = 1'b0;
+  retired_print_state(what);
+  if (!resumed) begin
+    fail($sformatf("%s: no beat at%s%s within %0d link cycles of the reset, limit %0d after the first lane ACTIVE",
+                   what, pick(mlane_resume_seen[END_A], "", " A"),
+                   pick(mlane_resume_seen[END_B], "", " B"), RETIRED_WAIT,
+                   RETIRED_RESUME_LIMIT));
+  end
+  retired_check_resume(what, start);
+  mlane_wait_up(what);
+  enable_checks(1'b1);
+  mlane_expect_maps(what, kept, kept, MLANE_SETTLE_WAIT);
+  mlane_default_table(roles, directions);
+  roles[dead] = MLANE_ROLE_HOT;
+  mlane_check_tables(what, roles, directions);
+  mlane_start_watch();
+  mlane_run(3000);
+  mlane_finish(what, start, 40);
+  foreach (retired_problems[i]) env.mismatches.push_back(retired_problems[i]);
+  report_mismatches(what);
+endtask
+
 `LDG_TB_TEST(mlane_one_active)
 `LDG_TB_TEST(mlane_fail_in_commit)
 `LDG_TB_TEST(mlane_far_reset)
 `LDG_TB_TEST(mlane_retired_reset)
+`LDG_TB_TEST(mlane_dead_power_up)

@@ -436,7 +436,6 @@ The Murphi models (`make model`, outside CI) are described in
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
 | a lane that fails with a changing pattern, rather than a repeated word, is found as stuck up to 257 words after the failure when its words are undamaged, 2P + 5 when they are all damaged and P + 260 when it mixes them (P the far end's measured interval), and 515 at P 255 or before a gap of P or less is measured. It disconnects two link cycles later, so the 312-cycle takeover target is missed for such a failure | the missing-pair rule follows the far end's measured interval and waits to word 257 when no pair has come, so that `ALIGN_INTERVAL` can be committed at one end alone. It was 2 × `ALIGN_INTERVAL` + 9 (137 at 64) when both ends had to hold one setting. The bounds are from a probe of the lane's receive path swept over the interval, and the lane unit test covers only an undamaged toggling word. A lane stuck on any one word is still found by its run of 16 equal words, and the takeover sweeps fail lanes that way and by loss of lock |
 | a pair lost to a burst is not placed before a gap has been measured since lock, and a PHY drop or repeat in the same pair as a burst can place the restart and the deskew mark one word off | the lane's data is then wrong until its next pair, so that recovery can take up to one interval longer. Found by reasoning, not tested. The first interval after the far end lengthens its interval is tested by `top_align_lengthen_*` |
-| `top_mlane_retired_reset_b_l4`, `_a_l4` and `top_mlane_retired_spare_b_l4` fail (xfail) | with lane 3 retired by a commit, or replaced by a hot spare, and then stuck for good, a reset of the link domain of either end returns both ends to the table of the reset LANE_CFG, and the link stays down (12,000 link cycles watched, against 2,655) until a commit leaves lane 3 out, after which traffic resumes within 234 to 305 link cycles with nothing lost. A lane that has not been ACTIVE since the reset does not count as down for failure handling, as Failure handling in the specification states, so no automatic request drops it (review row 87). A power-up with a dead lane behaves the same way |
 | `top_recovery_switch_pair_l4` fails (xfail) | a 2-word burst over both ALIGN words of a lane-set switching pair, or of the pair after a run of four ALIGN rows, at LANES=4 and `ALIGN_INTERVAL` 255 takes 328 to 382 link cycles against 234 in all 8 trials. The lost pair is not placed, so the lane's descrambler is not loaded, the first replay fails its CRC too, and the replay sent after the far end's next pair is delivered. Nothing is lost (review row 82) |
 | `top_align_lengthen_l1`, `_l1_p40` and `_l4` fail (xfail) | one damaged word at word P in the first interval after the far end lengthens its interval from 40 to 255 at its end alone takes 341 to 365 link cycles at LANES=1 against 234, with no disconnect, because the early descrambler load leaves the lane's data wrong until the next pair. At LANES=4 it takes 410 to 415 link cycles, the receiving end's link goes down, and each other lane counts one RX_ERROR that the testbench's reference does not give (the specification does not say which lane gets a deskew error from a mark that only one lane has). Damaged words at 38, 39, 41 and 42 meet every check. The stuck-lane disconnect that review row 83 predicts was not seen |
 | a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
