@@ -1094,12 +1094,16 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        far end thus undoes the lane's retirement and stops the link with no
        bound. A reset of this end's own link domain does the same.
      - medium
-     - None yet. A lane of the table in force that has not reached ACTIVE
-       within 2,343 link cycles of a link reset of either end should count
-       as down, so that failure handling drops it, or replaces it with a hot
-       spare, while another lane is up.
-     - top_mlane_retired_reset_b_l4, top_mlane_retired_reset_a_l4 and
-       top_mlane_retired_spare_b_l4 (xfail)
+     - After a link reset of either end, and at power-up, a lane of the
+       active set that has not reached ACTIVE 2,343 link cycles after the
+       first lane of its end did counts as down, so failure handling
+       replaces it with a hot spare or drops it. Lanes that come up within
+       that time are not dropped one by one.
+     - top_mlane_retired_reset_b_l4, top_mlane_retired_reset_a_l4,
+       top_mlane_retired_spare_b_l4, the same at LANES=8
+       (top_mlane_retired_reset_b_l8, top_mlane_retired_reset_a_l8,
+       top_mlane_retired_spare_a_l8), top_mlane_dead_power_up_l4 and _l8,
+       and ``case_reset_dead_lane`` of the lane-set testbench
    * - 88
      - The user domain of one end resets two user clock cycles after a reset
        of its link domain ends. Lost packets says that the counts of the link

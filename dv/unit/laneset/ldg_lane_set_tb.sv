@@ -1285,6 +1285,65 @@ module ldg_lane_set_tb
     $display("lane_set_tb: rejoin bound: accepted %0d cycles after the first copy", took);
   endtask
 
+  // A lane that never comes up after a link reset of one end counts as failed
+  // 2,343 cycles after the first lane of an end is up, and not before
+  task automatic case_reset_dead_lane(int reset_end);
+    int dead = LANES - 1;
+    int first_up[ENDS];
+    bit lanes_left[ENDS];
+    int request_cycle;
+    int request_end;
+    int start;
+    field_t expected = fill_roles(ROLE_ACTIVE);
+    string step = $sformatf("dead lane after a link reset of end %0d", reset_end);
+    reset_all();
+
+    // Fail the lane for good, which drops it from the set
+    broken[0][dead] = 1'b1;
+    broken[1][dead] = 1'b1;
+    expected[dead] = ROLE_HOT;
+    settle({step, ", lane dropped"});
+    expect_table({step, ", lane dropped"}, expected, '0);
+
+    // Time the first lane up at each end and the first automatic request
+    link_reset(reset_end, 50);
+    first_up = '{-1, -1};
+    lanes_left = '{1'b0, 1'b0};
+    request_cycle = -1;
+    request_end = -1;
+    start = cycle;
+    while (request_cycle < 0) begin
+      @(posedge clk);
+      for (int e = 0; e < ENDS; e++) begin
+        if (lane_active[e] == '0) lanes_left[e] = 1'b1;
+        else if (first_up[e] < 0 && lanes_left[e]) first_up[e] = cycle;
+        // The far end may still drop a lane of the old set before it takes the flag
+        if (request_cycle < 0 && first_up[e] >= 0 && lset_ready[e] &&
+            lset_words[e][0][9:8] == LSET_REQUEST) begin
+          if (!lset_words[e][0][10]) fail({step, ": manual request sent"});
+          request_cycle = cycle;
+          request_end = e;
+        end
+      end
+      if (cycle - start > 2343 + 2000) fail({step, ": no automatic request"});
+    end
+    if (first_up[1-request_end] < 0) fail({step, ": a request before the far end's lanes were up"});
+    if (request_cycle - first_up[request_end] < 2343 ||
+        request_cycle - (first_up[0] < first_up[1] ? first_up[0] : first_up[1]) > 2343 + 20) begin
+      fail($sformatf("%s: request of end %0d at cycle %0d, lanes first up at %0d and %0d", step,
+                     request_end, request_cycle, first_up[0], first_up[1]));
+    end
+    settle({step, ", lane dropped again"}, 40000);
+    expect_table({step, ", lane dropped again"}, expected, '0);
+    $display("lane_set_tb: %s: end %0d requested %0d cycles after its first lane was up", step,
+             request_end, request_cycle - first_up[request_end]);
+    broken[0] = '0;
+    broken[1] = '0;
+    wait_lanes_up({step, ", repair"}, '1);
+    settle({step, ", lane back"});
+    expect_table({step, ", lane back"}, fill_roles(ROLE_ACTIVE), '0);
+  endtask
+
   // A failure at the holding end ends the hold at once
   task automatic case_rejoin_fail();
     int start;
@@ -1732,6 +1791,8 @@ module ldg_lane_set_tb
       for (int kind = 0; kind < 4; kind++) begin
         for (int delay = 0; delay <= 160; delay += 40) case_far_reset_request(kind, kind / 2, delay);
       end
+      case_reset_dead_lane(0);
+      case_reset_dead_lane(1);
       case_far_reset_overlap(0, 70);
     end else begin
       case_swap();
@@ -1776,6 +1837,8 @@ module ldg_lane_set_tb
       end
       case_far_reset_held(0);
       case_far_reset_held(1);
+      case_reset_dead_lane(0);
+      case_reset_dead_lane(1);
       for (int gap = 10; gap <= 130; gap += 60) begin
         case_far_reset_overlap(0, gap);
         case_far_reset_overlap(1, gap);
