@@ -105,7 +105,7 @@ Lane-set models
 
 The file ``model/lane_set.m`` checks the LSET handshake between two ends with two lanes. Each end holds its committed table of roles, the committed active size, the TX map in force, the RX map from the far end's last ALIGN rows, and the power and lane-layer state of every lane. Each end can have one request of its own pending and keeps the tag and answer of the last request it received from the far end. A manual commit is carried out in steps, as in the specification: a warm-up request when the table powers a cold lane, the committed table once the lane is up, and an automatic request that puts the lane back when the warm-up fails.
 
-The file holds seven models, chosen by the constants ``COMMITS``, ``REJOIN``, ``MASTER_AT_0``, ``FAIL_IN_COMMIT`` and ``MAX_RESETS``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the others removed.
+The file holds eight models, chosen by the constants ``COMMITS``, ``REJOIN``, ``MASTER_AT_0``, ``FAIL_IN_COMMIT``, ``MAX_RESETS`` and ``DEAD_AT_START``, and ``model/run.sh`` generates each into ``build/model/`` with the cover points of the others removed.
 
 * The commit model (``COMMITS`` true) starts with lane 1 a hot spare or a cold spare, and has one manual commit at either end and no lane failure.
 * The failure model (``COMMITS`` false) starts with lane 1 a hot spare, and has one lane failure and one repair and no manual commit.
@@ -114,7 +114,9 @@ The file holds seven models, chosen by the constants ``COMMITS``, ``REJOIN``, ``
 
 * The fail-in-commit model (``COMMITS`` false, ``FAIL_IN_COMMIT`` true) starts with lane 1 a hot spare and has one manual commit, then one lane failure at any moment, no repair, and one row in flight per direction. With two rows in flight it did not finish within five minutes. A failure request may replace the commit's pending manual request, and an automatic request that takes an active lane out and beats a manual request of the far end is committed at once. Its covers check that both are reached and the lanes settle. When the far end had already accepted the replaced request it keeps that table's committed size, so the invariant on tables compares sizes only in runs without a replacement.
 
-* The two reset models (``MAX_RESETS`` 1) are the commit model and the failure model with one link reset of either end at any moment before faults stop. The resetting end's lanes go down at once, rows in flight to it are lost, and rows that it sent before can still arrive. The far end takes the link-reset flag once none of its lanes is up, and no lane comes up before it has. A lane that failed before the reset is sound again when the lanes come back, and no lane fails after the reset, because a lane that never comes up keeps a starting link down until a commit leaves it out, which these models do not make. Their covers check that the far end's reset meets a request of its own and a switch waiting for ALIGN rows, and in the commit model a commit in progress, each followed by settled lanes.
+* The two reset models (``MAX_RESETS`` 1) are the commit model and the failure model with one link reset of either end at any moment before faults stop. The resetting end's lanes go down at once, rows in flight to it are lost, and rows that it sent before can still arrive. The far end takes the link-reset flag once none of its lanes is up, and no lane comes up before it has. A lane that failed before the reset is sound again when the lanes come back, and no lane fails after the reset. Every lane then comes up within the start bound, so the bound does not pass in these models. Their covers check that the far end's reset meets a request of its own and a switch waiting for ALIGN rows, and in the commit model a commit in progress, each followed by settled lanes.
+
+* The dead-start model (``COMMITS`` false, ``MAX_RESETS`` 1, ``DEAD_AT_START`` true) is the reset failure model in which the one failure comes only after the reset, in both directions on lane 0 before it comes up, with no repair and one row in flight per direction. Lane 0 is then a lane that stays dead through the reset. The start bound of an end is a rule that may fire at any moment after a lane of that end is up, after which an active lane that is not up is down. Its cover checks that the start bound passes with lane 0 not up and that the lanes settle with lane 0 a hot spare. With two rows in flight, or with the failure on either lane, the check did not finish within five minutes, and neither did the two reset models with the start bound added.
 
 A single model with a lane failure during a commit from a cold spare, with a repair, or the failure model with the rejoin start added, did not finish its liveness check within five minutes (see What the lane-set models leave out).
 
@@ -130,14 +132,14 @@ quantity                      link            model
 lanes                         1 to 8          2
 roles                         4               3 (off behaves as cold)
 directions                    3               both only
-rows in flight                line rate       2 per direction, 1 in the rejoin and fail-in-commit models
+rows in flight                line rate       2 per direction, 1 in the rejoin, fail-in-commit and dead-start models
 request tag                   8 bits          modulo 4, absolute
 master bits                   either          equal (the reset value) at both ends, or
                                               set at end 0 in the master failure model
-lane failures                 any number      1 in the failure, rejoin and fail-in-commit models, none from a cold spare
+lane failures                 any number      1 in the failure, rejoin, fail-in-commit and dead-start models, none from a cold spare
 repairs                       any number      1 in the failure model
 manual commits                any number      1 in the commit and fail-in-commit models
-link resets                   any number      1 in the reset models, at either end
+link resets                   any number      1 in the reset and dead-start models, at either end
 start tables                  any             lane 1 hot spare, cold in the commit model, down in the rejoin model
 ============================  ==============  ======================================
 
@@ -152,7 +154,7 @@ A request starts with a new tag, and the request is repeated until an accept or 
 
 On accept the receiver commits the table, and the requester commits it when the accept arrives. A commit powers every active and hot lane at once. The transmitter takes the new map at its next ALIGN rows. The receiver takes a map from every ALIGN row it receives.
 
-A link reset returns the resetting end to the table of the reset LANE_CFG (both lanes active) under tag 0, with no request, no commit, no hold and no record of the far end's requests. The far end does the same when it takes the flag. A lane that has not been up since the last link reset of either end is not down for failure handling.
+A link reset returns the resetting end to the table of the reset LANE_CFG (both lanes active) under tag 0, with no request, no commit, no hold and no record of the far end's requests. The far end does the same when it takes the flag. A lane that has not been up since the last link reset of either end is not down for failure handling until the start bound of its end has passed.
 
 While an active lane is down and no automatic request of its own is pending, the end that sees it sends an automatic request, which takes the place of a pending manual request. The failed lane becomes a hot spare, and the lowest hot spare that is up and deskewed at that end becomes active. When a hot lane is up and deskewed and the active set is below the committed size, an automatic request makes it active again, unless a commit of this end is in progress or the table in force is a warm-up table. Only a manual commit sets the committed size.
 
@@ -203,7 +205,7 @@ The models fix these rules. The specification must state them and the RTL must f
 * The three LSET words of a request are one unit. If one is damaged the request is lost and its repeat covers it.
 * ALIGN rows go on every lane that is powered and up, so a lane waiting to be powered down still carries them.
 * At a reset of the far end's link domain an end returns to the reset table under tag 0, drops its own request, refuses a commit in progress and forgets the far end's last request and any held request. The far end does the same at its own reset, so both hold one table, and the far end's first request after its reset, which takes tag 1 again, is judged as new.
-* A lane that has not been up since the last link reset of either end is not a failure, so the lanes of a starting link are not dropped one by one.
+* A lane that has not been up since the last link reset of either end is not a failure until the start bound has passed (2,343 cycles from the first lane up at that end in the RTL), so the lanes of a starting link are not dropped one by one and a lane that never comes up does not keep the link down.
 
 Lane-set findings
 ~~~~~~~~~~~~~~~~~
@@ -239,11 +241,12 @@ What the lane-set models leave out
 * Different master bits in the commit, rejoin and reset models. There both are at their reset value, so collisions are settled by tables and tags only. The master failure model sets end 0's bit.
 * A commit that overtakes another one, which the specification allows only after a user-domain reset. There is one manual commit per run.
 * The two ALIGN pairs that the RTL waits for after the warm-up lanes are up, and the 2,343-cycle warm-up bound. The bound is a rule that may fire at any time.
+* The 2,343 cycles of the start bound. It is a rule that may fire at any time once a lane of its end is up.
 * More than one failure. The rejoin of a lane to a set below its committed size is reached only in the rejoin model, which has no repair and no failure in one direction.
 * The 64-cycle repeat of a request and the 2,343-cycle bound of a hold. The repeat is a rule that may fire while the request is pending, and the bound a rule that may fire while a request is held.
 * The deskew itself. A lane is deskewed at each end by a rule of its own, so a switching ALIGN pair sent close after a regular one, and the tag rule of a deskew join, are covered by the multi-lane unit test instead.
 * A check that a repeated tag names the same request. Tag aliasing needs many requests that are dropped without reaching the far end, and it is not covered. A rejoin model in which the failure rule could send a request with no active lane (which the RTL never sends) ran into such an alias, an old answer taken for a new request with the same tag modulo 4. The failure rule now sends no such request, as in the specification.
-* Losing every lane other than at a link reset, more than one link reset, both ends in reset together, a lane failure after a link reset, and the cold-spare case above. The lanes of the RTL bring the flag at different times, and a flag that arrives while a lane that receives is ACTIVE is ignored. The models take the flag once and before any lane is up.
+* Losing every lane other than at a link reset, more than one link reset, both ends in reset together, a lane failure after a link reset other than the dead lane 0 of the dead-start model, and the cold-spare case above. The lanes of the RTL bring the flag at different times, and a flag that arrives while a lane that receives is ACTIVE is ignored. The models take the flag once and before any lane is up.
 * Data, replays and the switch row itself. The replay from A after an automatic switch is not modelled.
 * Timing, as in the retry model. The takeover and reconfiguration time targets are measured in simulation.
 
@@ -261,7 +264,8 @@ model                               states     run time    result
 ``lane_set.m``, active lanes only   5,740      1 s         liveness violated, as expected
 ``lane_set.m``, reset commit model  514,312    17 s        no error, covers hit
 ``lane_set.m``, reset failure       123,232    5 s         no error, covers hit
+``lane_set.m``, dead-start model    764,852    107 s       no error, covers hit
 ``lane_set.m``, far end keeps set   400        0 s         tables invariant violated, as expected
 ==================================  =========  ==========  ==============================
 
-The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. The master failure and rejoin figures are from the same variants generated and checked one by one, at a load average of about 35 to 40, after the early commit was added. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit. The whole ``make model`` run, with generation and compilation, took 7 minutes of wall time at a load average of about 33, of which the lane-set models took about one minute. The three reset rows are from a later ``make model`` run at a load average of about 9, in which every model passed with the state counts above and the retry model took 113 s.
+The figures were measured with ``model/run.sh`` (the ``make model`` target) on an 8-core host with a load average of about 30 from other jobs. The master failure and rejoin figures are from the same variants generated and checked one by one, at a load average of about 35 to 40, after the early commit was added. Each run time counts the check only, not the generation and compilation of the verifier, and it depends on the load of the host. The retry model took about two minutes on a lightly loaded host, so on a busy host it comes close to the five-minute limit. The whole ``make model`` run, with generation and compilation, took 7 minutes of wall time at a load average of about 33, of which the lane-set models took about one minute. The three reset rows are from a later ``make model`` run at a load average of about 9, in which every model passed with the state counts above and the retry model took 113 s. The dead-start row is from a later ``make model`` run at a load average of about 25, in which every other lane-set model passed with the state counts above and the retry model, which was not changed, did not finish within its five minutes.

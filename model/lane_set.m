@@ -41,11 +41,17 @@ const
   -- returns to the reset table and forgets the far end's last request. Set
   -- FAR_RESET_FORGETS false for the variant in which it keeps its lane set,
   -- which fails its invariant. A lane that failed before the reset is sound
-  -- again when the lanes reinitialize, and no lane fails after it, because a
-  -- lane that never comes up keeps a starting link down until a commit
-  -- leaves it out, which this model does not make.
+  -- again when the lanes reinitialize, and no lane fails after it.
   MAX_RESETS: 0;
   FAR_RESET_FORGETS: true;
+
+  -- Without commits and with one link reset, let the one failure come only
+  -- after the reset, in both directions and on lane 0 while it is not yet
+  -- up, as a lane that stays dead through the reset. It is a failure once the
+  -- start bound of its end has passed. Checked as its own run, without
+  -- repairs and with one row in flight, because larger ones did not finish
+  -- within five minutes.
+  DEAD_AT_START: false;
 
 type
   Lane: 0..LANES-1;
@@ -120,7 +126,7 @@ type
     hold_over: boolean;
 
     -- lanes not up since the last link reset of either end, which are not
-    -- failures
+    -- failures until the start bound passes
     fresh: LaneMap;
   end;
 
@@ -151,6 +157,7 @@ var
   reset_met_pending: boolean;
   reset_met_unsynced: boolean;
   reset_met_job: boolean;
+  start_bound: boolean;  -- a start bound passed with an active lane not up
 
 -- Helpers
 
@@ -206,7 +213,8 @@ begin
   return side[e].up[l] & side[e].desk[l];
 end;
 
--- An active lane that has been up since the last link reset is down
+-- An active lane that has been up since the last link reset, or since the
+-- start bound passed, is down
 function down(e: Peer; l: Lane): boolean;
 begin
   return side[e].table[l] = Active & !side[e].up[l] & !side[e].fresh[l];
@@ -477,6 +485,7 @@ begin
   reset_met_pending := false;
   reset_met_unsynced := false;
   reset_met_job := false;
+  start_bound := false;
   faults := 0;
   repairs := 0;
   manual := 0;
@@ -905,6 +914,27 @@ ruleset e: Peer do
   end;
 endruleset;
 
+ruleset e: Peer do
+  -- The start bound runs from the first lane up at an end after a link reset
+  -- and may pass at any moment after it. Only the dead-start model lets it
+  -- pass, because in the others every lane is sound after the reset and
+  -- comes up within the bound.
+  rule "start bound passes"
+    DEAD_AT_START
+    & (exists l: Lane do side[e].fresh[l] endexists)
+    & (exists l: Lane do side[e].up[l] endexists)
+  ==>
+  begin
+    if exists l: Lane do side[e].fresh[l] & side[e].table[l] = Active & !side[e].up[l]
+       endexists then
+      start_bound := true;
+    endif;
+    for l: Lane do
+      side[e].fresh[l] := false;
+    endfor;
+  end;
+endruleset;
+
 ruleset l: Lane do
   rule "lane initialized"
     !side[0].up[l] & !side[1].up[l]
@@ -983,6 +1013,7 @@ end;
 ruleset e: Peer; l: Lane do
   rule "lane fails in one direction"
     !COMMITS & !REJOIN & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l) & resets = 0
+    & !DEAD_AT_START
   ==>
   begin
     broken[e][l] := true;
@@ -993,7 +1024,9 @@ endruleset;
 ruleset l: Lane do
   rule "lane fails in both directions"
     !COMMITS & !calm & faults < MAX_FAULTS & healthy(l) & spare_path(l) & (!REJOIN | l = 0)
-    & resets = 0
+    & ((!DEAD_AT_START & resets = 0)
+       | (DEAD_AT_START & resets = 1 & l = 0 & side[0].fresh[l] & side[1].fresh[l]
+          & !side[0].up[l] & !side[1].up[l]))
   ==>
   begin
     broken[0][l] := true;
@@ -1135,6 +1168,11 @@ cover "far end's link reset meets a request of this end"
 cover "far end's link reset meets a switch waiting for its ALIGN rows"
   reset_met_unsynced & settled();
 -- End of the covers of farreset
+
+-- Covers of deadstart
+cover "lane not up at the start bound and the lanes settled"
+  start_bound & broken[0][0] & broken[1][0] & settled() & side[0].table[0] = Hot;
+-- End of the covers of deadstart
 
 -- Covers of farresetjob
 cover "far end's link reset meets a commit"

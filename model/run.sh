@@ -75,41 +75,46 @@ variant() {
 
 check retry "$root/model/retry.m" ""
 
-variant lane_set_commits "failures rejoin early joint failcommit farreset farresetjob" COMMITS=true
+variant lane_set_commits "failures rejoin early joint failcommit farreset farresetjob deadstart" COMMITS=true
 check lane_set_commits "$build/lane_set_commits.m" ""
 
-variant lane_set_failures "commits rejoin early failcommit farreset farresetjob" COMMITS=false
+variant lane_set_failures "commits rejoin early failcommit farreset farresetjob deadstart" COMMITS=false
 check lane_set_failures "$build/lane_set_failures.m" ""
 
 # End 0 with the master bit, so that a collision winner commits at once
-variant lane_set_master "commits rejoin joint failcommit farreset farresetjob" COMMITS=false MASTER_AT_0=true
+variant lane_set_master "commits rejoin joint failcommit farreset farresetjob deadstart" COMMITS=false MASTER_AT_0=true
 check lane_set_master "$build/lane_set_master.m" ""
 
-variant lane_set_rejoin "commits failures early joint failcommit farreset farresetjob" COMMITS=false REJOIN=true MAX_REPAIRS=0 DEPTH=1
+variant lane_set_rejoin "commits failures early joint failcommit farreset farresetjob deadstart" COMMITS=false REJOIN=true MAX_REPAIRS=0 DEPTH=1
 check lane_set_rejoin "$build/lane_set_rejoin.m" ""
 
 # A failure while a commit's request is pending, from a hot spare, without
 # repairs
-variant lane_set_fail_commit "commits rejoin joint failures farreset farresetjob" COMMITS=false FAIL_IN_COMMIT=true MAX_REPAIRS=0 DEPTH=1
+variant lane_set_fail_commit "commits rejoin joint failures farreset farresetjob deadstart" COMMITS=false FAIL_IN_COMMIT=true MAX_REPAIRS=0 DEPTH=1
 check lane_set_fail_commit "$build/lane_set_fail_commit.m" ""
 
 # One link reset of either end during a commit from a hot or a cold spare
-variant lane_set_reset_commits "failures rejoin early joint failcommit" COMMITS=true MAX_RESETS=1
+variant lane_set_reset_commits "failures rejoin early joint failcommit deadstart" COMMITS=true MAX_RESETS=1
 check lane_set_reset_commits "$build/lane_set_reset_commits.m" ""
 
 # One link reset of either end around a lane failure and its repair
-variant lane_set_reset_failures "commits rejoin early failcommit farresetjob" COMMITS=false MAX_RESETS=1
+variant lane_set_reset_failures "commits rejoin early failcommit farresetjob deadstart" COMMITS=false MAX_RESETS=1
 check lane_set_reset_failures "$build/lane_set_reset_failures.m" ""
+
+# One link reset of either end and a lane that is dead from the reset on,
+# dropped once the start bound passes
+variant lane_set_reset_dead "commits failures rejoin early joint failcommit farreset farresetjob" COMMITS=false MAX_RESETS=1 DEAD_AT_START=true MAX_REPAIRS=0 DEPTH=1
+check lane_set_reset_dead "$build/lane_set_reset_dead.m" ""
 
 # A far end that keeps its lane set at the other end's link reset must
 # leave the tables apart
-variant lane_set_reset_kept "commits failures rejoin early joint failcommit farreset farresetjob" COMMITS=true MAX_RESETS=1 FAR_RESET_FORGETS=false
+variant lane_set_reset_kept "commits failures rejoin early joint failcommit farreset farresetjob deadstart" COMMITS=true MAX_RESETS=1 FAR_RESET_FORGETS=false
 check lane_set_reset_kept "$build/lane_set_reset_kept.m" \
   'invariant "tables agree when no request is pending" failed'
 
 # LSET rows on active lanes only must fail to settle. Its covers are left
 # out, because one that is not hit would end the run before the liveness check.
-variant lane_set_active_only "commits failures rejoin early joint failcommit farreset farresetjob" COMMITS=false LSET_ON_HOT=false
+variant lane_set_active_only "commits failures rejoin early joint failcommit farreset farresetjob deadstart" COMMITS=false LSET_ON_HOT=false
 check lane_set_active_only "$build/lane_set_active_only.m" \
   'liveness property "requests answered and lanes settled once faults stop" violated'
 

@@ -433,7 +433,7 @@ The Murphi models (`make model`, outside CI) are described in
 | a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
-| the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
+| the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). Every lane-set model was run again after the start bound of failure handling was added, and the dead-start model that checks the bound is cut to one dead lane, one row in flight per direction and no repair |
 | a lane that fails with a changing pattern, rather than a repeated word, is found as stuck up to 257 words after the failure when its words are undamaged, 2P + 5 when they are all damaged and P + 260 when it mixes them (P the far end's measured interval), and 515 at P 255 or before a gap of P or less is measured. It disconnects two link cycles later, so the 312-cycle takeover target is missed for such a failure | the missing-pair rule follows the far end's measured interval and waits to word 257 when no pair has come, so that `ALIGN_INTERVAL` can be committed at one end alone. It was 2 × `ALIGN_INTERVAL` + 9 (137 at 64) when both ends had to hold one setting. The bounds are from a probe of the lane's receive path swept over the interval, and the lane unit test covers only an undamaged toggling word. A lane stuck on any one word is still found by its run of 16 equal words, and the takeover sweeps fail lanes that way and by loss of lock |
 | a pair lost to a burst is not placed before a gap has been measured since lock, and a PHY drop or repeat in the same pair as a burst can place the restart and the deskew mark one word off | the lane's data is then wrong until its next pair, so that recovery can take up to one interval longer. Found by reasoning, not tested. The first interval after the far end lengthens its interval is tested by `top_align_lengthen_*` |
 | `top_recovery_switch_pair_l4` fails (xfail) | a 2-word burst over both ALIGN words of a lane-set switching pair, or of the pair after a run of four ALIGN rows, at LANES=4 and `ALIGN_INTERVAL` 255 takes 328 to 382 link cycles against 234 in all 8 trials. The lost pair is not placed, so the lane's descrambler is not loaded, the first replay fails its CRC too, and the replay sent after the far end's next pair is delivered. Nothing is lost (review row 82) |
@@ -448,5 +448,5 @@ The Murphi models (`make model`, outside CI) are described in
 | the stall target for a live change names lane-set and reservation changes, and priority changes are measured the same way | `top_qos_live_l4` holds a change of reservations and priorities in one commit to 156 cycles. Its priority-only steps are held to the wait the scheduling rules allow instead, a looser bound |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
-| `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes |
+| `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes. In the run after the start bound was added, at a load of about 25, the retry model did not finish within its five minutes, so that `make model` failed, while every lane-set model passed |
 | the RTL is not simulated from unknown values | every test starts from random initial values of its own seed, but Verilator has two states and Icarus cannot read the RTL (`inside` and constant functions that fill arrays). The testbench holds the design's assertions off until the first reset has reached every flop. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values |
