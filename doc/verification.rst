@@ -359,8 +359,8 @@ checked, and a data word or END without a frame is accepted until the next SOF.
 The monitor also keeps the credit model. An FCT is taken to reach the far transmitter 40 cycles
 after it was sent, which is the earliest it can. A new data frame may start
 only when the last limit that can have arrived, minus the rows sent on its VC,
-is at least ``FRAME_ROWS``. Rows are ``ceil(words / LANES)`` per frame, counted
-once per sequence number. A frame that lost words is charged as a full frame
+is at least ``FRAME_ROWS + 1``. Rows are ``ceil(words / LANES)`` per frame, and
+one more for a frame with the first bit, counted once per sequence number. A frame that lost words is charged as a full frame
 when it ends with EOF, and otherwise at its replay. Every FCT is checked so that its limit runs at most
 ``RX_REGION_ROWS - 1`` rows ahead of the rows sent and never falls below the last limit of its
 VC since the last link reset. At the end of each test,
@@ -635,18 +635,22 @@ Tests
        RX_ERROR equal to the reference, RETRY at A between the trials that
        were resent and twice the trials
    * - ``recovery_switch_pair``
-     - LANES 4 with lanes alternately at 0 and 16 words of skew,
-       ``ALIGN_INTERVAL`` 255
-     - VC 0 of A backlogged with one-frame packets. A commits the highest
-       lane as a hot spare and then the full table again, six times, and a
-       burst of 2 words is aimed at both words of A's switching pair on lane
-       0, 1 or 2 in turn (the first ALIGN word with the new map). Then the
-       commit is timed so that the switching pair directly follows a regular
-       pair, and the burst takes the first regular pair after that run of
-       four ALIGN rows, twice (``+SWITCHES``, ``+RUNS``)
-     - every burst against 234 link cycles to the first resent beat,
-       CRC16_ERR at B unmoved, the run of four reached. Fails on the current
-       design (design review row 82)
+     - LANES 4 and 8 with the skews from A to B listed per test
+       (``+SKEWS_AB``), ``ALIGN_INTERVAL`` 255, and 64 at LANES 8. B's
+       receive ports take no byte rotation
+     - VC 0 of A backlogged with one-frame packets. B commits the highest
+       lane as a hot spare and then the full table again, and A accepts and
+       sends its switching pair at once. A burst of 2, 3 or 4 words covers
+       both words of that pair on each lane that stays active in turn, every
+       burst start that covers both (``+SWITCHES``). The channel model finds
+       the pair by its switching flag (ALIGN byte 2 bit 6), or, from a sender
+       without the flag, as a pair out of the regular pitch. Then A's commit
+       is timed so that its switching pair directly follows a regular pair,
+       and a burst of 2 words takes the first regular pair after that run of
+       four ALIGN rows, twice (``+RUNS``)
+     - the burst hit A's switching pair, every burst against 234 link cycles
+       to the first resent beat, CRC16_ERR at B unmoved, the run of four
+       reached. Fails on the current design
    * - ``apb_smoke``
      - LANES 1
      - register accesses at both ends
@@ -865,18 +869,28 @@ Tests
        is dropped after the counts of the reset are made
    * - ``mlane_retired_reset``
      - LANES 4 with ``+RESET_END=B`` (far end) and ``A``, and with B and
-       ``+RETIRE=SPARE``
+       ``+RETIRE=SPARE``. LANES 8 with B, A, and A with ``+RETIRE=SPARE``
      - random traffic on every VC both ways. The highest lane is turned off
        by a commit at A, with the same table written at both ends, and then
        stuck for good in both directions. With ``+RETIRE=SPARE`` the next
        lane down is made a hot spare and takes over when the highest lane
        sticks. The link domain of B, or of A, is then reset under traffic
-     - a new beat at both RX AXI ports within 2,655 link cycles of the end of
-       the reset (a reinitialization of 2,343 and the takeover of 312), with
-       no commit by software. If none comes within 12,000 cycles, the lane
-       states and LANE_TABLE are printed and a commit at A of the table
-       without that lane must bring traffic back. Fails on the current design,
-       as Failure handling specifies it (design review row 87)
+     - a new beat at both RX AXI ports within 2,655 link cycles (a
+       reinitialization of 2,343 and the takeover of 312) of the first lane
+       ACTIVE at either end after the reset, with no commit by software, and
+       LANE_TABLE at both ends with every lane active but the stuck one, which
+       is a hot spare. If no beat comes within 12,000 cycles, the lane states
+       and LANE_TABLE are printed and a commit at A of the table without that
+       lane must bring traffic back
+   * - ``mlane_dead_power_up``
+     - LANES 4 with lane 1 and LANES 8 with lane 6 (``+DEAD_LANE``)
+     - the lane is held without lock at both ends from before either end
+       leaves reset, and random traffic on every VC both ways starts as the
+       resets end
+     - a beat at both RX AXI ports within 2,655 link cycles of the first lane
+       ACTIVE at either end, with no commit by software, the link up with the
+       dead lane left out of both maps, LANE_TABLE at both ends with the dead
+       lane a hot spare, and every packet delivered once and in order
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -1073,18 +1087,39 @@ Tests
        ends after every phase, no link-down event
    * - ``align_lengthen``
      - LANES 1 with words 38 to 42 and with word 40 alone (``+POSITIONS``),
-       LANES 4 with words 38 to 42. The byte rotation of lane 0 from A to B
-       is 0
-     - one-frame packets on VC 0 both ways with 40% gaps, ``ALIGN_INTERVAL``
-       40 at both ends. Right after one of A's pairs A commits 255 alone, and
-       the word that A then sends on lane 0 at the given word after that pair
-       gets a code violation on every byte. A trial counts only when it hit
-       that word and A's next pair came 257 rows after the last, and A goes
-       back to 40 after each trial
-     - no LANE_DISCONNECT and no link-down event at either end, RX_ERROR of
-       every lane at B equal to the reference, the next new beat at B within
-       234 link cycles of the damage. Fails on the current design at word
-       40 (design review row 83)
+       LANES 4 with words 38 to 42 and with word 40 alone, LANES 8 with words
+       38 to 42, the skews from A to B listed per test. B's receive ports take
+       no byte rotation
+     - VC 0 backlogged both ways with one-frame packets, ``ALIGN_INTERVAL``
+       40 at both ends, then 255 committed at A. The first interval at 255
+       follows the first regular pair that carries the tag of A's LSET
+       request, or, where LANE_INTERVAL reads zero and A's commit acts alone,
+       the pair right after which A commits. The word that A sends on a lane
+       at the given word after that pair's load gets a code violation on
+       every byte, every lane in turn. A trial counts only when A's next
+       regular pair came 257 rows after that pair, and A goes back to 40
+       after each trial
+     - A's commits done, no LANE_DISCONNECT and no link-down event at either
+       end, RX_ERROR 1 on the damaged lane at B and 0 on every other lane at
+       both ends, the first resent beat at B within 234 link cycles of the
+       damage, CRC16_ERR at B unmoved. Fails on the current design at word 40
+   * - ``align_missing``
+     - LANES 4 and 8, ``ALIGN_INTERVAL`` 64, ERROR_THRESHOLD 3 in a window of
+       3,000 cycles at both ends, B's receive ports without byte rotation,
+       the skews from A to B listed per test
+     - one-frame packets on VC 0 both ways. The four words of two regular
+       ALIGN pairs in a row that A sends on one lane reach B as data words
+       with valid symbols, every lane in turn, twice, with no ALIGN drop or
+       repeat. The ``_dmg`` tests instead damage every byte of all four
+       words, of the words of one pair, or of one word of each pair
+       (``+PATTERNS``), with drops and repeats on
+     - B's transmitter on the lane quiet within 2 * 64 + 9 words of the first
+       replaced word at B's port, plus 4 link cycles, LANE_DISCONNECT 1 at B
+       on the lane, RX_ERROR of the lane at least one per missing pair and
+       damaged word up to the fourth error (where the threshold disconnects)
+       and at most two more for deskew errors, no error or disconnect on
+       other lanes, the lane back in the set at both ends. Fails on the
+       current design
    * - ``qos_stats``
      - LANES 4
      - a 2-word burst and a silent byte in payload words from A, silent bytes
@@ -1678,10 +1713,12 @@ one-expression immediate assertions, which is the form Yosys reads.
      - unbounded (k-induction, depth 20)
    * - ``ldg_link_tx_credit``, 2 VCs
      - credit never goes negative or past the receive region, and a VC whose
-       credit flag is set has room for a frame of the frame limit
+       credit flag is set has room for a frame of the frame limit and the row
+       of its packet's error end
      - a VC taken only with its flag set and at most two of its frames open,
        refunds smaller than the open frame, limits that only move forward and
-       stay within the region of the rows sent, a fixed frame limit
+       stay within the region of the rows sent, a fixed charge of two rows or
+       more
      - unbounded (k-induction, depth 4)
    * - ``ldg_async_fifo``, 4 entries, unrelated clocks
      - with no reset after power-up, entries leave in order with none lost
@@ -1723,9 +1760,9 @@ while the store unit ends the open packets of a link reset do not reach the
 unit, as in the receiver. Sequence numbers are 6 bits, so a frame sent 64
 numbers before the expected one carries the expected number and is accepted.
 The 16-frame retry window keeps such a frame off the link, and the proof does
-not cover it. The unit's own assertions of these properties
-(``a_next_in_sequence``, ``a_handed_once`` and ``a_acknowledged_handed``) are
-one-expression concurrent assertions, so the proof reads and proves them too.
+not cover it. The unit's own assertions of these properties (see Assertions
+in simulation) are one-expression concurrent assertions, so the proof reads
+and proves them too.
 Run alone by ``scripts/formal.sh``, which ``make formal`` calls for each
 proof, it took 4 s on the loaded machine.
 
@@ -1738,11 +1775,16 @@ tell a fresh NACK from a stale one. Induction has to know that this copy equals
 the unit's register, so the harness asserts that equality as well. It is
 proved with the other properties and assumed nowhere. The proof also reads the
 unit's own concurrent assertions (``a_window_size``, ``a_forward``,
-``a_fresh_nack``, ``a_ack_window``, ``a_nack_window`` and ``a_nack_stale``),
-which state the same rules on its next-state signals in the one-expression
-form, and proves them too. Induction closes at depth 17, because a window
-without progress can run ACK_TIMEOUT + 1 cycles, up to 16, before the timeout
-property is decided. The proof uses depth 20 to leave a margin. Run alone by
+``a_fresh_nack``, ``a_ack_window``, ``a_nack_window``, ``a_nack_stale``,
+``a_next_numbered``, ``a_timeout`` and ``a_soft_cause``), which state the
+same rules in the one-expression form, and proves them too. The unit counts
+the waiting cycles for its two timeout assertions in its assertion section, as
+the harness does. A new ``ACK_TIMEOUT`` applies from the cycle it arrives, so
+these two assertions do not judge a wait in which the setting changed, until
+the window next moves, empties or is replayed. The proof holds
+``ACK_TIMEOUT`` fixed, and there the unit's rule and the harness's are the
+same. Induction closes at depth 17, because a window without progress can run
+ACK_TIMEOUT + 1 cycles, up to 16, before the timeout property is decided. The proof uses depth 20 to leave a margin. Run alone by
 ``scripts/formal.sh``, which ``make formal`` calls for each proof, it took 6 s
 to 12 s at load averages of 40 to 48 on 8 cores.
 
@@ -1766,16 +1808,95 @@ The scheduler proof states its two properties as the specification's rules
   At most VCS - 1 passes are counted, and no pass goes to a VC with a worse
   key. A broadcast frame is not a pass, because broadcast always goes first.
 
-The arbiter's grant properties, the retry window's size, forward motion,
-fresh-NACK and ignored ACK and NACK properties, the credit bound, the FIFO's
-closed ports in reset and the receiver's sequence properties are also
-concurrent assertions in the RTL, so they are checked in every simulation. So
-are the scheduler's reservation and waiting bound (``a_reservation_kept`` and
-``a_wait_bound`` in ``ldg_sched``), which the sched unit tests and every
-top-level test check. The arbiter's waiting bound, the window's ACK timeout
-properties, which count waiting cycles in the harness, and the FIFO's order
-are checked only by these proofs and, for the FIFO, by the scoreboard of its
-unit test with random clock ratios and resets.
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every property that a proof checks is also a concurrent assertion in the
+unit's RTL, except the credit's bound at the receive region. Each runs with
+assertions on in the unit's own tests (``async_fifo_*`` and ``bcast_*`` for
+the FIFO, ``vc_tx_*`` and ``vc_rx_*`` for the arbiter, ``retry_*`` for the
+retry window, credit and sequence units, ``sched_*`` for the scheduler) and in
+every top-level test. A count that an
+assertion needs is kept beside it in the assertion section, outside synthesis.
+The harnesses also assert invariants that tie their own counts to the unit's
+registers so that induction closes (``a_recovery_copy``, ``a_open``,
+``a_charged``, ``a_limit``, and in the scheduler proof ``a_open_count``,
+``a_cover_stay``, ``a_cover_start``, ``a_positive``, ``a_late_reset``,
+``a_early_open``, ``a_margin_positive``, ``a_margin_unearned``,
+``a_event_bucket``, ``a_watched_range``, ``a_pointer_range`` and
+``a_pass_distance``). These are statements about the harness, not about the
+unit, and have no assertion in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - proof
+     - harness property
+     - assertion in the RTL
+   * - ``ldg_vc_rr_arbiter``
+     - ``a_grant_requested``, ``a_grant_when_requested``, ``a_index_range``,
+       ``a_wait_bound``
+     - the same names in ``ldg_vc_rr_arbiter``. ``a_wait_bound`` keeps a count
+       for every requester, where the harness watches one
+   * - ``ldg_link_tx_window``
+     - ``a_window``, ``a_forward``, ``a_fresh_nack``
+     - ``a_window_size``, ``a_forward`` and ``a_fresh_nack`` in
+       ``ldg_link_tx_window``
+   * -
+     - ``a_ack_outside``, ``a_nack_outside``, ``a_nack_stale``
+     - ``a_ack_window``, ``a_nack_window`` and ``a_nack_stale`` check A and
+       the replay, and ``a_next_numbered`` checks that only numbering moves N
+   * -
+     - ``a_timeout``, ``a_soft_cause``
+     - the same names, with the rule for a changed ``ACK_TIMEOUT`` given above
+   * - ``ldg_link_tx_credit``
+     - ``a_in_region``
+     - ``a_credit_positive`` in ``ldg_link_tx_credit`` for the lower bound.
+       The upper bound, the receive region, has no assertion (see the README's
+       known issues)
+   * -
+     - ``a_room``
+     - ``a_room``, against the frame charge of the cycle before, which is the
+       one the credit flag was formed with
+   * - ``ldg_async_fifo``
+     - ``a_in_order``, ``a_newer``
+     - ``a_rd_data``, ``a_rd_newer`` and ``a_rd_next`` in ``ldg_async_fifo``.
+       Each entry carries a tag, the count of writes before it, which is never
+       reset. An entry read carries the data written with it, is newer than
+       the last one read, and is the next one unless the read side has
+       re-based since
+   * -
+     - ``a_depth``, ``a_written``
+     - ``a_rd_held``: an entry read has been written, and no more than
+       ``2 ** DEPTH_LOG2`` entries, itself included, have been written since
+   * -
+     - ``a_write_closed``, ``a_read_closed``
+     - ``a_wr_reset_closed`` and ``a_rd_reset_closed``
+   * - ``ldg_link_rx_seq``
+     - ``a_next_in_sequence``, ``a_whole_frame``
+     - ``a_next_in_sequence`` and ``a_handed_once`` in ``ldg_link_rx_seq``
+   * -
+     - ``a_ack_covered``, ``a_nack_covered``
+     - ``a_acknowledged_handed``, on E, which ``ldg_link_rx_request`` sends
+       as the number of both
+   * -
+     - ``a_start_in_sequence``, ``a_rows_in_frame``, ``a_cut_in_frame``,
+       ``a_new_recovery_cause``, ``a_damaged_sof``
+     - the same names
+   * - ``ldg_sched_babble``
+     - ``a_reservation_kept``, ``a_wait_bound``
+     - the same names in ``ldg_sched``
+   * -
+     - ``a_pass_key``, ``a_pass_order``
+     - ``a_pick_best`` and ``a_pick_order``, on every eligible VC when the pick
+       is formed
+   * -
+     - ``a_pick_when_eligible``, ``a_event_isolated``
+     - ``a_pick_when_free`` and ``a_babble_flag``
+
+The FIFO's unit test also checks order against its own scoreboard, with random
+clock ratios and resets.
 
 Netlist test
 ------------

@@ -8,7 +8,7 @@ module ldg_link_tx_credit
     input  logic           i_clk,
     input  logic           i_rst_n,
     input  logic           i_link_reset,
-    input  logic [    5:0] i_frame_limit_rows,
+    input  logic [    5:0] i_frame_charge_rows,
     input  fct_t [VCS-1:0] i_rx_fct,
     input  logic           i_reserve_valid,
     input  vc_t            i_reserve_vc,
@@ -44,7 +44,7 @@ module ldg_link_tx_credit
         end
         charged_r[vc] <= charged_r[vc] + add - sub;
         // Count this cycle's reservation, so that a VC can be taken again in the next cycle
-        ok_r[vc] <= available[vc] >= add + credit_t'(i_frame_limit_rows);
+        ok_r[vc] <= available[vc] >= add + credit_t'(i_frame_charge_rows);
       end
     end
   end
@@ -52,12 +52,25 @@ module ldg_link_tx_credit
   assign o_credit_ok = ok_r;
 
 `ifndef SYNTHESIS
+  // Keep the frame charge that the credit flags were formed with
+  logic [5:0] frame_charge_last_r;
+
+  always_ff @(posedge i_clk) begin
+    frame_charge_last_r <= i_frame_charge_rows;
+  end
+
   // Charges never pass the advertised limit
   for (genvar vc = 0; vc < VCS; vc++) begin : g_check
     a_credit_positive :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
         available[vc] < credit_t'(1 << (CREDIT_BITS - 1)))
     else $error("VC %0d charged past its credit limit", vc);
+
+    // A VC that may start a frame has room for its whole charge
+    a_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_link_reset)
+        !ok_r[vc] || available[vc] >= credit_t'(frame_charge_last_r))
+    else $error("VC %0d may start a frame with %0d rows of credit", vc, available[vc]);
   end
 `endif
 

@@ -47,8 +47,9 @@ package ldg_tb_pkg;
     return crc;
   endfunction
 
-  // Lane scrambler x^31 + x^28 + 1 as the sender runs it: seeded after every ALIGN word and
-  // stepped 32 times for every other word sent, data words masked by the 32 output bits
+  // Lane scrambler x^31 + x^28 + 1 as the sender runs it: seeded after every regular ALIGN word
+  // and stepped 32 times for every other word sent, data words masked by the 32 output bits. An
+  // ALIGN word of a lane-set switch (byte 2 bit 6) steps the register like any other word.
   typedef logic [30:0] scramble_state_t;
 
   function automatic scramble_state_t scramble_seed(input int lane);
@@ -75,7 +76,7 @@ package ldg_tb_pkg;
   function automatic scramble_state_t scramble_take(input scramble_state_t state, input int lane,
                                                     input logic [31:0] data, input logic [3:0] k);
     scramble_state_t value;
-    if (align_word(data, k)) return scramble_seed(lane);
+    if (align_word(data, k) && !data[22]) return scramble_seed(lane);
     value = state;
     for (int j = 0; j < 32; j++) value = {value[29:0], value[30] ^ value[27]};
     return value;
@@ -1061,7 +1062,7 @@ package ldg_tb_pkg;
       if (!frame.bcast) check_credit(tx_end, frame, now);
     endfunction
 
-    // A new data frame needs a full frame of credit
+    // A new data frame needs a full frame of credit and the row for an error end
     function void check_credit(input int tx_end, input frame_record_t frame, input realtime now);
       int credit;
       int vc;
@@ -1069,7 +1070,7 @@ package ldg_tb_pkg;
       deliver_fcts(tx_end, now);
       credit = (known_limit[tx_end][vc] - charged[tx_end][vc] + CREDIT_MODULO) % CREDIT_MODULO;
       if (credit < lowest_credit[tx_end][vc]) lowest_credit[tx_end][vc] = credit;
-      if (!limit_seen[tx_end][vc] || credit < limit_rows(tx_end) || credit >= CREDIT_MODULO / 2)
+      if (!limit_seen[tx_end][vc] || credit < limit_rows(tx_end) + 1 || credit >= CREDIT_MODULO / 2)
         fail($sformatf(
              "end %s started frame %0d of vc %0d with %0d rows of credit (limit %0d, rows sent %0d)",
              end_name(
@@ -1130,11 +1131,12 @@ package ldg_tb_pkg;
       end
       // Charge each sequence number once, by a copy whose CRC-16 matches the words seen. A frame
       // cut by a quiet lane can end with the END of a later frame, so it waits for its replay.
+      // A first frame pays one row more, for the error end row its packet may need.
       whole = expected == {data[23:16], data[31:24]};
       if (!frame.bcast && !seq_charged[tx_end][frame.seq] && (!frame.broken || whole)) begin
         seq_charged[tx_end][frame.seq] = 1'b1;
-        charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + rows_of(frame.words)) %
-            CREDIT_MODULO;
+        charged[tx_end][frame.vc] = (charged[tx_end][frame.vc] + rows_of(frame.words) +
+            int'(frame.first)) % CREDIT_MODULO;
       end
       if (frame.bcast) bc_frames[tx_end]++;
       store_frame(tx_end);

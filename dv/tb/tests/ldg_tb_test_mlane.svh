@@ -622,7 +622,7 @@ task automatic mlane_sample_limits();
         CREDIT_MODULO;
     mlane_sample_cycles++;
     if (outstanding >= 16) mlane_window_cycles++;
-    if (headroom < env.link.limit_rows(END_A)) mlane_credit_cycles++;
+    if (headroom < env.link.limit_rows(END_A) + 1) mlane_credit_cycles++;
   end
 endtask
 
@@ -2579,8 +2579,9 @@ task automatic mlane_keep_table();
   end
 endtask
 
-// Commit a new ALIGN_INTERVAL at A, which B takes by LSET, with A the master. B's register is
-// written too, so that its own commits carry the interval in force.
+// Commit a new ALIGN_INTERVAL at A, the master, and then at B. Where the interval is agreed
+// with the far end, B's commit finds it in force already, and two commits at once would
+// collide and refuse B's.
 task automatic mlane_set_interval(input int interval);
   int outcome[ENDS];
   longint cycles_taken[ENDS];

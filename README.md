@@ -206,7 +206,7 @@ missed unless the test is listed under Known issues. Every test runs in
 | takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 182 during a commit, 202 with one active lane | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
 | longest gap in delivery of a backlogged VC across live changes, less the longest gap that the same traffic has without the change, LANES=4 | 156 link cycles | 85 (reservations), 31 (reservations and priorities in one commit), 7 (lane sets) | `make test`: `top_qos_live_l4` |
 | stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 27 | `make test`: `top_mlane_limit_stall_l8` |
-| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 69.6% | `make test`: `top_mlane_throughput_l8` (known issue) |
+| payload rate at LANES=8, one backlogged VC, maximum skew | 90% (set for 4 lanes) | 64.3% | `make test`: `top_mlane_throughput_l8` (known issue) |
 | one-row frames, 16-byte packets, LANES=4 | none | 0.115 frames per link cycle (11.5% of the line rate), bound by the 16-frame retry window | `make test`: `top_qos_throughput_l4` |
 
 The random-traffic tests deliver 83 to 88% of the line rate at LANES 1 and 4
@@ -387,8 +387,10 @@ reservation, and an eligible channel that is not isolated is passed over by at
 most VCS - 1 frames of its own key), all unbounded, and the asynchronous FIFO
 with unrelated clocks and resets of either side bounded at 24 steps.
 [doc/verification.rst](doc/verification.rst) lists each property, its
-assumptions and sizes. Each property is also a concurrent assertion that runs
-in the unit tests. In the clean-clone run the proofs took 15 s (arbiter), 35 s
+assumptions and sizes. Every property of the six units is also a concurrent
+assertion in the unit's RTL, which its unit tests and every top-level test run,
+except the transmit credit's upper bound at the receive region (see Known
+issues). In the clean-clone run the proofs took 15 s (arbiter), 35 s
 (retry window), 30 s (sequence acceptance), 140 s (scheduler), 154 s (credit)
 and 162 s (FIFO) beside the tests, against a time-out of
 1,200 s each.
@@ -421,9 +423,8 @@ The Murphi models (`make model`, outside CI) are described in
 | the takeover after loss of lock reaches 299 to 307 link cycles at LANES 3 to 5 with ALIGN_INTERVAL 255, and 305 at LANES=4 with 40 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`, `_l5`) |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
 | `top_mlane_spare_lag_l8_d` fails (xfail) | at LANES=8 with one active lane and a hot spare, the active lane the latest lane in both directions (55 link cycles from A to B, 52 back), a burst of 2 to 4 words that starts at or just after the SOF of a packet's second frame takes 231 to 246 link cycles to the first resent beat against 234. A starts its replay 123 to 132 cycles after the damage, and the resent 32-word frame crosses that lane and is committed at its END before its first beat can leave the buffer, however the release is paced. The active lane is no longer held to the spare's skew, and the other skews (`_a`, `_b`, `_c`) meet 234 at 219 to 226 |
-| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 69.5% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
+| `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 64.3% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15, and each 256-byte packet is one frame of 8 rows charged 9 rows with the row for its error end: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
-| a first frame that finds its packet open is refused while an error end of its VC is still owed a row, so a stalled receive port on that VC stalls the link | found by reasoning. The far end must send a first frame into an open packet twice before any row of that VC is read, which this design's own transmitter never does. The error end row of a link reset waits for a free row in the same way. `retry_l4_v4_s1` shows the refusal itself |
 | a packet with an uncorrectable row and an error end of the receiver can count one fewer in DROP_RX_RESET | when a reset empties the buffer after the uncorrectable row was read and before the discard reached the receiver's error end row, or when that row's sideband is itself uncorrectable. Specified in Lost packets and tested by `vc_rx_own_end_*`; a fix would need the link side to know the kind of packet end at the user side's read position |
 | counts made before a second link reset are cleared by it | after two link resets 40 link cycles or more apart, DROP_TX_RESET and DROP_RX_RESET hold only the counts not yet made when the second began, as Lost packets specifies. Software that must see every loss reads the counters before a second reset |
 | only `top_loss_link_window_a_l4` puts ACKs into the last 24 cycles before the far end's loss of lock | the other link-reset tests destroy those ACKs so that the far end's DROP_TX_RESET is one value, and that test keeps the range the specification allows |
@@ -434,21 +435,23 @@ The Murphi models (`make model`, outside CI) are described in
 | a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
-| the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
+| the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). Every lane-set model was run again after the start bound of failure handling was added, and the dead-start model that checks the bound is cut to one dead lane, one row in flight per direction and no repair |
 | a lane that fails with a changing pattern, rather than a repeated word, is found as stuck up to 257 words after the failure when its words are undamaged, 2P + 5 when they are all damaged and P + 260 when it mixes them (P the far end's measured interval), and 515 at P 255 or before a gap of P or less is measured. It disconnects two link cycles later, so the 312-cycle takeover target is missed for such a failure | the missing-pair rule follows the far end's measured interval and waits to word 257 when no pair has come, so that `ALIGN_INTERVAL` can be committed at one end alone. It was 2 × `ALIGN_INTERVAL` + 9 (137 at 64) when both ends had to hold one setting. The bounds are from a probe of the lane's receive path swept over the interval, and the lane unit test covers only an undamaged toggling word. A lane stuck on any one word is still found by its run of 16 equal words, and the takeover sweeps fail lanes that way and by loss of lock |
+| `top_align_missing_l4`, `_l8`, `_dmg_l4` and `_dmg_l8` fail (xfail) | with the four words of two regular ALIGN pairs in a row on one lane from A sent on as data words, at `ALIGN_INTERVAL` 64 and ERROR_THRESHOLD 3 in 3,000 cycles, B counts one RX_ERROR on the lane and does not take it down within 4,000 link cycles, in all 8 trials at LANES=4 and all 16 at LANES=8, against one lane error per missing pair and a disconnect within 2 × 64 + 9 words. With all four words damaged the error threshold takes the lane down 69 link cycles after the first word. A damaged pair followed by two data words, a data pair followed by a damaged pair, and one damaged word in each pair are not taken down (RX_ERROR 3 or 4) |
 | a pair lost to a burst is not placed before a gap has been measured since lock, and a PHY drop or repeat in the same pair as a burst can place the restart and the deskew mark one word off | the lane's data is then wrong until its next pair, so that recovery can take up to one interval longer. Found by reasoning, not tested. The first interval after the far end lengthens its interval is tested by `top_align_lengthen_*` |
-| `top_mlane_retired_reset_b_l4`, `_a_l4` and `top_mlane_retired_spare_b_l4` fail (xfail) | with lane 3 retired by a commit, or replaced by a hot spare, and then stuck for good, a reset of the link domain of either end returns both ends to the table of the reset LANE_CFG, and the link stays down (12,000 link cycles watched, against 2,655) until a commit leaves lane 3 out, after which traffic resumes within 234 to 305 link cycles with nothing lost. A lane that has not been ACTIVE since the reset does not count as down for failure handling, as Failure handling in the specification states, so no automatic request drops it (review row 87). A power-up with a dead lane behaves the same way |
-| `top_recovery_switch_pair_l4` fails (xfail) | a 2-word burst over both ALIGN words of a lane-set switching pair, or of the pair after a run of four ALIGN rows, at LANES=4 and `ALIGN_INTERVAL` 255 takes 328 to 382 link cycles against 234 in all 8 trials. The lost pair is not placed, so the lane's descrambler is not loaded, the first replay fails its CRC too, and the replay sent after the far end's next pair is delivered. Nothing is lost (review row 82) |
-| `top_align_lengthen_l1`, `_l1_p40` and `_l4` fail (xfail) | one damaged word at word P in the first interval after the far end lengthens its interval from 40 to 255 at its end alone takes 341 to 365 link cycles at LANES=1 against 234, with no disconnect, because the early descrambler load leaves the lane's data wrong until the next pair. At LANES=4 it takes 410 to 415 link cycles, the receiving end's link goes down, and each other lane counts one RX_ERROR that the testbench's reference does not give (the specification does not say which lane gets a deskew error from a mark that only one lane has). Damaged words at 38, 39, 41 and 42 meet every check. The stuck-lane disconnect that review row 83 predicts was not seen |
+| `top_recovery_switch_pair_l4`, `_l4_b`, `_l8` and `_l8_i64` fail (xfail) | B commits a table that makes the highest lane a hot spare, or active again, and a burst of 2 to 4 words covers both words of A's switching ALIGN pair on a lane that stays active. At `ALIGN_INTERVAL` 255 every trial misses 234 link cycles: 324 to 389 at LANES=4 (40 trials over skews 0 to 16) and 323 to 350 at LANES=8 (44 trials), each count with two bursts over the pair after a run of four ALIGN rows. The lost pair is not placed, so the lane's descrambler is not loaded, CRC16_ERR moves with no ALIGN drop or repeat, and the replay sent after A's next regular pair is the first one delivered. At `ALIGN_INTERVAL` 64 and LANES=8 every trial meets 234 (175 to 204) but 10 of 44 move CRC16_ERR, the same fault. Nothing is lost |
+| `top_align_lengthen_l1`, `_l1_p40`, `_l4`, `_l4_p40` and `_l8` fail (xfail) | one word damaged on every byte at word 40 of the first interval after A lengthens its interval from 40 to 255 takes 359 and 366 link cycles to the first resent beat at LANES=1, 414 to 1,433 at LANES=4 and 260 to 1,174 at LANES=8 against 234, on every lane and at every skew listed. B takes the word as the first word of a lost pair, counts 2 RX_ERROR on the lane where 1 is due, and loads the lane's descrambler where A did not. At LANES 4 and 8 B's link also goes down and every other lane counts one RX_ERROR. Words 38, 39, 41 and 42 meet every check. On this design A's commit acts alone (LANE_INTERVAL reads zero) |
 | a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
-| `ldg_link_rx_store.sv` is 728 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it keeps. Its operation queue and its drop counts are the seams for a split |
+| `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
+| the credit proof's bound that a VC's credit never passes the receive region has no concurrent assertion | `ldg_link_tx_credit` knows neither the far end's region size nor which of its reservations are still open frames. Its `a_credit_positive` asserts the lower bound, and the far end's receive buffer asserts that no row is written past its region (`a_region_bound` in `ldg_vc_rx_write`) |
+| an ACK timeout that replays one cycle late is caught only by the retry-window proof | `a_timeout` allows ACK_TIMEOUT + 1 waiting cycles, which a window reaches only when it fills from empty and times out before any ACK moves A. In `top_ack_timeout_l1` every timeout follows a move of A, where the count stays one below the bound, so a copy of the window with that fault passes the test and fails the proof. A replay two cycles late fails the test |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
 | after a lane-set switch made while the link is down, frames taken before it leave with the frame limit they were taken with, up to 64 words on one lane | they are already numbered and in the retry buffer. The retry recovery time of such a frame is not measured. The link monitor allows the old limit until a new frame has ended at the new limit, and does not check that a switch made with the link up holds new frames until its switching ALIGN pair is out |
 | the stall target for a live change names lane-set and reservation changes, and priority changes are measured the same way | `top_qos_live_l4` holds a change of reservations and priorities in one commit to 156 cycles. Its priority-only steps are held to the wait the scheduling rules allow instead, a looser bound |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | the replay after a NACK waits until the rest of a cut frame has been moved into the retry buffer | adds up to FRAME_ROWS cycles to a recovery; the measured worst case still meets 234 |
-| `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes |
+| `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes. In the run after the start bound was added, at a load of about 25, the retry model did not finish within its five minutes, so that `make model` failed, while every lane-set model passed |
 | the RTL is not simulated from unknown values | every test starts from random initial values of its own seed, but Verilator has two states and Icarus cannot read the RTL (`inside` and constant functions that fill arrays). The testbench holds the design's assertions off until the first reset has reached every flop. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values |
