@@ -704,10 +704,10 @@ Tests
        one-way lane against 2,343 link cycles, maps as committed (row 12)
    * - ``mlane_lset_damage``
      - LANES 4
-     - lanes 2 and 3 swapped four times from A under traffic, with A's
-       request header, roles word and directions word and then B's accept
-       damaged on every lane, then both ends asking at once with A's refusal
-       damaged on every lane
+     - lanes 2 and 3 swapped five times from A under traffic, with A's
+       request header, roles word and directions word, then the interval word
+       of B's accept and then B's accept damaged on every lane, then both ends
+       asking at once with A's refusal damaged on every lane
      - every targeted word damaged, every swap done, the master's request
        done and the other refused, maps as committed, ends never apart on the
        lane set for more than 2,000 cycles (row 6)
@@ -869,18 +869,28 @@ Tests
        is dropped after the counts of the reset are made
    * - ``mlane_retired_reset``
      - LANES 4 with ``+RESET_END=B`` (far end) and ``A``, and with B and
-       ``+RETIRE=SPARE``
+       ``+RETIRE=SPARE``. LANES 8 with B, A, and A with ``+RETIRE=SPARE``
      - random traffic on every VC both ways. The highest lane is turned off
        by a commit at A, with the same table written at both ends, and then
        stuck for good in both directions. With ``+RETIRE=SPARE`` the next
        lane down is made a hot spare and takes over when the highest lane
        sticks. The link domain of B, or of A, is then reset under traffic
-     - a new beat at both RX AXI ports within 2,655 link cycles of the end of
-       the reset (a reinitialization of 2,343 and the takeover of 312), with
-       no commit by software. If none comes within 12,000 cycles, the lane
-       states and LANE_TABLE are printed and a commit at A of the table
-       without that lane must bring traffic back. Fails on the current design,
-       as Failure handling specifies it (design review row 87)
+     - a new beat at both RX AXI ports within 2,655 link cycles (a
+       reinitialization of 2,343 and the takeover of 312) of the first lane
+       ACTIVE at either end after the reset, with no commit by software, and
+       LANE_TABLE at both ends with every lane active but the stuck one, which
+       is a hot spare. If no beat comes within 12,000 cycles, the lane states
+       and LANE_TABLE are printed and a commit at A of the table without that
+       lane must bring traffic back
+   * - ``mlane_dead_power_up``
+     - LANES 4 with lane 1 and LANES 8 with lane 6 (``+DEAD_LANE``)
+     - the lane is held without lock at both ends from before either end
+       leaves reset, and random traffic on every VC both ways starts as the
+       resets end
+     - a beat at both RX AXI ports within 2,655 link cycles of the first lane
+       ACTIVE at either end, with no commit by software, the link up with the
+       dead lane left out of both maps, LANE_TABLE at both ends with the dead
+       lane a hot spare, and every packet delivered once and in order
    * - ``loss_edac_correct``
      - LANES 1 and 4
      - A to B on VC 0 and 1 with B's sink stalled until both buffers are
@@ -1070,11 +1080,11 @@ Tests
    * - ``align_interval``
      - LANES 4 and 8
      - random traffic both ways. A commits ``ALIGN_INTERVAL`` 40, 48, 56, 255
-       and 64 in turn while B keeps 64, then B does the same while A keeps
-       64, with 6,000 link cycles after each commit
-     - each commit done and the committing end's pairs at its new interval,
-       RX_ERROR and LANE_DISCONNECT zero at both ends after every phase, no
-       link-down event
+       and 64 in turn at its end alone, then B does the same, with 6,000 link
+       cycles after each commit
+     - each commit done, LANE_INTERVAL at both ends the new interval and the
+       pairs of both ends at it, RX_ERROR and LANE_DISCONNECT zero at both
+       ends after every phase, no link-down event
    * - ``align_lengthen``
      - LANES 1 with words 38 to 42 and with word 40 alone (``+POSITIONS``),
        LANES 4 with words 38 to 42 and with word 40 alone, LANES 8 with words
@@ -2130,7 +2140,8 @@ them.
    * - every LSET word damaged once, both ends asking at once
      - ``cg_line_fault.cp_fault`` bins ``lset_request_damaged``,
        ``lset_accept_damaged``, ``lset_refuse_damaged``,
-       ``lset_roles_damaged`` and ``lset_directions_damaged``, and
+       ``lset_roles_damaged``, ``lset_directions_damaged`` and
+       ``lset_interval_damaged``, and
        ``cg_case.cp_case`` bins ``both_ends_ask`` and ``lset_refused``
      - ``mlane_lset_damage``, ``mlane_manual_both`` and the lane failure
        tests

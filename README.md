@@ -50,18 +50,19 @@ The specification of everything seen at the ports and registers is
   lanes of the receive map set the pace of the release, hot spares are kept in
   step without holding them up, and a lane whose ALIGN pair a burst removed
   stays in the set.
-- Lane sets: roles (active, hot spare, cold spare, off) and directions agreed
-  with the far end by the LSET handshake, with repeats, collisions settled by
-  the master bit or, with equal master bits, by table and tag, automatic
-  requests on a lane failure, automatic requests that add a lane held until
-  the lane is deskewed at the accepting end, an automatic request that takes
-  a lane out committed at once when it wins a collision, NACK rows on the
-  lanes and hot spares that are up while the link is down, a LANE_TABLE
-  register with the
-  table in force, one-commit promotion of a cold spare or change of direction
-  through a warm-up step, and a switch that lowers the frame limit held until
+- Lane sets: roles (active, hot spare, cold spare, off), directions and one
+  ALIGN interval for both directions agreed with the far end by the LSET
+  handshake, with repeats, collisions settled by the master bit or, with
+  equal master bits, by table and tag, automatic requests on a lane failure,
+  automatic requests that add a lane held until the lane is deskewed at the
+  accepting end, an automatic request that takes a lane out committed at
+  once when it wins a collision, NACK rows on the lanes and hot spares that
+  are up while the link is down, LANE_TABLE and LANE_INTERVAL registers with
+  the table in force, one-commit promotion of a cold spare or change of
+  direction through a warm-up step, and a switch that lowers the frame limit held until
   the frames taken before it have left. A reset of the link domain of either
-  end returns both ends to the table of the reset LANE_CFG under tag 0.
+  end returns both ends to the table of the reset LANE_CFG and interval 64
+  under tag 0.
 - Retry layer: frames of up to 256 bytes with CRC-16 computed in a word stage
   and a combine stage, control words with CRC-8, 6-bit sequence numbers, a
   16-frame retry buffer in one-port SRAM with SECDED, cumulative ACK, NACK with
@@ -436,10 +437,9 @@ The Murphi models (`make model`, outside CI) are described in
 | a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
-| the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). The new fail-in-commit model was run, the other lane-set models were not run again after the last lane-set change |
+| the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). Every lane-set model was run again after the start bound of failure handling was added, and the dead-start model that checks the bound is cut to one dead lane, one row in flight per direction and no repair |
 | a PHY drop of the first word of a lane-set switching pair that directly follows a burst puts the receiver's word count and descrambler one word off | the receiver takes the damaged word before the pair's second word as its first word. The lane's data is then wrong until its next regular pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
 | `top_align_missing_l4`, `_l8`, `_dmg_l4` and `_dmg_l8` fail (xfail) | with the four words of two regular ALIGN pairs in a row on one lane from A sent on as data words, at `ALIGN_INTERVAL` 64 and ERROR_THRESHOLD 3 in 3,000 cycles, B counts one RX_ERROR on the lane and does not take it down within 4,000 link cycles, in all 8 trials at LANES=4 and all 16 at LANES=8, against one lane error per missing pair and a disconnect within 2 × 64 + 9 words. With all four words damaged the error threshold takes the lane down 69 link cycles after the first word. A damaged pair followed by two data words, a data pair followed by a damaged pair, and one damaged word in each pair are not taken down (RX_ERROR 3 or 4) |
-| `top_mlane_retired_reset_b_l4`, `_a_l4` and `top_mlane_retired_spare_b_l4` fail (xfail) | with lane 3 retired by a commit, or replaced by a hot spare, and then stuck for good, a reset of the link domain of either end returns both ends to the table of the reset LANE_CFG, and the link stays down (12,000 link cycles watched, against 2,655) until a commit leaves lane 3 out, after which traffic resumes within 234 to 305 link cycles with nothing lost. A lane that has not been ACTIVE since the reset does not count as down for failure handling, as Failure handling in the specification states, so no automatic request drops it (review row 87). A power-up with a dead lane behaves the same way |
 | `top_recovery_switch_pair_l4`, `_l4_b`, `_l8` and `_l8_i64` fail (xfail) | B commits a table that makes the highest lane a hot spare, or active again, and a burst of 2 to 4 words covers both words of A's switching ALIGN pair on a lane that stays active. At `ALIGN_INTERVAL` 255 every trial misses 234 link cycles: 324 to 389 at LANES=4 (40 trials over skews 0 to 16) and 323 to 350 at LANES=8 (44 trials), each count with two bursts over the pair after a run of four ALIGN rows. The lost pair is not placed, so the lane's descrambler is not loaded, CRC16_ERR moves with no ALIGN drop or repeat, and the replay sent after A's next regular pair is the first one delivered. At `ALIGN_INTERVAL` 64 and LANES=8 every trial meets 234 (175 to 204) but 10 of 44 move CRC16_ERR, the same fault. Nothing is lost |
 | `top_align_lengthen_l1`, `_l1_p40`, `_l4`, `_l4_p40` and `_l8` fail (xfail) | one word damaged on every byte at word 40 of the first interval after A lengthens its interval from 40 to 255 takes 359 and 366 link cycles to the first resent beat at LANES=1, 414 to 1,433 at LANES=4 and 260 to 1,174 at LANES=8 against 234, on every lane and at every skew listed. B takes the word as the first word of a lost pair, counts 2 RX_ERROR on the lane where 1 is due, and loads the lane's descrambler where A did not. At LANES 4 and 8 B's link also goes down and every other lane counts one RX_ERROR. Words 38, 39, 41 and 42 meet every check. On this design A's commit acts alone (LANE_INTERVAL reads zero) |
 | a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
@@ -454,5 +454,5 @@ The Murphi models (`make model`, outside CI) are described in
 | the stall target for a live change names lane-set and reservation changes, and priority changes are measured the same way | `top_qos_live_l4` holds a change of reservations and priorities in one commit to 156 cycles. Its priority-only steps are held to the wait the scheduling rules allow instead, a looser bound |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | an uncorrectable retry-buffer row among the rows of a cut frame that its replay sends before it goes on from the transmit buffer is not tested | found by reasoning. The return stage then ends that frame with EEP and keeps the transmit buffer's end kind for the packet state and the loss count, but `rtb_fault` in the retry unit test breaks a slot of a frame that was complete before its replay, and no test cuts a frame whose slot is broken |
-| `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes |
+| `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes. In the run after the start bound was added, at a load of about 25, the retry model did not finish within its five minutes, so that `make model` failed, while every lane-set model passed |
 | the RTL is not simulated from unknown values | every test starts from random initial values of its own seed, but Verilator has two states and Icarus cannot read the RTL (`inside` and constant functions that fill arrays). The testbench holds the design's assertions off until the first reset has reached every flop. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values |
