@@ -334,10 +334,7 @@ module ldg_mlane_release #(
         (kept & ~gate_kept & at_mark) | joiners) : '0;
     present = (read_row ? (kept & ready & ~i_head_mark & ~gate_drop & ~gate_virtual) : '0) |
         releasing;
-    // A catching lane that meets its own mark before the set does was ahead of the set, as after
-    // a lost pair placed one word late. It holds the mark for the next release, since popping it
-    // would leave the lane owing a mark that has already gone.
-    catch_pop = kept & catching & ~rebase & (owed_r | ~i_head_mark);
+    catch_pop = kept & catching & ~rebase;
     o_pop = present | rejects | stale | (gate_drop & gate_kept) | catch_pop;
     o_skip = seek_unmarked;
   end
