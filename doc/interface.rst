@@ -651,7 +651,9 @@ remain are read together from the row after the last one read.
 A map lane whose ALIGN pair brings no slot stays in the set. When another
 lane is at its mark as the lane is read, the damaged words in place of the pair
 are dropped, two at most, and the next word of the lane is released with the
-marks. This counts the deskew error of Lane errors and disconnection. If the
+marks. A mark that the lane already holds for a later pair (another tag or
+kind, as for the regular pair a few rows after a lost switching pair) is kept
+for that pair. This counts the deskew error of Lane errors and disconnection. If the
 PHY dropped or repeated a word of that pair, the words of the lane can be one
 word early or late until its next ALIGN pair (see Scrambling and alternation).
 When no other lane is at its mark, as with a single map lane and no hot spare
@@ -660,13 +662,14 @@ the lane and no deskew error is counted.
 
 A lane that joins a running set is taken in at an ALIGN pair whose mark it
 reaches within 18 words of the marks of the set, and whose tag (the low four
-bits in the ALIGN words) equals the tag of the marks that the set releases. A
-switching pair carries a tag that differs from the pair before it, so a lane
-that comes up between a regular pair and a switching pair sent a few rows later
-is not taken in at the wrong one of the two. It keeps its mark and joins at the
-switching pair or a later pair. Without a running set, a lane is taken in only
-if its tag equals the tag of every lower lane with a mark. A mark whose ALIGN
-slots were all damaged carries no tag and is judged by its position alone. The set waits up to 18 words
+bits in the ALIGN words) and kind (the switching bit) equal those of the marks
+that the set releases. A switching pair carries a tag that differs from the
+pair before it, and the regular pair after it carries the same tag but is
+regular, so a lane that comes up a few rows before or after a switching pair
+is not taken in at the wrong one of the two pairs. It keeps its mark and joins
+at a later pair. Without a running set, a lane is taken in only if its tag and
+kind equal those of every lower lane with a mark. A mark whose ALIGN slots
+were all damaged carries no tag and is judged by its position alone. The set waits up to 18 words
 for the mark of a joining lane, but only for a lane that has already shown a
 mark since it came up, so a lane that trails the set can take until its second
 ALIGN pair to join. Rows of the set are delayed by the words waited, and the delay drains by

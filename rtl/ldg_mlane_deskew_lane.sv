@@ -32,6 +32,7 @@ module ldg_mlane_deskew_lane
     output logic o_mark_good,
     output logic [LANES-1:0] o_mark_map,
     output logic [3:0] o_mark_tag,
+    output logic o_mark_switching,
 
     output logic o_overflow
 );
@@ -53,6 +54,7 @@ module ldg_mlane_deskew_lane
     logic good;
     logic [LANES-1:0] map;
     logic [3:0] tag;
+    logic switching;
   } mark_t;
 
   entry_t memory[DEPTH];
@@ -69,6 +71,7 @@ module ldg_mlane_deskew_lane
   logic run_good_r;
   logic [LANES-1:0] run_map_r;
   logic [3:0] run_tag_r;
+  logic run_switching_r;
 
   logic is_align;
   logic align_good;
@@ -110,6 +113,7 @@ module ldg_mlane_deskew_lane
   assign mark_new.good = run_good_r;
   assign mark_new.map = run_map_r;
   assign mark_new.tag = run_tag_r;
+  assign mark_new.switching = run_switching_r;
 
   assign head = memory[rd_ptr_r[PTR_BITS-1:0]];
   assign mark_head = marks[mark_rd_ptr_r];
@@ -118,10 +122,11 @@ module ldg_mlane_deskew_lane
   // Track the ALIGN run and its latest good word
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      in_run_r   <= 1'b0;
-      run_good_r <= 1'b0;
-      run_map_r  <= '0;
-      run_tag_r  <= '0;
+      in_run_r        <= 1'b0;
+      run_good_r      <= 1'b0;
+      run_map_r       <= '0;
+      run_tag_r       <= '0;
+      run_switching_r <= 1'b0;
     end else if (i_valid) begin
       in_run_r <= is_align;
       if (is_align && !in_run_r) begin
@@ -132,6 +137,7 @@ module ldg_mlane_deskew_lane
       if (align_good) begin
         run_map_r <= i_word[8+:LANES];
         run_tag_r <= i_word[19:16];
+        run_switching_r <= i_word[ALIGN_SWITCH_BIT];
       end
     end
   end
@@ -209,6 +215,7 @@ module ldg_mlane_deskew_lane
   assign o_mark_good    = mark_head.good;
   assign o_mark_map     = mark_head.map;
   assign o_mark_tag     = mark_head.tag;
+  assign o_mark_switching = mark_head.switching;
   assign o_overflow     = overflow_r;
 
 `ifndef SYNTHESIS

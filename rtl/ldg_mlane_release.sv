@@ -20,6 +20,7 @@ module ldg_mlane_release #(
     input logic [LANES-1:0] i_mark_good,
     input logic [LANES-1:0][LANES-1:0] i_mark_map,
     input logic [LANES-1:0][3:0] i_mark_tag,
+    input logic [LANES-1:0] i_mark_switching,
 
     // Reads of this cycle
     output logic [LANES-1:0] o_pop,
@@ -73,8 +74,12 @@ module ldg_mlane_release #(
   logic [LANES-1:0] gate;
 
   // Gating lanes by state
-  logic named_good;
-  logic [3:0] named_tag;
+  logic pair_good;
+  logic [3:0] pair_tag;
+  logic pair_switching;
+  logic pair_good_r;
+  logic [3:0] pair_tag_r;
+  logic pair_switching_r;
   logic [LANES-1:0] own_pending;
   logic [LANES-1:0] standing_in;
   logic [LANES-1:0] droppable;
@@ -143,6 +148,8 @@ module ldg_mlane_release #(
   logic [LANES-1:0] deskew_error_r;
 
   // Compare the marks of every lane pair at once, so no decision waits on a running min or max
+  // A switching pair and the regular pair after it carry the same tag and can come a few rows
+  // apart, so the switching flag tells their marks apart.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       age[lane] = AGE_BITS'(i_mark_age[lane]);
@@ -153,7 +160,8 @@ module ldg_mlane_release #(
       for (int other = 0; other < LANES; other++) begin
         older[lane][other] = age[lane] > age[other] + AGE_BITS'(MARK_SPREAD);
         other_set[lane][other] = i_mark_good[lane] && i_mark_good[other] &&
-            (i_mark_tag[lane] != i_mark_tag[other]);
+            ((i_mark_tag[lane] != i_mark_tag[other]) ||
+             (i_mark_switching[lane] != i_mark_switching[other]));
       end
     end
   end
@@ -183,20 +191,43 @@ module ldg_mlane_release #(
     // A lane catching up that finds its mark at a release is back in step
     rebase = catching & ~owed_r & i_head_mark & {LANES{boundary}};
 
-    // Lane map and tag named by the oldest pending marks of the pacing lanes
-    // Taking them from the mark registers rather than the FIFO heads keeps the
+    // Lane map named by the oldest pending marks of the pacing lanes
+    // Taking it from the mark registers rather than the FIFO heads keeps the
     // deskew read path short. The release waits for the lanes of that map.
     named_map = rx_map_r;
-    named_good = 1'b0;
-    named_tag = align_tag_r;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (pacing[lane] && i_mark_pending[lane] && i_mark_good[lane]) begin
-        named_map  = i_mark_map[lane];
-        named_good = 1'b1;
-        named_tag  = i_mark_tag[lane];
+        named_map = i_mark_map[lane];
       end
     end
     gate = pacing | (base & named_map);
+
+    // Tag and kind of the pair at which the pacing lanes stand
+    pair_good = 1'b0;
+    pair_tag = align_tag_r;
+    pair_switching = 1'b0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (pacing[lane] && at_mark[lane] && i_mark_good[lane]) begin
+        pair_good = 1'b1;
+        pair_tag = i_mark_tag[lane];
+        pair_switching = i_mark_switching[lane];
+      end
+    end
+  end
+
+  // Hold the pair of the boundary for the cycles after it
+  // Words stand in for a lost pair only after the boundary's first cycle, so
+  // the registered pair is in time, and it keeps the heads off the set's path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_good_r      <= 1'b0;
+      pair_tag_r       <= '0;
+      pair_switching_r <= 1'b0;
+    end else begin
+      pair_good_r      <= pair_good;
+      pair_tag_r       <= pair_tag;
+      pair_switching_r <= pair_switching;
+    end
   end
 
   // Classify the gating lanes
@@ -205,9 +236,11 @@ module ldg_mlane_release #(
   // released with the marks of the set.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      // A pending mark of another lane set belongs to a later pair
+      // A pending mark of another pair than the boundary's belongs to a later pair, such as the
+      // regular pair a few rows after a lost switching pair
       own_pending[lane] = i_mark_pending[lane] &&
-          !(i_mark_good[lane] && named_good && (i_mark_tag[lane] != named_tag));
+          !(i_mark_good[lane] && pair_good_r &&
+            ((i_mark_tag[lane] != pair_tag_r) || (i_mark_switching[lane] != pair_switching_r)));
       droppable[lane] = i_head_damaged[lane] && (drops_r[lane] < DROP_BITS'(STAND_IN_WORDS));
       gate_drop[lane] = gate[lane] && ready[lane] && !i_head_mark[lane] && boundary && droppable[lane];
       gate_virtual[lane] = gate[lane] && ready[lane] && !i_head_mark[lane] && boundary &&

@@ -74,6 +74,7 @@ module ldg_mlane_rx
   logic [LANES-1:0] mark_good;
   logic [LANES-1:0][LANES-1:0] mark_map;
   logic [LANES-1:0][3:0] mark_tag;
+  logic [LANES-1:0] mark_switching;
   logic [LANES-1:0] overflow;
 
   // Release control
@@ -179,6 +180,7 @@ module ldg_mlane_rx
         .o_mark_good(mark_good[lane]),
         .o_mark_map(mark_map[lane]),
         .o_mark_tag(mark_tag[lane]),
+        .o_mark_switching(mark_switching[lane]),
         .o_overflow(overflow[lane])
     );
   end
@@ -199,6 +201,7 @@ module ldg_mlane_rx
       .i_mark_good(mark_good),
       .i_mark_map(mark_map),
       .i_mark_tag(mark_tag),
+      .i_mark_switching(mark_switching),
       .o_pop(pop),
       .o_skip(skip),
       .o_present(present),

@@ -1021,6 +1021,60 @@ module ldg_mlane_test
       $display("mlane: %0d ALIGN pairs lost, each lane kept in the set", lost_pairs);
     end
 
+    // Lose a switching pair that comes a few rows before a regular pair, on each lane in turn.
+    // Both pairs carry the new tag, and the lane must be released with the switching pair's
+    // marks, not held for its regular pair.
+    if (LANES > 1) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int pair_start;
+        int pair_gap;
+        int lost_before;
+        logic [3:0] new_tag;
+
+        // Wait for a regular pair to pass, then switch near the end of its interval
+        while (!(tx_k[lane][0] && tx_word[lane][7:0] == CODE_ALIGN && tx_word[lane][23] &&
+                 !tx_word[lane][ALIGN_SWITCH_BIT])) begin
+          @(posedge clk);
+        end
+        pair_start = cycles;
+        lost_before = lost_pairs;
+        lose_armed[lane] = 1'b1;
+        repeat (align_rows - 6 - int'($urandom_range(6))) @(posedge clk);
+        new_tag = tag + 4'd1;
+        tag <= new_tag;
+        switch_now <= 1'b1;
+        @(posedge clk);
+        switch_now <= 1'b0;
+        while (!(tx_k[lane][0] && tx_word[lane][7:0] == CODE_ALIGN &&
+                 tx_word[lane][ALIGN_SWITCH_BIT])) begin
+          @(posedge clk);
+        end
+        pair_gap = align_rows - 1 - (cycles - pair_start);
+        if (pair_gap < 1 || pair_gap > 12) begin
+          fail($sformatf("switching pair %0d rows before the regular pair", pair_gap));
+        end
+
+        // Check that the lane stays in the set with its one deskew error
+        wait_cycles = 0;
+        while (lose_armed[lane] || deskew_expected[lane] != 0 ||
+               wait_cycles < 2 * (align_rows + 2)) begin
+          @(posedge clk);
+          if (deskewed !== '1) begin
+            fail($sformatf("deskewed lanes %b after a lost switching pair on lane %0d", deskewed,
+                           lane));
+          end
+          if (++wait_cycles > 4 * (align_rows + 2) + 100) begin
+            fail($sformatf("lost switching pair on lane %0d: %0d deskew errors missing", lane,
+                           deskew_expected[lane]));
+          end
+        end
+        if (lost_pairs != lost_before + 1) fail($sformatf("switching pair on lane %0d not lost", lane));
+        if (debug) $display("%0d lost switching pair on lane %0d, %0d rows before a regular pair",
+                            cycles, lane, pair_gap);
+      end
+      $display("mlane: a switching pair a few rows before a regular pair lost on each lane, each lane kept in the set");
+    end
+
     while (generated < GROUPS) begin
       @(posedge clk);
       if (generated >= last_report + 1000) begin
