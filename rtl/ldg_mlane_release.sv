@@ -110,6 +110,8 @@ module ldg_mlane_release #(
   logic [LANES-1:0] releasing;
   logic [LANES-1:0] present;
   logic [LANES-1:0] catch_pop;
+  logic [LANES-1:0] rebase_release;
+  logic [LANES-1:0] stepped_r;
   logic [LANES-1:0] wrong_pair;
   logic seekers_ready;
   logic any_held;
@@ -188,8 +190,11 @@ module ldg_mlane_release #(
     // places at the same row.
     boundary = ((pacing & at_mark) != '0) || (lone_r && (at_mark != '0));
 
-    // A lane catching up that finds its mark at a release is back in step
-    rebase = catching & ~owed_r & i_head_mark & {LANES{boundary}};
+    // A lane catching up that finds its mark at a release is back in step. So is a lane that
+    // left the last release with the set and meets its mark before the next one, as it owed
+    // rows that its words never held (after a lost pair placed one word late, its FIFO runs dry
+    // for a row before its next pair). Such a lane drops the debt and waits at its mark.
+    rebase = catching & ~owed_r & i_head_mark & ({LANES{boundary}} | stepped_r);
 
     // Lane map named by the oldest pending marks of the pacing lanes
     // Taking it from the mark registers rather than the FIFO heads keeps the
@@ -368,7 +373,10 @@ module ldg_mlane_release #(
     present = (read_row ? (kept & ready & ~i_head_mark & ~gate_drop & ~gate_virtual) : '0) |
         releasing;
     catch_pop = kept & catching & ~rebase;
-    o_pop = present | rejects | stale | (gate_drop & gate_kept) | catch_pop;
+
+    // A lane that meets its mark in the cycle of the release leaves it with the set's marks
+    rebase_release = release_row ? (kept & rebase & stepped_r) : '0;
+    o_pop = present | rejects | stale | (gate_drop & gate_kept) | catch_pop | rebase_release;
     o_skip = seek_unmarked;
   end
 
@@ -392,7 +400,7 @@ module ldg_mlane_release #(
     for (int lane = 0; lane < LANES; lane++) begin
       owed_nxt[lane] = owed_r[lane];
       debt_nxt[lane] = debt_r[lane] + DEBT_BITS'(missed[lane]) - DEBT_BITS'(catch_pop[lane]);
-      if (!kept[lane] || releasing[lane]) begin
+      if (!kept[lane] || releasing[lane] || rebase_release[lane]) begin
         owed_nxt[lane] = 1'b0;
         debt_nxt[lane] = '0;
       end else if (release_row) begin
@@ -436,6 +444,17 @@ module ldg_mlane_release #(
           drops_r[lane] <= drops_r[lane] + DROP_BITS'(1);
         end
       end
+    end
+  end
+
+  // Note the lanes that left the last release with the set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stepped_r <= '0;
+    end else if (release_row) begin
+      stepped_r <= kept & (releasing | rebase_release);
+    end else begin
+      stepped_r <= stepped_r & kept;
     end
   end
 

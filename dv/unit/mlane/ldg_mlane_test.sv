@@ -558,6 +558,7 @@ module ldg_mlane_test
     word_t   word;
     kflags_t k;
     bit      lost;
+    bit      slot;
   } lane_word_t;
 
   lane_word_t channel[LANES][$];
@@ -571,6 +572,14 @@ module ldg_mlane_test
   bit damage_on;
   int extra_words[LANES];
   int dropped_words[LANES];
+
+  // The lane layer's view of a regular pair whose first word the PHY dropped and whose second
+  // word and follower a burst damaged: both damaged words are taken as the pair's slots, so the
+  // lane's words after the pair are one word early until its next pair
+  bit misplace_armed[LANES];
+  bit slips_off;
+  int misplace_words[LANES];
+  int misplaced_pairs;
 
   // Both words of a lane's next ALIGN pair replaced by damaged data words, and the deskew error
   // that each such pair must give
@@ -600,6 +609,7 @@ module ldg_mlane_test
       item.k = tx_k[lane];
       is_align = item.k[0] && (item.word[7:0] == CODE_ALIGN);
       item.lost = 1'b0;
+      item.slot = 1'b0;
 
       // Lose the first two words of an ALIGN run, and expect a deskew error when the run had no
       // more. A longer run keeps a K28.1 word, so it gives none.
@@ -638,7 +648,8 @@ module ldg_mlane_test
         // Drop or repeat one ALIGN word of a pair now and then
         automatic bit drop = 1'b0;
         automatic bit repeat_word = 1'b0;
-        if (started[lane] && is_align && !slipped[lane] && $urandom_range(24) == 0) begin
+        if (started[lane] && is_align && !slipped[lane] && !slips_off &&
+            $urandom_range(24) == 0) begin
           automatic int offset = slip[lane] + (($urandom_range(1) == 0) ? -1 : 1);
           if (offset >= -1 && offset <= 1 && skew[lane] + BASE_DELAY + offset >= 1 && spread_with(
                   lane, offset
@@ -652,6 +663,28 @@ module ldg_mlane_test
           end
         end
         if (!is_align) slipped[lane] = 1'b0;
+
+        // Drop the first word of the pair, and damage its second word and the word after it
+        if (misplace_armed[lane]) begin
+          if (misplace_words[lane] == 0 && is_align && !item.word[23] &&
+              !item.word[ALIGN_SWITCH_BIT]) begin
+            misplace_words[lane] = 1;
+            slipped[lane] = 1'b1;
+            drop = 1'b1;
+            repeat_word = 1'b0;
+          end else if (misplace_words[lane] == 1) begin
+            misplace_words[lane] = 2;
+            item.slot = 1'b1;
+          end else if (misplace_words[lane] == 2) begin
+            misplace_armed[lane] = 1'b0;
+            misplace_words[lane] = 0;
+            misplaced_pairs++;
+            item.word = make_align(MAX_LANES'(0), 1'b1, 4'd0);
+            item.k = K_CONTROL;
+            item.slot = 1'b1;
+            if (debug) $display("%0d misplaced the pair's slots on lane %0d", cycles, lane);
+          end
+        end
 
         // Move a lane later or earlier by IDLE words, never inside an ALIGN pair
         if (dropped_words[lane] > 0 && !is_align && item.word == WORD_IDLE) begin
@@ -679,6 +712,8 @@ module ldg_mlane_test
         if (out.lost) begin
           out.word = $urandom;
           out.k = K_DATA;
+          damage = 1'b1;
+        end else if (out.slot) begin
           damage = 1'b1;
         end else if (damage) begin
           damaged_positions[int'(out.word[31:8])] = 1'b1;
@@ -1073,6 +1108,46 @@ module ldg_mlane_test
                             cycles, lane, pair_gap);
       end
       $display("mlane: a switching pair a few rows before a regular pair lost on each lane, each lane kept in the set");
+    end
+
+    // Misplace the slots of a hot spare's pair so that its words run one word early, with one
+    // map lane and the spare as late as that lane and one word earlier. Its FIFO runs dry for a
+    // row before its next pair, where it reaches its mark before the map lane does and must be
+    // released with it. ALIGN slips are held off so that the lead stays as set.
+    if (LANES > 1) begin
+      int latest = 0;
+      int spare;
+      int spare_skew;
+      logic [LANES-1:0] map;
+      slips_off = 1'b1;
+      for (int lane = 1; lane < LANES; lane++) begin
+        if (skew[lane] + slip[lane] > skew[latest] + slip[latest]) latest = lane;
+      end
+      spare = (latest + 1) % LANES;
+      spare_skew = skew[spare];
+      map = (LANES)'(1) << latest;
+      for (int lead = 0; lead < 2; lead++) begin
+        reconfigure(map, '0, 0);
+        skew[spare] = skew[latest] + slip[latest] - lead;
+        reconfigure(map, (LANES)'(1) << spare, 0);
+        repeat (3 * (align_rows + 2)) @(posedge clk);
+        misplace_armed[spare] = 1'b1;
+        wait_cycles = 0;
+        while (misplace_armed[spare] || wait_cycles < 3 * (align_rows + 2)) begin
+          @(posedge clk);
+          if (!deskewed[spare]) begin
+            fail($sformatf("hot spare %0d left the set after its pair's slots were misplaced",
+                           spare));
+          end
+          if (++wait_cycles > 5 * (align_rows + 2)) fail("no pair on the hot spare");
+        end
+      end
+      reconfigure(map, '0, 0);
+      skew[spare] = spare_skew;
+      reconfigure('1, '0, 0);
+      slips_off = 1'b0;
+      $display("mlane: hot spare %0d kept in the set after %0d misplaced pairs", spare,
+               misplaced_pairs);
     end
 
     while (generated < GROUPS) begin
