@@ -438,6 +438,8 @@ endfunction
 
 localparam int SWITCH_BURST_LENGTH = 2;
 localparam int SWITCH_RUN_TRIES = 24;
+localparam int SWITCH_RUN_NUDGES = 5;
+int switch_run_nudges[SWITCH_RUN_NUDGES] = '{0, 1, 2, 3, -1};
 
 // Commit delays seen from the commit write at A to A's switching pair
 int switch_delays[$];
@@ -596,8 +598,10 @@ task automatic switch_run_trial(input string config_text, input int trial, input
   what = $sformatf("switch after a pair, try %0d to map %b", trial, map);
   mlane_write_table(END_A, roles, directions);
 
-  // Trigger the commit so that the switching pair lands right after a regular pair
-  delay = switch_common_delay();
+  // Trigger the commit so that the switching pair lands right after a regular pair. The delay
+  // from commit to switching pair spreads over several rows, so later tries aim up to three rows
+  // earlier or one row later than the delay seen most often.
+  delay = switch_common_delay() + switch_run_nudges[trial % SWITCH_RUN_NUDGES];
   next_regular = link_cycles(0, mlane_regular_time[END_A]);
   do next_regular += interval + 2; while (next_regular + 2 - delay < mlane_cycle() + 8);
   trigger_at = next_regular + 2 - delay;
