@@ -645,12 +645,14 @@ Tests
        burst start that covers both (``+SWITCHES``). The channel model finds
        the pair by its switching flag (ALIGN byte 2 bit 6), or, from a sender
        without the flag, as a pair out of the regular pitch. Then A's commit
-       is timed so that its switching pair directly follows a regular pair,
-       and a burst of 2 words takes the first regular pair after that run of
-       four ALIGN rows, twice (``+RUNS``)
+       is timed so that one row lies between a regular pair and its switching
+       pair, the closest that the transmitter sends them, and a burst of 2
+       words takes the first regular pair after the switching pair, twice
+       (``+RUNS``). Later tries aim up to three rows earlier or one row later
+       than the delay from commit to switching pair seen most often
      - the burst hit A's switching pair, every burst against 234 link cycles
-       to the first resent beat, CRC16_ERR at B unmoved, the run of four
-       reached. Fails on the current design
+       to the first resent beat, CRC16_ERR at B unmoved, one row between a
+       regular pair and the switching pair reached twice
    * - ``apb_smoke``
      - LANES 1
      - register accesses at both ends
