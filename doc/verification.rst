@@ -799,7 +799,10 @@ Tests
        on the next data word, END word and ACK word at its receiving port
        after a regular pair (``+STUCK_WORDS``, IDLE as a fourth). The failing lane and direction
        change from trial to trial, and the failed lane comes back as the
-       spare before the next trial
+       spare before the next trial. A failing lane that carries no SOF or
+       END for 1,000 link cycles, as when every frame of a steady stream
+       starts on another lane, fails at its word in the row of the next SOF
+       or END on another lane
      - takeover of every trial against 312 link cycles, with the worst per
        interval for loss of lock and for a lane stuck on a data word, a
        control word and IDLE printed. A lane stuck on IDLE is held to the

@@ -2483,6 +2483,7 @@ localparam int MLANE_AIM_WORD = 4;
 localparam int MLANE_AIM_GROUPS = 5;
 localparam int MLANE_ALIGN_AIMS = 9;
 localparam int MLANE_LOCK_CYCLES = 300;
+localparam int MLANE_FRAME_WORD_WAIT = 1000;
 
 
 // Received words realigned to the sender's word boundary, as the far end's word alignment
@@ -2753,6 +2754,34 @@ task automatic mlane_wait_sent(input int tx, input int lane, input logic [7:0] c
   sent = mlane_cycle() + 1;
 endtask
 
+// Wait for a frame word kind on the failing lane, or else on any lane of the end's map. With a
+// steady stream of even frames every frame can start on the same lane, so a lane may carry no
+// SOF for good. The failure is then aimed at the failing lane's word in the row of the SOF.
+task automatic mlane_wait_frame_word(input int tx, input int lane, input logic [7:0] code,
+                                     output longint sent);
+  realtime start;
+  bit any_lane;
+  start = now();
+  any_lane = 1'b0;
+  forever begin
+    run_link(1);
+    #1ps;
+    for (int l = 0; l < LANES; l++) begin
+      if ((l == lane || any_lane) && phy_tx_k[tx][l] == 4'b0001 &&
+          phy_tx_data[tx][l][7:0] == code && !phy_tx_quiet[tx][l] && !phy_pd[tx][l]) begin
+        sent = mlane_cycle() + 1;
+        if (l != lane)
+          $display("  no %02x word on lane %0d of %s for %0d link cycles, aimed at the row of one on lane %0d",
+                   code, lane, end_name(tx), MLANE_FRAME_WORD_WAIT, l);
+        return;
+      end
+    end
+    if (link_cycles(start, now()) > MLANE_FRAME_WORD_WAIT) any_lane = 1'b1;
+    if (link_cycles(start, now()) > 5000)
+      fail($sformatf("no %02x word on any lane of %s within 5000 link cycles", code, end_name(tx)));
+  end
+endtask
+
 // Wait for an LSET header of one end, answers or requests of one kind, logged since the trial
 // began
 task automatic mlane_wait_lset(input int sender, input bit answer, output longint seen,
@@ -2847,7 +2876,7 @@ task automatic mlane_takeover_trial(input int trial, input int kind, input int i
   // Aim the failure at a word of the failing lane as it reaches the port
   case (group)
     MLANE_AIM_FRAME: begin
-      mlane_wait_sent(tx, lane, position == 2 ? CODE_END : CODE_SOF, sent);
+      mlane_wait_frame_word(tx, lane, position == 2 ? CODE_END : CODE_SOF, sent);
       aim = sent + mlane_arrival[direction][lane] + (position == 1 ? FRAME_ROWS / 2 : 0);
     end
     MLANE_AIM_ALIGN: begin

@@ -205,7 +205,7 @@ tests run on their own on this revision.
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `make test`: `top_mlane_throughput_l4` |
 | same with both directions backlogged | 90% | 90.7% each way | `make test`: `top_mlane_throughput_both_l4` |
 | hot-spare takeover, loss of lock and a stuck lane, five seeds at LANES 3 to 5 | 312 link cycles | 156 to 192 (loss of lock), 187 to 210 (stuck lane) | `make test`: `top_mlane_hot_spare_l4`, `top_mlane_hot_spare_l4_s1003`, `_l4_s1005`, `_l3_s2002`, `_l5_s2004` |
-| hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | worst 252 (LANES=2, 66 trials), 307 (LANES=3, 123 trials), 306 (LANES=5, 123 trials), 296 (LANES=8, 123 trials) and 201 (lanes stuck on IDLE, LANES=4, 24 trials); at LANES=4 every trial meets 312 but trials 74 (317) and 114 (314), both failures during a manual swap (known issue) | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
+| hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | worst 268 (LANES=2, 66 trials), 307 (LANES=5, 123 trials), 300 (LANES=8, 123 trials) and 210 (lanes stuck on IDLE, LANES=4, 24 trials); at LANES=3 and 4 every trial meets 312 but the failures during a manual swap's LSET exchange (known issue), trial 14 at LANES=3 (313, the rest at most 307) and five at LANES=4 (314 to 323, the rest at most 257) | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
 | takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 182 during a commit, 202 with one active lane | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
 | longest gap in delivery of a backlogged VC across live changes, less the longest gap that the same traffic has without the change, LANES=4 | 156 link cycles | 85 (reservations), 31 (reservations and priorities in one commit), 7 (lane sets) | `make test`: `top_qos_live_l4` |
 | stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 27 | `make test`: `top_mlane_limit_stall_l8` |
@@ -421,9 +421,9 @@ The Murphi models (`make model`, outside CI) are described in
 |---|---|
 | `make pnr` fails on hold at LANES=1, VCS=1 | nine output ports miss hold at the fast corner, worst -0.091 ns (`o_irq`, `o_apb_pslverr`, `o_apb_pready`) and -0.017 ns (`o_phy_tx_k`, `o_phy_tx_data`, `o_phy_pd`). Routing, router DRC, antennas, setup and the crossing bounds are clean at both corners, and the routed netlist passes `make gls`. Two layouts have missed it, with hold margins of 0.2 and 0.4 ns: hold is repaired on global-route parasitics, which put the fast-corner user clock insertion at 1.05 ns where the routed, extracted clock nets give 0.54 ns, and no later stage repairs hold. A hold margin above 0.55 ns at output ports, or a hold repair on extracted parasitics, is the next change (see Layout) |
 | five address and data pins of the receive buffer's SRAM macros exceed the library's maximum slew (up to 1.21 ns against 0.6 ns), and clock-tree leaf buffers exceed a fanout of 8 (up to 22) in the layout | `scripts/pnr_check.py` checks neither |
-| `top_mlane_takeover_l3` and `top_mlane_takeover_l4` are listed as failing (xfail) | at LANES=4 a lane that sticks as the far end's answer to a manual swap leaves (trial 74) or as the manual request reaches the far end (trial 114) takes 317 and 314 link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). `top_mlane_takeover_l3` passed in this revision's run (worst 307) only because the channel model's random stream moved its trials off that instant, and the fault stands. Every other trial of the sweeps meets 312 |
+| `top_mlane_takeover_l3` and `top_mlane_takeover_l4` are listed as failing (xfail) | a lane that fails during the LSET exchange of a manual swap misses 312 link cycles. At LANES=4 trials 14 and 74 (322, a lost lock and a stuck lane as B's answer leaves B), 34 (323, as the answer reaches A), 96 (316) and 114 (314, as A's request reaches B) miss it, and at LANES=3 trial 14 (313). In trials 14 and 114 at LANES=4, B's automatic accept comes 75 and 67 link cycles after A's automatic request, and A's switching pair 67 link cycles after that accept. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
 | `top_mlane_takeover_l5` is listed as failing (xfail) | it passes in this revision's run (worst 306), only because its trials' timing moved. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
-| the takeover after loss of lock reaches 299 to 307 link cycles at LANES 3 to 5 with ALIGN_INTERVAL 255, and 305 at LANES=4 with 40 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`, `_l5`) |
+| a takeover after a failure during a manual swap's LSET exchange reaches 285 to 307 link cycles at LANES 3, 5 and 8 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l5`, `_l8`). Every trial above 280 in the sweeps is one of these |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 64.3% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15, and each 256-byte packet is one frame of 8 rows charged 9 rows with the row for its error end: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
