@@ -205,7 +205,7 @@ tests run on their own on this revision.
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `make test`: `top_mlane_throughput_l4` |
 | same with both directions backlogged | 90% | 90.7% each way | `make test`: `top_mlane_throughput_both_l4` |
 | hot-spare takeover, loss of lock and a stuck lane, five seeds at LANES 3 to 5 | 312 link cycles | 156 to 192 (loss of lock), 187 to 210 (stuck lane) | `make test`: `top_mlane_hot_spare_l4`, `top_mlane_hot_spare_l4_s1003`, `_l4_s1005`, `_l3_s2002`, `_l5_s2004` |
-| hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | worst 252 (LANES=2, 66 trials), 307 (LANES=3, 123 trials), 306 (LANES=5, 123 trials), 296 (LANES=8, 123 trials) and 201 (lanes stuck on IDLE, LANES=4, 24 trials); at LANES=4 every trial meets 312 but trials 74 (317) and 114 (314), both failures during a manual swap (known issue) | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
+| hot-spare takeover swept over failure instants (across a frame, an ALIGN interval, an LSET exchange, a replay), loss of lock and lanes stuck on data, control words and IDLE, ALIGN_INTERVAL 40, 64 and 255 | 312 link cycles | worst 268 (LANES=2, 66 trials), 307 (LANES=5, 123 trials), 300 (LANES=8, 123 trials) and 210 (lanes stuck on IDLE, LANES=4, 24 trials); at LANES=3 and 4 every trial meets 312 but the failures during a manual swap's LSET exchange (known issue), trial 14 at LANES=3 (313, the rest at most 307) and five at LANES=4 (314 to 323, the rest at most 257) | `make test`: `top_mlane_takeover_l2`, `_l3`, `_l4`, `_l5`, `_l8`, `top_mlane_takeover_idle_l4` |
 | takeover after a failure during a commit, LANES=4, and with one active lane and a hot spare, LANES=2 | 312 link cycles (280 aimed) | worst 182 during a commit, 202 with one active lane | `make test`: `top_mlane_fail_in_commit_l4`, `top_mlane_one_active_l2` |
 | longest gap in delivery of a backlogged VC across live changes, less the longest gap that the same traffic has without the change, LANES=4 | 156 link cycles | 85 (reservations), 31 (reservations and priorities in one commit), 7 (lane sets) | `make test`: `top_qos_live_l4` |
 | stall of a backlogged VC across a lane-set switch held for a lower frame limit, LANES=8 from two active lanes to one | 156 link cycles | 27 | `make test`: `top_mlane_limit_stall_l8` |
@@ -421,9 +421,9 @@ The Murphi models (`make model`, outside CI) are described in
 |---|---|
 | `make pnr` fails on hold at LANES=1, VCS=1 | nine output ports miss hold at the fast corner, worst -0.091 ns (`o_irq`, `o_apb_pslverr`, `o_apb_pready`) and -0.017 ns (`o_phy_tx_k`, `o_phy_tx_data`, `o_phy_pd`). Routing, router DRC, antennas, setup and the crossing bounds are clean at both corners, and the routed netlist passes `make gls`. Two layouts have missed it, with hold margins of 0.2 and 0.4 ns: hold is repaired on global-route parasitics, which put the fast-corner user clock insertion at 1.05 ns where the routed, extracted clock nets give 0.54 ns, and no later stage repairs hold. A hold margin above 0.55 ns at output ports, or a hold repair on extracted parasitics, is the next change (see Layout) |
 | five address and data pins of the receive buffer's SRAM macros exceed the library's maximum slew (up to 1.21 ns against 0.6 ns), and clock-tree leaf buffers exceed a fanout of 8 (up to 22) in the layout | `scripts/pnr_check.py` checks neither |
-| `top_mlane_takeover_l3` and `top_mlane_takeover_l4` are listed as failing (xfail) | at LANES=4 a lane that sticks as the far end's answer to a manual swap leaves (trial 74) or as the manual request reaches the far end (trial 114) takes 317 and 314 link cycles against 312. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). `top_mlane_takeover_l3` passed in this revision's run (worst 307) only because the channel model's random stream moved its trials off that instant, and the fault stands. Every other trial of the sweeps meets 312 |
+| `top_mlane_takeover_l3` and `top_mlane_takeover_l4` are listed as failing (xfail) | a lane that fails during the LSET exchange of a manual swap misses 312 link cycles. At LANES=4 trials 14 and 74 (322, a lost lock and a stuck lane as B's answer leaves B), 34 (323, as the answer reaches A), 96 (316) and 114 (314, as A's request reaches B) miss it, and at LANES=3 trial 14 (313). In trials 14 and 114 at LANES=4, B's automatic accept comes 75 and 67 link cycles after A's automatic request, and A's switching pair 67 link cycles after that accept. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
 | `top_mlane_takeover_l5` is listed as failing (xfail) | it passes in this revision's run (worst 306), only because its trials' timing moved. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
-| the takeover after loss of lock reaches 299 to 307 link cycles at LANES 3 to 5 with ALIGN_INTERVAL 255, and 305 at LANES=4 with 40 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l4`, `_l5`) |
+| a takeover after a failure during a manual swap's LSET exchange reaches 285 to 307 link cycles at LANES 3, 5 and 8 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l5`, `_l8`). Every trial above 280 in the sweeps is one of these |
 | the reset-access cover point counts user edges from the port and accepts the first user edge after it | for a user-domain reset that edge is the one at which the logic leaves reset, where no setup phase is allowed. The tests sample at the second edge, so nothing wrong is hit today, but the bin would accept it |
 | `top_mlane_throughput_l8` fails (xfail) | one backlogged VC at LANES=8 with maximum skew reaches 64.3% of the line rate with no retry. Credit binds, not the 16-frame window of review row 15, and each 256-byte packet is one frame of 8 rows charged 9 rows with the row for its error end: a held frame starts about 75 cycles after the far end's FCT that gives it credit, and 16 frames of receive region last about 182 cycles against 132 at full rate. The multi-lane layer takes about 20 cycles of that loop. The 90% target is set for 4 lanes |
 | drop counts at overlapping resets of one end are not made, including a user-domain reset that begins within four user cycles after a link-domain reset ends | Lost packets in the specification allows it. The overlap rounds of `vc_tx_link_user_*` and `vc_rx_link_user_*` count 0 and check that nothing is counted twice |
@@ -440,7 +440,6 @@ The Murphi models (`make model`, outside CI) are described in
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). Every lane-set model was run again after the start bound of failure handling was added, and the dead-start model that checks the bound is cut to one dead lane, one row in flight per direction and no repair |
 | a PHY drop of the first word of a lane-set switching pair that directly follows a burst puts the receiver's word count and descrambler one word off | the receiver takes the damaged word before the pair's second word as its first word. The lane's data is then wrong until its next regular pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
 | `top_align_missing_l4`, `_l8`, `_dmg_l4` and `_dmg_l8` fail (xfail) | with the four words of two regular ALIGN pairs in a row on one lane from A sent on as data words, at `ALIGN_INTERVAL` 64 and ERROR_THRESHOLD 3 in 3,000 cycles, B counts one RX_ERROR on the lane and does not take it down within 4,000 link cycles, in all 8 trials at LANES=4 and all 16 at LANES=8, against one lane error per missing pair and a disconnect within 2 × 64 + 9 words. With all four words damaged the error threshold takes the lane down 69 link cycles after the first word. A damaged pair followed by two data words, a data pair followed by a damaged pair, and one damaged word in each pair are not taken down (RX_ERROR 3 or 4) |
-| `top_recovery_switch_pair_l4`, `_l4_b`, `_l8` and `_l8_i64` fail (xfail) | B commits a table that makes the highest lane a hot spare, or active again, and a burst of 2 to 4 words covers both words of A's switching ALIGN pair on a lane that stays active. At `ALIGN_INTERVAL` 255 every trial misses 234 link cycles: 324 to 389 at LANES=4 (40 trials over skews 0 to 16) and 323 to 350 at LANES=8 (44 trials), each count with two bursts over the pair after a run of four ALIGN rows. The lost pair is not placed, so the lane's descrambler is not loaded, CRC16_ERR moves with no ALIGN drop or repeat, and the replay sent after A's next regular pair is the first one delivered. At `ALIGN_INTERVAL` 64 and LANES=8 every trial meets 234 (175 to 204) but 10 of 44 move CRC16_ERR, the same fault. Nothing is lost |
 | `top_align_lengthen_l1`, `_l1_p40`, `_l4`, `_l4_p40` and `_l8` fail (xfail) | one word damaged on every byte at word 40 of the first interval after A lengthens its interval from 40 to 255 takes 359 and 366 link cycles to the first resent beat at LANES=1, 414 to 1,433 at LANES=4 and 260 to 1,174 at LANES=8 against 234, on every lane and at every skew listed. B takes the word as the first word of a lost pair, counts 2 RX_ERROR on the lane where 1 is due, and loads the lane's descrambler where A did not. At LANES 4 and 8 B's link also goes down and every other lane counts one RX_ERROR. Words 38, 39, 41 and 42 meet every check. On this design A's commit acts alone (LANE_INTERVAL reads zero) |
 | a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
