@@ -37,6 +37,7 @@ module ldg_lane
     output logic [WORD_BITS-1:0] o_rx_word,
     output logic [BYTES_PER_WORD-1:0] o_rx_k,
     output logic o_rx_damaged,
+    input logic i_deskew_error,
 
     // Status and events
     output logic [2:0] o_state,
@@ -105,6 +106,7 @@ module ldg_lane
   logic [ERROR_COUNT_BITS-1:0] window_errors_r;
   logic [ERROR_COUNT_BITS:0] error_total;
   logic window_end;
+  logic lane_error;
   logic over_threshold;
   logic far_restart;
   logic disconnect;
@@ -191,9 +193,12 @@ module ldg_lane
   assign quiet_done = ({1'b0, state_cycles_r} + 1'b1) >= {1'b0, i_quiet_time};
 
   // Count lane errors in windows from ACTIVE entry
+  // Deskew raises its own lane error only in a cycle without a damaged word of
+  // this lane, so each cycle adds one error at most, as RX_ERROR counts them.
   assign window_end = ({1'b0, window_cycles_r} + 1'b1) >= {1'b0, i_error_window};
-  assign error_total = {1'b0, window_errors_r} + (ERROR_COUNT_BITS + 1)'(rx_damaged);
-  assign over_threshold = rx_damaged && (error_total > {1'b0, i_error_threshold});
+  assign lane_error = rx_damaged || (i_deskew_error && !rx_unused);
+  assign error_total = {1'b0, window_errors_r} + (ERROR_COUNT_BITS + 1)'(lane_error);
+  assign over_threshold = lane_error && (error_total > {1'b0, i_error_threshold});
   // A good INIT1 or INIT2 word in ACTIVE means the far end has restarted its handshake
   assign far_restart = cls_init_good && (cls_init_step inside {INIT_1, INIT_2});
   assign disconnect = (cls_lol && !rx_unused) || stuck || over_threshold || far_restart;

@@ -296,6 +296,7 @@ module ldg_top
         .o_rx_word(lane_rx_word[lane]),
         .o_rx_k(lane_rx_k[lane]),
         .o_rx_damaged(lane_rx_damaged[lane]),
+        .i_deskew_error(deskew_error[lane]),
         .o_state(lane_state[lane]),
         .o_active(lane_active[lane]),
         .o_far_link_reset(lane_far_reset[lane]),

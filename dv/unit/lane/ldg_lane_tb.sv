@@ -93,6 +93,7 @@ module ldg_lane_tb;
   logic b_far_reset;
   logic b_rx_error;
   logic b_disconnect;
+  logic b_deskew_error;
 
   // Channel records
   logic ab_record_valid;
@@ -167,6 +168,7 @@ module ldg_lane_tb;
       .o_rx_word(a_rx_word),
       .o_rx_k(a_rx_word_k),
       .o_rx_damaged(a_rx_damaged),
+      .i_deskew_error(1'b0),
       .o_state(a_state),
       .o_active(a_active),
       .o_far_link_reset(a_far_reset),
@@ -203,6 +205,7 @@ module ldg_lane_tb;
       .o_rx_word(b_rx_word),
       .o_rx_k(b_rx_word_k),
       .o_rx_damaged(b_rx_damaged),
+      .i_deskew_error(b_deskew_error),
       .o_state(b_state),
       .o_active(b_active),
       .o_far_link_reset(b_far_reset),
@@ -311,6 +314,7 @@ module ldg_lane_tb;
       .i_rx_word(b_rx_word),
       .i_rx_k(b_rx_word_k),
       .i_rx_damaged(b_rx_damaged),
+      .i_deskew_error(b_deskew_error),
       .i_state(b_state),
       .i_active(b_active),
       .i_far_link_reset(b_far_reset),
@@ -340,6 +344,7 @@ module ldg_lane_tb;
       .i_rx_word(a_rx_word),
       .i_rx_k(a_rx_word_k),
       .i_rx_damaged(a_rx_damaged),
+      .i_deskew_error(1'b0),
       .i_state(a_state),
       .i_active(a_active),
       .i_far_link_reset(a_far_reset),
@@ -377,6 +382,7 @@ module ldg_lane_tb;
       .o_rx_word(),
       .o_rx_k(),
       .o_rx_damaged(),
+      .i_deskew_error(1'b0),
       .o_state(c_state),
       .o_active(),
       .o_far_link_reset(),
@@ -413,6 +419,7 @@ module ldg_lane_tb;
       .o_rx_word(),
       .o_rx_k(),
       .o_rx_damaged(),
+      .i_deskew_error(1'b0),
       .o_state(d_state),
       .o_active(),
       .o_far_link_reset(),
@@ -1347,6 +1354,51 @@ module ldg_lane_tb;
     u_monitor_b.reinit_ignore = 1'b0;
   endtask
 
+  // Case: deskew errors count toward the error threshold
+  task automatic case_deskew_errors();
+    logic [15:0] saved_window;
+    logic [7:0] saved_threshold;
+    int disconnects;
+    $display("[%0d] case: deskew errors in the error window, threshold 2", cycle);
+    wait_active(3000, "deskew errors");
+    saved_window = error_window;
+    saved_threshold = error_threshold;
+    u_monitor_a.reinit_ignore = 1'b1;
+    u_monitor_b.reinit_ignore = 1'b1;
+
+    // Change the configuration while the lanes are down
+    u_channel_ab.lol_force = 1'b1;
+    step(10);
+    u_channel_ab.lol_force = 1'b0;
+    error_window = 3000;
+    error_threshold = 2;
+    wait_active(REINIT_LIMIT + 500, "deskew errors");
+    disconnects = u_monitor_b.disconnects;
+
+    // Add one damaged word and two deskew errors within one window
+    step(100);
+    inject_ab(1, 1'b0);
+    for (int i = 0; i < 2; i++) begin
+      step(30);
+      check_equal("disconnects at B before the deskew error", u_monitor_b.disconnects -
+                  disconnects, 0);
+      b_deskew_error = 1'b1;
+      step(1);
+      b_deskew_error = 1'b0;
+    end
+    wait_disconnect_b(disconnects, DISCONNECT_STAGES, "third lane error, a deskew error");
+    check_equal("disconnects at B", u_monitor_b.disconnects - disconnects, 1);
+
+    u_channel_ab.lol_force = 1'b1;
+    step(10);
+    u_channel_ab.lol_force = 1'b0;
+    error_window = saved_window;
+    error_threshold = saved_threshold;
+    wait_active(REINIT_LIMIT + 500, "after deskew errors");
+    u_monitor_a.reinit_ignore = 1'b0;
+    u_monitor_b.reinit_ignore = 1'b0;
+  endtask
+
   // Case: one end falls back from INIT3 to INIT1 while the other is already ACTIVE
   task automatic case_far_restart();
     int waited;
@@ -1428,6 +1480,7 @@ module ldg_lane_tb;
     b_rx_new_valid = 1'b0;
     b_rx_tag_new = 4'h0;
     b_rx_interval_new = align_interval;
+    b_deskew_error = 1'b0;
     if (!$value$plusargs("error_window=%d", error_window)) error_window = 16384;
     if (!$value$plusargs("error_threshold=%d", error_threshold)) error_threshold = 8;
     if (!$value$plusargs("quiet_time=%d", quiet_time)) quiet_time = 128;
@@ -1485,6 +1538,7 @@ module ldg_lane_tb;
     case_init_timeout();
     case_run_length();
     case_error_window(60);
+    case_deskew_errors();
     case_standby();
     case_both_standby();
     case_random(40);

@@ -30,6 +30,7 @@ module ldg_lane_tb_monitor
     input logic [31:0] i_rx_word,
     input logic [3:0] i_rx_k,
     input logic i_rx_damaged,
+    input logic i_deskew_error,
     input logic [2:0] i_state,
     input logic i_active,
     input logic i_far_link_reset,
@@ -478,8 +479,9 @@ module ldg_lane_tb_monitor
           window_index  = index;
           window_errors = 0;
         end
-        if (i_rx_error) begin
-          errors_seen++;
+        if (i_rx_error) errors_seen++;
+        if (i_deskew_error && i_rx_error) fail("deskew error in a cycle with a lane error");
+        if (i_rx_error || (i_deskew_error && !rx_off)) begin
           window_errors++;
           if (window_errors > int'(i_error_threshold)) expect_disconnect("error threshold");
         end
