@@ -43,6 +43,9 @@ for any configuration with ``-G``.
      - APB4 host with ``read`` and ``write`` tasks
    * - ``ldg_tb_link_monitor.sv``
      - decodes the words each end sends on its PHY port
+   * - ``ldg_tb_lset_tags.sv``
+     - the ALIGN interval that each lane-set tag names, from the LSET words
+       at the transmit ports
    * - ``ldg_tb_lane_check.sv``
      - counts lane-error cycles at a receiving PHY port by the specification's
        rules
@@ -394,8 +397,12 @@ the lane-error reference at that port, which applies the lane-error rules of
 the specification to the received words (code violations, K flags outside
 byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8, missing
 ALIGN pairs, and the deskew error of a pair with no ALIGN slot). It finds the
-ALIGN slots from the received words as the specification says, with the far
-end's interval as the gap after each regular pair. The
+ALIGN slots from the received words as the specification says, with the
+interval of the newest tag seen as the gap after each regular pair. It takes
+the interval of each tag from the LSET words at the transmit ports of both
+ends: a manual request names its tag's interval once the far end accepts it,
+an automatic request at once, and a reset of either link domain gives tag 0
+the interval 64. The
 reference realigns the received words with the byte rotation of the channel
 model. It counts from the time the test has seen the lane ACTIVE until the
 lane loses lock. Other counters are compared with what the
@@ -1595,14 +1602,10 @@ Limits of the testbench
   matches the words seen is sent, which is usually its replay, because the
   END that follows the cut can belong to a later frame. Until then the
   credit check at each new frame allows the rows of the cut frame.
-* The lane-error reference takes the sender's ``ALIGN_INTERVAL`` from the
-  test, which sets it for each end. It gives a lane the deskew error of a pair
-  with no ALIGN slot when no slot arrives within the sender's
-  ``ALIGN_INTERVAL + 3`` words of the last slot of the run before, and it does
-  not check that another lane of the receive set brought its pair. It keeps
-  the interval it has measured through a reset of the link domain, where the
-  lane layer starts again from its own setting, so tests that reset a link
-  domain keep both ends at one ``ALIGN_INTERVAL``. It does not model the deskew error of a lane more than 18
+* The lane-error reference gives a lane the deskew error of a pair with no
+  ALIGN slot when no slot arrives within P + 3 words of the last slot of the
+  run before, and it does not check that another lane of the receive set
+  brought its pair. It does not model the deskew error of a lane more than 18
   words away from the others, which no test provokes.
 * CRC8_ERR is not compared after code violations, because the specification
   does not say whether a word that is already a lane error is also checked

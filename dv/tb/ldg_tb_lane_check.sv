@@ -6,8 +6,7 @@ module ldg_tb_lane_check
     input logic i_clk,
     input logic i_enable,
     input logic i_deskewed_with_others,
-    input int i_align_interval,
-    input int i_far_interval,
+    input int i_tag_interval[16],
     input int i_rotation,
     input logic [31:0] i_rx_data,
     input logic [3:0] i_rx_k,
@@ -47,8 +46,8 @@ module ldg_tb_lane_check
   bit last_known = 1'b0;
   int run_length = 0;
 
-  // ALIGN slots, numbered from the last seed load, with the far end's interval as the gap
-  // that follows each regular pair
+  // ALIGN slots, numbered from the last seed load. The gap that follows a regular pair is
+  // the interval of the newest tag seen at the load, taken when the tag is first seen.
   bit regular_last = 1'b0;
   bit run_good = 1'b0;
   bit first_last = 1'b0;
@@ -58,6 +57,9 @@ module ldg_tb_lane_check
   bit damaged_last = 1'b0;
   int since = 0;
   int gap = 0;
+  bit tag_known = 1'b0;
+  logic [3:0] tag_seen;
+  int tag_gap = 0;
 
   initial begin
     trace = $test$plusargs("LANE_TRACE");
@@ -137,6 +139,7 @@ module ldg_tb_lane_check
       counting = 1'b0;
       previous_valid = 1'b0;
       pair_known = 1'b0;
+      tag_known = 1'b0;
       regular_last = 1'b0;
       first_last = 1'b0;
       damaged_last = 1'b0;
@@ -197,9 +200,14 @@ module ldg_tb_lane_check
         end
         if (run_over || overdue) begin
           since = 0;
-          gap = i_far_interval;
+          gap = tag_gap;
         end
         since += advance;
+        if (is_align && (!tag_known || data[19:16] != tag_seen)) begin
+          tag_known = 1'b1;
+          tag_seen = data[19:16];
+          tag_gap = i_tag_interval[tag_seen];
+        end
         if (regular) pair_known = 1'b1;
         run_good = regular_slot && (regular || (regular_last && run_good));
         regular_last = regular_slot;
@@ -237,7 +245,7 @@ module ldg_tb_lane_check
           if (last_run && trace && word_index - run_start != 2)
             $display("  %s: link cycle %0d, ALIGN run of %0d words at word %0d", name, link_cycles(
                      0, $realtime), word_index - run_start, run_start);
-          if (run_known && word_index - run_end >= longint'(i_far_interval + 3)) begin
+          if (run_known && word_index - run_end >= longint'((pair_known ? gap : tag_gap) + 3)) begin
             run_missing = 1'b1;
             run_known = 1'b0;
           end

@@ -321,8 +321,24 @@ module ldg_tb_top
       .i_apb_pslverr(apb_pslverr)
   );
 
-  // Reference lane-error counts, indexed [direction][lane], with the ALIGN interval in force at
-  // both ends, or at one end where a test sets align_interval_at for it
+  // ALIGN interval that each lane-set tag names
+  int tag_interval[16];
+
+  ldg_tb_lset_tags #(
+      .ENDS (ENDS),
+      .LANES(LANES)
+  ) u_lset_tags (
+      .i_clk(link_clk),
+      .i_link_rst_n(link_rst_n),
+      .i_tx_data(phy_tx_data),
+      .i_tx_k(phy_tx_k),
+      .i_tx_quiet(phy_tx_quiet),
+      .i_pd(phy_pd),
+      .o_interval(tag_interval)
+  );
+
+  // Reference lane-error counts, indexed [direction][lane], with the ALIGN interval of each
+  // sender taken by tag. Tests keep the interval they expect each end on in interval_of.
   bit check_enable[2][LANES];
   int align_interval = ALIGN_INTERVAL;
   int align_interval_at[ENDS] = '{-1, -1};
@@ -340,8 +356,7 @@ module ldg_tb_top
         .i_clk(link_clk),
         .i_enable(check_enable[AB][l]),
         .i_deskewed_with_others(LANES > 1),
-        .i_align_interval(interval_of[END_B]),
-        .i_far_interval(interval_of[END_A]),
+        .i_tag_interval(tag_interval),
         .i_rotation(u_link.gen_lane[l].u_a_to_b.rotation),
         .i_rx_data(phy_rx_data[END_B][l]),
         .i_rx_k(phy_rx_k[END_B][l]),
@@ -353,8 +368,7 @@ module ldg_tb_top
         .i_clk(link_clk),
         .i_enable(check_enable[BA][l]),
         .i_deskewed_with_others(LANES > 1),
-        .i_align_interval(interval_of[END_A]),
-        .i_far_interval(interval_of[END_B]),
+        .i_tag_interval(tag_interval),
         .i_rotation(u_link.gen_lane[l].u_b_to_a.rotation),
         .i_rx_data(phy_rx_data[END_A][l]),
         .i_rx_k(phy_rx_k[END_A][l]),

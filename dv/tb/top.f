@@ -10,6 +10,7 @@ dv/tb/ldg_tb_axi_sink.sv
 dv/tb/ldg_tb_bcast.sv
 dv/tb/ldg_tb_apb_host.sv
 dv/tb/ldg_tb_link_monitor.sv
+dv/tb/ldg_tb_lset_tags.sv
 dv/tb/ldg_tb_lane_check.sv
 dv/tb/ldg_tb_cover.sv
 dv/tb/ldg_tb_top.sv
