@@ -1109,7 +1109,7 @@ Tests
      - A's commits done, no LANE_DISCONNECT and no link-down event at either
        end, RX_ERROR 1 on the damaged lane at B and 0 on every other lane at
        both ends, the first resent beat at B within 234 link cycles of the
-       damage, CRC16_ERR at B unmoved. Fails on the current design at word 40
+       damage, CRC16_ERR at B unmoved
    * - ``align_missing``
      - LANES 4 and 8, ``ALIGN_INTERVAL`` 64, ERROR_THRESHOLD 3 in a window of
        3,000 cycles at both ends, B's receive ports without byte rotation,
@@ -1125,8 +1125,7 @@ Tests
        on the lane, RX_ERROR of the lane at least one per missing pair and
        damaged word up to the fourth error (where the threshold disconnects)
        and at most two more for deskew errors, no error or disconnect on
-       other lanes, the lane back in the set at both ends. Fails on the
-       current design
+       other lanes, the lane back in the set at both ends
    * - ``qos_stats``
      - LANES 4
      - a 2-word burst and a silent byte in payload words from A, silent bytes

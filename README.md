@@ -439,9 +439,7 @@ The Murphi models (`make model`, outside CI) are described in
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). Every lane-set model was run again after the start bound of failure handling was added, and the dead-start model that checks the bound is cut to one dead lane, one row in flight per direction and no repair |
 | a PHY drop of the first word of a lane-set switching pair that directly follows a burst puts the receiver's word count and descrambler one word off | the receiver takes the damaged word before the pair's second word as its first word. The lane's data is then wrong until its next regular pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
-| `top_align_missing_l4`, `_l8`, `_dmg_l4` and `_dmg_l8` fail (xfail) | with the four words of two regular ALIGN pairs in a row on one lane from A sent on as data words, at `ALIGN_INTERVAL` 64 and ERROR_THRESHOLD 3 in 3,000 cycles, B counts one RX_ERROR on the lane and does not take it down within 4,000 link cycles, in all 8 trials at LANES=4 and all 16 at LANES=8, against one lane error per missing pair and a disconnect within 2 × 64 + 9 words. With all four words damaged the error threshold takes the lane down 69 link cycles after the first word. A damaged pair followed by two data words, a data pair followed by a damaged pair, and one damaged word in each pair are not taken down (RX_ERROR 3 or 4) |
 | `top_recovery_switch_pair_l4`, `_l4_b`, `_l8` and `_l8_i64` fail (xfail) | B commits a table that makes the highest lane a hot spare, or active again, and a burst of 2 to 4 words covers both words of A's switching ALIGN pair on a lane that stays active. At `ALIGN_INTERVAL` 255 every trial misses 234 link cycles: 324 to 389 at LANES=4 (40 trials over skews 0 to 16) and 323 to 350 at LANES=8 (44 trials), each count with two bursts over the pair after a run of four ALIGN rows. The lost pair is not placed, so the lane's descrambler is not loaded, CRC16_ERR moves with no ALIGN drop or repeat, and the replay sent after A's next regular pair is the first one delivered. At `ALIGN_INTERVAL` 64 and LANES=8 every trial meets 234 (175 to 204) but 10 of 44 move CRC16_ERR, the same fault. Nothing is lost |
-| `top_align_lengthen_l1`, `_l1_p40`, `_l4`, `_l4_p40` and `_l8` fail (xfail) | one word damaged on every byte at word 40 of the first interval after A lengthens its interval from 40 to 255 takes 359 and 366 link cycles to the first resent beat at LANES=1, 414 to 1,433 at LANES=4 and 260 to 1,174 at LANES=8 against 234, on every lane and at every skew listed. B takes the word as the first word of a lost pair, counts 2 RX_ERROR on the lane where 1 is due, and loads the lane's descrambler where A did not. At LANES 4 and 8 B's link also goes down and every other lane counts one RX_ERROR. Words 38, 39, 41 and 42 meet every check. On this design A's commit acts alone (LANE_INTERVAL reads zero) |
 | a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
 | `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
