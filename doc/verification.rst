@@ -1123,13 +1123,16 @@ Tests
        with valid symbols, every lane in turn, twice, with no ALIGN drop or
        repeat. The ``_dmg`` tests instead damage every byte of all four
        words, of the words of one pair, or of one word of each pair
-       (``+PATTERNS``), with drops and repeats on
+       (``+PATTERNS``), with drops and repeats on. The ``_one`` tests send
+       the two words of one pair as data words, with ERROR_THRESHOLD 1
      - B's transmitter on the lane quiet within 2 * 64 + 9 words of the first
        replaced word at B's port, plus 4 link cycles, LANE_DISCONNECT 1 at B
        on the lane, RX_ERROR of the lane at least one per missing pair and
        damaged word up to the fourth error (where the threshold disconnects)
        and at most two more for deskew errors, no error or disconnect on
-       other lanes, the lane back in the set at both ends
+       other lanes, the lane back in the set at both ends. In the ``_one``
+       tests RX_ERROR 2 (the missing pair and its deskew error) and the lane
+       quiet at B within 64 words plus 4 link cycles
    * - ``qos_stats``
      - LANES 4
      - a 2-word burst and a silent byte in payload words from A, silent bytes

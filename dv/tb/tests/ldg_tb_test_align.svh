@@ -454,7 +454,7 @@ task automatic test_align_lengthen();
 endtask
 
 // Two regular ALIGN pairs in a row lost on one lane, their four words replaced by data words or
-// by damaged words
+// by damaged words, or one pair replaced by data words
 
 localparam int MISSING_THRESHOLD = 3;
 localparam int MISSING_WINDOW = 3000;
@@ -469,9 +469,9 @@ longint missing_worst;
 
 // Replace the four words of two consecutive regular pairs of A on a lane, each word a data word
 // (pattern bit clear) or damaged on every byte (set), and time B's disconnect of the lane from
-// the first of them at B's PHY port
+// the first of them at B's PHY port. With one pair, its two words are sent as data words.
 task automatic missing_trial(input int trial, input int lane, input logic [3:0] pattern,
-                             input int interval);
+                             input int interval, input int pairs, input int threshold);
   counters_t c[ENDS];
   realtime first;
   realtime start;
@@ -480,13 +480,16 @@ task automatic missing_trial(input int trial, input int lane, input logic [3:0] 
   int low;
   int high;
   int bound;
+  string pair_text;
   string what;
   logic [7:0] all;
   all = 8'((1 << LANES) - 1);
   damaged = $countones(pattern);
   bound = 2 * interval + 9;
-  what = $sformatf("trial %0d, lane %0d (skew %0d), words of two pairs %s", trial, lane,
-                   u_link.skew[AB][lane], pattern == 4'b0000 ? "sent as data" :
+  pair_text = "two pairs";
+  if (pairs == 1) pair_text = "one pair";
+  what = $sformatf("trial %0d, lane %0d (skew %0d), words of %s %s", trial, lane,
+                   u_link.skew[AB][lane], pair_text, pattern == 4'b0000 ? "sent as data" :
                    $sformatf("damaged %b, last word first", pattern));
   run_link(50 + test_rng.below(200));
   wait_fault_idle(AB, lane);
@@ -494,7 +497,7 @@ task automatic missing_trial(input int trial, input int lane, input logic [3:0] 
   for (int e = 0; e < ENDS; e++) mlane_link_downs[e] = 0;
 
   // Wait for the first replaced word at B's port, then for B to take the lane down
-  u_link.replace_align(AB, lane, 4, {4'h0, pattern});
+  u_link.replace_align(AB, lane, 2 * pairs, {4'h0, pattern});
   run_link(3);
   start = now();
   while (!u_link.damage_seen[AB][lane]) begin
@@ -515,13 +518,24 @@ task automatic missing_trial(input int trial, input int lane, input logic [3:0] 
   // A lane error for each missing pair and each damaged word, and a disconnect within the
   // bound. The count stops at the disconnect, which comes at the fourth error by the error
   // threshold at the latest. A pair that brings no slot may also cost a deskew error.
-  low = damaged + 2 < MISSING_THRESHOLD + 1 ? damaged + 2 : MISSING_THRESHOLD + 1;
+  // One pair of data words costs exactly the missing-pair error and the deskew error, and the
+  // lane goes down on the error threshold before its next pair when that is below 2.
+  low = damaged + 2 < threshold + 1 ? damaged + 2 : threshold + 1;
   high = damaged + 4;
+  if (pairs == 1) begin
+    low = 2;
+    high = 2;
+    bound = interval;
+  end
   $display("  %s: first word at B's port at link cycle %0d, lane quiet at B %0s, RX_ERROR %0d (%0d to %0d), LANE_DISCONNECT B %0d A %0d",
            what, link_cycles(0, first), quiet < 0 ? "never" : $sformatf("+%0d", quiet),
            c[END_B].rx_error[lane], low, high, c[END_B].lane_disconnect[lane],
            c[END_A].lane_disconnect[lane]);
-  if (quiet < 0)
+  if (pairs == 1 && threshold >= 2) begin
+    if (quiet >= 0)
+      missing_problems.push_back($sformatf("%s: lane quiet at B after %0d link cycles, threshold %0d",
+                                           what, quiet, threshold));
+  end else if (quiet < 0)
     missing_problems.push_back($sformatf("%s: no disconnect within %0d link cycles, bound %0d words",
                                          what, MISSING_WAIT, bound));
   else if (quiet > bound + MISSING_DISCONNECT_CYCLES)
@@ -532,9 +546,9 @@ task automatic missing_trial(input int trial, input int lane, input logic [3:0] 
   if (c[END_B].rx_error[lane] < low || c[END_B].rx_error[lane] > high)
     missing_problems.push_back($sformatf("%s: RX_ERROR[%0d] at B %0d, expected %0d to %0d", what,
                                          lane, c[END_B].rx_error[lane], low, high));
-  if (c[END_B].lane_disconnect[lane] != 1)
-    missing_problems.push_back($sformatf("%s: LANE_DISCONNECT[%0d] at B %0d, expected 1", what,
-                                         lane, c[END_B].lane_disconnect[lane]));
+  if (c[END_B].lane_disconnect[lane] != ((pairs == 1 && threshold >= 2) ? 0 : 1))
+    missing_problems.push_back($sformatf("%s: LANE_DISCONNECT[%0d] at B %0d", what, lane,
+                                         c[END_B].lane_disconnect[lane]));
   for (int l = 0; l < LANES; l++) begin
     if (l == lane) continue;
     if (c[END_B].rx_error[l] != 0)
@@ -558,10 +572,13 @@ endtask
 // Two missing regular pairs on one lane, every lane in turn, with the error threshold at 3 in a
 // window of 3,000 cycles. +PATTERNS lists the damage patterns of the four words (0 sends them
 // all as data words), +ROUNDS the passes over the lanes and patterns, and +ALIGN_INTERVAL the
-// interval at both ends (64 unless given). Traffic runs both ways, VC 0 backlogged.
+// interval at both ends (64 unless given). +PAIRS=1 replaces one pair by data words instead, and
+// +THRESHOLD sets the error threshold. Traffic runs both ways, VC 0 backlogged.
 task automatic test_align_missing();
   int interval;
   int rounds;
+  int pairs;
+  int threshold;
   int trial;
   int patterns[$];
   string text;
@@ -569,7 +586,10 @@ task automatic test_align_missing();
   if (!$value$plusargs("ALIGN_INTERVAL=%d", interval)) interval = ALIGN_INTERVAL;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 2;
   if (!$value$plusargs("PATTERNS=%s", text)) text = "0";
+  if (!$value$plusargs("PAIRS=%d", pairs)) pairs = 2;
+  if (!$value$plusargs("THRESHOLD=%d", threshold)) threshold = MISSING_THRESHOLD;
   mlane_parse_list(text, patterns);
+  if (pairs == 1 && text != "0") fail("one missing pair is tested with data words only");
   test_rng = new(env.cfg.seed, 32'h703);
   for (int l = 0; l < LANES; l++) u_link.set_rotation(AB, l, 0);
   env.cfg.length_min = 4 * FRAME_WORDS;
@@ -580,9 +600,9 @@ task automatic test_align_missing();
   mlane_print_skew();
   mlane_open_vc0();
   if (interval != ALIGN_INTERVAL) mlane_set_interval(interval);
-  commit_both(REG_ERROR_CFG, {8'd0, 8'(MISSING_THRESHOLD), 16'(MISSING_WINDOW)});
+  commit_both(REG_ERROR_CFG, {8'd0, 8'(threshold), 16'(MISSING_WINDOW)});
   $display("ERROR_THRESHOLD %0d in a window of %0d cycles at both ends, ALIGN_INTERVAL %0d",
-           MISSING_THRESHOLD, MISSING_WINDOW, interval);
+           threshold, MISSING_WINDOW, interval);
   missing_problems.delete();
   missing_worst = 0;
   start = now();
@@ -592,16 +612,17 @@ task automatic test_align_missing();
   trial = 0;
   for (int r = 0; r < rounds; r++) begin
     foreach (patterns[p]) begin
-      $display("phase: round %0d, two missing pairs with words damaged as %b on every lane", r,
-               4'(patterns[p]));
+      $display("phase: round %0d, %0d missing pairs with words damaged as %b on every lane", r,
+               pairs, 4'(patterns[p]));
       for (int lane = 0; lane < LANES; lane++) begin
-        missing_trial(trial, lane, 4'(patterns[p]), interval);
+        missing_trial(trial, lane, 4'(patterns[p]), interval, pairs, threshold);
         trial++;
       end
     end
   end
   $display("missing pairs: %0d trials, worst disconnect %0d link cycles after the first word, bound %0d words + %0d, %0d problems",
-           trial, missing_worst, 2 * interval + 9, MISSING_DISCONNECT_CYCLES,
+           trial, missing_worst, (pairs == 1) ? interval : 2 * interval + 9,
+           MISSING_DISCONNECT_CYCLES,
            missing_problems.size());
   scramble_fresh_counts();
   mlane_run(2000);
