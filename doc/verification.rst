@@ -138,8 +138,8 @@ disparity error or a missing-pair error) when the lane-error reference
 counted more lane errors than that. A silent byte damages a frame only in its
 SOF, payload or END words, or in an IDLE word inside it. In a control word
 with a CRC-8 it drops that word. An ALIGN word that it damages is an ALIGN
-slot of the receiving lane once the far end's interval has been measured, so
-deskew still takes the word out of the stream.
+slot of the receiving lane once the lane knows P, so deskew still takes the
+word out of the stream.
 
 The model then follows the receiver of each direction. A receiver that is not
 in recovery enters it at the first damaged frame, and the sender starts one

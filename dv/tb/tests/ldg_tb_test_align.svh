@@ -198,16 +198,11 @@ endtask
 // takes it by LSET, so both ends must end on it.
 task automatic align_commit_one_end(input int end_id, input int interval);
   int outcome;
-  int previous;
   longint cycles_taken;
   logic [31:0] value;
   counters_t c;
   mlane_keep_table();
   apb_write(end_id, REG_LINK_CFG, {16'h0000, 8'(interval), 7'd0, 1'(end_id == END_A)});
-
-  // The deskew check follows each sender's interval, the longer one while it changes
-  previous = interval_of[end_id];
-  for (int e = 0; e < ENDS; e++) align_interval_at[e] = (interval > previous) ? interval : previous;
   mlane_commit(end_id, outcome, cycles_taken);
   if (outcome != MLANE_COMMIT_DONE)
     fail($sformatf("ALIGN_INTERVAL %0d at %s: commit %s", interval, end_name(end_id),
