@@ -43,6 +43,9 @@ for any configuration with ``-G``.
      - APB4 host with ``read`` and ``write`` tasks
    * - ``ldg_tb_link_monitor.sv``
      - decodes the words each end sends on its PHY port
+   * - ``ldg_tb_lset_tags.sv``
+     - the ALIGN interval that each lane-set tag names, from the LSET words
+       at the transmit ports
    * - ``ldg_tb_lane_check.sv``
      - counts lane-error cycles at a receiving PHY port by the specification's
        rules
@@ -135,8 +138,8 @@ disparity error or a missing-pair error) when the lane-error reference
 counted more lane errors than that. A silent byte damages a frame only in its
 SOF, payload or END words, or in an IDLE word inside it. In a control word
 with a CRC-8 it drops that word. An ALIGN word that it damages is an ALIGN
-slot of the receiving lane once the far end's interval has been measured, so
-deskew still takes the word out of the stream.
+slot of the receiving lane once the lane knows P, so deskew still takes the
+word out of the stream.
 
 The model then follows the receiver of each direction. A receiver that is not
 in recovery enters it at the first damaged frame, and the sender starts one
@@ -394,8 +397,12 @@ the lane-error reference at that port, which applies the lane-error rules of
 the specification to the received words (code violations, K flags outside
 byte 0, unknown K codes, bad IDLE and INIT words, bad ALIGN CRC-8, missing
 ALIGN pairs, and the deskew error of a pair with no ALIGN slot). It finds the
-ALIGN slots from the received words as the specification says, with the far
-end's interval as the gap after each regular pair. The
+ALIGN slots from the received words as the specification says, with the
+interval of the newest tag seen as the gap after each regular pair. It takes
+the interval of each tag from the LSET words at the transmit ports of both
+ends: a manual request names its tag's interval once the far end accepts it,
+an automatic request at once, and a reset of either link domain gives tag 0
+the interval 64. The
 reference realigns the received words with the byte rotation of the channel
 model. It counts from the time the test has seen the lane ACTIVE until the
 lane loses lock. Other counters are compared with what the
@@ -840,8 +847,12 @@ Tests
        PHY dropping the first word of the damaged pair, then repeating it. A
        forced slip is undone at a later pair of the lane
      - the first payload word sent on the lane after the pair at B's AXI port
-       within 234 link cycles of the damage, worst printed for each elastic
-       case, RX_ERROR as the reference, no LANE_DISCONNECT
+       within 234 link cycles of the damage without an elastic event, and
+       within 234 plus ``ALIGN_INTERVAL`` link cycles with one, because a
+       drop or repeat of a word of the pair that a burst hits can leave the
+       lane's data wrong until its next regular pair (Scrambling and
+       alternation). Worst printed for each elastic case, RX_ERROR as the
+       reference, no LANE_DISCONNECT
    * - ``mlane_spare_lag``
      - LANES 8 (four runs) and 4, delays from A to B set per run with
        ``+SKEWS_AB``
@@ -1107,7 +1118,7 @@ Tests
      - A's commits done, no LANE_DISCONNECT and no link-down event at either
        end, RX_ERROR 1 on the damaged lane at B and 0 on every other lane at
        both ends, the first resent beat at B within 234 link cycles of the
-       damage, CRC16_ERR at B unmoved. Fails on the current design at word 40
+       damage, CRC16_ERR at B unmoved
    * - ``align_missing``
      - LANES 4 and 8, ``ALIGN_INTERVAL`` 64, ERROR_THRESHOLD 3 in a window of
        3,000 cycles at both ends, B's receive ports without byte rotation,
@@ -1117,14 +1128,16 @@ Tests
        with valid symbols, every lane in turn, twice, with no ALIGN drop or
        repeat. The ``_dmg`` tests instead damage every byte of all four
        words, of the words of one pair, or of one word of each pair
-       (``+PATTERNS``), with drops and repeats on
+       (``+PATTERNS``), with drops and repeats on. The ``_one`` tests send
+       the two words of one pair as data words, with ERROR_THRESHOLD 1
      - B's transmitter on the lane quiet within 2 * 64 + 9 words of the first
        replaced word at B's port, plus 4 link cycles, LANE_DISCONNECT 1 at B
        on the lane, RX_ERROR of the lane at least one per missing pair and
        damaged word up to the fourth error (where the threshold disconnects)
        and at most two more for deskew errors, no error or disconnect on
-       other lanes, the lane back in the set at both ends. Fails on the
-       current design
+       other lanes, the lane back in the set at both ends. In the ``_one``
+       tests RX_ERROR 2 (the missing pair and its deskew error) and the lane
+       quiet at B within 64 words plus 4 link cycles
    * - ``qos_stats``
      - LANES 4
      - a 2-word burst and a silent byte in payload words from A, silent bytes
@@ -1600,14 +1613,10 @@ Limits of the testbench
   matches the words seen is sent, which is usually its replay, because the
   END that follows the cut can belong to a later frame. Until then the
   credit check at each new frame allows the rows of the cut frame.
-* The lane-error reference takes the sender's ``ALIGN_INTERVAL`` from the
-  test, which sets it for each end. It gives a lane the deskew error of a pair
-  with no ALIGN slot when no slot arrives within the sender's
-  ``ALIGN_INTERVAL + 3`` words of the last slot of the run before, and it does
-  not check that another lane of the receive set brought its pair. It keeps
-  the interval it has measured through a reset of the link domain, where the
-  lane layer starts again from its own setting, so tests that reset a link
-  domain keep both ends at one ``ALIGN_INTERVAL``. It does not model the deskew error of a lane more than 18
+* The lane-error reference gives a lane the deskew error of a pair with no
+  ALIGN slot when no slot arrives within P + 3 words of the last slot of the
+  run before, and it does not check that another lane of the receive set
+  brought its pair. It does not model the deskew error of a lane more than 18
   words away from the others, which no test provokes.
 * CRC8_ERR is not compared after code violations, because the specification
   does not say whether a word that is already a lane error is also checked

@@ -198,7 +198,7 @@ tests run on their own on this revision.
 | same, LANES=4 with lane skew | 234 link cycles | worst 213 over 834 damaged words | `make test`: `top_recovery_time_l4` |
 | same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 223 over 800 damaged words | `make test`: `top_mlane_recovery_l4` |
 | recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 200 (LANES=1, 147 trials; 199 with no byte rotation), 214 (LANES=4, 243 trials), 188 (LANES=4 with one active lane and hot spares, 192 trials), 222 (LANES=8, 243 trials), 201 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
-| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a hot spare | 234 link cycles | worst 223 (LANES=4) and 230 (LANES=8) over ALIGN pairs; with one active lane and a hot spare 184 (LANES=4) and 191 to 215 (LANES=8), 215 with the active lane the latest lane both ways | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
+| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a hot spare | 234 link cycles | worst 223 (LANES=4, 48 trials) and 201 (LANES=8, 24 trials) over ALIGN pairs with no elastic event. With the PHY dropping or repeating a word of the damaged pair, which the specification allows one ALIGN interval more (298 at 64), worst 222 (LANES=4, 96 trials) and 240 (LANES=8, 48 trials); with one active lane and a hot spare 184 (LANES=4) and 191 to 215 (LANES=8), 215 with the active lane the latest lane both ways | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
 | same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | worst 199 (LANES=4) and 196 (LANES=8) at ALIGN_INTERVAL 64 and 255, the link kept up | `make test`: `top_align_damage_*` |
 | same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 196 (four lanes), 203 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 363 at LANES=1, 376 to 415 at LANES 3 to 5 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_*` |
@@ -433,14 +433,12 @@ The Murphi models (`make model`, outside CI) are described in
 | RETRY keeps a range in `top_bursts_*`, `top_seq_wrap_l1`, `top_recovery_time_*` and `top_qos_stats_l4`, and for a fault that reaches two frames | the replay model of the testbench predicts the directed retry tests exactly (doc/verification.rst lists them) |
 | a SOF hit by a lane error is recognised only by the payload words or END that follow it outside a frame | if every later word of that frame is damaged too, or a silent byte error turns the SOF into an undamaged data word, a receiver in recovery starts no new recovery and RECOVERY_TIMEOUT repeats the NACK. Found by reasoning, not tested |
 | RETRY counts a replay at its first row | a replay whose frames are all acknowledged before that row counts nothing, and a replay held behind a pending lane-set switch counts only when the switch is done. Found by reasoning, not tested |
-| a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | `top_recovery_bursts_*` drop or repeat a word of the pair that the burst leaves whole, and every such trial meets 234 link cycles at LANES 1, 4 and 8. A slip of a word that the burst itself damaged is not modelled |
+| a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | `top_recovery_bursts_*` drop or repeat a word of the pair that the burst leaves whole, and every such trial meets 234 link cycles at LANES 1, 4 and 8. `top_mlane_pair_burst_*` drop or repeat the damaged first word of the pair. A repeat of it under a 4-word burst from two words before the pair puts the load one word early, and that trial takes 240 link cycles at LANES=8, inside the 234 + `ALIGN_INTERVAL` that such trials are held to |
 | a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). Every lane-set model was run again after the start bound of failure handling was added, and the dead-start model that checks the bound is cut to one dead lane, one row in flight per direction and no repair |
 | a PHY drop of the first word of a lane-set switching pair that directly follows a burst puts the receiver's word count and descrambler one word off | the receiver takes the damaged word before the pair's second word as its first word. The lane's data is then wrong until its next regular pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
-| `top_align_missing_l4`, `_l8`, `_dmg_l4` and `_dmg_l8` fail (xfail) | with the four words of two regular ALIGN pairs in a row on one lane from A sent on as data words, at `ALIGN_INTERVAL` 64 and ERROR_THRESHOLD 3 in 3,000 cycles, B counts one RX_ERROR on the lane and does not take it down within 4,000 link cycles, in all 8 trials at LANES=4 and all 16 at LANES=8, against one lane error per missing pair and a disconnect within 2 × 64 + 9 words. With all four words damaged the error threshold takes the lane down 69 link cycles after the first word. A damaged pair followed by two data words, a data pair followed by a damaged pair, and one damaged word in each pair are not taken down (RX_ERROR 3 or 4) |
-| `top_align_lengthen_l1`, `_l1_p40`, `_l4`, `_l4_p40` and `_l8` fail (xfail) | one word damaged on every byte at word 40 of the first interval after A lengthens its interval from 40 to 255 takes 359 and 366 link cycles to the first resent beat at LANES=1, 414 to 1,433 at LANES=4 and 260 to 1,174 at LANES=8 against 234, on every lane and at every skew listed. B takes the word as the first word of a lost pair, counts 2 RX_ERROR on the lane where 1 is due, and loads the lane's descrambler where A did not. At LANES 4 and 8 B's link also goes down and every other lane counts one RX_ERROR. Words 38, 39, 41 and 42 meet every check. On this design A's commit acts alone (LANE_INTERVAL reads zero) |
 | a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
 | `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
@@ -451,7 +449,6 @@ The Murphi models (`make model`, outside CI) are described in
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
 | after a lane-set switch made while the link is down, frames taken before it leave with the frame limit they were taken with, up to 64 words on one lane | they are already numbered and in the retry buffer. The retry recovery time of such a frame is not measured. The link monitor allows the old limit until a new frame has ended at the new limit, and does not check that a switch made with the link up holds new frames until its switching ALIGN pair is out |
 | the stall target for a live change names lane-set and reservation changes, and priority changes are measured the same way | `top_qos_live_l4` holds a change of reservations and priorities in one commit to 156 cycles. Its priority-only steps are held to the wait the scheduling rules allow instead, a looser bound |
-| a deskew error counts in RX_ERROR but not in the lane's error window, so a lane can count more than `ERROR_THRESHOLD` lane errors within one window without a disconnect | the window in `ldg_lane` adds only the lane receiver's own errors, while RX_ERROR also takes the deskew error that `ldg_mlane_rx` raises for the lane. Lane errors and disconnection counts every lane error, the deskew error included, toward the threshold, so the RTL is at fault. Found by reasoning from the verifier's patterns, and no test checks a threshold crossed by a deskew error |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
 | an uncorrectable retry-buffer row among the rows of a cut frame that its replay sends before it goes on from the transmit buffer is not tested | found by reasoning. The return stage then ends that frame with EEP and keeps the transmit buffer's end kind for the packet state and the loss count, but `rtb_fault` in the retry unit test breaks a slot of a frame that was complete before its replay, and no test cuts a frame whose slot is broken |
 | `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes. In the run after the start bound was added, at a load of about 25, the retry model did not finish within its five minutes, so that `make model` failed, while every lane-set model passed |
