@@ -847,12 +847,8 @@ Tests
        PHY dropping the first word of the damaged pair, then repeating it. A
        forced slip is undone at a later pair of the lane
      - the first payload word sent on the lane after the pair at B's AXI port
-       within 234 link cycles of the damage without an elastic event, and
-       within 234 plus ``ALIGN_INTERVAL`` link cycles with one, because a
-       drop or repeat of a word of the pair that a burst hits can leave the
-       lane's data wrong until its next regular pair (Scrambling and
-       alternation). Worst printed for each elastic case, RX_ERROR as the
-       reference, no LANE_DISCONNECT
+       within 234 link cycles of the damage, worst printed for each elastic
+       case, RX_ERROR as the reference, no LANE_DISCONNECT
    * - ``mlane_spare_lag``
      - LANES 8 (four runs) and 4, delays from A to B set per run with
        ``+SKEWS_AB``

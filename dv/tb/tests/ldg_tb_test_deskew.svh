@@ -152,17 +152,13 @@ task automatic deskew_trial(input int lane, input word_kind_e kind, input logic 
 endtask
 
 // Bursts of 2 to 4 words that cover both words of an ALIGN pair on each lane in turn, starting
-// up to two words before the pair, with and without an elastic event on the damaged pair.
-// A drop or repeat of a word of the pair that the burst hits can put the lane's seed load one
-// word off, which leaves its data wrong until its next regular pair, so those trials are held
-// to one ALIGN interval more than the others.
+// up to two words before the pair, with and without an elastic event on the damaged pair
 task automatic test_mlane_pair_burst();
   longint cycles;
   longint worst[3];
-  longint limit[3];
+  longint worst_all;
   string worst_case[3];
   int trials;
-  int slipped;
   int withdrawn;
   bit hit;
   realtime start;
@@ -181,12 +177,9 @@ task automatic test_mlane_pair_burst();
   mlane_run(3000);
   mlane_measure_arrival(AB);
   trials = 0;
-  slipped = 0;
   withdrawn = 0;
   worst = '{0, 0, 0};
-  limit[0] = DESKEW_RECOVERY_LIMIT;
-  limit[1] = DESKEW_RECOVERY_LIMIT + interval_of[END_A];
-  limit[2] = limit[1];
+  worst_all = 0;
   for (int slip = 0; slip < 3; slip++) begin
     $display("phase: bursts over an ALIGN pair from A to B, %s", deskew_slip_name(slip));
     for (int lane = 0; lane < LANES; lane++) begin
@@ -200,7 +193,6 @@ task automatic test_mlane_pair_burst();
           continue;
         end
         trials++;
-        if (slip != 0) slipped++;
         if (cycles > worst[slip]) begin
           worst[slip] = cycles;
           worst_case[slip] = $sformatf(
@@ -217,8 +209,8 @@ task automatic test_mlane_pair_burst();
       end
     end
     $display("  %s: worst %0d link cycles (%s), limit %0d", deskew_slip_name(slip), worst[slip],
-             worst_case[slip], limit[slip]);
-    if (worst[slip] > limit[slip])
+             worst_case[slip], DESKEW_RECOVERY_LIMIT);
+    if (worst[slip] > DESKEW_RECOVERY_LIMIT)
       env.mismatches.push_back($sformatf(
                                "%s: worst %0d link cycles (%s), limit %0d",
                                deskew_slip_name(
@@ -226,13 +218,12 @@ task automatic test_mlane_pair_burst();
                                ),
                                worst[slip],
                                worst_case[slip],
-                               limit[slip]
+                               DESKEW_RECOVERY_LIMIT
                                ));
+    if (worst[slip] > worst_all) worst_all = worst[slip];
   end
-  $display("pair bursts: %0d trials without a slip, worst %0d link cycles, limit %0d",
-           trials - slipped, worst[0], DESKEW_RECOVERY_LIMIT);
-  $display("pair bursts: %0d trials with a slip of the damaged pair, worst %0d link cycles, limit %0d",
-           slipped, (worst[1] > worst[2]) ? worst[1] : worst[2], limit[1]);
+  $display("pair bursts: %0d trials, worst %0d link cycles, limit %0d", trials, worst_all,
+           DESKEW_RECOVERY_LIMIT);
   if (withdrawn > 0)
     env.mismatches.push_back($sformatf("%0d bursts found no ALIGN pair", withdrawn));
   report_mismatches("bursts over an ALIGN pair");
