@@ -36,9 +36,9 @@ The specification of everything seen at the ports and registers is
   words marks a stuck lane whatever it is stuck on and whatever the ALIGN
   interval, and a repeated control word is damaged, so a stuck lane never
   hands a second copy of an ACK or NACK to the retry layer. The missing-pair
-  rule follows the far end's ALIGN interval as the receiver measures it, so
-  the two ends may hold different `ALIGN_INTERVAL` settings, and a damaged
-  word is taken as an ALIGN word only where the far end's pair is due.
+  rule follows the far end's ALIGN interval as the receiver measures it, and
+  a damaged word is taken as an ALIGN word only where the far end's pair is
+  due.
 - Multi-lane layer: striping over any number of active lanes through a
   word-interleaved banked gearbox, ALIGN pairs carrying the lane map at an
   interval of at least 40 rows (smaller settings are taken as 40), per-lane
