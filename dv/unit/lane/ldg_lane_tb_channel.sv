@@ -118,7 +118,7 @@ module ldg_lane_tb_channel #(
         k[byte_index] = 1'b1;
       end
       DAMAGE_UNKNOWN_K: begin
-        data[7:0] = 8'hFE;
+        data[7:0] = 8'hFC;
         k = 4'b0001;
       end
       DAMAGE_BAD_K28_5: begin
