@@ -38,6 +38,7 @@ module ldg_tb_top
   localparam logic [11:0] REG_LINK_STATUS = 12'h100;
   localparam logic [11:0] REG_LANE_STATE = 12'h104;
   localparam logic [11:0] REG_ISOLATION = 12'h108;
+  localparam logic [11:0] REG_LANE_INTERVAL = 12'h110;
   localparam logic [11:0] REG_RX_ERROR = 12'h180;
   localparam logic [11:0] REG_LANE_DISCONNECT = 12'h1A0;
   localparam logic [11:0] REG_RETRY = 12'h1C0;

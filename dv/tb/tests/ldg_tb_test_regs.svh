@@ -13,7 +13,7 @@ task automatic test_apb_smoke();
   logic [31:0] value;
   logic [31:0] build;
   logic [31:0] lane_mask;
-  logic [11:0] unused_addresses[5] = '{12'h038, 12'h0F0, 12'h110, 12'h1F0, 12'hFFC};
+  logic [11:0] unused_addresses[5] = '{12'h038, 12'h0F0, 12'h114, 12'h1F0, 12'hFFC};
   realtime start;
   test_rng = new(env.cfg.seed, 32'h40A);
   bring_up();
@@ -74,6 +74,13 @@ task automatic test_apb_smoke();
       apb_read(e, address, value);
       expect_equal($sformatf("end %s counter 0x%03x", end_name(e), address), value, 0);
     end
+
+    // Check that LANE_INTERVAL holds the reset table's interval and ignores writes
+    apb_read(e, REG_LANE_INTERVAL, value);
+    expect_equal($sformatf("end %s LANE_INTERVAL", end_name(e)), value, 64);
+    apb_write(e, REG_LANE_INTERVAL, 32'hFFFF_FFFF);
+    apb_read(e, REG_LANE_INTERVAL, value);
+    expect_equal($sformatf("end %s LANE_INTERVAL after a write", end_name(e)), value, 64);
 
     // Unmapped addresses read zero and ignore writes
     foreach (unused_addresses[i]) begin
