@@ -433,7 +433,7 @@ The Murphi models (`make model`, outside CI) are described in
 | RETRY keeps a range in `top_bursts_*`, `top_seq_wrap_l1`, `top_recovery_time_*` and `top_qos_stats_l4`, and for a fault that reaches two frames | the replay model of the testbench predicts the directed retry tests exactly (doc/verification.rst lists them) |
 | a SOF hit by a lane error is recognised only by the payload words or END that follow it outside a frame | if every later word of that frame is damaged too, or a silent byte error turns the SOF into an undamaged data word, a receiver in recovery starts no new recovery and RECOVERY_TIMEOUT repeats the NACK. Found by reasoning, not tested |
 | RETRY counts a replay at its first row | a replay whose frames are all acknowledged before that row counts nothing, and a replay held behind a pending lane-set switch counts only when the switch is done. Found by reasoning, not tested |
-| a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | `top_recovery_bursts_*` drop or repeat a word of the pair that the burst leaves whole, and every such trial meets 234 link cycles at LANES 1, 4 and 8. A slip of a word that the burst itself damaged is not modelled |
+| a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | `top_recovery_bursts_*` drop or repeat a word of the pair that the burst leaves whole, and every such trial meets 234 link cycles at LANES 1, 4 and 8. `top_mlane_pair_burst_*` drop or repeat the damaged first word of the pair, and one such trial misses 234 (next row) |
 | `top_mlane_pair_burst_l8` fails (xfail) | in the phase where the PHY repeats the first word of the pair, a 4-word burst from two words before the pair on lane 0 at skew 0 takes 240 link cycles to the first resent beat against 234. The receiver sees five damaged words in a row where four were sent: it takes the word at P as the first slot of a lost pair and the repeat as the second, so the real second ALIGN word is the first word after the run, and the seed load and the deskew mark come one word early. The lane's data is wrong until its next regular pair, as Scrambling and alternation in the specification allows for a slip of a word that a burst damages. Every other trial of the test meets 234 (worst 223 at LANES=4) |
 | a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
