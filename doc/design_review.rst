@@ -1005,13 +1005,12 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        in step after any burst of up to four words once a gap of P or less
        has been measured.
      - medium
-     - None yet. Deskew knows where a map lane's lost pair stood from the
-       marks of the other lanes, so it should restart that lane's
-       descrambling at the word after the damaged words it drops, which
-       needs the data words descrambled after the deskew FIFO. The next
-       regular pair should follow ``ALIGN_INTERVAL`` rows after the last row
-       of any run, and Striping should say so.
-     - top_recovery_switch_pair_l4 (xfail)
+     - Fixed. A switching pair carries a flag in byte 2 and keeps the
+       regular pitch, the scrambler loads only at regular pairs and steps
+       over switching words at both ends, so a lost switching pair leaves
+       the lane's data right. Deskew keeps the flag with each mark, so a
+       lane never takes a switching mark for the set's regular one.
+     - top_recovery_switch_pair_l4, _l4_b, _l8, _l8_i64, mlane unit tests
    * - 83
      - The far end commits ``ALIGN_INTERVAL`` 255 at its end alone while
        this end has measured P 40, and in the first interval after the
@@ -1026,13 +1025,11 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        reinitializes (about 360 link cycles), against the 234-cycle target
        for a single-word error.
      - low
-     - None yet. An overdue position that directly follows a placed lost
-       pair should not count toward the stuck lane. A lane that fails with
-       damaged words still gives two placed lost pairs in a row, and one
-       that fails with undamaged words still gives the load at word 257.
-     - top_align_lengthen_l1, top_align_lengthen_l1_p40 and
-       top_align_lengthen_l4 (xfail, on the recovery time and at LANES 4 on
-       a link-down event, with no disconnect seen)
+     - Fixed. The ALIGN interval is a field of the lane-set table agreed by
+       LSET, and the receiver takes the interval of each regular pair from
+       its tag, so a damaged word is placed as a lost pair only where the
+       far end's pair was due.
+     - top_align_lengthen_l1, _l1_p40, _l4, _l4_p40, _l8
    * - 84
      - The specification does not say where a lane's word numbering starts
        when the lane enters ACTIVE or regains lock, before any slot has
@@ -1061,12 +1058,11 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        when another lane is at its mark as the lane is read, which a hot
        spare that trails a single map lane is not.
      - low
-     - No change to the design. The specification now gives an unplaced lost
-       pair no load of its own. Only the load at word 257 has the
-       missing-pair error, which a far end at an interval of 127 rows or less
-       never reaches, and the deskew error comes where Deskew drops the words
-       in place of the pair or a hot spare leaves the set for want of a mark.
-     - not written yet
+     - Superseded by the fix of rows 82 and 83. The receiver knows the
+       interval from the lane-set tag, places every lost regular pair at its
+       word and gives it the missing-pair error, and no load waits for word
+       257.
+     - top_recovery_bursts_*, lane unit tests
    * - 86
      - A lane fails at P 200 with a changing pattern of damaged words, and
        ``ERROR_WINDOW`` is no longer than ``ERROR_THRESHOLD`` cycles, so the
@@ -1076,12 +1072,10 @@ the design (or the reason for none) and the test or run that covers it. A row wh
        the placed lost pairs at words P + 2 and 2P + 4 counted from the
        failure, and the lane is found after about 404 words.
      - low
-     - No change to the design. The specification now gives the bound from
-       the first word of the failure in a table, 257 words for undamaged
-       words, 2P + 5 for damaged words and P + 260 for a mix (515 at P 255 or
-       before a gap of P or less), and the disconnect two link cycles after
-       that word is at the PHY port.
-     - not written yet
+     - Superseded by the fix of rows 82 and 83. Every missing regular pair
+       is a lane error, and two in a row are a stuck lane, found within
+       2 * ``ALIGN_INTERVAL`` + 9 words whatever the failing lane carries.
+     - top_align_missing_*, lane unit tests
    * - 87
      - ``LANES`` 4, lane 3 has failed for good, and a commit has left it off
        at both ends (or a hot spare has taken its place). The far end resets
