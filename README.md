@@ -227,8 +227,8 @@ layout. The aim is 25% of each period as slack.
 
 The default build was synthesized and timed on an earlier revision's RTL,
 before the lane-set, NACK, receive-queue, credit, drop-count crossing,
-lane-layer and deskew changes, and was not synthesized again. The layout
-below is of this revision's LANES=1, VCS=1 build. The LANES=8, VCS=8 figures are from
+lane-layer and deskew changes, and was not synthesized again. The finished
+layout below is of an earlier revision's LANES=1, VCS=1 build. The LANES=8, VCS=8 figures are from
 the previous revision, before the scrambler, the stuck-lane rules, the
 registered resets and the module splits, and were not measured again.
 
@@ -288,7 +288,12 @@ after the grid is built if a supply shape is left unconnected
 (`syn/pdn_check.tcl`). Hold is repaired after global routing with a margin
 of 0.4 ns, because no later stage repairs it. The extracted parasitics of
 the routed layout have taken up to 0.53 ns of hold slack at output ports that
-global routing had counted, more than that margin (see below). Setup is
+global routing had counted, more than that margin (see below), so output
+ports get 0.6 ns more (`OUTPUT_HOLD_MARGIN`) during that repair. The minimum
+output delay is lowered by it before the repair (`syn/output_hold_lower.tcl`)
+and restored before the routed design is written and timed
+(`syn/output_hold_restore.tcl`). A margin that large on every path ran the
+clock-tree repair out of buffers. Setup is
 repaired with a 0.2 ns margin. The filler is `sg13g2_fill_1` and `sg13g2_fill_2` alone,
 without the platform's decap cells. The filler is placed after detailed
 routing, and on a small block laid out with decap filler the kit's KLayout
@@ -325,8 +330,11 @@ macros have no -40 C library, so their fast corner is at -55 C. The routed netli
 `results/ihp-sg13g2/ldg/base/6_final.v` under the work folder
 (`build/pnr_LANES1_VCS1`), and the target ends with `make gls` on it.
 
-The last `make pnr`, on 8 cores shared with the test runs, laid out this
-revision's RTL and stopped at `scripts/pnr_check.py` on hold. It routed every
+The last `make pnr` that finished, on 8 cores shared with the test runs,
+laid out the RTL of an earlier revision, before the output hold margin and
+before this revision's changes to the credit charge, the failure policy, the
+replay path, the agreed ALIGN interval, the lane receiver and deskew, and it
+stopped at `scripts/pnr_check.py` on hold. It routed every
 net with no router DRC violation and no antenna violation after repair (75
 diodes), and setup and every crossing bound are met at both corners, but
 nine output ports miss hold at the fast corner by up to 0.091 ns. The setup
