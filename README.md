@@ -107,12 +107,14 @@ because beside them the proofs starve and reach their time-out. Builds and
 tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
 below 1 GB. The aim is half an hour on 8 cores. On this machine's 8 cores,
-`.ci/run` on a clean clone of this revision with an empty home folder took
-28 minutes: 24 minutes on the tests (9,948 CPU seconds: conversion 690,
-compilation 6,737 and test runs 2,521; 276 passed, the 10 known issues
-failed as listed and 2 of them passed), with lint (144 s), elaboration
-(144 s) and the proofs (the slowest 162 s) beside them, then coverage (36 s)
-and mutants (171 s). A 2-core machine has not been timed. At about 10,000
+`.ci/run` on a clean clone of this revision's code with an empty home folder
+took 51 minutes, sharing the cores with a layout and a second CI run at a
+lower priority than the layout: 47 minutes on the tests (9,080 CPU seconds:
+conversion 696, compilation 5,707 and test runs 2,677; 303 passed, 4 of the
+5 tests listed under Known issues failed as listed and 1 of them passed),
+with lint (360 s), elaboration (342 s) and the proofs (the slowest 935 s)
+beside them, then coverage (37 s) and mutants (182 s). A 2-core machine has
+not been timed. At about 10,000
 CPU seconds of tests it needs about an hour and a half for the tests alone,
 close to the 120 minutes that CI allows.
 
@@ -188,18 +190,19 @@ tests, the runner counted 808 s for conversion, 6,999 s for compilation and
 
 Each figure is printed by the named test, which fails when its limit is
 missed unless the test is listed under Known issues. Every test runs in
-`make test`, and the figures are from the clean-clone run of Build and test,
-except those with one active lane in the two burst rows, which are from those
-tests run on their own on this revision.
+`make test`, and the figures are from the clean-clone run of Build and test.
 
 | figure | target | measured | make target and test |
 |---|---|---|---|
 | recovery from a damaged word, 40-cycle channel, LANES=1 | 234 link cycles | worst 223 over 66 frame positions, PHY-detected and CRC-only | `make test`: `top_recovery_time_l1` |
 | same, LANES=4 with lane skew | 234 link cycles | worst 213 over 834 damaged words | `make test`: `top_recovery_time_l4` |
 | same, LANES=4 with lanes alternately at 0 and 16 words of skew | 234 link cycles | worst 223 over 800 damaged words | `make test`: `top_mlane_recovery_l4` |
-| recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 200 (LANES=1, 147 trials; 199 with no byte rotation), 214 (LANES=4, 243 trials), 188 (LANES=4 with one active lane and hot spares, 192 trials), 222 (LANES=8, 243 trials), 201 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
-| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a hot spare | 234 link cycles | worst 223 (LANES=4) and 240 (LANES=8, known issue) over ALIGN pairs; with one active lane and a hot spare 184 (LANES=4) and 191 to 215 (LANES=8), 215 with the active lane the latest lane both ways | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
-| same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | worst 199 (LANES=4) and 196 (LANES=8) at ALIGN_INTERVAL 64 and 255, the link kept up | `make test`: `top_align_damage_*` |
+| recovery from a 2-to-4-word burst on every frame word and around ALIGN pairs, with and without a drop or repeat of a word of the damaged pair, 40-cycle channel | 234 link cycles | worst 200 (LANES=1, 147 trials; 199 with no byte rotation), 214 (LANES=4, 243 trials), 191 (LANES=4 with one active lane and hot spares, 192 trials), 223 (LANES=8, 243 trials), 200 (LANES=8 with one active lane and hot spares, 192 trials) | `make test`: `top_recovery_bursts_l1`, `_l1_rot0`, `_l4`, `_l4_one`, `_l8`, `_l8_one` |
+| same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a hot spare | 234 link cycles | worst 223 (LANES=4) and 240 (LANES=8, known issue) over ALIGN pairs; with one active lane and a hot spare 182 (LANES=4) and 192 to 215 (LANES=8), 215 with the active lane the latest lane both ways | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
+| same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | worst 202 (LANES=4) and 194 (LANES=8) at ALIGN_INTERVAL 64 and 255, the link kept up | `make test`: `top_align_damage_*` |
+| same, a burst of 2 to 4 words over both words of the far end's lane-set switching ALIGN pair, skews 0 to 16 | 234 link cycles | worst 207 (LANES=4) and 199 (LANES=8) at ALIGN_INTERVAL 255, 201 (LANES=8) at 64 | `make test`: `top_recovery_switch_pair_l4`, `_l4_b`, `_l8`, `_l8_i64` |
+| same, a damaged word at word 40 of the first interval after the interval is lengthened from 40 to 255 | 234 link cycles, link kept up | worst 194 (LANES=1), 210 (LANES=4) and 197 (LANES=8), the link kept up | `make test`: `top_align_lengthen_*` |
+| disconnect of a lane whose two ALIGN pairs in a row arrive as data words, ALIGN_INTERVAL 64 | 2 × `ALIGN_INTERVAL` + 9 words (137) | 71 link cycles after the first such word at LANES 4 and 8 | `make test`: `top_align_missing_l4`, `_l8` |
 | same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 196 (four lanes), 203 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 363 at LANES=1, 376 to 415 at LANES 3 to 5 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_*` |
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `make test`: `top_mlane_throughput_l4` |
@@ -401,17 +404,17 @@ with unrelated clocks and resets of either side bounded at 24 steps.
 assumptions and sizes. Every property of the six units is also a concurrent
 assertion in the unit's RTL, which its unit tests and every top-level test run,
 except the transmit credit's upper bound at the receive region (see Known
-issues). In the clean-clone run the proofs took 15 s (arbiter), 35 s
-(retry window), 30 s (sequence acceptance), 140 s (scheduler), 154 s (credit)
-and 162 s (FIFO) beside the tests, against a time-out of
+issues). In the clean-clone run the proofs took 32 s (arbiter), 104 s
+(retry window), 81 s (sequence acceptance), 324 s (scheduler), 935 s (credit)
+and 646 s (FIFO) beside the tests and a layout, against a time-out of
 1,200 s each.
 
 `make coverage` counts each line and branch of the RTL once for its module,
 covered when any instance in any build reached it, and leaves out the
-behavioural SRAM models. The clean-clone run reached 99.6% of the lines (4,155
-of 4,170) and 99.5% of the branches (4,922 of 4,946). The test plan's cases are
+behavioural SRAM models. The clean-clone run reached 99.6% of the lines (4,397
+of 4,416) and 99.4% of the branches (5,198 of 5,230). The test plan's cases are
 covergroups in `dv/tb/ldg_tb_cover.sv`, sampled at the ports of both devices
-and in the testbench's models, and the run hit all 129 of their bins.
+and in the testbench's models, and the run hit all 130 of their bins.
 
 The mutation table `dv/mutants.tsv` holds 30 deliberate one-line faults, drawn
 with `shuf` across the units. 28 run in `make mutants` and each is killed by
