@@ -182,9 +182,9 @@ Of the 5,514 s the runner counts 480 s for conversion, 4,243 s for
 compilation and 782 s for test runs, over the 168 tests of the list at that
 time. The nine top-level builds took 2,823 CPU s and the 71 unit builds 1,900
 CPU s. The longest runs were `top_recovery_time_l4` (146 s) and
-`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 273
-tests, the runner counted 808 s for conversion, 6,999 s for compilation and
-2,601 s for test runs.
+`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 307
+tests, the runner counted 696 s for conversion, 5,707 s for compilation and
+2,677 s for test runs.
 
 ## Measured results
 
