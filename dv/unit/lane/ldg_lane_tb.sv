@@ -1313,6 +1313,17 @@ module ldg_lane_tb;
     step(2000);
   endtask
 
+  // Change the error window and threshold while the lanes are down, and wait for them again
+  task automatic set_error_config(input logic [15:0] window, input logic [7:0] threshold,
+                                  input string what);
+    u_channel_ab.lol_force = 1'b1;
+    step(10);
+    u_channel_ab.lol_force = 1'b0;
+    error_window = window;
+    error_threshold = threshold;
+    wait_active(REINIT_LIMIT + 500, what);
+  endtask
+
   // Case: short error windows, with single errors at random gaps
   task automatic case_error_window(int errors);
     logic [15:0] saved_window;
@@ -1326,13 +1337,7 @@ module ldg_lane_tb;
     u_monitor_a.reinit_ignore = 1'b1;
     u_monitor_b.reinit_ignore = 1'b1;
 
-    // Change the configuration while the lanes are down
-    u_channel_ab.lol_force = 1'b1;
-    step(10);
-    u_channel_ab.lol_force = 1'b0;
-    error_window = 64;
-    error_threshold = 2;
-    wait_active(REINIT_LIMIT + 500, "error window");
+    set_error_config(64, 2, "error window");
     disconnects = u_monitor_b.disconnects;
     for (int i = 0; i < errors; i++) begin
       wait_active(REINIT_LIMIT + 500, "error window");
@@ -1344,12 +1349,7 @@ module ldg_lane_tb;
     $display("[%0d]   %0d disconnects at B", cycle, u_monitor_b.disconnects - disconnects);
     if (u_monitor_b.disconnects - disconnects < 2) fail("short windows never disconnected");
 
-    u_channel_ab.lol_force = 1'b1;
-    step(10);
-    u_channel_ab.lol_force = 1'b0;
-    error_window = saved_window;
-    error_threshold = saved_threshold;
-    wait_active(REINIT_LIMIT + 500, "after error window");
+    set_error_config(saved_window, saved_threshold, "after error window");
     u_monitor_a.reinit_ignore = 1'b0;
     u_monitor_b.reinit_ignore = 1'b0;
   endtask
@@ -1366,13 +1366,7 @@ module ldg_lane_tb;
     u_monitor_a.reinit_ignore = 1'b1;
     u_monitor_b.reinit_ignore = 1'b1;
 
-    // Change the configuration while the lanes are down
-    u_channel_ab.lol_force = 1'b1;
-    step(10);
-    u_channel_ab.lol_force = 1'b0;
-    error_window = 3000;
-    error_threshold = 2;
-    wait_active(REINIT_LIMIT + 500, "deskew errors");
+    set_error_config(3000, 2, "deskew errors");
     disconnects = u_monitor_b.disconnects;
 
     // Add one damaged word and two deskew errors within one window
@@ -1389,12 +1383,7 @@ module ldg_lane_tb;
     wait_disconnect_b(disconnects, DISCONNECT_STAGES, "third lane error, a deskew error");
     check_equal("disconnects at B", u_monitor_b.disconnects - disconnects, 1);
 
-    u_channel_ab.lol_force = 1'b1;
-    step(10);
-    u_channel_ab.lol_force = 1'b0;
-    error_window = saved_window;
-    error_threshold = saved_threshold;
-    wait_active(REINIT_LIMIT + 500, "after deskew errors");
+    set_error_config(saved_window, saved_threshold, "after deskew errors");
     u_monitor_a.reinit_ignore = 1'b0;
     u_monitor_b.reinit_ignore = 1'b0;
   endtask
