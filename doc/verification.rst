@@ -2180,8 +2180,8 @@ The testbench prints ``cover: <bin> first hit at link cycle <n>`` the first
 time each bin of ``cg_case`` is hit, so the log of a failing test still shows
 what it reached. A failing test keeps no coverage data.
 
-``make coverage`` after a full ``make test`` (171 passing tests in every
-build, the one known issue keeping no data) hit all 129 bins. The 16 bins of
+``make coverage`` after a full ``make test`` (303 passing tests in every
+build, the four failing known issues keeping no data) hit all 130 bins. The 16 bins of
 ``cg_length.cp_beat_residue`` above 15 are reached only by the ``LANES=8``
 build.
 
