@@ -430,7 +430,7 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| `make pnr` has not been completed on this revision's RTL | the last finished layout, of an earlier revision, missed hold at nine output ports at the fast corner, worst -0.091 ns (`o_irq`, `o_apb_pslverr`, `o_apb_pready`) and -0.017 ns (`o_phy_tx_k`, `o_phy_tx_data`, `o_phy_pd`), with routing, router DRC, antennas, setup and the crossing bounds clean at both corners and the routed netlist passing `make gls`. Hold is repaired on global-route parasitics, which put the fast-corner user clock insertion at 1.05 ns where the routed, extracted clock nets give 0.54 ns, and no later stage repairs hold. The output ports now get 0.6 ns more hold margin during that repair (see Layout). A `make pnr` of this revision's RTL before the lane receiver and deskew changes reached detailed routing with every hold slack after global routing at +0.400 ns or more against the lowered output constraint, and did not finish in the time given to it, so the hold result after routing, the layout of the final RTL and its netlist test are still to be run |
+| `make pnr` has not been completed on this revision's RTL | the last finished layout, of an earlier revision, missed hold at nine output ports at the fast corner, worst -0.091 ns (`o_irq`, `o_apb_pslverr`, `o_apb_pready`) and -0.017 ns (`o_phy_tx_k`, `o_phy_tx_data`, `o_phy_pd`), with routing, router DRC, antennas, setup and the crossing bounds clean at both corners and the routed netlist passing `make gls`. Hold is repaired on global-route parasitics, which put the fast-corner user clock insertion at 1.05 ns where the routed, extracted clock nets give 0.54 ns, and no later stage repairs hold. The output ports now get 0.6 ns more hold margin during that repair (see Layout). A `make pnr` of this revision's RTL before the lane receiver and deskew changes had every hold slack after global routing at +0.400 ns or more against the lowered output constraint, and its first detailed routing ended with no violation, but its antenna repair, final routing and report did not finish in the time given to it, so the hold result after routing, the layout of the final RTL and its netlist test are still to be run |
 | five address and data pins of the receive buffer's SRAM macros exceed the library's maximum slew (up to 1.21 ns against 0.6 ns), and clock-tree leaf buffers exceed a fanout of 8 (up to 22) in the layout | `scripts/pnr_check.py` checks neither |
 | `top_mlane_takeover_l3` and `top_mlane_takeover_l4` are listed as failing (xfail) | a lane that fails during the LSET exchange of a manual swap misses 312 link cycles. At LANES=4 trials 14 and 74 (322, a lost lock and a stuck lane as B's answer leaves B), 34 (323, as the answer reaches A), 96 (316) and 114 (314, as A's request reaches B) miss it, and at LANES=3 trial 14 (313). In trials 14 and 114 at LANES=4, B's automatic accept comes 75 and 67 link cycles after A's automatic request, and A's switching pair 67 link cycles after that accept. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
 | `top_mlane_takeover_l5` is listed as failing (xfail) | it passes in this revision's run (worst 306), only because its trials' timing moved. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
