@@ -1324,20 +1324,31 @@ module ldg_lane_tb;
     wait_active(REINIT_LIMIT + 500, what);
   endtask
 
-  // Case: short error windows, with single errors at random gaps
-  task automatic case_error_window(int errors);
-    logic [15:0] saved_window;
-    logic [7:0] saved_threshold;
-    int disconnects;
-    $display("[%0d] case: error window of 64 cycles, threshold 2", cycle);
-    wait_active(3000, "error window");
-    saved_window = error_window;
-    saved_threshold = error_threshold;
-    disconnects = u_monitor_b.disconnects;
+  // Enter an error-count case with its own window and threshold, and leave it with the saved ones
+  logic [15:0] saved_error_window;
+  logic [7:0] saved_error_threshold;
+
+  task automatic enter_error_config(input logic [15:0] window, input logic [7:0] threshold,
+                                    input string what);
+    wait_active(3000, what);
+    saved_error_window = error_window;
+    saved_error_threshold = error_threshold;
     u_monitor_a.reinit_ignore = 1'b1;
     u_monitor_b.reinit_ignore = 1'b1;
+    set_error_config(window, threshold, what);
+  endtask
 
-    set_error_config(64, 2, "error window");
+  task automatic leave_error_config(input string what);
+    set_error_config(saved_error_window, saved_error_threshold, {"after ", what});
+    u_monitor_a.reinit_ignore = 1'b0;
+    u_monitor_b.reinit_ignore = 1'b0;
+  endtask
+
+  // Case: short error windows, with single errors at random gaps
+  task automatic case_error_window(int errors);
+    int disconnects;
+    $display("[%0d] case: error window of 64 cycles, threshold 2", cycle);
+    enter_error_config(64, 2, "error window");
     disconnects = u_monitor_b.disconnects;
     for (int i = 0; i < errors; i++) begin
       wait_active(REINIT_LIMIT + 500, "error window");
@@ -1349,24 +1360,14 @@ module ldg_lane_tb;
     $display("[%0d]   %0d disconnects at B", cycle, u_monitor_b.disconnects - disconnects);
     if (u_monitor_b.disconnects - disconnects < 2) fail("short windows never disconnected");
 
-    set_error_config(saved_window, saved_threshold, "after error window");
-    u_monitor_a.reinit_ignore = 1'b0;
-    u_monitor_b.reinit_ignore = 1'b0;
+    leave_error_config("error window");
   endtask
 
   // Case: deskew errors count toward the error threshold
   task automatic case_deskew_errors();
-    logic [15:0] saved_window;
-    logic [7:0] saved_threshold;
     int disconnects;
     $display("[%0d] case: deskew errors in the error window, threshold 2", cycle);
-    wait_active(3000, "deskew errors");
-    saved_window = error_window;
-    saved_threshold = error_threshold;
-    u_monitor_a.reinit_ignore = 1'b1;
-    u_monitor_b.reinit_ignore = 1'b1;
-
-    set_error_config(3000, 2, "deskew errors");
+    enter_error_config(3000, 2, "deskew errors");
     disconnects = u_monitor_b.disconnects;
 
     // Add one damaged word and two deskew errors within one window
@@ -1383,9 +1384,7 @@ module ldg_lane_tb;
     wait_disconnect_b(disconnects, DISCONNECT_STAGES, "third lane error, a deskew error");
     check_equal("disconnects at B", u_monitor_b.disconnects - disconnects, 1);
 
-    set_error_config(saved_window, saved_threshold, "after deskew errors");
-    u_monitor_a.reinit_ignore = 1'b0;
-    u_monitor_b.reinit_ignore = 1'b0;
+    leave_error_config("deskew errors");
   endtask
 
   // Case: one end falls back from INIT3 to INIT1 while the other is already ACTIVE
