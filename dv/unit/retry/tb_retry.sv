@@ -429,6 +429,7 @@ module tb_retry #(
     bit expect_error;
     int prefix_rows;
     bit at_risk;
+    int error_bytes;
   } expect_t;
 
   typedef struct {
@@ -550,6 +551,16 @@ module tb_retry #(
   seq_t ack_base = '0;
   seq_t ack_passed = '0;
 
+  // One frame watched at the group port, and the rows of its slot written
+  int watch_seq = -1;
+  int watch_ends = 0;
+  logic [1:0] watch_kind = '0;
+  int watch_words = 0;
+  word_t watch_sof = '0;
+  int watch_slot = -1;
+  int watch_rows_written = 0;
+  int watch_rows_read = 0;
+
   // Transmit monitor
   frame_record_t records[64];
   frame_record_t current;
@@ -583,6 +594,7 @@ module tb_retry #(
   int last_read_row = 0;
   bit last_read_last = 1'b0;
   int rtb_fails_seen = 0;
+  int edac_fails = 0;
   int controls_checked = 0;
   int carried_controls = 0;
   int lsets_checked = 0;
@@ -649,6 +661,7 @@ module tb_retry #(
     entry.expect_error = user_error;
     entry.prefix_rows = rows;
     entry.at_risk = 1'b0;
+    entry.error_bytes = 0;
     expected[vc].push_back(entry);
     next_id++;
     generated++;
@@ -690,6 +703,7 @@ module tb_retry #(
     if (entry.expect_error || allow_truncated) begin
       if (!error && !allow_truncated) return 1'b0;
       if (!error && length != entry.bytes) return 1'b0;
+      if (error && entry.error_bytes != 0 && length != entry.error_bytes) return 1'b0;
       compare = entry.prefix_rows * ROW_BYTES;
       if (compare > entry.bytes) compare = entry.bytes;
       if (compare > length) compare = length;
@@ -782,6 +796,12 @@ module tb_retry #(
     current.kind = kind;
     current.complete = 1'b1;
     seq = int'(current.sof[21:16]);
+    if (seq == watch_seq) begin
+      watch_ends++;
+      watch_kind  = kind;
+      watch_words = current.words;
+      watch_sof   = current.sof;
+    end
     if (records[seq].valid && records[seq].complete) begin
       // A replay repeats the frame, or ends it EEP after an uncorrectable row
       frames_replayed++;
@@ -1454,6 +1474,12 @@ module tb_retry #(
     // Counters
     if (rst_n) begin
       if (retry) retries++;
+      if (rtb_rd_fail) edac_fails++;
+      if (rtb_wr_en && int'(rtb_wr_slot) == watch_slot &&
+          int'(rtb_wr_row) >= watch_rows_written) begin
+        watch_rows_written = int'(rtb_wr_row) + 1;
+      end
+      if (rtb_rd_en && int'(rtb_rd_slot) == watch_slot) watch_rows_read++;
       if (crc8_error) crc8_errors++;
       if (crc16_error) crc16_errors++;
       if (drop_continuation) continuation_drops++;
@@ -1533,9 +1559,15 @@ module tb_retry #(
     if (u_link_rx.u_seq.recovery_r != start + recovery_t'(2)) fail("R3 did not follow R1 directly");
   endtask
 
+  // Flip two bits of the first word of a retry buffer row, an uncorrectable error
+  task automatic break_retry_row(int slot, int row);
+    int address = slot * SLOT_STRIDE + row;
+    u_retry_buf.u_ram.g_macro.g_row[0].g_column[0].g_shape.u_macro.memory[address][3] ^= 1'b1;
+    u_retry_buf.u_ram.g_macro.g_row[0].g_column[0].g_shape.u_macro.memory[address][9] ^= 1'b1;
+  endtask
+
   task automatic rtb_fault();
     int seq;
-    int address;
     int tries = 0;
     $display("[%0d] retry buffer row made uncorrectable", cycle);
     // Wait for a new data frame with a full first row, then break its slot
@@ -1580,9 +1612,7 @@ module tb_retry #(
         end
       end
     end
-    address = (seq % 16) * SLOT_STRIDE;
-    u_retry_buf.u_ram.g_macro.g_row[0].g_column[0].g_shape.u_macro.memory[address][3] ^= 1'b1;
-    u_retry_buf.u_ram.g_macro.g_row[0].g_column[0].g_shape.u_macro.memory[address][9] ^= 1'b1;
+    break_retry_row(seq % 16, 0);
     $display("[%0d] frame %0d (packet %0d, row %0d) flipped two bits", cycle, seq, rtb_fail_id,
              rtb_fail_prefix);
     wait_cycles(600);
@@ -2600,6 +2630,272 @@ module tb_retry #(
     seq++;
   endtask
 
+  // Wait for the RETRY pulse of a replay, sampled at negedges, and give its cycle
+  task automatic wait_retry(int limit, string message, output longint unsigned at);
+    int waited = 0;
+    while (!retry) begin
+      @(negedge clk);
+      if (++waited > limit) fail(message);
+    end
+    at = cycle;
+  endtask
+
+  // Check the cycle of an ACK timeout's replay against the count of the rule
+  task automatic check_timeout_cycle(string name, seq_t oldest, longint unsigned start,
+                                     longint unsigned retry_at, int delay, int retries_before);
+    longint unsigned expected_at;
+    expected_at = start + longint'(ACK_TIMEOUT) + longint'(delay);
+    if (u_link_tx.u_window.oldest_r != oldest) begin
+      fail($sformatf("%s: A moved to %0d before the timeout", name, u_link_tx.u_window.oldest_r));
+    end
+    if (retries != retries_before) fail($sformatf("%s: another replay came first", name));
+    $display("[%0d] %s: count from cycle %0d, RETRY in cycle %0d, expected %0d", cycle, name,
+             start, retry_at, expected_at);
+    if (retry_at != expected_at) begin
+      fail($sformatf("%s: ACK timeout replayed in cycle %0d, %0d cycles from the rule's", name,
+                     retry_at, longint'(retry_at) - longint'(expected_at)));
+    end
+  endtask
+
+  // ACK timeout at its exact cycle, from an empty window and after an ACK
+  // The delay from the cause of a replay to its RETRY pulse is not specified, so it is taken
+  // from the replay of an automatic switch, which replays from A without cutting a frame as the
+  // timeout does. The count is zero in the first cycle in which the window holds its new N or
+  // A, and the timeout acts in the cycle in which the count reaches ACK_TIMEOUT, as a switch
+  // acts in the cycle of its pulse. The link is otherwise idle, so no frame boundary is waited
+  // for.
+  task automatic ack_timeout_cycle();
+    bit generating;
+    int ready_percent;
+    int delay;
+    int retries_before;
+    longint unsigned cause;
+    longint unsigned retry_at;
+    seq_t base;
+
+    generating = generate_on;
+    ready_percent = grp_ready_percent;
+    generate_on = 1'b0;
+    grp_ready_percent = 100;
+    wait_idle();
+    wait_cycles(300);
+    wait_idle();
+
+    // Measure the delay on a switch with one frame outstanding and every ACK held
+    base = u_link_tx.u_window.next_r;
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    make_packet(0, 7);
+    `WAIT_WHILE(u_link_tx.u_window.next_r == base, 2000, "frame before the switch not numbered")
+    wait_cycles(200);
+    auto_switched = 1'b1;
+    cause = cycle;
+    @(negedge clk);
+    auto_switched = 1'b0;
+    wait_retry(200, "automatic switch started no replay", retry_at);
+    delay = int'(retry_at - cause);
+    $display("[%0d] ACK timeout cycle: switch in cycle %0d, RETRY %0d cycles later", cycle, cause,
+             delay);
+    ack_blackout_until = cycle;
+    wait_idle();
+
+    // Fill the window from empty, every ACK held
+    base = u_link_tx.u_window.next_r;
+    retries_before = retries;
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    make_packet(0, 7);
+    `WAIT_WHILE(u_link_tx.u_window.next_r == base, 2000, "frame of the empty window not numbered")
+    cause = cycle;
+    wait_retry(ACK_TIMEOUT + 200, "window filled from empty not replayed", retry_at);
+    check_timeout_cycle("window filled from empty", base, cause, retry_at, delay, retries_before);
+    ack_blackout_until = cycle;
+    wait_idle();
+
+    // Move A by one ACK with a second frame outstanding
+    base = u_link_tx.u_window.next_r;
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    make_packet(0, 7);
+    make_packet(0, 7);
+    `WAIT_WHILE(u_link_tx.u_window.next_r != seq_t'(base + seq_t'(2)), 2000,
+                "two frames not numbered")
+    wait_cycles(200);
+    retries_before = retries;
+    early_ack_seq = seq_t'(base + seq_t'(1));
+    early_ack = 1'b1;
+    `WAIT_WHILE(u_link_tx.u_window.oldest_r == base, 10, "ACK did not move A")
+    cause = cycle;
+    wait_retry(ACK_TIMEOUT + 200, "window moved by an ACK not replayed", retry_at);
+    check_timeout_cycle("window moved by an ACK", seq_t'(base + seq_t'(1)), cause, retry_at, delay,
+                        retries_before);
+    ack_blackout_until = cycle;
+    wait_idle();
+    grp_ready_percent = ready_percent;
+    generate_on = generating;
+  endtask
+
+  // Any packet still expected at a receive port
+  function automatic bit packets_expected();
+    for (int v = 0; v < VCS; v++) begin
+      if (expected[v].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // An uncorrectable retry buffer row of a frame cut by a NACK
+  // A NACK names the first frame of a three-frame packet while that frame is read from the
+  // transmit buffer. A row of it already in the retry buffer is broken before the replay reads
+  // it, and the replay goes on with the rest of the frame from the transmit buffer. The frame
+  // must end with EEP and a good CRC-16 at its full length, the row must count once as an
+  // uncorrectable read, the packet must end in error with its two later frames dropped as
+  // continuations, and the next packet must arrive whole. In the second trial nothing is
+  // acknowledged, and a link reset must count both packets once in DROP_TX_RESET.
+  task automatic cut_frame_rtb_fail();
+    int cut_row;
+    int broken;
+    int packet_id;
+    int limit_bytes;
+    int tries;
+    int delivered_before;
+    int errors_before;
+    int continuations_before;
+    int rx_reset_before;
+    int fails_before;
+    int retries_before;
+    int crc16_before;
+    int nacks_before;
+    bit generating;
+    bit hold;
+    seq_t base;
+
+    // Cut the frame early enough that the replay catches up with its rows
+    limit_bytes = limit_rows * ROW_BYTES;
+    cut_row = (limit_rows >= 12) ? 4 : 2;
+    if (limit_rows < 8) fail($sformatf("frame limit of %0d rows too short to cut", limit_rows));
+    generating = generate_on;
+    for (int trial = 0; trial < 2; trial++) begin
+      broken = (trial == 0) ? 0 : cut_row - 1;
+      hold = trial == 1;
+      if (hold) begin
+        $display("[%0d] retry buffer row %0d broken in a frame cut at row %0d, ACKs held", cycle,
+                 broken, cut_row);
+      end else begin
+        $display("[%0d] retry buffer row %0d broken in a frame cut at row %0d, ACKs passed", cycle,
+                 broken, cut_row);
+      end
+      generate_on = 1'b0;
+      `WAIT_WHILE(packets_expected(), 20000, "packets still on their way before the cut")
+      if (hold) begin
+        lost_count_setup(0, base);
+      end else begin
+        wait_idle();
+        wait_cycles(300);
+        wait_idle();
+        base = u_link_tx.u_window.next_r;
+      end
+      delivered_before = delivered;
+      errors_before = delivered_error;
+      continuations_before = continuation_drops;
+      rx_reset_before = rx_reset_drops;
+      fails_before = edac_fails;
+      retries_before = retries;
+      crc16_before = crc16_errors;
+      nacks_before = nacks_sent;
+      watch_seq = int'(base);
+      watch_ends = 0;
+      watch_slot = int'(base) % 16;
+      watch_rows_written = 0;
+      watch_rows_read = 0;
+
+      // Expect the packet to end in error after the cut frame, intact up to the broken row
+      make_packet(0, 2 * limit_bytes + 5);
+      packet_id = next_id - 1;
+      foreach (expected[0][i]) begin
+        if (expected[0][i].id == packet_id) begin
+          expected[0][i].expect_error = 1'b1;
+          expected[0][i].prefix_rows  = broken;
+          expected[0][i].error_bytes  = limit_bytes;
+        end
+      end
+      make_packet(0, 7);
+
+      // Wait for the first frame read up to the cut row
+      tries = 0;
+      forever begin
+        @(negedge clk);
+        if (++tries > 20000) fail("first frame of the packet not read to the cut row");
+        if (u_link_tx.u_issue.new_busy_r && u_link_tx.u_issue.new_row_r == 6'(cut_row) &&
+            !u_link_tx.u_issue.replay_active_r && u_link_tx.u_window.oldest_r == base &&
+            u_link_rx.u_seq.expected_r == base) begin
+          break;
+        end
+      end
+
+      // Cut the frame, then break the row in the first cycle after it is written
+      // The replay reads a row of the open frame only after its write, so the row is still
+      // unread here.
+      early_nack_seq = base;
+      early_nack_recovery = nack_recovery_seen + recovery_t'(1);
+      early_nack = 1'b1;
+      `WAIT_WHILE(watch_rows_written <= broken, 20, "row to break not written to the retry buffer")
+      if (watch_rows_read > broken) fail("row to break read before it could be broken");
+      break_retry_row(watch_slot, broken);
+
+      // Both packets arrive, the first in error
+      `WAIT_WHILE(expected[0].size() != 0, 5000, "packets around the cut frame not delivered")
+      wait_cycles(20);
+      if (retries - retries_before != 1) begin
+        fail($sformatf("%0d replays for one NACK", retries - retries_before));
+      end
+      if (watch_ends != 1) begin
+        fail($sformatf("frame %0d ended %0d times, expected once by its replay", base,
+                       watch_ends));
+      end
+      if (watch_kind != 2'b11) begin
+        fail($sformatf("cut frame with an uncorrectable row ended with kind %b", watch_kind));
+      end
+      if (!watch_sof[14]) fail("replay of the packet's first frame without the first bit");
+      if (watch_rows_read <= broken || watch_rows_read >= limit_rows) begin
+        fail($sformatf("replay read %0d retry buffer rows of the cut frame, expected %0d to %0d",
+                       watch_rows_read, broken + 1, limit_rows - 1));
+      end
+      if (watch_words != limit_rows * LANES) begin
+        fail($sformatf("cut frame replayed with %0d words, expected %0d", watch_words,
+                       limit_rows * LANES));
+      end
+      if (edac_fails - fails_before != 1) begin
+        fail($sformatf("%0d uncorrectable retry buffer reads, expected 1",
+                       edac_fails - fails_before));
+      end
+      if (crc16_errors != crc16_before || nacks_sent != nacks_before) begin
+        fail("far end refused the EEP frame");
+      end
+      if (delivered - delivered_before != 2 || delivered_error - errors_before != 1) begin
+        fail($sformatf("%0d packets delivered with %0d error ends, expected 2 with 1",
+                       delivered - delivered_before, delivered_error - errors_before));
+      end
+      if (continuation_drops - continuations_before != 2) begin
+        fail($sformatf("DROP_CONTINUATION moved by %0d, expected 2",
+                       continuation_drops - continuations_before));
+      end
+      if (rx_reset_drops != rx_reset_before) fail("DROP_RX_RESET moved");
+      $display("[%0d] frame %0d: %0d rows replayed from the retry buffer, then the transmit buffer",
+               cycle, base, watch_rows_read);
+      $display("[%0d] frame %0d ended EEP at %0d words, packet %0d in error, 2 frames dropped",
+               cycle, base, watch_words, packet_id);
+
+      // Count the packets at a link reset, or retire their ends at the ACKs
+      if (hold) begin
+        lost_count_reset(2, "cut frame with an uncorrectable row, nothing acknowledged");
+        if (rx_reset_drops != rx_reset_before) fail("DROP_RX_RESET moved at the link reset");
+      end else begin
+        wait_idle();
+        check_ends_retired("cut frame with an uncorrectable row");
+      end
+      watch_seq  = -1;
+      watch_slot = -1;
+    end
+    generate_on = generating;
+  endtask
+
   initial begin
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -2712,6 +3008,7 @@ module tb_retry #(
       if (retries == retries_at_start) fail("ACK timeout caused no replay");
       if (!window_full_seen) fail("window never reached 16 frames");
     end
+    ack_timeout_cycle();
 
     // Uncorrectable errors in the transmit and retry buffers
     $display("[%0d] transmit buffer uncorrectable rows", cycle);
@@ -2721,6 +3018,7 @@ module tb_retry #(
     end
     wait_cycles(2000);
     rtb_fault();
+    cut_frame_rtb_fail();
 
     // Replay hold and an automatic lane switch
     $display("[%0d] replay held, then automatic switch", cycle);
