@@ -229,7 +229,8 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - A replayed frame keeps its original row count, with the damaged row
        sent as read, and only its end kind becomes EEP.
      - retry unit tests (an uncorrectable retry-buffer row gives EEP with a
-       correct CRC-16 and the same row count, also with a two-frame region)
+       correct CRC-16 and the same row count, also with a two-frame region
+       and in a frame cut by a NACK)
    * - 22
      - A four-lane link degraded to one lane still sends 64-word frames and
        misses the 234-cycle recovery target.

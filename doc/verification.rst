@@ -1685,6 +1685,114 @@ Limits of the testbench
   holds one end in reset, they come on at the 16th cycle of each clock, a few
   cycles after the other end has left reset.
 
+Retry unit test
+---------------
+
+The retry unit test (``tb_retry``, the ``retry_*`` tests) joins the
+transmitter (``ldg_link_tx``) and the retry buffer to the receiver
+(``ldg_link_rx``) over row channels of 40 to 60 cycles in each direction. The
+testbench models the transmit buffer, the scheduler and the receive buffer,
+and checks every packet at its receive port against its own scoreboard. At
+the group port it checks each control word against its request and the
+CRC-8, CRC-16 and format of each frame, and it compares a replayed frame with
+the original. The cases below run in this order in every ``retry_*`` test
+that does not name a case of its own with a plusarg.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - clean traffic
+     - random packets on every VC, broadcast messages
+     - delivery, no replay
+   * - forward faults
+     - one at a time: a damaged payload row, a silent payload error, a SOF
+       with a bad CRC-8, a damaged END row, a lost SOF row, a lost END row
+     - a replay for each, CRC16_ERR and CRC8_ERR counted, recovery shorter
+       than ``ACK_TIMEOUT``
+   * - reverse faults
+     - lost ACKs, lost FCTs, a lost NACK
+     - delivery, the repeated NACK acted on
+   * - recovery numbers
+     - a recovery, a damaged word between frames, a second recovery
+     - no NACK or replay between frames, the second recovery numbered next
+   * - ``RECOVERY_TIMEOUT``
+     - the replay after a damaged row lost as well
+     - a new recovery
+   * - ACK timeout, window full
+     - every ACK lost until the window holds 16 frames
+     - a replay
+   * - ACK timeout cycle
+     - on an idle link with every ACK held: one frame sent from an empty
+       window, then two frames and one ACK that moves A past the first
+     - the RETRY pulse of each timeout in the cycle that the rule gives
+       (below), A unmoved by the timeout, no other replay
+   * - uncorrectable rows
+     - a transmit buffer row of a queued packet on each VC, then the first
+       row of a complete frame in the retry buffer before its replay
+     - the frame ends with EEP at its original length, the packet ends in
+       error, its later frames are dropped
+   * - uncorrectable row of a cut frame
+     - a NACK names the first frame of a three-frame packet while that frame
+       is read, 4 rows in (2 where the frame limit is below 12 rows), and a
+       row of it already in the retry buffer (row 0, then the row read just
+       before the NACK) is broken before the replay reads it
+     - the original frame never ended, the replay reads fewer retry buffer
+       rows than the frame has and goes on from the transmit buffer, the
+       frame ends with EEP and a good CRC-16 at its full length, one
+       uncorrectable read, no NACK or CRC16_ERR at the far end, the packet
+       ends in error with DROP_CONTINUATION 2, the next packet arrives whole
+       and DROP_RX_RESET stays, then packet ends retired at their ACKs in
+       the first trial and DROP_TX_RESET 2 at a link reset with nothing
+       acknowledged in the second
+   * - replay hold and switch
+     - a damaged row while replays are held, then an automatic switch
+     - delivery
+   * - NACK on the frame being read
+     - a NACK naming the frame still read from the transmit buffer
+     - a replay, delivery
+   * - user stall
+     - no row read at the receive port until credit runs out
+     - no row written past the region
+   * - random faults
+     - 20 faults of the kinds above, which may overlap
+     - delivery
+   * - lost packets
+     - link resets with packets partly sent, partly acknowledged, in mid-frame
+       and just after a packet end was read
+     - DROP_TX_RESET from the packets whose end frames were not acknowledged
+   * - link reset and drain
+     - a link reset in mid-traffic, then the link drained
+     - traffic after the reset, every packet end retired once
+   * - NACKs outside the window
+     - six frames with their ACKs held, then NACKs outside the window
+     - A, N and E kept, no replay
+   * - receive packet state
+     - injected frames: a first frame into an open packet, a link reset with
+       a packet open, a VC emptied around first, end and error end frames,
+       a second error end row before a row is read
+     - error end beats, DROP_RX_RESET, DROP_CONTINUATION, rows freed
+
+``retry_stalled_port_*`` run the case of first frames into the open packets
+of a stalled receive port alone (``+stalled_port``), ``retry_cut_replay_*``
+the NACK that names the frame being read at rows 1 to 4 (``+cut_replay``),
+and ``retry_nack_outside_*`` the NACKs outside the window
+(``+ignored_nacks``).
+
+The specification gives neither the delay from the cause of a replay to its
+first row nor the cycle in which the ACK timeout count starts, so the ACK
+timeout case takes one reading of the rule and holds the replay to it
+exactly. The count is zero in the first cycle in which the window holds its
+new N (a frame sent from an empty window) or its new A (an ACK), and the
+timeout acts in the cycle in which the count reaches ``ACK_TIMEOUT``. The
+delay to the RETRY pulse is measured on the replay of an automatic switch,
+which replays from A without cutting a frame as the timeout does, and which
+acts in the cycle of its pulse. A timeout that replays one cycle late or
+early in either window fails the case. The retry-window proof allows a range
+of two cycles instead (see Formal proofs).
+
 Formal proofs
 -------------
 

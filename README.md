@@ -456,12 +456,10 @@ The Murphi models (`make model`, outside CI) are described in
 | `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
 | the credit proof's bound that a VC's credit never passes the receive region has no concurrent assertion | `ldg_link_tx_credit` knows neither the far end's region size nor which of its reservations are still open frames. Its `a_credit_positive` asserts the lower bound, and the far end's receive buffer asserts that no row is written past its region (`a_region_bound` in `ldg_vc_rx_write`) |
-| an ACK timeout that replays one cycle late is caught only by the retry-window proof | `a_timeout` allows ACK_TIMEOUT + 1 waiting cycles, which a window reaches only when it fills from empty and times out before any ACK moves A. In `top_ack_timeout_l1` every timeout follows a move of A, where the count stays one below the bound, so a copy of the window with that fault passes the test and fails the proof. A replay two cycles late fails the test |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
 | after a lane-set switch made while the link is down, frames taken before it leave with the frame limit they were taken with, up to 64 words on one lane | they are already numbered and in the retry buffer. The retry recovery time of such a frame is not measured. The link monitor allows the old limit until a new frame has ended at the new limit, and does not check that a switch made with the link up holds new frames until its switching ALIGN pair is out |
 | the stall target for a live change names lane-set and reservation changes, and priority changes are measured the same way | `top_qos_live_l4` holds a change of reservations and priorities in one commit to 156 cycles. Its priority-only steps are held to the wait the scheduling rules allow instead, a looser bound |
 | the LANES=1 recovery time has 7 cycles of margin | the worst case, a burst over the SOF, grew from 217 to 227 cycles with the CRC and multi-lane pipeline changes |
-| an uncorrectable retry-buffer row among the rows of a cut frame that its replay sends before it goes on from the transmit buffer is not tested | found by reasoning. The return stage then ends that frame with EEP and keeps the transmit buffer's end kind for the packet state and the loss count, but `rtb_fault` in the retry unit test breaks a slot of a frame that was complete before its replay, and no test cuts a frame whose slot is broken |
 | `make model` took 7 minutes at a load of about 33 | the retry model took 272 s of its five minutes and the lane-set models about one minute together. On a lightly loaded host the retry model takes about two minutes. In the run after the start bound was added, at a load of about 25, the retry model did not finish within its five minutes, so that `make model` failed, while every lane-set model passed |
 | the RTL is not simulated from unknown values | every test starts from random initial values of its own seed, but Verilator has two states and Icarus cannot read the RTL (`inside` and constant functions that fill arrays). The testbench holds the design's assertions off until the first reset has reached every flop. `make gls` runs the synthesized LANES=1, VCS=1 netlist from unknown values |
