@@ -191,6 +191,37 @@ not give. The hold ends long before a second ``ACK_TIMEOUT`` could pass, and
 the replayed frames bring a new ACK, so every round is one replay at A and
 none at B. The monitor checks that a replay went out in each round.
 
+``sof_hidden`` sends one packet of one payload word at a time from A. A lane
+error in payload word 1 puts B in recovery, and the first replay of that
+frame (frame E) then reaches B with its SOF hidden: every word of the frame
+is damaged, or the SOF arrives as a data word of valid symbols, as a silent
+error that clears its K flag would leave it. No frame word follows a damaged
+word outside a frame, so B starts no new recovery until ``RECOVERY_TIMEOUT``
+(256 cycles at reset) has passed, and its NACK repeats keep the recovery
+number that A has already acted on. The packet must reach B's port within
+``RECOVERY_TIMEOUT`` plus the 234-cycle recovery target of the first damaged
+word, because the recovery that the timeout starts runs like one from a
+damaged word. RETRY must be 2 at A (one replay for each recovery number) and
+0 at B. The test prints B's NACK rows with their recovery numbers.
+
+``replay_acked`` destroys B's ACKs while A sends three packets, so that A
+holds frames that B has all received. A NACK that names A with a new
+recovery number then reaches A, and an ACK of every frame follows it 1, 2,
+3, 4, 8 or 16 rows later. Both are put in place of IDLE words of B, as in
+``ack_window``. The NACK lies in the window and is acted on, and RETRY
+counts every NACK acted on, so RETRY at A must be 1 for every gap, whether or
+not a replayed row left before the ACK moved the replay on to N.
+
+``replay_held`` has A commit a new ALIGN interval while VC 0 is backlogged
+from A. The first copy of A's request and B's first accept are damaged on
+every lane, so the request stays pending for two repeats. A payload word of
+A sent just after the first copy makes B NACK, and the test checks from the
+line that the NACK reached A before A's first ALIGN word with the new tag.
+The replay must wait for that switch, so A's first replayed SOF must follow
+it. RETRY at A is read once the NACK has reached A and before the switch,
+and must be 0 there, because a replay that waits for a pending switch has
+not started. After the switch it must be 1, and 0 at B.
+
 Loss model
 ~~~~~~~~~~
 
@@ -430,12 +461,14 @@ there against what the test caused, as the table shows.
      - one for each lane that the test disconnects, zero on the others
    * - RETRY
      - ``single_errors``, ``burst_lengths``, ``nack_hit``, ``recovery_hits``,
-       ``ack_timeout``, ``takeover_retry``, ``seq_wrap``, ``recovery_time``,
-       ``bursts``, ``qos_stats``, ``loss_edac_correct``
+       ``ack_timeout``, ``takeover_retry``, ``sof_hidden``, ``replay_acked``,
+       ``replay_held``, ``seq_wrap``, ``recovery_time``, ``bursts``,
+       ``qos_stats``, ``loss_edac_correct``
      - at both ends from the replay model in ``single_errors``,
        ``burst_lengths``, ``nack_hit``, ``recovery_hits`` and
        ``ack_timeout``, exactly unless a fault reached two frames (see Replay
-       model), and 1 and 0 after each takeover in ``takeover_retry``. The random and timing tests
+       model), 1 and 0 after each takeover in ``takeover_retry``, and exactly
+       per trial in ``sof_hidden``, ``replay_acked`` and ``replay_held``. The random and timing tests
        (``seq_wrap``, ``recovery_time``, ``bursts``, ``qos_stats``) keep a
        range.
    * - CRC8_ERR
@@ -601,6 +634,30 @@ Tests
        12 and the next frame with that word at payload word 1 to 8, each way
      - RETRY at both ends from the replay model (a damaged word in a frame
        other than E, and not its SOF, starts no new recovery)
+   * - ``sof_hidden``
+     - LANES 1 and 4
+     - one 4-byte packet at a time from A, payload word 1 damaged, then the
+       replay of that frame with every word damaged or with its SOF sent as
+       a data word of valid symbols, four trials of each
+     - packet at B within ``RECOVERY_TIMEOUT`` (256) plus 234 link cycles of
+       the first damaged word, RETRY 2 at A and 0 at B in each trial
+   * - ``replay_acked``
+     - LANES 1 and 4
+     - ACK_TIMEOUT 4,000, three packets from A with B's ACKs destroyed, then
+       a NACK that names A with a new recovery number and, 1, 2, 3, 4, 8 or
+       16 rows later, the ACK of every frame, both in place of IDLE words of
+       B
+     - RETRY 1 at A and 0 at B for every gap, CRC8_ERR at A equal to the
+       ACKs destroyed, A at N in the monitor (known issue: RETRY 0 at a gap
+       of one row)
+   * - ``replay_held``
+     - LANES 1 and 4
+     - RECOVERY_TIMEOUT 1,024, VC 0 backlogged from A, A commits ALIGN
+       intervals 72 and 64 in turn with the first copy of its request and
+       B's first accept damaged on every lane, and a payload word of A
+       damaged after the request leaves
+     - B's NACK at A before A's switch, A's first replayed SOF after it,
+       RETRY at A 0 while the replay waits and 1 after it, 0 at B
    * - ``takeover_retry``
      - LANES 4
      - ACK_TIMEOUT 4,000 at both ends, the highest lane a hot spare, VC 0
@@ -1665,11 +1722,16 @@ Limits of the testbench
 * DROP_RX_RESET at an end whose user domain is reset is printed and not
   compared, because the specification names no counter for the packets that
   the reset empties from the receive buffer.
-* RETRY is predicted by the replay model in the directed retry tests and by
-  ``takeover_retry``, and kept as a range in the random and timing tests.
+* RETRY is predicted by the replay model in the directed retry tests, by
+  ``takeover_retry``, ``sof_hidden``, ``replay_acked`` and ``replay_held``,
+  and kept as a range in the random and timing tests.
   The model takes a recovery to last at least the NACK round trip and gives a
   range for a fault up to 1,000 cycles after that, and for one that reaches
   two frames. The loss tests do not compare RETRY in the reset window.
+* The specification does not say from which cycle ``RECOVERY_TIMEOUT`` is
+  counted. ``sof_hidden`` takes its bound from the first damaged word, which
+  holds for a count from the start of the recovery, and prints how far B's
+  NACK with the next recovery number follows the first.
 * A burst on a lane whose receive port is rotated damages the end of the word
   sent before its target as well, so ``single_errors`` and ``recovery_time``
   damage two words there where they name one.

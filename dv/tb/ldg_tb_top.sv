@@ -789,6 +789,7 @@ module ldg_tb_top
   `include "ldg_tb_test_reset_cycle.svh"
   `include "ldg_tb_test_burst_recovery.svh"
   `include "ldg_tb_test_align.svh"
+  `include "ldg_tb_test_replay_rules.svh"
 
   // Select and run the test
   string test_name;
@@ -914,6 +915,9 @@ module ldg_tb_top
   `LDG_TB_TEST(mlane_spare_lag)
   `LDG_TB_TEST(recovery_bursts)
   `LDG_TB_TEST(recovery_switch_pair)
+  `LDG_TB_TEST(sof_hidden)
+  `LDG_TB_TEST(replay_acked)
+  `LDG_TB_TEST(replay_held)
 
 `undef LDG_TB_TEST
 

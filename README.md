@@ -204,6 +204,7 @@ missed unless the test is listed under Known issues. Every test runs in
 | same, a damaged word at word 40 of the first interval after the interval is lengthened from 40 to 255 | 234 link cycles, link kept up | worst 194 (LANES=1), 210 (LANES=4) and 197 (LANES=8), the link kept up | `make test`: `top_align_lengthen_*` |
 | disconnect of a lane whose two ALIGN pairs in a row arrive as data words, ALIGN_INTERVAL 64 | 2 × `ALIGN_INTERVAL` + 9 words (137) | 71 link cycles after the first such word at LANES 4 and 8 | `make test`: `top_align_missing_l4`, `_l8` |
 | same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 196 (four lanes), 203 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
+| packet whose frame E is replayed into a receiver in recovery with its SOF hidden, by damage to every word of the frame or by a SOF that arrives as an undamaged data word | `RECOVERY_TIMEOUT` (256) + 234 = 490 link cycles from the first damaged word, the next recovery being started by the timeout | worst 390 (LANES=1) and 419 (LANES=4), B's next recovery number 254 to 258 link cycles after its first NACK | `make test`: `top_sof_hidden_l1`, `_l4` |
 | single-lane reinitialization after a disconnect | 2,343 link cycles | 357 and 363 at LANES=1, 376 to 415 at LANES 3 to 5 | `make test`: `top_reinit_l1`, `top_mlane_hot_spare_*` |
 | payload rate, 4 lanes, one backlogged VC of 256-byte packets, ALIGN drops and repeats on | 90% of 10 Gbit/s | 93.4% | `make test`: `top_mlane_throughput_l4` |
 | same with both directions backlogged | 90% | 90.7% each way | `make test`: `top_mlane_throughput_both_l4` |
@@ -442,8 +443,7 @@ The Murphi models (`make model`, outside CI) are described in
 | counts made before a second link reset are cleared by it | after two link resets 40 link cycles or more apart, DROP_TX_RESET and DROP_RX_RESET hold only the counts not yet made when the second began, as Lost packets specifies. Software that must see every loss reads the counters before a second reset |
 | only `top_loss_link_window_a_l4` puts ACKs into the last 24 cycles before the far end's loss of lock | the other link-reset tests destroy those ACKs so that the far end's DROP_TX_RESET is one value, and that test keeps the range the specification allows |
 | RETRY keeps a range in `top_bursts_*`, `top_seq_wrap_l1`, `top_recovery_time_*` and `top_qos_stats_l4`, and for a fault that reaches two frames | the replay model of the testbench predicts the directed retry tests exactly (doc/verification.rst lists them) |
-| a SOF hit by a lane error is recognised only by the payload words or END that follow it outside a frame | if every later word of that frame is damaged too, or a silent byte error turns the SOF into an undamaged data word, a receiver in recovery starts no new recovery and RECOVERY_TIMEOUT repeats the NACK. Found by reasoning, not tested |
-| RETRY counts a replay at its first row | a replay whose frames are all acknowledged before that row counts nothing, and a replay held behind a pending lane-set switch counts only when the switch is done. Found by reasoning, not tested |
+| `top_replay_acked_l1` and `top_replay_acked_l4` fail (xfail) | RETRY counts a replay at its first row, so a replay whose frames are all acknowledged before that row counts nothing, where the specification counts every NACK acted on. A holds frames 4 to 6 that B has received (B's ACKs destroyed), a NACK naming 4 with a new recovery number reaches A, and the ACK of 7 follows in the next row: A sends no replayed row and RETRY stays 0 against 1. With the ACK two or more rows later A sends a replayed SOF and RETRY is 1. A replay held behind a pending lane-set switch counts once, when it starts after the switch (`top_replay_held_l1`, `_l4`) |
 | a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | `top_recovery_bursts_*` drop or repeat a word of the pair that the burst leaves whole, and every such trial meets 234 link cycles at LANES 1, 4 and 8. `top_mlane_pair_burst_*` drop or repeat the damaged first word of the pair, and one such trial misses 234 (next row) |
 | `top_mlane_pair_burst_l8` fails (xfail) | in the phase where the PHY repeats the first word of the pair, a 4-word burst from two words before the pair on lane 0 at skew 0 takes 240 link cycles to the first resent beat against 234. The receiver sees five damaged words in a row where four were sent: it takes the word at P as the first slot of a lost pair and the repeat as the second, so the real second ALIGN word is the first word after the run, and the seed load and the deskew mark come one word early. The lane's data is wrong until its next regular pair, as Scrambling and alternation in the specification allows for a slip of a word that a burst damages. Every other trial of the test meets 234 (worst 223 at LANES=4) |
 | a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
