@@ -553,6 +553,22 @@ module tb_vc_rx_buf #(
     end
   end
 
+  // Note an offer of held ends raised while the user side sees the last one as taken
+  bit offer_while_taken;
+
+  always @(posedge user_clk) begin
+    if (user_rst_n && u_dut.u_read.offer && u_dut.user_offer_taken) offer_while_taken = 1'b1;
+  end
+
+  // Count the link edges that sample the user side's offer withdrawn, up to the next settle start
+  bit count_withdrawn;
+  int withdrawn_samples;
+
+  always @(posedge link_clk) begin
+    if (count_withdrawn && !u_dut.user_ends_valid) withdrawn_samples++;
+    if (link_rst_n && u_dut.link_settle_start) count_withdrawn = 1'b0;
+  end
+
   // Count packets dropped by resets
   always @(posedge link_clk) begin
     if (link_rst_n && count_drops) seen_rx_drops += $countones(drop_rx_reset);
@@ -1633,6 +1649,80 @@ module tb_vc_rx_buf #(
                early_rounds, near_rounds, late_rounds);
       if (early_rounds == 0 || near_rounds == 0 || late_rounds == 0) begin
         fail("the user resets did not fall before, around and after the settle start");
+      end
+    end
+
+    if (mode == "reopen_reset") begin
+      // A second reset of the link domain 1 to 8 link cycles after the link
+      // side opens again, five times over. The user side then raises its
+      // offer while it may still see the offer of the first reset as taken,
+      // after taking packet ends in the few cycles its ports were open.
+      automatic int saved_gap_percent = gap_percent;
+      automatic int saved_rewind_percent = rewind_percent;
+      automatic int saved_ready[VCS];
+      automatic int reached = 0;
+
+      // Keep each frame to four link cycles, so the sender stops well within the settling time
+      gap_percent = 0;
+      rewind_percent = 0;
+      for (int vc = 0; vc < VCS; vc++) saved_ready[vc] = ready_percent[vc];
+      for (int round = 0; round < 40; round++) begin
+        automatic int delay = 1 + round % 8;
+        automatic int seen_before;
+        automatic int expected_before;
+        automatic int taken_before;
+        automatic int taken;
+        automatic int lost;
+        drain(40000);
+        for (int vc = 0; vc < VCS; vc++) ready_percent[vc] = 100;
+
+        // Reset the link domain with the ports open, which offers the ends taken
+        pulse_link_reset();
+        wait (!u_dut.user_open);
+        @(posedge user_clk);
+        model_link_reset(-1, 1'b0);
+
+        // Store one-row packets until the link side starts to settle
+        short_packets = 1'b1;
+        sender_enable = 1'b1;
+        do @(posedge link_clk); while (!u_dut.link_settle_start);
+        sender_enable = 1'b0;
+        short_packets = 1'b0;
+        do @(posedge link_clk); while (send_busy);
+        if (u_dut.link_ack) fail("link side opened before the sender stopped");
+
+        // Reset the link domain again a few cycles after it opens
+        seen_before = seen_rx_drops;
+        expected_before = expected_rx_drops;
+        taken_before = delivered_packets;
+        offer_while_taken = 1'b0;
+        withdrawn_samples = 0;
+        count_withdrawn = 1'b1;
+        do @(negedge link_clk); while (!u_dut.link_ack);
+        repeat (delay - 1) @(posedge link_clk);
+        pulse_link_reset(1'b1);
+        wait (!u_dut.user_open);
+        @(posedge user_clk);
+        taken = delivered_packets - taken_before;
+        model_link_reset(-1, 1'b0);
+        lost = expected_rx_drops - expected_before;
+        wait_open(4000);
+        check_drops($sformatf("link reset %0d link cycles after the opening", delay));
+        if (seen_rx_drops - seen_before != lost) fail("counts of this round differ from its losses");
+        if (offer_while_taken && taken != 0) reached++;
+        $display("link reset %0d link cycles after the opening: %0d packets taken, %0d emptied, offer raised %s, last offer seen withdrawn at %0d link edges",
+                 delay, taken, lost,
+                 offer_while_taken ? "while the last read as taken" : "after the last read as withdrawn",
+                 withdrawn_samples);
+      end
+      for (int vc = 0; vc < VCS; vc++) ready_percent[vc] = saved_ready[vc];
+      gap_percent = saved_gap_percent;
+      rewind_percent = saved_rewind_percent;
+      drain(40000);
+      $display("link resets at the opening: %0d rounds offered packet ends while the last offer read as taken",
+               reached);
+      if (reached == 0) begin
+        fail("no offer of packet ends was raised while the last one read as taken");
       end
     end
 
