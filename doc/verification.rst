@@ -1582,6 +1582,15 @@ Limits of the testbench
   they are on offer (``a_offer_idle``). The unit tests ``vc_tx_link_user_*``
   and ``vc_rx_link_user_*`` sweep a user-domain reset over the link side's
   settle start after a link-domain reset.
+* ``vc_rx_reopen_*`` reset the link domain 1 to 8 link cycles after the link
+  side of the receive buffer opens, so that the user side offers the packet
+  ends taken while its ports were open and still sees the last offer as
+  taken. They check the drop counts of each round, and fail if no round
+  offers taken packet ends that way. They cannot show that the user side
+  must wait for the taken flag to fall before it raises the offer. The offer
+  follows the fall of the acknowledge, which comes two link cycles or more
+  after its rise, so in a two-state simulation the link side sees the last
+  offer withdrawn at one link edge or more with or without that wait.
 * The reset tests find the A of the far transmitter at a reset by applying
   the ACK and NACK rows sent before it with the window rules of the monitor.
 * The monitor takes the ACK and NACK words that the far end sent, minus those
