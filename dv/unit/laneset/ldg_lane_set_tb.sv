@@ -554,6 +554,61 @@ module ldg_lane_set_tb
     end
   end
 
+  // Request repeats
+  // An unanswered request goes out again 64 cycles after its last copy left.
+  // An answer on the LSET row at that time goes first, and REPEAT_SLACK covers
+  // the handover from the row that left to the next one.
+  localparam int REPEAT_CYCLES = 64;
+  localparam int REPEAT_SLACK = 4;
+  int repeat_from[ENDS];
+  logic [7:0] repeat_tag[ENDS];
+  int answer_left[ENDS];
+  logic lset_valid_before[ENDS];
+  int repeats_checked[ENDS];
+  int repeats_after_answer[ENDS];
+
+  always @(posedge clk) begin
+    for (int e = 0; e < ENDS; e++) begin
+      if (!rst_n || !end_rst_n[e] || far_reset[e]) begin
+        repeat_from[e] = -1;
+        answer_left[e] = -1;
+        lset_valid_before[e] = 1'b0;
+        continue;
+      end
+
+      // Check the offer of each new copy of the last request that left
+      if (lset_valid[e] && !lset_valid_before[e] && lset_words[e][0][9:8] == LSET_REQUEST &&
+          repeat_from[e] >= 0 && lset_words[e][0][23:16] == repeat_tag[e]) begin
+        automatic int due = repeat_from[e] + REPEAT_CYCLES;
+        if (answer_left[e] > due) due = answer_left[e];
+        if (cycle - repeat_from[e] < REPEAT_CYCLES || cycle > due + REPEAT_SLACK) begin
+          fail($sformatf(
+               "end %0d repeats request tag %0d %0d cycles after its last copy%s",
+               e,
+               repeat_tag[e],
+               cycle - repeat_from[e],
+               answer_left[e] > repeat_from[e] ? $sformatf(
+                   " and %0d after an answer", cycle - answer_left[e]
+               ) : ""
+               ));
+        end
+        repeats_checked[e]++;
+        if (answer_left[e] > repeat_from[e]) repeats_after_answer[e]++;
+      end
+
+      // Note when rows leave
+      if (lset_ready[e]) begin
+        if (lset_words[e][0][9:8] == LSET_REQUEST) begin
+          repeat_from[e] = cycle;
+          repeat_tag[e]  = lset_words[e][0][23:16];
+        end else begin
+          answer_left[e] = cycle;
+        end
+      end
+      lset_valid_before[e] = lset_valid[e];
+    end
+  end
+
   // Frame limit in rows for the smaller of the map in use and the committed map
   function automatic int expected_limit(map_t in_use, map_t committed);
     return map_limit(in_use) < map_limit(committed) ? map_limit(in_use) : map_limit(committed);
@@ -1155,6 +1210,36 @@ module ldg_lane_set_tb
     expect_table("manual collision", roles0, '0);
     expect_answers("manual collision", 0, 2, 0);
     expect_answers("manual collision", 1, 0, 1);
+  endtask
+
+  // The winning end answers the far end's request and then repeats its own
+  // request, whose first accept is lost. Short line delays put the answer well
+  // inside the repeat time.
+  task automatic case_repeat_after_answer();
+    field_t roles0 = spare_table();
+    field_t roles1 = spare_table();
+    int repeats;
+    reset_all();
+    setup_spare("repeat setup");
+    roles0[0] = ROLE_HOT;
+    roles0[LANES-1] = ROLE_ACTIVE;
+    roles1[LANES-2] = ROLE_HOT;
+    roles1[LANES-1] = ROLE_ACTIVE;
+    repeats = repeats_after_answer[0];
+    min_delay = 8;
+    max_delay = 12;
+    lose_answer_word[1] = 0;
+    commit_both(roles0, '0, roles1, '0);
+    settle("repeat after an answer");
+    min_delay = 40;
+    max_delay = 60;
+    expect_table("repeat after an answer", roles0, '0);
+    expect_answers("repeat after an answer", 0, 2, 0);
+    expect_answers("repeat after an answer", 1, 0, 1);
+    if (lose_answer_word[1] != -1) fail("repeat after an answer: the accept was not lost");
+    if (repeats_after_answer[0] == repeats) begin
+      fail("repeat after an answer: no repeat of end 0 followed an answer");
+    end
   endtask
 
   // A lane fails as seen first by end auto_end, while the other end commits
@@ -2039,6 +2124,7 @@ module ldg_lane_set_tb
       case_two_lanes();
       case_limit_hold();
       case_collide_manual();
+      case_repeat_after_answer();
       case_drop_rejoin();
       case_far_reset_tags();
       for (int kind = 0; kind < 4; kind++) begin
@@ -2059,6 +2145,7 @@ module ldg_lane_set_tb
       case_refused();
       case_lost_words();
       case_collide_manual();
+      case_repeat_after_answer();
       case_collide_auto(0);
       case_collide_auto(1);
       case_spare_takeover();
@@ -2102,6 +2189,9 @@ module ldg_lane_set_tb
              interval_checks[0], interval_checks[1]);
     $display("lane_set_tb: %0d and %0d awaited sets checked as requests and accepts left",
              awaits_checked[0], awaits_checked[1]);
+    $display("lane_set_tb: %0d and %0d request repeats checked, %0d and %0d after an answer",
+             repeats_checked[0], repeats_checked[1], repeats_after_answer[0],
+             repeats_after_answer[1]);
     $display("lane_set_tb: %0d and %0d switches waited for the transmit queue", limit_holds[0],
              limit_holds[1]);
     $display("lane_set_tb: %0d and %0d switches changed the limit with the link down",
