@@ -416,13 +416,17 @@ of 4,416) and 99.4% of the branches (5,198 of 5,230). The test plan's cases are
 covergroups in `dv/tb/ldg_tb_cover.sv`, sampled at the ports of both devices
 and in the testbench's models, and the run hit all 130 of their bins.
 
-The mutation table `dv/mutants.tsv` holds 30 deliberate one-line faults, drawn
-with `shuf` across the units. 28 run in `make mutants` and each is killed by
-its test. Two are waived as equivalent, with the reason in the table. Rows
+The mutation table `dv/mutants.tsv` holds 34 deliberate one-line faults, drawn
+with `shuf` across the units. 32 run in `make mutants`, and 31 of them are
+killed by their tests. Row 40, in the lane-set switch, survives. It is
+equivalent, as `eqy` proves at LANES 1, 4 and 8, but the table's two waivers
+are used, so it stays enabled and `make mutants` fails on it (see Known
+issues). Two rows are waived as equivalent, with the reason in the table. Rows
 whose lines were rewritten have left the table and been replaced by new draws.
 Rows whose lines moved keep their old and new text at the new file and line,
-as the table's header lists, and `make mutants` ran every enabled row on the
-final code.
+as the table's header lists. `make mutants` ran every enabled row outside the
+lane-set unit on the final code. The four lane-set rows were run on their own
+with `scripts/mutants.py run laneset`.
 The Murphi models (`make model`, outside CI) are described in
 [doc/model.rst](doc/model.rst).
 
@@ -454,7 +458,7 @@ The Murphi models (`make model`, outside CI) are described in
 | a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
 | `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
-| the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
+| mutant row 40 survives, so `make mutants` fails | the fault adds a loop pass that writes outside the map and is equivalent, as `eqy` proves at LANES 1, 4 and 8. The two waivers that the mutation rule allows are used by rows 4 and 20 |
 | the credit proof's bound that a VC's credit never passes the receive region has no concurrent assertion | `ldg_link_tx_credit` knows neither the far end's region size nor which of its reservations are still open frames. Its `a_credit_positive` asserts the lower bound, and the far end's receive buffer asserts that no row is written past its region (`a_region_bound` in `ldg_vc_rx_write`) |
 | an ACK timeout that replays one cycle late is caught only by the retry-window proof | `a_timeout` allows ACK_TIMEOUT + 1 waiting cycles, which a window reaches only when it fills from empty and times out before any ACK moves A. In `top_ack_timeout_l1` every timeout follows a move of A, where the count stays one below the bound, so a copy of the window with that fault passes the test and fails the proof. A replay two cycles late fails the test |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
