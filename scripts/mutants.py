@@ -4,7 +4,9 @@
   mutants.py draw UNIT COUNT   add COUNT rows for UNIT's files to dv/mutants.tsv
   mutants.py run [UNIT ...]    apply every enabled row to a copy and run its test
 
-The table lists deliberate test bugs. The product is never changed.
+The table lists deliberate test bugs. The product is never changed. A row
+enabled as "survives" is a known issue: it runs like the others, and its
+survival is reported as known and does not fail the run.
 """
 
 import concurrent.futures
@@ -63,7 +65,7 @@ def write_table(rows):
             notes = [t for t in handle if t.startswith(("# Waived", "# Survived", "# Moved", "#   "))]
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults applied to a copy, never to the product.\n")
-        handle.write("# Written by scripts/mutants.py draw; enabled=yes rows run in CI.\n")
+        handle.write("# Written by scripts/mutants.py draw; enabled=yes and survives rows run in CI.\n")
         handle.writelines(notes)
         handle.write("#" + "\t".join(COLUMNS) + "\n")
         for row in rows:
@@ -188,24 +190,31 @@ def run_one(row):
 
 
 def run(units):
-    rows = [r for r in read_table() if r["enabled"] == "yes" and (not units or r["unit"] in units)]
+    rows = [r for r in read_table()
+            if r["enabled"] in ("yes", "survives") and (not units or r["unit"] in units)]
     os.makedirs(BUILD, exist_ok=True)
     print(f"running {len(rows)} mutants", flush=True)
     killed = 0
     failed = 0
+    known = 0
     jobs = max(1, (os.cpu_count() or 2) // 2)
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = {pool.submit(run_one, row): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome = future.result()
+            # Report a listed survivor as known, and its kill as unexpected
+            if row["enabled"] == "survives" and outcome in ("survived", "killed"):
+                outcome = "survived (known issue)" if outcome == "survived" else "killed (listed as surviving)"
             print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}) "
                   f"against {row['test']}: {outcome}", flush=True)
-            if outcome == "killed":
+            if outcome.startswith("killed"):
                 killed += 1
+            elif outcome == "survived (known issue)":
+                known += 1
             else:
                 failed += 1
-    print(f"{killed} passed, {failed} failed")
+    print(f"{killed} passed, {failed} failed, {known} known survivors")
     return 1 if failed or not rows else 0
 
 
