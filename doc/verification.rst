@@ -74,9 +74,10 @@ trial.
 A burst can also be aimed at one sent word: the frame word of a given position
 (SOF 0, payload words from 1, END last, counted across the lanes in ascending
 order as the far end reassembles them) or the first word of an ALIGN pair, and
-started up to three words before that word or a few words after it. An aimed
+started up to ten words before that word or a few words after it. An aimed
 burst on an ALIGN pair can come with a drop or a repeat of one ALIGN word of
 that pair which the burst leaves whole, as the PHY elastic buffer may make.
+On a switching pair that word is the pair's first word.
 Clock correction then makes no other slip near the burst. A forced slip that
 leaves a lane's delay outside its two values is undone at that lane's next
 clean pair, so the spread between lanes stays within the 18 words that deskew
@@ -660,6 +661,19 @@ Tests
      - the burst hit A's switching pair, every burst against 234 link cycles
        to the first resent beat, CRC16_ERR at B unmoved, one row between a
        regular pair and the switching pair reached twice
+   * - ``recovery_switch_slip``
+     - LANES 4 and 8 with the skews from A to B listed per test
+       (``+SKEWS_AB``), ``ALIGN_INTERVAL`` 64 and 255. B's receive ports take
+       no byte rotation
+     - VC 0 of A backlogged with one-frame packets. B commits the highest
+       lane as a hot spare and then the full table again, and A sends its
+       switching pair at once. On each lane that stays active in turn, a burst
+       of 2, 3 or 4 words ends directly before that pair or one or two words
+       earlier, and the PHY drops the pair's first word (``+SWITCHES``)
+     - B's PHY port shows the damaged words, the undamaged words and then the
+       pair's second word, every burst against 234 link cycles to the first
+       resent beat. Each trial prints where the switching pair lay between
+       its regular pairs, B's NACKs and A's resends of frame E
    * - ``apb_smoke``
      - LANES 1
      - register accesses at both ends
@@ -1184,6 +1198,8 @@ trial of each group (aim, burst length and slip) and fails when any trial is
 above 234 link cycles. A slip that the byte rotation leaves no whole word of
 the pair for (a burst that covers both ALIGN words at the port) is not made,
 and the trial counts as one without a slip.
+``recovery_switch_pair`` and ``recovery_switch_slip`` time their bursts in
+the same way, and their packets are one frame at either lane set.
 
 Payload rate is the number of packet bytes delivered at B's RX AXI port within
 the measuring window, over the bytes that the active lanes carry in the same

@@ -259,11 +259,12 @@ module ldg_tb_link_channel
   endtask
 
   // Burst started offset words from the first word of the next switching ALIGN pair, with the
-  // sender's interval for a sender that does not flag its switching pairs
+  // sender's interval for a sender that does not flag its switching pairs, and an optional slip
+  // (1 drop, 2 repeat) of the pair's first word
   task automatic burst_switch_pair(input int direction, input int lane, input int len,
-                                   input int offset, input int interval);
+                                   input int offset, input int interval, input int slip = 0);
     post(direction, lane,
-         '{ACTION_SWITCH_AIMED, len, interval, KIND_ALIGN, -1, '0, '0, offset, 0});
+         '{ACTION_SWITCH_AIMED, len, interval, KIND_ALIGN, -1, '0, '0, offset, slip});
   endtask
 
   // Sender's ALIGN interval for telling switching pairs from regular ones, given while no switch
@@ -439,7 +440,7 @@ module ldg_tb_link_channel
                                requests[A_TO_B][lane].slip);
           ACTION_SWITCH_AIMED:
           u_a_to_b.burst_switch_pair(requests[A_TO_B][lane].count, requests[A_TO_B][lane].lead,
-                                     requests[A_TO_B][lane].bits);
+                                     requests[A_TO_B][lane].bits, requests[A_TO_B][lane].slip);
           ACTION_ALIGN_SWAP:
           u_a_to_b.replace_align(requests[A_TO_B][lane].count, 8'(requests[A_TO_B][lane].bits));
           ACTION_ALIGN_PITCH: u_a_to_b.set_align_interval(requests[A_TO_B][lane].count);
@@ -481,7 +482,7 @@ module ldg_tb_link_channel
                                requests[B_TO_A][lane].slip);
           ACTION_SWITCH_AIMED:
           u_b_to_a.burst_switch_pair(requests[B_TO_A][lane].count, requests[B_TO_A][lane].lead,
-                                     requests[B_TO_A][lane].bits);
+                                     requests[B_TO_A][lane].bits, requests[B_TO_A][lane].slip);
           ACTION_ALIGN_SWAP:
           u_b_to_a.replace_align(requests[B_TO_A][lane].count, 8'(requests[B_TO_A][lane].bits));
           ACTION_ALIGN_PITCH: u_b_to_a.set_align_interval(requests[B_TO_A][lane].count);

@@ -109,6 +109,7 @@ module ldg_tb_phy_channel
   int fault_position = -1;
   int fault_offset = 0;
   bit fault_aimed = 1'b0;
+  bit fault_slip_first = 1'b0;
   int aim_wait = 0;
   int slip_wait = 0;
   int quiet_words = 0;
@@ -222,6 +223,7 @@ module ldg_tb_phy_channel
     fault_position = -1;
     fault_offset = 0;
     fault_aimed = 1'b0;
+    fault_slip_first = 1'b0;
     fault_switch_only = 1'b0;
     slip_planned = 1'b0;
     slip_done = 1'b0;
@@ -267,7 +269,7 @@ module ldg_tb_phy_channel
   function automatic void burst_aimed(input int len, input word_kind_e kind, input int position,
                                       input int offset, input logic [WORD_BITS-1:0] mask,
                                       input logic [WORD_BITS-1:0] value, input int slip);
-    if (len < 1 || len > MAX_BURST || offset < -3 || offset > MAX_AIM_OFFSET) begin
+    if (len < 1 || len > MAX_BURST || offset < -MAX_BURST - 2 || offset > MAX_AIM_OFFSET) begin
       $error("%m: burst_aimed(%0d, offset %0d) out of range", len, offset);
       return;
     end
@@ -284,10 +286,13 @@ module ldg_tb_phy_channel
   // Burst aimed at the first word of a switching ALIGN pair, one with byte 2 bit 6 set. For a
   // sender without that flag, a pair that starts neither interval + 2 words after the last
   // regular pair nor that far after the last pair of any kind is taken as the switching pair.
-  function automatic void burst_switch_pair(input int len, input int offset, input int interval);
-    burst_aimed(len, KIND_ALIGN, -1, offset, 32'h0080_0000, '0, 0);
+  // A slip drops or repeats the pair's first word when the burst leaves it whole.
+  function automatic void burst_switch_pair(input int len, input int offset, input int interval,
+                                            input int slip = 0);
+    burst_aimed(len, KIND_ALIGN, -1, offset, 32'h0080_0000, '0, slip);
     if (!fault_armed) return;
     fault_switch_only = 1'b1;
+    fault_slip_first = 1'b1;
     if (align_pitch != interval + 2) set_align_interval(interval);
   endfunction
 
@@ -499,7 +504,7 @@ module ldg_tb_phy_channel
     else start_aimed(index + DEPTH_BITS'(fault_offset));
 
     // Keep natural slips off the words around the burst
-    for (int i = 0; i <= 4; i++) line[index-DEPTH_BITS'(i)].no_slip = 1'b1;
+    for (int i = 0; i <= 4 || i <= -fault_offset; i++) line[index-DEPTH_BITS'(i)].no_slip = 1'b1;
     quiet_words = (fault_offset + fault_words > 2 ? fault_offset + fault_words : 2) + 2;
 
     // Slip the second word of the pair, or else the first, if the burst leaves it whole. On a
@@ -507,7 +512,9 @@ module ldg_tb_phy_channel
     if (fault_slip == SLIP_NONE) return;
     low  = fault_offset - (rotation != 0 ? 1 : 0);
     high = fault_offset + fault_words - 1;
-    if (1 < low || 1 > high) slip_wait = 1;
+    if (fault_slip_first) begin
+      if (0 < low || 0 > high) plan_slip(index);
+    end else if (1 < low || 1 > high) slip_wait = 1;
     else if (0 < low || 0 > high) plan_slip(index);
   endfunction
 

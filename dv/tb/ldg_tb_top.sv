@@ -914,6 +914,7 @@ module ldg_tb_top
   `LDG_TB_TEST(mlane_spare_lag)
   `LDG_TB_TEST(recovery_bursts)
   `LDG_TB_TEST(recovery_switch_pair)
+  `LDG_TB_TEST(recovery_switch_slip)
 
 `undef LDG_TB_TEST
 

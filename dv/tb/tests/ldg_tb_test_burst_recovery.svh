@@ -127,7 +127,8 @@ task automatic burst_trial(input string config_text, input int lane, input bit i
   nacks_before = env.link.nacks[END_B];
   if (position >= 0)
     u_link.burst_aimed(AB, lane, length, KIND_ANY, position, 0, '0, '0, BURST_SLIP_NONE);
-  else if (switch_interval > 0) u_link.burst_switch_pair(AB, lane, length, offset, switch_interval);
+  else if (switch_interval > 0)
+    u_link.burst_switch_pair(AB, lane, length, offset, switch_interval, slip);
   else u_link.burst_aimed(AB, lane, length, KIND_ALIGN, -1, offset, align_mask, align_value, slip);
   run_link(3);
   start = now();
@@ -694,6 +695,261 @@ task automatic test_recovery_switch_pair();
   foreach (burst_problems[i]) $display("  MISMATCH switching pairs: %s", burst_problems[i]);
   if (burst_problems.size() > 0)
     fail($sformatf("switching pairs, %s: %0d of %0d trials above %0d link cycles, worst %0d, %0d other problems",
+                   config_text, burst_misses, burst_trials, BURST_RECOVERY_LIMIT,
+                   burst_worst_all(), burst_problems.size() - burst_misses));
+endtask
+
+// Bursts that end just before A's switching pair, or one or two words earlier, with the PHY
+// dropping the pair's first word
+
+localparam int SLIP_GAPS = 3;
+localparam int SLIP_TRACE_BEFORE = 16;
+localparam int SLIP_TRACE_AFTER = 16;
+int slip_regular_reached;
+
+// Words at B's PHY port on the lane of a trial, up to a few after the first damaged word
+bit slip_trace_on = 1'b0;
+int slip_trace_lane;
+int slip_trace_left;
+logic [31:0] slip_trace_data[$];
+logic [3:0] slip_trace_k[$];
+logic [3:0] slip_trace_cv[$];
+realtime slip_trace_time[$];
+
+always @(posedge link_clk) begin
+  if (slip_trace_on && slip_trace_left > 0) begin
+    slip_trace_data.push_back(phy_rx_data[END_B][slip_trace_lane]);
+    slip_trace_k.push_back(phy_rx_k[END_B][slip_trace_lane]);
+    slip_trace_cv.push_back(phy_rx_cv[END_B][slip_trace_lane]);
+    slip_trace_time.push_back($realtime);
+    if (slip_trace_time.size() > SLIP_TRACE_BEFORE + SLIP_TRACE_AFTER) begin
+      void'(slip_trace_data.pop_front());
+      void'(slip_trace_k.pop_front());
+      void'(slip_trace_cv.pop_front());
+      void'(slip_trace_time.pop_front());
+    end
+    if (u_link.damage_seen[AB][slip_trace_lane]) slip_trace_left--;
+  end
+end
+
+// Recovery numbers of B's NACK words, each with the time it was first sent
+bit slip_nack_on = 1'b0;
+int slip_nack_recovery[$];
+realtime slip_nack_time[$];
+
+always @(posedge link_clk) begin
+  if (slip_nack_on) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (phy_tx_quiet[END_B][l] || phy_pd[END_B][l] || phy_tx_k[END_B][l] != 4'b0001 ||
+          phy_tx_data[END_B][l][7:0] != CODE_NACK)
+        continue;
+      if (slip_nack_recovery.size() == 0 ||
+          slip_nack_recovery[$] != int'(phy_tx_data[END_B][l][19:16])) begin
+        slip_nack_recovery.push_back(int'(phy_tx_data[END_B][l][19:16]));
+        slip_nack_time.push_back($realtime);
+      end
+    end
+  end
+end
+
+// Times after the damage at which B first sent each NACK and A sent frame E again
+function automatic string slip_recovery_text(input realtime damage_time, input realtime hit_time);
+  frame_record_t record;
+  string text;
+  text = "B's NACKs at";
+  foreach (slip_nack_time[i])
+    if (slip_nack_time[i] >= damage_time)
+      text = {text, $sformatf(" %0d (recovery %0d)", link_cycles(damage_time, slip_nack_time[i]),
+                              slip_nack_recovery[i])};
+  if (!burst_first_frame(hit_time, 1'b1, record)) return text;
+  text = {text, $sformatf(", frame %0d sent again at", record.seq)};
+  foreach (env.link.frames[END_A][i])
+    if (env.link.frames[END_A][i].replay && env.link.frames[END_A][i].seq == record.seq &&
+        env.link.frames[END_A][i].sof_time > hit_time)
+      text = {text, $sformatf(" %0d", link_cycles(damage_time, env.link.frames[END_A][i].sof_time))};
+  return text;
+endfunction
+
+// One letter per word at the port: x damaged, a and b the first and second word of a regular
+// ALIGN pair, s and t those of a switching pair, d data, c any other control word
+function automatic string slip_trace_letter(input int i);
+  if (slip_trace_cv[i] != '0) return "x";
+  if (slip_trace_k[i] == 4'b0001 && slip_trace_data[i][7:0] == CODE_ALIGN) begin
+    if (slip_trace_data[i][22]) return slip_trace_data[i][23] ? "t" : "s";
+    return slip_trace_data[i][23] ? "b" : "a";
+  end
+  return slip_trace_k[i] == '0 ? "d" : "c";
+endfunction
+
+// Check that the port showed the burst, the undamaged words after it and then the switching
+// pair's second word alone, and give the words from the one before the burst on
+function automatic string slip_trace_check(input string what, input realtime damage_time,
+                                           input int length, input int gap);
+  string text;
+  string letter;
+  int first;
+  bit good;
+  first = -1;
+  foreach (slip_trace_time[i]) if (slip_trace_time[i] == damage_time) first = i;
+  if (first < 1 || first + length + gap + 2 > slip_trace_time.size()) begin
+    burst_problems.push_back($sformatf("%s: the trace of B's port does not hold the burst", what));
+    return "";
+  end
+  text = "";
+  for (int i = first - 1; i <= first + length + gap + 1; i++) text = {text, slip_trace_letter(i)};
+
+  // Expect the damaged words, then undamaged words, then the second switching word
+  good = 1'b1;
+  for (int i = 0; i <= length + gap; i++) begin
+    letter = slip_trace_letter(first + i);
+    if (i < length && letter != "x") good = 1'b0;
+    if (i >= length && i < length + gap && (letter == "x" || letter == "s" || letter == "t"))
+      good = 1'b0;
+    if (i == length + gap && letter != "t") good = 1'b0;
+  end
+  if (!good)
+    burst_problems.push_back($sformatf(
+                             "%s: B's port showed %s, expected %0d damaged words, %0d undamaged ones and the second switching ALIGN word",
+                             what, text, length, gap));
+  return text;
+endfunction
+
+// B commits a table that makes the highest lane a hot spare, or active again, and A sends its
+// switching pair at once. On a lane that stays active, a burst of 2 to 4 words ends 0 to 2 words
+// before that pair, and the PHY drops the pair's first word as clock correction.
+task automatic switch_slip_trial(input string config_text, input int trial, input int interval);
+  int roles[TB_MAX_LANES];
+  int directions[TB_MAX_LANES];
+  int lane;
+  int length;
+  int gap;
+  longint trigger_at;
+  longint burst_start;
+  logic [7:0] map;
+  bit hit;
+  string label;
+  string what;
+  string port;
+  switch_table(trial % 2 == 0, roles, directions, map);
+  lane = trial % (LANES - 1);
+  length = 2 + (trial / (LANES - 1)) % 3;
+  gap = (trial / (3 * (LANES - 1))) % SLIP_GAPS;
+  label = $sformatf("burst ending %0d %s before a switching pair", gap,
+                    pick(gap == 1, "word", "words"));
+  what = $sformatf("switching pair %0d to map %b, burst of %0d ending %0d %s before it", trial,
+                   map, length, gap, pick(gap == 1, "word", "words"));
+  mlane_write_table(END_B, roles, directions);
+
+  // Commit at B, and aim at A's switching pair with the drop of its first word
+  switch_watch_start();
+  trigger_at = mlane_cycle() + 16;
+  fork
+    begin
+      mlane_wait_cycle(trigger_at);
+      switch_commit_start(END_B);
+    end
+  join_none
+  slip_trace_data.delete();
+  slip_trace_k.delete();
+  slip_trace_cv.delete();
+  slip_trace_time.delete();
+  slip_trace_lane = lane;
+  slip_trace_left = SLIP_TRACE_AFTER;
+  slip_trace_on = 1'b1;
+  slip_nack_recovery.delete();
+  slip_nack_time.delete();
+  slip_nack_on = 1'b1;
+  burst_trial(config_text, lane, 1'b1, length, -1, -length - gap, BURST_SLIP_DROP,
+              MLANE_COMMIT_WAIT, hit, 32'h0080_0000, '0, label, interval);
+  slip_trace_on = 1'b0;
+  slip_nack_on  = 1'b0;
+  switch_watch_end(what, trigger_at);
+
+  // Withdraw the trial when the switch fell on a regular pair, which then carried the new map
+  if (!hit && !switch_flagged) begin
+    $display("  %s: the new map came with the regular pair at link cycle %0d, so no switching pair was sent, trial withdrawn",
+             what, switch_at);
+    burst_withdrawn++;
+    switch_commit_end(what, map, END_B);
+    return;
+  end
+  if (!hit) fail($sformatf("%s: the burst found no switching pair on lane %0d", what, lane));
+
+  // Check the aim, the drop and how far the burst reached back
+  burst_start = link_cycles(0, u_link.hit_time[AB][lane]);
+  if (burst_start + length + gap != switch_at)
+    burst_problems.push_back($sformatf(
+                             "%s: the burst was aimed at a pair sent at link cycle %0d, A's switching pair at %0d",
+                             what, burst_start + length + gap, switch_at));
+  if (!u_link.slip_done[AB][lane])
+    burst_problems.push_back($sformatf("%s: the PHY did not drop the pair's first word", what));
+  if (burst_start <= switch_regular_at + 1) slip_regular_reached++;
+  port = slip_trace_check(what, u_link.damage_time[AB][lane], length, gap);
+  $display("  %s: switching pair at link cycle %0d, %0d rows after the regular pair and %0d before the next, %0d after the commit, B's port %s%s",
+           what, switch_at, switch_at - switch_regular_at - 2,
+           switch_regular_at + interval - switch_at, switch_at - trigger_at, port,
+           pick(burst_start <= switch_regular_at + 1, ", the burst also took the regular pair",
+                ""));
+  $display("  %s: %s", what, slip_recovery_text(u_link.damage_time[AB][lane],
+                                                 u_link.hit_time[AB][lane]));
+  switch_commit_end(what, map, END_B);
+endtask
+
+// LANES 3 or more at +ALIGN_INTERVAL (the default unless given): +SWITCHES switches by B, by
+// default every burst length and end on every lane that stays active. The skews from A to B
+// come from +SKEWS_AB, and B's receive ports take no byte rotation, so that a burst damages
+// every byte of exactly the words it covers.
+task automatic test_recovery_switch_slip();
+  int interval;
+  int switches;
+  string config_text;
+  realtime start;
+  if (LANES < 3) fail("recovery_switch_slip runs at LANES=3 or more");
+  if (!$value$plusargs("ALIGN_INTERVAL=%d", interval)) interval = ALIGN_INTERVAL;
+  if (!$value$plusargs("SWITCHES=%d", switches)) switches = 3 * SLIP_GAPS * (LANES - 1);
+  config_text = $sformatf("LANES %0d, ALIGN_INTERVAL %0d", LANES, interval);
+  for (int l = 0; l < LANES; l++) u_link.set_rotation(AB, l, 0);
+  env.cfg.length_min = 4 * FRAME_WORDS;
+  env.cfg.length_max = 4 * FRAME_WORDS;
+  env.cfg.gap_percent = 0;
+  env.cfg.ready_percent = 100;
+  burst_clear();
+  slip_regular_reached = 0;
+  mlane_bring_up();
+  raise_error_threshold();
+  mlane_open_vc0();
+  if (interval != ALIGN_INTERVAL) mlane_set_interval(interval);
+  mlane_print_skew();
+  clear_all_counters();
+  burst_crc16_seen = 0;
+  burst_retry_seen = 0;
+  start = now();
+  env.cfg.packets[END_A][0] = -1;
+  run_link(3000);
+  for (int l = 0; l < LANES; l++) u_link.set_align_interval(AB, l, interval);
+  run_link(2 * interval + 100);
+
+  $display("phase: B commits, bursts ending before A's switching pairs with its first word dropped, %s",
+           config_text);
+  for (int trial = 0; trial < switches; trial++) switch_slip_trial(config_text, trial, interval);
+
+  $display("bursts before switching pairs with a drop, %s: %0d trials, %0d with a replay, limit %0d link cycles",
+           config_text, burst_trials, burst_replays, BURST_RECOVERY_LIMIT);
+  if (burst_withdrawn > 0)
+    $display("  %0d switches came with a regular pair and were withdrawn", burst_withdrawn);
+  if (slip_regular_reached > 0)
+    $display("  %0d bursts also took a word of the regular pair before the switching pair",
+             slip_regular_reached);
+  foreach (burst_groups[i])
+    $display("  %-64s %3d trials, worst %0d (%s)", burst_groups[i], burst_count[burst_groups[i]],
+             burst_worst[burst_groups[i]], burst_worst_case[burst_groups[i]]);
+  $display("recovery from bursts before a switching pair: %0d trials, worst %0d link cycles, %0d above %0d",
+           burst_trials, burst_worst_all(), burst_misses, BURST_RECOVERY_LIMIT);
+  if (burst_trials == 0) burst_problems.push_back("no burst trial was measured");
+  finish_traffic("bursts before switching pairs", start);
+  foreach (burst_problems[i]) $display("  MISMATCH switching pair drops: %s", burst_problems[i]);
+  if (burst_problems.size() > 0)
+    fail($sformatf("switching pair drops, %s: %0d of %0d trials above %0d link cycles, worst %0d, %0d other problems",
                    config_text, burst_misses, burst_trials, BURST_RECOVERY_LIMIT,
                    burst_worst_all(), burst_problems.size() - burst_misses));
 endtask

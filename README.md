@@ -201,6 +201,7 @@ missed unless the test is listed under Known issues. Every test runs in
 | same, bursts of 2 to 4 words over an ALIGN pair at every skew step, and one active lane with a hot spare | 234 link cycles | worst 223 (LANES=4) and 240 (LANES=8, known issue) over ALIGN pairs; with one active lane and a hot spare 182 (LANES=4) and 192 to 215 (LANES=8), 215 with the active lane the latest lane both ways | `make test`: `top_mlane_pair_burst_l4_a` to `_d`, `_l8`, `top_mlane_spare_lag_*` |
 | same, a damaged word that reads as K28.1, between frames before an ALIGN pair and inside a frame | 234 link cycles, link kept up | worst 202 (LANES=4) and 194 (LANES=8) at ALIGN_INTERVAL 64 and 255, the link kept up | `make test`: `top_align_damage_*` |
 | same, a burst of 2 to 4 words over both words of the far end's lane-set switching ALIGN pair, skews 0 to 16 | 234 link cycles | worst 207 (LANES=4) and 199 (LANES=8) at ALIGN_INTERVAL 255, 201 (LANES=8) at 64 | `make test`: `top_recovery_switch_pair_l4`, `_l4_b`, `_l8`, `_l8_i64` |
+| same, a burst of 2 to 4 words that ends directly before the far end's lane-set switching ALIGN pair or one or two words earlier, with the PHY dropping the pair's first word, skews 0 to 16 | 234 link cycles | worst 210 (LANES=4) and 209 (LANES=8) at ALIGN_INTERVAL 64. At 255, 201 (LANES=4) and 198 (LANES=8) for a burst that ends one or two words before the pair, and 379 (LANES=4) and 350 (LANES=8) for one that ends directly before it (known issue) | `make test`: `top_recovery_switch_slip_l4`, `_l4_b`, `_l4_i255`, `_l4_i255_b`, `_l8`, `_l8_b`, `_l8_i255` |
 | same, a damaged word at word 40 of the first interval after the interval is lengthened from 40 to 255 | 234 link cycles, link kept up | worst 194 (LANES=1), 210 (LANES=4) and 197 (LANES=8), the link kept up | `make test`: `top_align_lengthen_*` |
 | disconnect of a lane whose two ALIGN pairs in a row arrive as data words, ALIGN_INTERVAL 64 | 2 × `ALIGN_INTERVAL` + 9 words (137) | 71 link cycles after the first such word at LANES 4 and 8 | `make test`: `top_align_missing_l4`, `_l8` |
 | same, constant payload, a damaged SOF at LANES=1 and a damaged data word at LANES=4 | 234 link cycles, no lane disconnected | worst 229 (LANES=1), 196 (four lanes), 203 (three lanes and a hot spare) | `make test`: `top_scramble_constant_l1`, `top_scramble_constant_l4` |
@@ -446,11 +447,11 @@ The Murphi models (`make model`, outside CI) are described in
 | RETRY counts a replay at its first row | a replay whose frames are all acknowledged before that row counts nothing, and a replay held behind a pending lane-set switch counts only when the switch is done. Found by reasoning, not tested |
 | a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | `top_recovery_bursts_*` drop or repeat a word of the pair that the burst leaves whole, and every such trial meets 234 link cycles at LANES 1, 4 and 8. `top_mlane_pair_burst_*` drop or repeat the damaged first word of the pair, and one such trial misses 234 (next row) |
 | `top_mlane_pair_burst_l8` fails (xfail) | in the phase where the PHY repeats the first word of the pair, a 4-word burst from two words before the pair on lane 0 at skew 0 takes 240 link cycles to the first resent beat against 234. The receiver sees five damaged words in a row where four were sent: it takes the word at P as the first slot of a lost pair and the repeat as the second, so the real second ALIGN word is the first word after the run, and the seed load and the deskew mark come one word early. The lane's data is wrong until its next regular pair, as Scrambling and alternation in the specification allows for a slip of a word that a burst damages. Every other trial of the test meets 234 (worst 223 at LANES=4) |
+| `top_recovery_switch_slip_l4_i255`, `_l4_i255_b` and `_l8_i255` fail (xfail) | at ALIGN_INTERVAL 255, a burst of 2 to 4 words that ends directly before the far end's lane-set switching ALIGN pair, with the PHY dropping the pair's first word, takes up to 379 link cycles to the first resent beat against 234 (LANES=4, lane 0 at skew 0, a 2-word burst, the switching pair 84 rows after a regular pair and 169 before the next). 19 of the 39 such trials miss, and the worst at LANES=8 is 350. The receiver takes the last damaged word as the pair's first word, so the lane's word count and descrambler are one word off until its next regular pair, as Scrambling and alternation in the specification allows. In the worst trial B's NACK leaves 34 link cycles after the damage and A sends frame E again at 100, but that copy reaches B before the regular pair and fails its CRC-16 (CRC16_ERR 1), so a second NACK leaves at 206 and the copy sent at 283 is delivered. In every miss the next regular pair came 142 rows or more after the switching pair. Bursts that end one or two words before the pair, and every trial at ALIGN_INTERVAL 64, meet 234 |
 | a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
 | the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). Every lane-set model was run again after the start bound of failure handling was added, and the dead-start model that checks the bound is cut to one dead lane, one row in flight per direction and no repair |
-| a PHY drop of the first word of a lane-set switching pair that directly follows a burst puts the receiver's word count and descrambler one word off | the receiver takes the damaged word before the pair's second word as its first word. The lane's data is then wrong until its next regular pair, so that recovery can take up to one interval longer. Found by reasoning, not tested |
 | a receive-side drop-count offer raised while the last one still reads as taken is not detected by any test | no test has an offer pending while the user side still sees the last one as taken (that needs a user reset or a second re-base within a few cycles of an offer), so a fault that drops the wait for the taken flag passes every `vc_rx_*` and `top_loss_link_user_*` test. Found by a fault applied to a copy of the receive read side |
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
 | `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
