@@ -918,6 +918,7 @@ module ldg_tb_top
   `LDG_TB_TEST(sof_hidden)
   `LDG_TB_TEST(replay_acked)
   `LDG_TB_TEST(replay_held)
+  `LDG_TB_TEST(recovery_switch_slip)
 
 `undef LDG_TB_TEST
 
