@@ -51,6 +51,9 @@ for any configuration with ``-G``.
        rules
    * - ``ldg_tb_cover.sv``
      - covergroups of the test plan's cases (see Coverage)
+   * - ``ldg_tb_credit_check.sv``
+     - the credit proof's receive region bound, checked beside each end's
+       transmit credit unit (see Assertions in simulation)
    * - ``ldg_tb_8b10b_pkg.sv``, ``ldg_tb_phy_channel.sv``,
        ``ldg_tb_link_channel.sv``
      - the PHY and channel model (8b/10b, latency, skew, faults)
@@ -1822,7 +1825,8 @@ Assertions in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every property that a proof checks is also a concurrent assertion in the
-unit's RTL, except the credit's bound at the receive region. Each runs with
+unit's RTL, except the credit's bound at the receive region, which the
+top-level testbench checks. Each runs with
 assertions on in the unit's own tests (``async_fifo_*`` and ``bcast_*`` for
 the FIFO, ``vc_tx_*`` and ``vc_rx_*`` for the arbiter, ``retry_*`` for the
 retry window, credit and sequence units, ``sched_*`` for the scheduler) and in
@@ -1862,9 +1866,16 @@ unit, and have no assertion in the RTL.
      - the same names, with the rule for a changed ``ACK_TIMEOUT`` given above
    * - ``ldg_link_tx_credit``
      - ``a_in_region``
-     - ``a_credit_positive`` in ``ldg_link_tx_credit`` for the lower bound.
-       The upper bound, the receive region, has no assertion (see the README's
-       known issues)
+     - ``a_in_region`` in ``ldg_tb_credit_check``, which ``ldg_tb_top``
+       places beside each end's credit unit, so it runs in every top-level
+       test and not in the unit tests. It reads the unit's limit, charges,
+       reservations and refunds by hierarchical reference, queues each VC's
+       reservations until their refunds to find the rows of its open frames,
+       and takes the region size from the far end's ``RX_FRAMES`` and
+       ``LANES``. ``a_refund_open`` and ``a_open_frames`` check that every
+       refund closes an open frame, returns no more than it reserved and
+       finds room in the queue of four. ``a_credit_positive`` in
+       ``ldg_link_tx_credit`` also asserts the lower bound
    * -
      - ``a_room``
      - ``a_room``, against the frame charge of the cycle before, which is the

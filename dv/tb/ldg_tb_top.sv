@@ -261,6 +261,24 @@ module ldg_tb_top
         .i_pd(phy_pd[e]),
         .i_enable(monitor_enable)
     );
+
+    // Check the transmit credit against the far end's receive region
+    ldg_tb_credit_check #(
+        .VCS(VCS),
+        .REGION_ROWS(RX_REGION_ROWS)
+    ) u_credit_check (
+        .i_clk(u_dut.u_link_tx.u_credit.i_clk),
+        .i_rst_n(u_dut.u_link_tx.u_credit.i_rst_n),
+        .i_link_reset(u_dut.u_link_tx.u_credit.i_link_reset),
+        .i_reserve_valid(u_dut.u_link_tx.u_credit.i_reserve_valid),
+        .i_reserve_vc(u_dut.u_link_tx.u_credit.i_reserve_vc),
+        .i_reserve_rows(u_dut.u_link_tx.u_credit.i_reserve_rows),
+        .i_refund_valid(u_dut.u_link_tx.u_credit.i_refund_valid),
+        .i_refund_vc(u_dut.u_link_tx.u_credit.i_refund_vc),
+        .i_refund_rows(u_dut.u_link_tx.u_credit.i_refund_rows),
+        .i_limit(u_dut.u_link_tx.u_credit.limit_r),
+        .i_charged(u_dut.u_link_tx.u_credit.charged_r)
+    );
   end
 
   // Channel, A is end 0 and B is end 1

@@ -13,4 +13,5 @@ dv/tb/ldg_tb_link_monitor.sv
 dv/tb/ldg_tb_lset_tags.sv
 dv/tb/ldg_tb_lane_check.sv
 dv/tb/ldg_tb_cover.sv
+dv/tb/ldg_tb_credit_check.sv
 dv/tb/ldg_tb_top.sv

@@ -402,9 +402,12 @@ most VCS - 1 frames of its own key), all unbounded, and the asynchronous FIFO
 with unrelated clocks and resets of either side bounded at 24 steps.
 [doc/verification.rst](doc/verification.rst) lists each property, its
 assumptions and sizes. Every property of the six units is also a concurrent
-assertion in the unit's RTL, which its unit tests and every top-level test run,
-except the transmit credit's upper bound at the receive region (see Known
-issues). In the clean-clone run the proofs took 32 s (arbiter), 104 s
+assertion in the unit's RTL, which its unit tests and every top-level test run.
+The transmit credit's bound at the receive region needs the far end's region
+size and the frames still open, so its assertion is placed in the top-level
+testbench beside each end's credit unit (`a_in_region` in
+`dv/tb/ldg_tb_credit_check.sv`) and runs in every top-level test. In the
+clean-clone run the proofs took 32 s (arbiter), 104 s
 (retry window), 81 s (sequence acceptance), 324 s (scheduler), 935 s (credit)
 and 646 s (FIFO) beside the tests and a layout, against a time-out of
 1,200 s each.
@@ -455,7 +458,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
 | `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
 | the lane-set unit (`ldg_lane_set*.sv`) has no rows in `dv/mutants.tsv` | none were ever drawn for it, so how well its tests find faults is not measured |
-| the credit proof's bound that a VC's credit never passes the receive region has no concurrent assertion | `ldg_link_tx_credit` knows neither the far end's region size nor which of its reservations are still open frames. Its `a_credit_positive` asserts the lower bound, and the far end's receive buffer asserts that no row is written past its region (`a_region_bound` in `ldg_vc_rx_write`) |
+| the credit proof assumes at most two open frames of a VC and refunds smaller than the frame's reservation | one-row frames that start in consecutive cycles keep three frames of a VC open (`top_credit_stall_l1`, `top_clean_l4`, `top_qos_reconfig_l8_v8` and others), and the return stage gives a frame's whole reservation back when the frame is dropped before its first row. `a_in_region` in the top-level testbench checks the bound in both cases, but the proof covers neither. None of the 63 top-level tests run with that assertion reached a whole refund. Found by the testbench's queue of open frames and by reading the return stage |
 | an ACK timeout that replays one cycle late is caught only by the retry-window proof | `a_timeout` allows ACK_TIMEOUT + 1 waiting cycles, which a window reaches only when it fills from empty and times out before any ACK moves A. In `top_ack_timeout_l1` every timeout follows a move of A, where the count stays one below the bound, so a copy of the window with that fault passes the test and fails the proof. A replay two cycles late fails the test |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
