@@ -1923,10 +1923,11 @@ one-expression immediate assertions, which is the form Yosys reads.
      - credit never goes negative or past the receive region, and a VC whose
        credit flag is set has room for a frame of the frame limit and the row
        of its packet's error end
-     - a VC taken only with its flag set and at most two of its frames open,
-       refunds smaller than the open frame, limits that only move forward and
-       stay within the region of the rows sent, a fixed charge of two rows or
-       more
+     - a VC taken only with its flag set and at most three of its frames
+       open, a fourth taken only in the cycle that refunds its oldest,
+       refunds from nothing up to the whole reservation of the oldest open
+       frame, limits that only move forward and stay within the region of the
+       rows sent, a fixed charge of two rows or more
      - unbounded (k-induction, depth 4)
    * - ``ldg_async_fifo``, 4 entries, unrelated clocks
      - with no reset after power-up, entries leave in order with none lost
@@ -2069,7 +2070,7 @@ unit, and have no assertion in the RTL.
        and takes the region size from the far end's ``RX_FRAMES`` and
        ``LANES``. ``a_refund_open`` and ``a_open_frames`` check that every
        refund closes an open frame, returns no more than it reserved and
-       finds room in the queue of four. ``a_credit_positive`` in
+       finds room in the queue of three. ``a_credit_positive`` in
        ``ldg_link_tx_credit`` also asserts the lower bound
    * -
      - ``a_room``

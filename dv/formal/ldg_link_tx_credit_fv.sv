@@ -19,16 +19,19 @@ module ldg_link_tx_credit_fv
     input logic [    5:0] i_refund_rows
 );
 
-  logic    [VCS-1:0] credit_ok;
-  logic              started_r = 1'b0;
-  logic    [    5:0] frame_charge_r;
-  logic              in_reset;
-  logic    [    1:0] open_count_r     [VCS];
-  logic    [    5:0] oldest_rows_r    [VCS];
-  logic    [    5:0] newest_rows_r    [VCS];
-  logic    [    6:0] open_rows_r      [VCS];
-  credit_t           charged_r        [VCS];
-  credit_t           limit_r          [VCS];
+  localparam int OPEN_FRAMES = 3;
+  localparam int COUNT_BITS = $clog2(OPEN_FRAMES + 1);
+
+  logic    [VCS-1:0]                           credit_ok;
+  logic                                        started_r = 1'b0;
+  logic    [    5:0]                           frame_charge_r;
+  logic                                        in_reset;
+  logic    [VCS-1:0][ COUNT_BITS-1:0]          open_count_r;
+  logic    [VCS-1:0][OPEN_FRAMES-1:0][    5:0] open_queue_r;
+  logic    [VCS-1:0][OPEN_FRAMES-1:0][    5:0] open_queue_nxt;
+  logic    [VCS-1:0][            7:0]          open_rows_r;
+  credit_t [VCS-1:0]                           charged_r;
+  credit_t [VCS-1:0]                           limit_r;
 
   ldg_link_tx_credit #(
       .VCS(VCS)
@@ -57,6 +60,30 @@ module ldg_link_tx_credit_fv
     end
   end
 
+  // Queue each VC's open frames until their refunds
+  // A VC's frames end in order, so a refund closes its oldest open frame.
+  always_comb begin
+    for (int vc = 0; vc < VCS; vc++) begin
+      logic reserve;
+      logic refund;
+      logic [COUNT_BITS-1:0] kept;
+      reserve = i_reserve_valid && i_reserve_vc == vc_t'(vc);
+      refund = i_refund_valid && i_refund_vc == vc_t'(vc);
+      kept = open_count_r[vc] - COUNT_BITS'(refund);
+      for (int slot = 0; slot < OPEN_FRAMES; slot++) begin
+        // Move up behind a closed frame and add a new one at the back
+        if (refund && slot < OPEN_FRAMES - 1) begin
+          open_queue_nxt[vc][slot] = open_queue_r[vc][slot+1];
+        end else begin
+          open_queue_nxt[vc][slot] = open_queue_r[vc][slot];
+        end
+        if (reserve && kept == COUNT_BITS'(slot)) begin
+          open_queue_nxt[vc][slot] = i_reserve_rows;
+        end
+      end
+    end
+  end
+
   // Track each VC's open frames, its charges and the advertised limit
   always_ff @(posedge i_clk) begin
     for (int vc = 0; vc < VCS; vc++) begin
@@ -66,8 +93,7 @@ module ldg_link_tx_credit_fv
       refund  = i_refund_valid && i_refund_vc == vc_t'(vc);
       if (in_reset) begin
         open_count_r[vc] <= '0;
-        oldest_rows_r[vc] <= '0;
-        newest_rows_r[vc] <= '0;
+        open_queue_r[vc] <= '0;
         open_rows_r[vc] <= '0;
         charged_r[vc] <= '0;
         limit_r[vc] <= '0;
@@ -77,28 +103,22 @@ module ldg_link_tx_credit_fv
         end
         charged_r[vc] <= charged_r[vc] + (reserve ? credit_t'(i_reserve_rows) : '0) -
             (refund ? credit_t'(i_refund_rows) : '0);
-        open_count_r[vc] <= open_count_r[vc] + 2'(reserve) - 2'(refund);
-        open_rows_r[vc] <= open_rows_r[vc] + (reserve ? 7'(i_reserve_rows) : '0) -
-            (refund ? 7'(oldest_rows_r[vc]) : '0);
-
-        // Keep the rows of the oldest open frame and of the newest
-        if (reserve) begin
-          newest_rows_r[vc] <= i_reserve_rows;
-        end
-        if (refund && open_count_r[vc] == 2'd2) begin
-          oldest_rows_r[vc] <= newest_rows_r[vc];
-        end else if (reserve && (open_count_r[vc] == 2'd0 || (refund && open_count_r[vc] == 2'd1))) begin
-          oldest_rows_r[vc] <= i_reserve_rows;
-        end
+        open_count_r[vc] <= open_count_r[vc] + COUNT_BITS'(reserve) - COUNT_BITS'(refund);
+        open_queue_r[vc] <= open_queue_nxt[vc];
+        open_rows_r[vc] <= open_rows_r[vc] + (reserve ? 8'(i_reserve_rows) : '0) -
+            (refund ? 8'(open_queue_r[vc][0]) : '0);
       end
     end
   end
 
-  // The scheduler takes a VC only with credit, with at most two frames of a
-  // VC open, and refunds part of the oldest open frame at its end. A frame
-  // reserves the frame limit and one row for the error end of its packet, so
-  // the charge is at least two rows. The receiver's limit only moves forward,
-  // never more than its region ahead of the rows sent.
+  // The scheduler takes a VC only with credit, and the return stage refunds
+  // the oldest open frame of a VC, from nothing up to its whole reservation. A
+  // frame is refunded three cycles after the issue of its last row, or of its
+  // first row when that row is dropped, and one row issues per cycle, so a VC
+  // has at most three frames open and takes a fourth only in the cycle of a
+  // refund. A frame reserves the frame limit and one row for the error end of
+  // its packet, so the charge is at least two rows. The receiver's limit only
+  // moves forward, never more than its region ahead of the rows sent.
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
@@ -108,12 +128,14 @@ module ldg_link_tx_credit_fv
     assume (int'(i_reserve_vc) < VCS);
     assume (int'(i_refund_vc) < VCS);
     if (i_reserve_valid) begin
-      assume (credit_ok[i_reserve_vc] && open_count_r[i_reserve_vc] != 2'd2);
+      assume (credit_ok[i_reserve_vc]);
+      assume (open_count_r[i_reserve_vc] != COUNT_BITS'(OPEN_FRAMES) ||
+              (i_refund_valid && i_refund_vc == i_reserve_vc));
       assume (i_reserve_rows != '0 && i_reserve_rows <= i_frame_charge_rows);
     end
     if (i_refund_valid) begin
-      assume (open_count_r[i_refund_vc] != 2'd0);
-      assume (i_refund_rows < oldest_rows_r[i_refund_vc]);
+      assume (open_count_r[i_refund_vc] != '0);
+      assume (i_refund_rows <= open_queue_r[i_refund_vc][0]);
     end
     for (int vc = 0; vc < VCS; vc++) begin
       if (i_rx_fct[vc].valid) begin
@@ -137,9 +159,10 @@ module ldg_link_tx_credit_fv
     always_comb begin
       if (started_r && !in_reset) begin
         a_open :
-        assert (open_count_r[vc] != 2'd3 && open_rows_r[vc] ==
-                         (open_count_r[vc] != 2'd0 ? 7'(oldest_rows_r[vc]) : '0) +
-                         (open_count_r[vc] == 2'd2 ? 7'(newest_rows_r[vc]) : '0));
+        assert (open_rows_r[vc] ==
+                (open_count_r[vc] > 2'd0 ? 8'(open_queue_r[vc][0]) : '0) +
+                (open_count_r[vc] > 2'd1 ? 8'(open_queue_r[vc][1]) : '0) +
+                (open_count_r[vc] > 2'd2 ? 8'(open_queue_r[vc][2]) : '0));
         a_charged : assert (u_dut.charged_r[vc] == charged_r[vc]);
         a_limit : assert (u_dut.limit_r[vc] == limit_r[vc]);
         a_in_region : assert (available <= held && held <= credit_t'(REGION_ROWS));

@@ -5,7 +5,7 @@ module ldg_tb_credit_check
 #(
     parameter int VCS = 4,
     parameter int REGION_ROWS = 1024,
-    parameter int OPEN_FRAMES = 4
+    parameter int OPEN_FRAMES = 3
 ) (
     input logic              i_clk,
     input logic              i_rst_n,

@@ -462,7 +462,6 @@ The Murphi models (`make model`, outside CI) are described in
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
 | `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
 | mutant row 40 survives | the fault adds a loop pass that writes outside the lane map, which SystemVerilog drops, and is equivalent, as `eqy` proves at LANES 1, 4 and 8. The two waivers that the mutation rule allows are used by rows 4 and 20, so the row runs in `make mutants` as a listed survivor until a third waiver is allowed |
-| the credit proof assumes at most two open frames of a VC and refunds smaller than the frame's reservation | one-row frames that start in consecutive cycles keep three frames of a VC open (`top_credit_stall_l1`, `top_clean_l4`, `top_qos_reconfig_l8_v8` and others), and the return stage gives a frame's whole reservation back when the frame is dropped before its first row. `a_in_region` in the top-level testbench checks the bound in both cases, but the proof covers neither. None of the 63 top-level tests run with that assertion reached a whole refund. Found by the testbench's queue of open frames and by reading the return stage |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
 | after a lane-set switch made while the link is down, frames taken before it leave with the frame limit they were taken with, up to 64 words on one lane | they are already numbered and in the retry buffer. The retry recovery time of such a frame is not measured. The link monitor allows the old limit until a new frame has ended at the new limit, and does not check that a switch made with the link up holds new frames until its switching ALIGN pair is out |
