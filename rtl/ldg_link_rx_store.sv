@@ -182,6 +182,8 @@ module ldg_link_rx_store
   logic [BACKLOG_BITS-1:0] rx_reset_total;
   logic [BACKLOG_BITS-1:0] continuation_left_r;
   logic [BACKLOG_BITS-1:0] continuation_total;
+  (* keep *) logic [BACKLOG_BITS-1:0] rx_reset_left_nxt;
+  (* keep *) logic [BACKLOG_BITS-1:0] continuation_left_nxt;
 
   // A first frame on a VC with an open packet needs a queue entry for the error end
   // Its row is the one that the open packet's first frame paid for. The buffer writes one row
@@ -529,6 +531,12 @@ module ldg_link_rx_store
   assign rx_reset_total = rx_reset_left_r + BACKLOG_BITS'(rx_reset_events);
   assign continuation_total = continuation_left_r + BACKLOG_BITS'(continuation_events);
 
+  // Keep the next counts as nets, so that the synchronous reset stays a gate of its own
+  // Merged into the count logic by synthesis, the reset cleared the count only through terms
+  // that cancel, and the netlist simulated from unknown values never left X.
+  assign rx_reset_left_nxt = rx_reset_total - BACKLOG_BITS'(rx_reset_total != '0);
+  assign continuation_left_nxt = continuation_total - BACKLOG_BITS'(continuation_total != '0);
+
   // Frame and packet state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -594,8 +602,8 @@ module ldg_link_rx_store
       o_free_valid <= free_valid || (stale_free_valid && !i_link_reset);
       o_free_vc <= free_valid ? current_vc : stale_free_vc;
       o_free_rows <= free_valid ? free_rows : stale_free_rows;
-      rx_reset_left_r <= rx_reset_total - BACKLOG_BITS'(rx_reset_total != '0);
-      continuation_left_r <= continuation_total - BACKLOG_BITS'(continuation_total != '0);
+      rx_reset_left_r <= rx_reset_left_nxt;
+      continuation_left_r <= continuation_left_nxt;
       o_drop_rx_reset <= rx_reset_total != '0;
       o_drop_continuation <= continuation_total != '0;
     end
