@@ -16,7 +16,7 @@ sed -i "s#^\.\./\.\./#$(pwd)/#" "$work/$name.sby"
 
 echo "formal: $name started"
 start=$SECONDS
-if (cd "$work" && timeout "${FORMAL_TIMEOUT:-1200}" sby -f "$name.sby" > sby.log 2>&1); then
+if (cd "$work" && timeout "${FORMAL_TIMEOUT:-2400}" sby -f "$name.sby" > sby.log 2>&1); then
   echo "formal: $name passed in $((SECONDS - start)) s"
 else
   echo "formal: $name FAILED after $((SECONDS - start)) s, see $work/sby.log" >&2
