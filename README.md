@@ -460,7 +460,7 @@ The Murphi models (`make model`, outside CI) are described in
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). Every lane-set model was run again after the start bound of failure handling was added, and the dead-start model that checks the bound is cut to one dead lane, one row in flight per direction and no repair |
 | no test shows that the receive buffer's user side must wait for the taken flag to fall before it raises a drop-count offer | `vc_rx_reopen_*` reset the link domain a few link cycles after the ports open, so that the user side offers the packet ends it took while it still sees the last offer as taken, and they check the counts. A new offer follows the fall of the acknowledge, two link cycles or more after its rise, so in a two-state simulation the link side sees every withdrawn offer even without the wait. A fault that drops the wait passes every `vc_rx_*` test. Found by a fault applied to a copy of the receive read side |
 | `ldg_cdc_count`'s step and one-bit assertions fail on random values while the first reset is held | their source-side qualifier is a flop that the reset reaches only after a few cycles. The testbenches switch the design's assertions on once each domain has left its first reset, or after 16 cycles of its clock |
-| `ldg_link_rx_store.sv` is 689 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
+| `ldg_link_rx_store.sv` is 697 lines, past the house style's split at about 600 lines of logic | it grew with the record of which emptying each queued operation came before and the error end rows it writes. Its operation queue and its drop counts are the seams for a split |
 | mutant row 40 survives | the fault adds a loop pass that writes outside the lane map, which SystemVerilog drops, and is equivalent, as `eqy` proves at LANES 1, 4 and 8. The two waivers that the mutation rule allows are used by rows 4 and 20, so the row runs in `make mutants` as a listed survivor until a third waiver is allowed |
 | the scheduler proof is not run at LANES 8 with 8 VCs | its induction step had not finished after 15 minutes. It is proved at LANES 1 with 3 VCs and LANES 4 with 4 VCs |
 | one-row frames go out at 0.115 per link cycle at LANES=4, against 0.646 if the lanes carried nothing else | 16 frames per ACK round trip of about 139 link cycles with the testbench's 40-cycle channel: the 16-frame retry window binds, which the requirements fix. The scheduler and framer take a frame in every cycle in which the last one ends (sched unit tests) |
