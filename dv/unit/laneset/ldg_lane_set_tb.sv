@@ -896,6 +896,14 @@ module ldg_lane_set_tb
     return roles;
   endfunction
 
+  // Swap the hot spare with lane hot
+  function automatic field_t swap_table(int hot);
+    field_t roles = spare_table();
+    roles[hot] = ROLE_HOT;
+    roles[LANES-1] = ROLE_ACTIVE;
+    return roles;
+  endfunction
+
   task automatic setup_spare(string step);
     commit_at(0, spare_table(), '0);
     settle(step);
@@ -1197,14 +1205,10 @@ module ldg_lane_set_tb
   endtask
 
   task automatic case_collide_manual();
-    field_t roles0 = spare_table();
-    field_t roles1 = spare_table();
+    field_t roles0 = swap_table(0);
+    field_t roles1 = swap_table(LANES - 2);
     reset_all();
     setup_spare("collision setup");
-    roles0[0] = ROLE_HOT;
-    roles0[LANES-1] = ROLE_ACTIVE;
-    roles1[LANES-2] = ROLE_HOT;
-    roles1[LANES-1] = ROLE_ACTIVE;
     commit_both(roles0, '0, roles1, '0);
     settle("manual collision");
     expect_table("manual collision", roles0, '0);
@@ -1216,15 +1220,11 @@ module ldg_lane_set_tb
   // request, whose first accept is lost. Short line delays put the answer well
   // inside the repeat time.
   task automatic case_repeat_after_answer();
-    field_t roles0 = spare_table();
-    field_t roles1 = spare_table();
+    field_t roles0 = swap_table(0);
+    field_t roles1 = swap_table(LANES - 2);
     int repeats;
     reset_all();
     setup_spare("repeat setup");
-    roles0[0] = ROLE_HOT;
-    roles0[LANES-1] = ROLE_ACTIVE;
-    roles1[LANES-2] = ROLE_HOT;
-    roles1[LANES-1] = ROLE_ACTIVE;
     repeats = repeats_after_answer[0];
     min_delay = 8;
     max_delay = 12;
@@ -1245,17 +1245,13 @@ module ldg_lane_set_tb
   // A lane fails as seen first by end auto_end, while the other end commits
   task automatic case_collide_auto(int auto_end);
     field_t roles = spare_table();
-    field_t manual = spare_table();
-    field_t expected = spare_table();
+    field_t manual = swap_table(LANES - 2);
+    field_t expected = swap_table(0);
     int manual_end = 1 - auto_end;
     int done_before;
     reset_all();
     setup_spare("auto collision setup");
     done_before = done_count[manual_end];
-    manual[LANES-2] = ROLE_HOT;
-    manual[LANES-1] = ROLE_ACTIVE;
-    expected[0] = ROLE_HOT;
-    expected[LANES-1] = ROLE_ACTIVE;
 
     // Lane 0 breaks towards auto_end, which sees it at once
     broken[manual_end][0] = 1'b1;
@@ -1274,12 +1270,10 @@ module ldg_lane_set_tb
   // Both master bits at their reset value, and lane 0 fails in both
   // directions, so both ends send the same automatic request with one tag
   task automatic case_equal_masters_same();
-    field_t expected = spare_table();
+    field_t expected = swap_table(0);
     equal_masters = 1;
     reset_all();
     setup_spare("equal masters setup");
-    expected[0] = ROLE_HOT;
-    expected[LANES-1] = ROLE_ACTIVE;
     broken[0][0] = 1'b1;
     broken[1][0] = 1'b1;
     settle("equal masters, one table", 5000);
@@ -1325,11 +1319,9 @@ module ldg_lane_set_tb
   endtask
 
   task automatic case_spare_takeover();
-    field_t expected = spare_table();
+    field_t expected = swap_table(1);
     reset_all();
     setup_spare("takeover setup");
-    expected[1] = ROLE_HOT;
-    expected[LANES-1] = ROLE_ACTIVE;
     broken[0][1] = 1'b1;
     broken[1][1] = 1'b1;
     settle("hot spare takeover");
@@ -1350,14 +1342,12 @@ module ldg_lane_set_tb
   // master commits as soon as the far end's request arrives, a whole LSET
   // round trip before the far end's accept of the master's request could.
   task automatic case_master_early();
-    field_t expected = spare_table();
+    field_t expected = swap_table(1);
     int arrival;
     int switched;
     int started;
     reset_all();
     setup_spare("master early setup");
-    expected[1] = ROLE_HOT;
-    expected[LANES-1] = ROLE_ACTIVE;
     broken[0][1] = 1'b1;
     arrival = -1;
     switched = -1;
@@ -1387,11 +1377,9 @@ module ldg_lane_set_tb
   endtask
 
   task automatic case_auto_forced();
-    field_t expected = spare_table();
+    field_t expected = swap_table(1);
     reset_all();
     setup_spare("forced setup");
-    expected[1] = ROLE_HOT;
-    expected[LANES-1] = ROLE_ACTIVE;
     deskew_fault[1][LANES-1] = 1'b1;
     broken[1][1] = 1'b1;
     settle("automatic accepted without deskew");
@@ -1970,7 +1958,7 @@ module ldg_lane_set_tb
     int other = 1 - reset_end;
     int done;
     field_t roles = spare_table();
-    field_t expected = spare_table();
+    field_t expected = swap_table(0);
     settle(step, 40000);
     expect_table(step, fill_roles(ROLE_ACTIVE), '0);
     expect_dirs(step, fill_roles(ROLE_ACTIVE), '0);
@@ -1991,8 +1979,6 @@ module ldg_lane_set_tb
     // A failed active lane is replaced by the hot spare
     broken[0][0] = 1'b1;
     broken[1][0] = 1'b1;
-    expected[0] = ROLE_HOT;
-    expected[LANES-1] = ROLE_ACTIVE;
     settle({step, ", takeover after the reset"});
     expect_table({step, ", takeover after the reset"}, expected, '0);
     broken[0] = '0;
