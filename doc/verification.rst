@@ -1837,6 +1837,21 @@ that does not name a case of its own with a plusarg.
        and DROP_RX_RESET stays, then packet ends retired at their ACKs in
        the first trial and DROP_TX_RESET 2 at a link reset with nothing
        acknowledged in the second
+   * - transmit buffer frame dropped at its first row
+     - on one VC with nothing else queued, a long packet whose row at the end
+       of its first frame is uncorrectable, then a two-row packet whose last
+       row is uncorrectable with short packets behind it, so that the next
+       frame is taken before the failure comes back
+     - exactly one first-row read cancelled by the buffer and one frame
+       dropped at its first row by the return stage in each trial, the frame
+       ends with EEP at its full length and the first bit, the next packets
+       arrive whole, one uncorrectable read, DROP_CONTINUATION and
+       DROP_RX_RESET stay, no NACK, CRC error or replay, the rows kept from
+       the reservations equal the rows sent plus one per first frame, every
+       frame taken is reported as ended with the words it sent, and the credit
+       is back at ``RX_REGION_ROWS - 1`` once every row is freed. The case is
+       skipped, with a message, where the credit covers a single reservation
+       (``retry_l2_region2``), because no frame can then follow at once.
    * - replay hold and switch
      - a damaged row while replays are held, then an automatic switch
      - delivery

@@ -561,6 +561,18 @@ module tb_retry #(
   int watch_rows_written = 0;
   int watch_rows_read = 0;
 
+  // Credit and frame reports per VC, for the first-row discard case
+  int frames_taken[VCS] = '{default: 0};
+  int frames_reported[VCS] = '{default: 0};
+  int words_reported[VCS] = '{default: 0};
+  int rows_refunded[VCS] = '{default: 0};
+  int whole_refunds[VCS] = '{default: 0};
+  int rows_charged[VCS] = '{default: 0};
+  int words_sent[VCS] = '{default: 0};
+  int first_reads_cancelled[VCS] = '{default: 0};
+  int first_rows_discarded[VCS] = '{default: 0};
+  int txb_fail_reads = 0;
+
   // Transmit monitor
   frame_record_t records[64];
   frame_record_t current;
@@ -824,6 +836,13 @@ module tb_retry #(
     end else begin
       records[seq] = current;
       records[seq].valid = 1'b1;
+
+      // Charge a new data frame its rows, and one more with the first bit
+      if (!current.sof[15]) begin
+        rows_charged[int'(current.sof[10:8])] += (current.words + LANES - 1) / LANES +
+            int'(current.sof[14]);
+        words_sent[int'(current.sof[10:8])] += current.words;
+      end
     end
   endtask
 
@@ -1065,6 +1084,7 @@ module tb_retry #(
   always @(posedge clk) begin
     txb_read_t returning;
     int vc;
+    bit first_read;
     cycle++;
     if (cycle > longint'(CYCLE_LIMIT)) fail("cycle watchdog expired");
 
@@ -1114,6 +1134,7 @@ module tb_retry #(
 
       // Transmit buffer: take this cycle's read
       txb_p1 = '{default: '0};
+      first_read = txb_rd_en && pick_take && !pick_bcast;
       if (txb_rd_en) begin
         vc = int'(txb_rd_vc);
         if (vc >= VCS) fail("read of a VC that does not exist");
@@ -1156,6 +1177,7 @@ module tb_retry #(
           void'(txb_queue[returning.vc].pop_front());
         end
       end
+      if (first_read && txb_p1.cancel) first_reads_cancelled[txb_p1.vc]++;
 
       // Packet source
       for (int v = 0; v < VCS; v++) begin
@@ -1484,6 +1506,23 @@ module tb_retry #(
       if (crc16_error) crc16_errors++;
       if (drop_continuation) continuation_drops++;
       tx_reset_drops += int'(drop_tx_reset);
+      if (txb_rd_valid && txb_rd_fail) txb_fail_reads++;
+      if (pick_take && !pick_bcast) frames_taken[int'(pick_vc)]++;
+      if (sent_valid && !sent_bcast) begin
+        frames_reported[int'(sent_vc)]++;
+        words_reported[int'(sent_vc)] += int'(sent_words);
+      end
+      if (u_link_tx.u_credit.i_refund_valid) begin
+        rows_refunded[int'(u_link_tx.u_credit.i_refund_vc)] +=
+            int'(u_link_tx.u_credit.i_refund_rows);
+        if (int'(u_link_tx.u_credit.i_refund_rows) == limit_rows + 1) begin
+          whole_refunds[int'(u_link_tx.u_credit.i_refund_vc)]++;
+        end
+      end
+      if (u_link_tx.s3.valid && u_link_tx.s3.source == ldg_link_tx_pkg::SOURCE_TXB &&
+          u_link_tx.s3.row == '0 && !u_link_tx.s3_keep) begin
+        first_rows_discarded[int'(u_link_tx.s3.vc)]++;
+      end
       for (int v = 0; v < VCS; v++) held_retired += int'(txb_ends_acked[v]);
       if (drop_rx_reset) rx_reset_drops++;
       if (seq_t'(u_link_tx.u_window.next_r - u_link_tx.u_window.oldest_r) == seq_t'(16)) begin
@@ -2896,6 +2935,241 @@ module tb_retry #(
     generate_on = generating;
   endtask
 
+  // Wait until a VC's receive rows are all freed and its limit has reached the transmitter, then
+  // check that its whole credit is free
+  task automatic check_credit_full(int vc, string name);
+    int available;
+    `WAIT_WHILE(rx_pending[vc].size() != 0 || rx_committed[vc].size() != 0 ||
+                u_link_tx.u_credit.limit_r[vc] != credit_t'(model_limit[vc]),
+                4 * FCT_REFRESH + 400,
+                $sformatf("%s: VC %0d limit did not reach the transmitter", name, vc))
+    wait_cycles(2);
+    available = int'(credit_t'(u_link_tx.u_credit.limit_r[vc] -
+                               u_link_tx.u_credit.charged_r[vc]));
+    if (available != REGION_ROWS - 1) begin
+      fail($sformatf("%s: VC %0d has %0d rows of credit with everything freed, expected %0d",
+                     name, vc, available, REGION_ROWS - 1));
+    end
+  endtask
+
+  // A transmit buffer frame discarded at its first row
+  // A row near the end of a frame fails, and the next frame of the same VC is taken in the cycle
+  // after that frame's last row, before the failure comes back. The buffer cancels that frame's
+  // first read and the transmitter drops it unsent, so its whole reservation must come back and
+  // it must be reported as ended. In the first trial the next frame continues the failing
+  // packet, whose rest is discarded. In the second a two-row packet fails at its last row and
+  // the next packet is taken behind it, then sent whole once the buffer reads it again. Each
+  // trial must see exactly one such discard at the buffer and at the return stage.
+  task automatic first_row_discard();
+    int vc;
+    int failing_id;
+    int fail_row;
+    int error_bytes;
+    int packets;
+    int eep_words;
+    int charge_expected;
+    int words_expected;
+    int takes_expected;
+    int frames_new_expected;
+    int delivered_before;
+    int errors_before;
+    int continuations_before;
+    int rx_reset_before;
+    int rtb_fails_before;
+    int retries_before;
+    int crc8_before;
+    int crc16_before;
+    int nacks_before;
+    int frames_new_before;
+    int fail_reads_before;
+    int taken_before;
+    int reported_before;
+    int words_reported_before;
+    int refunded_before;
+    int whole_before;
+    int charged_before;
+    int words_sent_before;
+    int cancelled_before;
+    int discarded_before;
+    int ready_percent;
+    int reserved;
+    int charged;
+    bit generating;
+    seq_t base;
+
+    // Skip where the credit covers only one reservation, so no frame can follow at once
+    if (REGION_ROWS - 1 < 2 * (limit_rows + 1)) begin
+      $display("[%0d] first-row discard not reachable: %0d rows of credit, %0d a reservation",
+               cycle, REGION_ROWS - 1, limit_rows + 1);
+      return;
+    end
+    generating = generate_on;
+    ready_percent = grp_ready_percent;
+    for (int trial = 0; trial < 2; trial++) begin
+      vc = (trial == 0) ? VCS - 1 : 0;
+      generate_on = 1'b0;
+      `WAIT_WHILE(packets_expected(), 20000, "packets still on their way before the discard")
+      wait_idle();
+      wait_cycles(300);
+      wait_idle();
+      check_credit_full(vc, "before the first-row discard");
+      base = u_link_tx.u_window.next_r;
+      delivered_before = delivered;
+      errors_before = delivered_error;
+      continuations_before = continuation_drops;
+      rx_reset_before = rx_reset_drops;
+      rtb_fails_before = edac_fails;
+      retries_before = retries;
+      crc8_before = crc8_errors;
+      crc16_before = crc16_errors;
+      nacks_before = nacks_sent;
+      frames_new_before = frames_new;
+      fail_reads_before = txb_fail_reads;
+      taken_before = frames_taken[vc];
+      reported_before = frames_reported[vc];
+      words_reported_before = words_reported[vc];
+      refunded_before = rows_refunded[vc];
+      whole_before = whole_refunds[vc];
+      charged_before = rows_charged[vc];
+      words_sent_before = words_sent[vc];
+      cancelled_before = first_reads_cancelled[vc];
+      discarded_before = first_rows_discarded[vc];
+      watch_seq = int'(base);
+      watch_ends = 0;
+
+      // Queue the packets at once on an idle link with the group port always ready
+      grp_ready_percent = 100;
+      if (trial == 0) begin
+        fail_row = limit_rows - 1;
+        error_bytes = limit_rows * ROW_BYTES;
+        make_packet(vc, 2 * limit_rows * ROW_BYTES + 5);
+        failing_id = next_id - 1;
+        make_packet(vc, 7);
+        packets = 2;
+        eep_words = limit_rows * LANES;
+        // The EEP frame with the first bit, then the next packet of 7 bytes
+        charge_expected = (limit_rows + 1) + ((7 + ROW_BYTES - 1) / ROW_BYTES + 1);
+        words_expected = eep_words + 2;
+        // The failing frame, the discarded one and the next packet
+        takes_expected = 3;
+        frames_new_expected = 2;
+      end else begin
+        fail_row = 1;
+        error_bytes = 2 * ROW_BYTES;
+        make_packet(vc, 2 * ROW_BYTES);
+        failing_id = next_id - 1;
+        make_packet(vc, 7);
+        make_packet(vc, ROW_BYTES + 1);
+        packets = 3;
+        eep_words = 2 * LANES;
+        charge_expected = (2 + 1) + ((7 + ROW_BYTES - 1) / ROW_BYTES + 1) + (2 + 1);
+        words_expected = eep_words + 2 + LANES + 1;
+        // The discarded frame is taken again once the buffer reads its first row
+        takes_expected = 4;
+        frames_new_expected = 3;
+      end
+      foreach (txb_queue[vc][i]) begin
+        if (txb_queue[vc][i].id == failing_id && txb_queue[vc][i].row == fail_row) begin
+          txb_queue[vc][i].fail = 1'b1;
+        end
+      end
+      foreach (expected[vc][i]) begin
+        if (expected[vc][i].id == failing_id) begin
+          expected[vc][i].expect_error = 1'b1;
+          expected[vc][i].prefix_rows  = fail_row;
+          expected[vc][i].error_bytes  = error_bytes;
+        end
+      end
+      $display("[%0d] transmit buffer row %0d of packet %0d on VC %0d made uncorrectable", cycle,
+               fail_row, failing_id, vc);
+
+      // Every packet arrives, the failing one in error
+      `WAIT_WHILE(expected[vc].size() != 0, 5000,
+                  "packets around the first-row discard not delivered")
+      wait_idle();
+      wait_cycles(20);
+
+      // The frame behind the failing row must have been dropped at its first row
+      if (first_reads_cancelled[vc] - cancelled_before != 1) begin
+        fail($sformatf("%0d first-row reads cancelled by the buffer, expected 1",
+                       first_reads_cancelled[vc] - cancelled_before));
+      end
+      if (first_rows_discarded[vc] - discarded_before != 1) begin
+        fail($sformatf("%0d frames dropped at their first row by the return stage, expected 1",
+                       first_rows_discarded[vc] - discarded_before));
+      end
+
+      // The failing frame ends EEP after its failing row, and nothing else is refused
+      if (watch_ends != 1 || watch_kind != 2'b11 || watch_words != eep_words ||
+          !watch_sof[14]) begin
+        fail($sformatf(
+             "frame %0d ended %0d times, kind %b, %0d words, first bit %0d, expected EEP %0d",
+             base, watch_ends, watch_kind, watch_words, watch_sof[14], eep_words));
+      end
+      if (frames_new - frames_new_before != frames_new_expected) begin
+        fail($sformatf("%0d new frames sent, expected %0d", frames_new - frames_new_before,
+                       frames_new_expected));
+      end
+      if (delivered - delivered_before != packets || delivered_error - errors_before != 1) begin
+        fail($sformatf("%0d packets delivered with %0d error ends, expected %0d with 1",
+                       delivered - delivered_before, delivered_error - errors_before, packets));
+      end
+      if (txb_fail_reads - fail_reads_before != 1) begin
+        fail($sformatf("%0d uncorrectable transmit buffer reads, expected 1",
+                       txb_fail_reads - fail_reads_before));
+      end
+      if (edac_fails != rtb_fails_before) fail("uncorrectable retry buffer read");
+      if (continuation_drops != continuations_before) fail("DROP_CONTINUATION moved");
+      if (rx_reset_drops != rx_reset_before) fail("DROP_RX_RESET moved");
+      if (crc8_errors != crc8_before || crc16_errors != crc16_before ||
+          nacks_sent != nacks_before) begin
+        fail("far end refused a frame around the discard");
+      end
+      if (retries != retries_before) fail("replay around the first-row discard");
+
+      // Only the rows sent are charged
+      reserved = (frames_taken[vc] - taken_before) * (limit_rows + 1);
+      charged = rows_charged[vc] - charged_before;
+      if (charged != charge_expected) begin
+        fail($sformatf("frames sent on VC %0d take %0d rows of credit, expected %0d", vc, charged,
+                       charge_expected));
+      end
+      if (reserved - (rows_refunded[vc] - refunded_before) != charge_expected) begin
+        fail($sformatf("VC %0d reserved %0d rows and got %0d back, expected to keep %0d", vc,
+                       reserved, rows_refunded[vc] - refunded_before, charge_expected));
+      end
+      if (whole_refunds[vc] - whole_before != 1) begin
+        fail($sformatf("%0d whole reservations given back, expected 1",
+                       whole_refunds[vc] - whole_before));
+      end
+
+      // Every frame taken is reported as ended once, with the words it sent
+      if (frames_taken[vc] - taken_before != takes_expected) begin
+        fail($sformatf("%0d frames taken on VC %0d, expected %0d",
+                       frames_taken[vc] - taken_before, vc, takes_expected));
+      end
+      if (frames_reported[vc] - reported_before != takes_expected) begin
+        fail($sformatf("%0d of %0d frames taken on VC %0d reported as ended",
+                       frames_reported[vc] - reported_before, takes_expected, vc));
+      end
+      if (words_reported[vc] - words_reported_before != words_expected ||
+          words_sent[vc] - words_sent_before != words_expected) begin
+        fail($sformatf("%0d words reported and %0d sent on VC %0d, expected %0d",
+                       words_reported[vc] - words_reported_before,
+                       words_sent[vc] - words_sent_before, vc, words_expected));
+      end
+
+      // The credit comes back whole once everything is freed
+      check_credit_full(vc, "after the first-row discard");
+      check_ends_retired("first-row discard");
+      $display("[%0d] frame behind packet %0d dropped at its first row, %0d rows charged",
+               cycle, failing_id, charged);
+      watch_seq = -1;
+    end
+    grp_ready_percent = ready_percent;
+    generate_on = generating;
+  endtask
+
   initial begin
     int baseline;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -3019,6 +3293,7 @@ module tb_retry #(
     wait_cycles(2000);
     rtb_fault();
     cut_frame_rtb_fail();
+    first_row_discard();
 
     // Replay hold and an automatic lane switch
     $display("[%0d] replay held, then automatic switch", cycle);
