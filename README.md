@@ -232,8 +232,8 @@ layout. The aim is 25% of each period as slack.
 
 The default build was synthesized and timed on an earlier revision's RTL,
 before the lane-set, NACK, receive-queue, credit, drop-count crossing,
-lane-layer and deskew changes, and was not synthesized again. The finished
-layout below is of an earlier revision's LANES=1, VCS=1 build. The LANES=8, VCS=8 figures are from
+lane-layer and deskew changes, and was not synthesized again. The layout
+below is of this revision's LANES=1, VCS=1 build. The LANES=8, VCS=8 figures are from
 the previous revision, before the scrambler, the stuck-lane rules, the
 registered resets and the module splits, and were not measured again.
 
@@ -293,7 +293,7 @@ after the grid is built if a supply shape is left unconnected
 (`syn/pdn_check.tcl`). Hold is repaired after global routing with a margin
 of 0.4 ns, because no later stage repairs it. The extracted parasitics of
 the routed layout have taken up to 0.53 ns of hold slack at output ports that
-global routing had counted, more than that margin (see below), so output
+global routing had counted, more than that margin, so output
 ports get 0.6 ns more (`OUTPUT_HOLD_MARGIN`) during that repair. The minimum
 output delay is lowered by it before the repair (`syn/output_hold_lower.tcl`)
 and restored before the routed design is written and timed
@@ -335,59 +335,47 @@ macros have no -40 C library, so their fast corner is at -55 C. The routed netli
 `results/ihp-sg13g2/ldg/base/6_final.v` under the work folder
 (`build/pnr_LANES1_VCS1`), and the target ends with `make gls` on it.
 
-The last `make pnr` that finished, on 8 cores shared with the test runs,
-laid out the RTL of an earlier revision, before the output hold margin and
-before this revision's changes to the credit charge, the failure policy, the
-replay path, the agreed ALIGN interval, the lane receiver and deskew, and it
-stopped at `scripts/pnr_check.py` on hold. It routed every
-net with no router DRC violation and no antenna violation after repair (75
-diodes), and setup and every crossing bound are met at both corners, but
-nine output ports miss hold at the fast corner by up to 0.091 ns. The setup
-margin was added for this run, because hold delay cells had cost setup on the
-receive queue's paths in an earlier one. The routed netlist
-passes `make gls` (`GLS_NETLIST` set to `6_final.v`): all 48 packets
-delivered, and every control output of both ends known from reset on.
+`make pnr` of this revision's RTL on 8 cores (with a `.ci/run` beside it at a
+lower priority) routed every net with no router DRC violation and no antenna
+violation after repair, and met setup, hold and every crossing bound at both
+corners, so `scripts/pnr_check.py` passed. The target then ran `make gls` on
+the routed `6_final.v`: all 48 packets delivered, and every control output of
+both ends known from reset on. `make gls` on the netlist of
+`make synth SYNTH_PARAMS=LANES=1,VCS=1` passes as well. After the repair that follows global routing,
+the worst hold slack was +0.323 ns against the lowered output constraint.
 
 | figure | value |
 |---|---|
-| die area | 5.32 mm2 |
-| core area | 5.12 mm2 |
+| die area | 5.39 mm2 |
+| core area | 5.19 mm2 |
 | utilization | 41%, macros included |
-| instances | 72,414 without filler, five macros, 16,415 repair buffers and 75 diodes included |
-| signal nets, unrouted | 72,195, none |
+| instances | 74,566 without filler, five macros, 16,992 repair buffers and 93 diodes included |
+| signal nets, unrouted | 74,335, none |
 | router DRC violations | 0 |
 | antenna violations after repair | 0 nets, 0 pins |
-| link clock setup, slow and fast corner | +1.266 ns, +6.569 ns |
-| user clock setup, slow and fast corner | +1.157 ns, +3.678 ns |
-| link I/O clock setup, slow and fast corner | +6.406 ns, +7.647 ns |
-| user I/O clock setup, slow and fast corner | +2.344 ns, +5.193 ns |
-| link clock hold, slow and fast corner | +0.413 ns, +0.178 ns |
-| user clock hold, slow and fast corner | +0.170 ns, +0.114 ns |
-| link I/O clock hold, slow and fast corner | +0.883 ns, -0.017 ns |
-| user I/O clock hold, slow and fast corner | +0.716 ns, -0.091 ns |
-| worst crossing slack, slow corner | +5.346 ns link to user, +3.261 ns user to link, +5.300 ns link to user I/O |
-| stage times | synthesis 7 min, floorplan 2 min, placement 21 min, clock tree 6 min, global routing 17 min, detailed routing with antenna repair 122 min, 183 min to the final report |
+| link clock setup, slow and fast corner | +1.430 ns, +6.602 ns |
+| user clock setup, slow and fast corner | +1.766 ns, +3.973 ns |
+| link I/O clock setup, slow and fast corner | +5.284 ns, +7.192 ns |
+| user I/O clock setup, slow and fast corner | +1.179 ns, +4.652 ns |
+| link clock hold, slow and fast corner | +0.466 ns, +0.184 ns |
+| user clock hold, slow and fast corner | +0.274 ns, +0.180 ns |
+| link I/O clock hold, slow and fast corner | +1.422 ns, +0.225 ns |
+| user I/O clock hold, slow and fast corner | +1.160 ns, +0.142 ns |
+| worst crossing slack, slow corner | +6.277 ns link to user, +3.249 ns user to link, +4.876 ns link to user I/O |
+| stage times | synthesis 4 min, floorplan 1 min, placement 10 min, clock tree 4 min, global routing 13 min, detailed routing with antenna repair 89 min, 130 min to the final report |
 
-The hold misses are the outputs `o_irq`, `o_apb_pslverr` and `o_apb_pready`
-(-0.08 to -0.09 ns) and `o_phy_tx_k[3:1]`, `o_phy_tx_data[2]`,
-`o_phy_tx_data[7]` and `o_phy_pd` (-0.01 to -0.02 ns), each driven straight
-from its flop through an output buffer. The 1.0 ns source latency of the I/O
-clocks and the 0.2 ns minimum output delay make each output hold its value
-until 0.8 ns after this block's clock edge. After global routing, where hold
-is repaired, the estimated parasitics put the user clock's insertion delay at
-the fast corner at 1.05 ns, and `o_irq` had 0.44 ns of hold slack. The
-extracted parasitics of the routed clock nets put it at 0.54 ns, so the slack
-fell by half a nanosecond, more than the 0.4 ns margin.
+The worst hold path at each I/O clock runs from a flop straight to its output
+through an output buffer (`o_bc_tx_ready` at +0.142 ns, `o_phy_tx_k[0]` at
++0.225 ns, fast corner). The APB inputs reach only the flops that register
+the setup phase, each reset input reaches only its reset flop, and no output
+depends on a reset input through logic. The worst link-clock setup path runs
+inside the receive queue's operation memory, and the worst user-clock setup
+path runs from the `i_tx_tvalid` input into the transmit buffer's count of
+packet starts.
 
-The APB inputs reach only the flops that register the setup phase, each
-reset input reaches only its reset flop, and no output depends on a reset
-input through logic. The worst link-clock setup path runs inside the receive
-queue's operation memory, and the worst user-clock setup path runs from the
-`i_tx_tvalid` input into the transmit buffer's count of packet starts.
-
-The flow's final report also lists five address and data pins of the
-receive buffer's SRAM macros over the macro library's 0.6 ns maximum slew
-(up to 1.21 ns), and clock-tree leaf buffers over a fanout of 8 (up to 22).
+The flow's final report also lists one net in the lane over the library's
+maximum slew (2.98 ns against 2.51 ns, a `sg13g2_nor3_1` driving three
+inputs), and clock-tree leaf buffers over a fanout of 8 (up to 22).
 `scripts/pnr_check.py` checks neither.
 
 ### Proofs, coverage and mutants
@@ -438,8 +426,7 @@ The Murphi models (`make model`, outside CI) are described in
 
 | item | reason |
 |---|---|
-| `make pnr` has not been completed on this revision's RTL | the last finished layout, of an earlier revision, missed hold at nine output ports at the fast corner, worst -0.091 ns (`o_irq`, `o_apb_pslverr`, `o_apb_pready`) and -0.017 ns (`o_phy_tx_k`, `o_phy_tx_data`, `o_phy_pd`), with routing, router DRC, antennas, setup and the crossing bounds clean at both corners and the routed netlist passing `make gls`. Hold is repaired on global-route parasitics, which put the fast-corner user clock insertion at 1.05 ns where the routed, extracted clock nets give 0.54 ns, and no later stage repairs hold. The output ports now get 0.6 ns more hold margin during that repair (see Layout). A `make pnr` of this revision's RTL before the lane receiver and deskew changes had every hold slack after global routing at +0.400 ns or more against the lowered output constraint, and its first detailed routing ended with no violation, but its antenna repair, final routing and report did not finish in the time given to it, so the hold result after routing, the layout of the final RTL and its netlist test are still to be run |
-| five address and data pins of the receive buffer's SRAM macros exceed the library's maximum slew (up to 1.21 ns against 0.6 ns), and clock-tree leaf buffers exceed a fanout of 8 (up to 22) in the layout | `scripts/pnr_check.py` checks neither |
+| one net in the lane exceeds the library's maximum slew (2.98 ns against 2.51 ns), and clock-tree leaf buffers exceed a fanout of 8 (up to 22) in the layout | `scripts/pnr_check.py` checks neither |
 | `top_mlane_takeover_l3` and `top_mlane_takeover_l4` are listed as failing (xfail) | a lane that fails during the LSET exchange of a manual swap misses 312 link cycles. At LANES=4 trials 14 and 74 (322, a lost lock and a stuck lane as B's answer leaves B), 34 (323, as the answer reaches A), 96 (316) and 114 (314, as A's request reaches B) miss it, and at LANES=3 trial 14 (313). In trials 14 and 114 at LANES=4, B's automatic accept comes 75 and 67 link cycles after A's automatic request, and A's switching pair 67 link cycles after that accept. The end that sees the failure holds its automatic request until the far end's switching ALIGN pair of the swap arrives (review row 78). Every other trial of the sweeps meets 312 |
 | `top_mlane_takeover_l5` is listed as failing (xfail) | it passes in this revision's run (worst 306), only because its trials' timing moved. The testbench's link model charges a cut copy of a frame that it sees as broken by its word count while the receiver stores the replay, so its count of rows received is one short and its credit check stops the test (review row 79). The receiver's limit is exactly the rows read plus the region |
 | a takeover after a failure during a manual swap's LSET exchange reaches 285 to 307 link cycles at LANES 3, 5 and 8 | inside the 312 limit, above the 280 aimed at in the takeover budget (`top_mlane_takeover_l3`, `_l5`, `_l8`). Every trial above 280 in the sweeps is one of these |
