@@ -101,9 +101,10 @@ make lint test elab formal coverage mutants
 ```
 
 `.ci/run` installs what is missing and runs this command, and prints the time
-of each phase. On 6 cores or more, lint, elaboration and the proofs run beside
-the tests at a lower priority. On fewer cores they run after the tests,
-because beside them the proofs starve and reach their time-out. Builds and
+of each phase. On 6 cores or more, lint and elaboration run beside the tests
+at a lower priority and the proofs beside them at the same priority. On fewer
+cores they run after the tests, because beside them the proofs starve and
+reach their time-out. Builds and
 tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
 below 1 GB. The aim is half an hour on 8 cores. On this machine's 8 cores,
