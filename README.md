@@ -109,13 +109,12 @@ tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
 below 1 GB. The aim is half an hour on 8 cores. On this machine's 8 cores,
 `.ci/run` on a clean clone of this revision's code with an empty home folder
-took 51 minutes, sharing the cores with a layout and a second CI run at a
-lower priority than the layout: 47 minutes on the tests (9,080 CPU seconds:
-conversion 696, compilation 5,707 and test runs 2,677; 303 passed, 4 of the
-5 tests listed under Known issues failed as listed and 1 of them passed),
-with lint (360 s), elaboration (342 s) and the proofs (the slowest 935 s)
-beside them, then coverage (37 s) and mutants (182 s). A 2-core machine has
-not been timed. At about 10,000
+took 28 minutes with nothing else loading the machine: 25 minutes on the tests
+(9,535 CPU seconds: conversion 744, compilation 6,015 and test runs 2,775;
+313 passed, 9 of the 10 tests listed under Known issues failed as listed and
+1 of them passed), with lint (193 s), elaboration (193 s) and the proofs (the
+slowest 335 s) beside them, then coverage (38 s) and mutants (163 s). A 2-core
+machine has not been timed. At about 10,000
 CPU seconds of tests it needs about an hour and a half for the tests alone,
 close to the 120 minutes that CI allows.
 
@@ -183,9 +182,9 @@ Of the 5,514 s the runner counts 480 s for conversion, 4,243 s for
 compilation and 782 s for test runs, over the 168 tests of the list at that
 time. The nine top-level builds took 2,823 CPU s and the 71 unit builds 1,900
 CPU s. The longest runs were `top_recovery_time_l4` (146 s) and
-`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 307
-tests, the runner counted 696 s for conversion, 5,707 s for compilation and
-2,677 s for test runs.
+`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 323
+tests, the runner counted 744 s for conversion, 6,015 s for compilation and
+2,775 s for test runs.
 
 ## Measured results
 
@@ -398,10 +397,9 @@ The transmit credit's bound at the receive region needs the far end's region
 size and the frames still open, so its assertion is placed in the top-level
 testbench beside each end's credit unit (`a_in_region` in
 `dv/tb/ldg_tb_credit_check.sv`) and runs in every top-level test. In the
-clean-clone run the proofs took 32 s (arbiter), 104 s
-(retry window), 81 s (sequence acceptance), 324 s (scheduler), 935 s (credit)
-and 646 s (FIFO) beside the tests and a layout, against a time-out of
-1,200 s each.
+clean-clone run the proofs took 2 s (arbiter), 9 s
+(retry window), 5 s (sequence acceptance), 31 s (scheduler), 335 s (credit)
+and 62 s (FIFO) beside the tests, against a time-out of 2,400 s each.
 
 `make coverage` counts each line and branch of the RTL once for its module,
 covered when any instance in any build reached it, and leaves out the
