@@ -1718,6 +1718,17 @@ module tb_retry #(
   // Run on an idle link at the end of the test, because the injected frames
   // take sequence numbers that the transmitter never used.
   // Every packet end returned is retired once, at its ACK or at a link reset
+  // Check the packets and error ends delivered since a count was taken
+  task automatic check_delivered(int delivered_before, int errors_before, int packets,
+                                 int error_ends);
+    if (delivered - delivered_before != packets || delivered_error - errors_before != error_ends)
+    begin
+      fail($sformatf("%0d packets delivered with %0d error ends, expected %0d with %0d",
+                     delivered - delivered_before, delivered_error - errors_before, packets,
+                     error_ends));
+    end
+  endtask
+
   task automatic check_ends_retired(string name);
     wait_cycles(4);
     if (held_retired != held_returned - held_cut) begin
@@ -2640,10 +2651,7 @@ module tb_retry #(
     `WAIT_WHILE(expected[vc_a].size() != 0, 5000, "packets of VC a not delivered after release")
     read_percent[vc_a] = 60;
     wait_cycles(20);
-    if (delivered - delivered_before != 16 || delivered_error - errors_before != 3) begin
-      fail($sformatf("%0d packets delivered with %0d error ends, expected 16 with 3",
-                     delivered - delivered_before, delivered_error - errors_before));
-    end
+    check_delivered(delivered_before, errors_before, 16, 3);
     if (rx_reset_drops - rx_reset_before != 3) begin
       fail($sformatf("DROP_RX_RESET moved by %0d, expected 3", rx_reset_drops - rx_reset_before));
     end
@@ -2907,10 +2915,7 @@ module tb_retry #(
       if (crc16_errors != crc16_before || nacks_sent != nacks_before) begin
         fail("far end refused the EEP frame");
       end
-      if (delivered - delivered_before != 2 || delivered_error - errors_before != 1) begin
-        fail($sformatf("%0d packets delivered with %0d error ends, expected 2 with 1",
-                       delivered - delivered_before, delivered_error - errors_before));
-      end
+      check_delivered(delivered_before, errors_before, 2, 1);
       if (continuation_drops - continuations_before != 2) begin
         fail($sformatf("DROP_CONTINUATION moved by %0d, expected 2",
                        continuation_drops - continuations_before));
@@ -3110,10 +3115,7 @@ module tb_retry #(
         fail($sformatf("%0d new frames sent, expected %0d", frames_new - frames_new_before,
                        frames_new_expected));
       end
-      if (delivered - delivered_before != packets || delivered_error - errors_before != 1) begin
-        fail($sformatf("%0d packets delivered with %0d error ends, expected %0d with 1",
-                       delivered - delivered_before, delivered_error - errors_before, packets));
-      end
+      check_delivered(delivered_before, errors_before, packets, 1);
       if (txb_fail_reads - fail_reads_before != 1) begin
         fail($sformatf("%0d uncorrectable transmit buffer reads, expected 1",
                        txb_fail_reads - fail_reads_before));
