@@ -797,7 +797,10 @@ packet is open, or while the VC is discarding, is accepted, not stored, and
 counts once in DROP_CONTINUATION. A VC discards after an EEP frame and after its
 receive buffer was emptied in the middle of a packet, until a frame with the
 first bit. A frame with the first bit that arrives while a packet is open ends
-the open packet with an error end beat and counts once in DROP_RX_RESET.
+the open packet with an error end beat and counts once in DROP_RX_RESET. The
+packet is ended when the frame's SOF is taken (a good SOF numbered E), so it
+stays ended when that frame is then dropped or cut, and the frame that comes
+again in the replay meets a VC with no packet open.
 
 Such a frame needs one buffer operation for the error end row besides those of
 its own rows, and the buffer takes one operation a cycle. When two or more
