@@ -1879,6 +1879,18 @@ that does not name a case of its own with a plusarg.
        a packet open, a VC emptied around first, end and error end frames,
        a second error end row before a row is read
      - error end beats, DROP_RX_RESET, DROP_CONTINUATION, rows freed
+   * - first frame dropped into an open packet
+     - on every VC in turn, after a link reset: a first frame ending EOF,
+       then a first frame numbered E into its open packet, dropped after some
+       of its rows were written, once by a bad CRC-16 and once by a damaged
+       third row, then the same frame again, good
+     - before the frame comes again, the open packet's rows committed with an
+       error end row after them and the dropped rows rewound, then the open
+       packet ended in error at its full length and the new packet whole,
+       DROP_RX_RESET exactly 1, CRC16_ERR 1 for the bad CRC-16 and 0 for the
+       damaged row, a NACK with E and the next recovery number, exactly one
+       recovery, which has ended, DROP_CONTINUATION unchanged, and the rows
+       of both packets, the error end row and the new packet's end row freed
 
 ``retry_stalled_port_*`` run the case of first frames into the open packets
 of a stalled receive port alone (``+stalled_port``), ``retry_cut_replay_*``

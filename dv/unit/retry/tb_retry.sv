@@ -540,6 +540,8 @@ module tb_retry #(
   bit early_ack = 1'b0;
   seq_t early_ack_seq = '0;
   recovery_t nack_recovery_seen = '0;
+  seq_t nack_seq_sent = '0;
+  recovery_t nack_recovery_sent = '0;
   int drop_nack = 0;
   int drop_fct = 0;
   int grp_ready_percent = 85;
@@ -1313,6 +1315,8 @@ module tb_retry #(
       // Reverse channel: the far transmitter sends the receiver's requests
       if (b_nack_taken) begin
         nacks_sent++;
+        nack_seq_sent = b_nack_seq;
+        nack_recovery_sent = b_nack_recovery;
         if (drop_nack > 0) drop_nack--;
         else if (cycle >= nack_blackout_until) begin
           push_reverse('{REV_NACK, b_nack_seq, b_nack_recovery, '0, '0, 0});
@@ -1664,7 +1668,8 @@ module tb_retry #(
   // transmitter, so that the receiver can be given a sequence the
   // transmitter never makes.
   task automatic inject_frame(int vc, seq_t seq, bit first, logic [1:0] kind, int id,
-                              int first_byte, int bytes, bit truncated = 1'b0);
+                              int first_byte, int bytes, bit truncated = 1'b0,
+                              bit bad_crc = 1'b0, int damaged_row = -1);
     word_t sof;
     word_t payload[$];
     word_t end_word;
@@ -1694,6 +1699,7 @@ module tb_retry #(
     crc = tb_crc16_byte(crc, CODE_END);
     crc = tb_crc16_byte(crc, end_byte1);
     end_word = {crc[7:0], crc[15:8], end_byte1, CODE_END};
+    if (bad_crc) end_word[16] = !end_word[16];
 
     // Send it as rows of LANES words
     index = 0;
@@ -1703,6 +1709,7 @@ module tb_retry #(
       item.sof_valid = index == 0;
       item.sof = sof;
       item.frame_seq = seq;
+      item.damaged = index / LANES == damaged_row;
       while (item.count < LANES && index < words) begin
         item.data[item.count] = payload[index];
         item.count++;
@@ -2499,6 +2506,132 @@ module tb_retry #(
     end
     if (nacks_sent != nacks_before) fail("NACK sent while the credit was filled");
     $display("[%0d] second error end taken with nothing read, region never overfilled", cycle);
+  endtask
+
+  // A first frame into an open packet, dropped after some of its rows were written
+  // The open packet is ended when the frame's SOF is taken, so it stays ended when the frame is
+  // dropped, and the frame sent again starts a packet of its own. Every VC is run twice, with a
+  // bad CRC-16 and with a damaged payload row, from a link reset each time.
+  task automatic first_frame_dropped();
+    int new_rows;
+    int open_id;
+    int new_id;
+    int open_bytes;
+    int new_bytes;
+    int rx_reset_before;
+    int continuation_before;
+    int crc16_before;
+    int nacks_before;
+    int delivered_before;
+    int errors_before;
+    int freed_before;
+    int cases;
+    bit bad_crc;
+    string name;
+    recovery_t recovery_before;
+    expect_t entry;
+
+    new_rows = 4;
+    open_bytes = limit_rows * ROW_BYTES;
+    cases = 0;
+    ack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    nack_blackout_until = cycle + 64'(CYCLE_LIMIT);
+    for (int vc = 0; vc < VCS; vc++) begin
+      for (int damage = 0; damage < 2; damage++) begin
+        bad_crc = damage == 0;
+        if (bad_crc) name = $sformatf("first frame on VC %0d dropped by a bad CRC-16", vc);
+        else name = $sformatf("first frame on VC %0d dropped by a damaged row", vc);
+        $display("[%0d] %s while its packet is open", cycle, name);
+        link_reset_pulse();
+        read_percent[vc] = 0;
+        open_id = next_id;
+        new_id = next_id + 1;
+        next_id += 2;
+        new_bytes = (new_rows - 1) * ROW_BYTES + random_range(1, ROW_BYTES);
+        rx_reset_before = rx_reset_drops;
+        continuation_before = continuation_drops;
+        crc16_before = crc16_errors;
+        nacks_before = nacks_sent;
+        delivered_before = delivered;
+        errors_before = delivered_error;
+        freed_before = freed[vc];
+        recovery_before = u_link_rx.u_seq.recovery_r;
+
+        // Expect the open packet ended after its rows, then the new packet whole
+        entry = '{default: 0};
+        entry.id = open_id;
+        entry.bytes = open_bytes;
+        entry.expect_error = 1'b1;
+        entry.prefix_rows = limit_rows;
+        entry.error_bytes = open_bytes;
+        expected[vc].push_back(entry);
+        entry = '{default: 0};
+        entry.id = new_id;
+        entry.bytes = new_bytes;
+        entry.prefix_rows = new_rows;
+        expected[vc].push_back(entry);
+
+        // Open a packet with a first frame that ends with EOF
+        inject_frame(vc, seq_t'(0), 1'b1, 2'b01, open_id, 0, open_bytes);
+        `WAIT_WHILE(rx_committed[vc].size() != limit_rows, 5000, "first frame not stored")
+
+        // Send a first frame numbered E that is dropped at its END or at its third row
+        inject_frame(vc, seq_t'(1), 1'b1, 2'b10, new_id, 0, new_bytes, 1'b0, bad_crc,
+                     bad_crc ? -1 : 2);
+        `WAIT_WHILE(nacks_sent == nacks_before, 5000, $sformatf("%s: no NACK", name))
+        if (nack_seq_sent != seq_t'(1) || nack_recovery_sent != recovery_t'(recovery_before + 1))
+        begin
+          fail($sformatf("%s: NACK %0d with recovery %0d, expected NACK 1 with recovery %0d", name,
+                         nack_seq_sent, nack_recovery_sent, recovery_t'(recovery_before + 1)));
+        end
+
+        // The error end row is committed and the dropped frame's rows rewound
+        wait_cycles(20);
+        if (rx_pending[vc].size() != 0 || rx_committed[vc].size() != limit_rows + 1 ||
+            !rx_committed[vc][limit_rows].last || !rx_committed[vc][limit_rows].error ||
+            rx_committed[vc][limit_rows].bytes != 0) begin
+          fail($sformatf("%s: %0d rows committed and %0d pending, expected %0d with an error end",
+                         name, rx_committed[vc].size(), rx_pending[vc].size(), limit_rows + 1));
+        end
+
+        // Send the frame again, good, as the replay would
+        inject_frame(vc, seq_t'(1), 1'b1, 2'b10, new_id, 0, new_bytes);
+        `WAIT_WHILE(u_link_rx.u_seq.expected_r != seq_t'(2), 5000,
+                    $sformatf("%s: frame sent again not taken", name))
+        read_percent[vc] = 100;
+        `WAIT_WHILE(expected[vc].size() != 0, 5000,
+                    $sformatf("%s: packets around the dropped frame not delivered", name))
+        wait_cycles(20);
+        read_percent[vc] = 60;
+
+        // One packet ended in error and counted, one whole, one recovery
+        check_delivered(delivered_before, errors_before, 2, 1);
+        if (rx_reset_drops - rx_reset_before != 1) begin
+          fail($sformatf("%s: DROP_RX_RESET moved by %0d, expected 1", name,
+                         rx_reset_drops - rx_reset_before));
+        end
+        if (crc16_errors - crc16_before != int'(bad_crc)) begin
+          fail($sformatf("%s: CRC16_ERR moved by %0d, expected %0d", name,
+                         crc16_errors - crc16_before, bad_crc));
+        end
+        if (continuation_drops != continuation_before) begin
+          fail($sformatf("%s: DROP_CONTINUATION moved", name));
+        end
+        if (recovery_t'(u_link_rx.u_seq.recovery_r - recovery_before) != recovery_t'(1) ||
+            u_link_rx.u_seq.recovering_r) begin
+          fail($sformatf("%s: recovery number moved by %0d, recovering %0d, expected 1 and 0",
+                         name, recovery_t'(u_link_rx.u_seq.recovery_r - recovery_before),
+                         u_link_rx.u_seq.recovering_r));
+        end
+        if (freed[vc] - freed_before != limit_rows + new_rows + 2) begin
+          fail($sformatf("%s: %0d rows freed, expected %0d", name, freed[vc] - freed_before,
+                         limit_rows + new_rows + 2));
+        end
+        cases++;
+      end
+    end
+    $display("[%0d] %0d first frames dropped into open packets, each packet ended once", cycle,
+             cases);
   endtask
 
   // First frames into an open packet on a stalled VC, then whole packets on another VC
@@ -3423,6 +3556,7 @@ module tb_retry #(
     error_end_emptied();
     reset_end_emptied();
     second_error_end_taken();
+    first_frame_dropped();
 
     $display("packets delivered %0d (%0d with an error end), broadcasts %0d", delivered,
              delivered_error, bc_delivered);
