@@ -499,19 +499,22 @@ there against what the test caused, as the table shows.
        exactly. At a user-domain reset and in the directed cases the lost
        packets exactly (see Loss model)
    * - DROP_RX_RESET
-     - ``loss_link_reset`` and ``loss_far_reset`` (both ends), and
+     - ``loss_link_reset`` and ``loss_far_reset`` (both ends),
        ``loss_user_reset`` with and without ``+CONTINUATION`` (the resetting
-       end)
+       end), and ``first_open`` (a first frame into an open packet)
      - at the far end of a link reset the error end beats at its sinks,
        exactly. At the resetting end the lost packets of the far end that it
        held (a range over the frames of its last cycles), and at a user-domain
        reset those lost packets exactly. A packet already ended with an error
        end beat and then emptied counts once (``loss_error_end``), and so does
        each packet lost by two link resets close together
-       (``loss_double_reset``)
+       (``loss_double_reset``). A packet that a first frame ended counts once
+       (``first_open``)
    * - DROP_CONTINUATION
-     - ``loss_user_reset`` with and without ``+CONTINUATION``, and
-       ``loss_edac_fail`` (frames that follow an EEP replay)
+     - ``loss_user_reset`` with and without ``+CONTINUATION``,
+       ``loss_edac_fail`` (frames that follow an EEP replay) and
+       ``first_open`` (the replayed frames of a packet that a first frame
+       ended)
      - the frames that arrive with no open packet, exactly in the directed
        cases and as a range over the frames accepted between the end of a
        user-domain reset and the opening of its ports
@@ -662,6 +665,17 @@ Tests
        damaged after the request leaves
      - B's NACK at A before A's switch, A's first replayed SOF after it,
        RETRY at A 0 while the replay waits and 1 after it, 0 at B
+   * - ``first_open``
+     - LANES 1 and 4, and LANES 8 with VCS 8
+     - packets of three and four frames on every VC both ways, and on each VC
+       in turn one later frame of a packet of A (the second to the last,
+       drawn at random) sent on by the channel with the first bit set and a
+       good CRC-8, so that it fails its CRC-16 at B and A replays it as sent
+     - the forged SOF replaced on the line, the packet at B ended after its
+       frames before the forged one with an error end beat, every other
+       packet whole, and per case DROP_RX_RESET 1, CRC16_ERR 1 and
+       DROP_CONTINUATION equal to the frames of the packet from the forged
+       one on at B, RETRY 1 at A, every other counter zero
    * - ``takeover_retry``
      - LANES 4
      - ACK_TIMEOUT 4,000 at both ends, the highest lane a hot spare, VC 0

@@ -808,6 +808,7 @@ module ldg_tb_top
   `include "ldg_tb_test_burst_recovery.svh"
   `include "ldg_tb_test_align.svh"
   `include "ldg_tb_test_replay_rules.svh"
+  `include "ldg_tb_test_first_open.svh"
 
   // Select and run the test
   string test_name;
@@ -937,6 +938,7 @@ module ldg_tb_top
   `LDG_TB_TEST(replay_acked)
   `LDG_TB_TEST(replay_held)
   `LDG_TB_TEST(recovery_switch_slip)
+  `LDG_TB_TEST(first_open)
 
 `undef LDG_TB_TEST
 
