@@ -109,14 +109,15 @@ tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
 below 1 GB. The aim is half an hour on 8 cores. On this machine's 8 cores,
 `.ci/run` on a clean clone of this revision's code with an empty home folder
-took 28 minutes with nothing else loading the machine: 25 minutes on the tests
-(9,535 CPU seconds: conversion 744, compilation 6,015 and test runs 2,775;
-313 passed, 9 of the 10 tests listed under Known issues failed as listed and
-1 of them passed), with lint (193 s), elaboration (193 s) and the proofs (the
-slowest 335 s) beside them, then coverage (38 s) and mutants (163 s). A 2-core
-machine has not been timed. At about 10,000
-CPU seconds of tests it needs about an hour and a half for the tests alone,
-close to the 120 minutes that CI allows.
+took 18 minutes with nothing else loading the machine: 16 minutes on the tests
+(6,469 CPU seconds: conversion 550, compilation 3,946 and test runs 1,973;
+316 passed, 9 of the 10 tests listed under Known issues failed as listed and
+1 of them passed), with lint (115 s), elaboration (114 s) and the proofs (the
+slowest 174 s) beside them, then coverage (28 s) and mutants (125 s). A
+2-core machine has not been timed. At the 6,500 CPU seconds of this run it
+needs about an hour for the tests alone, and about an hour and a half on a
+slower host of the same size, which has taken 9,500 CPU seconds for nearly
+the same list, within the 120 minutes that CI allows.
 
 | target | what it does |
 |---|---|
@@ -182,9 +183,9 @@ Of the 5,514 s the runner counts 480 s for conversion, 4,243 s for
 compilation and 782 s for test runs, over the 168 tests of the list at that
 time. The nine top-level builds took 2,823 CPU s and the 71 unit builds 1,900
 CPU s. The longest runs were `top_recovery_time_l4` (146 s) and
-`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 323
-tests, the runner counted 744 s for conversion, 6,015 s for compilation and
-2,775 s for test runs.
+`top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 326
+tests, the runner counted 550 s for conversion, 3,946 s for compilation and
+1,973 s for test runs.
 
 ## Measured results
 
