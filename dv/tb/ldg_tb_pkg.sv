@@ -1293,6 +1293,8 @@ package ldg_tb_pkg;
     int crc8;
     int crc16;
     int bcast_drop;
+    int drop_rx_reset;
+    int drop_continuation;
     bit check_crc8;
     bit check_crc16;
   } expected_t;
@@ -1305,6 +1307,8 @@ package ldg_tb_pkg;
     expected.crc8 = 0;
     expected.crc16 = 0;
     expected.bcast_drop = 0;
+    expected.drop_rx_reset = 0;
+    expected.drop_continuation = 0;
     expected.check_crc8 = 1'b1;
     expected.check_crc16 = 1'b1;
     return expected;
@@ -1429,8 +1433,10 @@ package ldg_tb_pkg;
       expect_equal($sformatf("end %s EDAC_CORRECT", name), c.edac_correct, 0);
       expect_equal($sformatf("end %s EDAC_FAIL", name), c.edac_fail, 0);
       expect_equal($sformatf("end %s DROP_TX_RESET", name), c.drop_tx_reset, 0);
-      expect_equal($sformatf("end %s DROP_RX_RESET", name), c.drop_rx_reset, 0);
-      expect_equal($sformatf("end %s DROP_CONTINUATION", name), c.drop_continuation, 0);
+      expect_equal($sformatf("end %s DROP_RX_RESET", name), c.drop_rx_reset,
+                   expected.drop_rx_reset);
+      expect_equal($sformatf("end %s DROP_CONTINUATION", name), c.drop_continuation,
+                   expected.drop_continuation);
       expect_equal($sformatf("end %s BCAST_DROP", name), c.bcast_drop, expected.bcast_drop);
       expect_equal($sformatf("end %s BABBLE", name), c.babble, 0);
     endfunction

@@ -145,31 +145,18 @@ task automatic first_open_forge(inout first_open_case_t c);
            link_cycles(0, u_link.hit_time[AB][c.lane]));
 endtask
 
-// Compare the counters of one end since the last clear, RX_ERROR with the lane-error reference
-task automatic first_open_counters(input int vc, input int end_id, input int retry,
-                                   input int crc16, input int drop_rx, input int continuation);
+// Check the counters of one end since the last clear, RX_ERROR against the lane-error reference
+task automatic first_open_counters(input int end_id, input int retry, input int crc16,
+                                   input int drop_rx, input int continuation);
+  expected_t expected;
   counters_t c;
-  string name;
-  int direction;
-  direction = end_id == END_B ? AB : BA;
-  name = $sformatf("vc %0d: end %s", vc, end_name(end_id));
-  read_counters(end_id, c);
-  print_counters(end_id, c);
-  for (int l = 0; l < TB_MAX_LANES; l++) begin
-    expect_equal($sformatf("%s RX_ERROR[%0d]", name, l), c.rx_error[l],
-                 l < LANES ? lane_errors[direction][l] - lane_error_base[direction][l] : 0);
-    expect_equal($sformatf("%s LANE_DISCONNECT[%0d]", name, l), c.lane_disconnect[l], 0);
-  end
-  expect_equal({name, " RETRY"}, c.retry, retry);
-  expect_equal({name, " CRC8_ERR"}, c.crc8, 0);
-  expect_equal({name, " CRC16_ERR"}, c.crc16, crc16);
-  expect_equal({name, " EDAC_CORRECT"}, c.edac_correct, 0);
-  expect_equal({name, " EDAC_FAIL"}, c.edac_fail, 0);
-  expect_equal({name, " DROP_TX_RESET"}, c.drop_tx_reset, 0);
-  expect_equal({name, " DROP_RX_RESET"}, c.drop_rx_reset, drop_rx);
-  expect_equal({name, " DROP_CONTINUATION"}, c.drop_continuation, continuation);
-  expect_equal({name, " BCAST_DROP"}, c.bcast_drop, 0);
-  expect_equal({name, " BABBLE"}, c.babble, 0);
+  expected = clean_expectation();
+  expected.retry_min = retry;
+  expected.retry_max = retry;
+  expected.crc16 = crc16;
+  expected.drop_rx_reset = drop_rx;
+  expected.drop_continuation = continuation;
+  check_counters(end_id, expected, c);
 endtask
 
 // One case on one VC, with every VC of both ends backlogged
@@ -224,8 +211,8 @@ task automatic first_open_case(input int vc, output first_open_case_t c);
            env.link.replayed_frames[END_A] - replayed_before);
 
   // One replay at A, and at B the forged frame, the packet it ended and the frames left of P
-  first_open_counters(vc, END_A, 1, 0, 0, 0);
-  first_open_counters(vc, END_B, 0, 1, 1, c.frames - c.forged_frame + 1);
+  first_open_counters(END_A, 1, 0, 0, 0);
+  first_open_counters(END_B, 0, 1, 1, c.frames - c.forged_frame + 1);
   report_mismatches($sformatf("first frame into the open packet of vc %0d", vc));
   clear_all_counters();
 endtask
