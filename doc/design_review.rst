@@ -892,14 +892,14 @@ the design (or the reason for none) and the test or run that covers it. A row wh
      - top_mlane_one_active_l2 (B's NACK seen on lane 1, replay starts at
        B's E, no duplicate, takeover 183 cycles)
    * - 75
-     - The far-end-quiet takeover was budgeted as 217 plus loss of signal
-       with no bound on the PHY's loss-of-signal time, so the 312-cycle
-       limit could not be checked for that failure.
+     - The far-end-quiet takeover was budgeted as the loss-of-lock total
+       plus loss of signal with no bound on the PHY's loss-of-signal time,
+       so the 312-cycle limit could not be checked for that failure.
      - low
      - The PHY interface requires ``i_phy_rx_lol`` within 64 link cycles of
-       the far transmitter going quiet, which gives 281 cycles at K 3 and
-       293 at K 1. The testbench PHY asserts it about one cycle after the
-       quiet word arrives.
+       the far transmitter going quiet, which bounds that takeover in the
+       takeover budget of the specification. The testbench PHY asserts it
+       about one cycle after the quiet word arrives.
      - none beyond the existing quiet-lane tests, which use the
        testbench PHY and do not exercise a slow loss of signal
    * - 76

@@ -1872,10 +1872,10 @@ is 280 link cycles so that channel and traffic variation stay inside the
      - 4
      - 19, whatever the word
      - loss of signal in the PHY (64 at most, see PHY interface), then 4
-   * - automatic request sent by R (three LSET rows at R's PHY port)
-     - 7
-     - 7
-     - 7
+   * - automatic request sent by R (four LSET rows at R's PHY port)
+     - 8
+     - 8
+     - 8
    * - request to S: channel, skew, deskew, LSET decode
      - 70
      - 70
@@ -1903,18 +1903,17 @@ is 280 link cycles so that channel and traffic variation stay inside the
      - 30
      - 30
    * - total at ``LANES`` 4, K 3
-     - 217
-     - 232
-     - 281
+     - 218
+     - 233
+     - 282
    * - total at ``LANES`` 2, K 1
-     - 229
-     - 244
-     - 293
+     - 230
+     - 245
+     - 294
 
-Three totals are above the aim of 280 cycles: a lane stuck on a data word at
-K 1, and a far end that goes quiet at K 3 and at K 1 with the full 64 cycles
-of loss of signal.
-They keep 10 cycles or more inside the limit.
+Two totals are above the aim of 280 cycles: a far end that goes quiet, at K 3
+and at K 1, with the full 64 cycles of loss of signal. They keep 18 cycles or
+more inside the limit.
 
 Three rules keep the middle stages to one crossing of the channel each way.
 R sends NACK rows while its link is down, on its hot spares too, so S knows E

@@ -442,7 +442,7 @@ The Murphi models (`make model`, outside CI) are described in
 | `top_mlane_pair_burst_l8` fails (xfail) | in the phase where the PHY repeats the first word of the pair, a 4-word burst from two words before the pair on lane 0 at skew 0 takes 240 link cycles to the first resent beat against 234. The receiver sees five damaged words in a row where four were sent: it takes the word at P as the first slot of a lost pair and the repeat as the second, so the real second ALIGN word is the first word after the run, and the seed load and the deskew mark come one word early. The lane's data is wrong until its next regular pair, as Scrambling and alternation in the specification allows for a slip of a word that a burst damages. Every other trial of the test meets 234 (worst 223 at LANES=4) |
 | `top_recovery_switch_slip_l4_i255`, `_l4_i255_b` and `_l8_i255` fail (xfail) | at ALIGN_INTERVAL 255, a burst of 2 to 4 words that ends directly before the far end's lane-set switching ALIGN pair, with the PHY dropping the pair's first word, takes up to 379 link cycles to the first resent beat against 234 (LANES=4, lane 0 at skew 0, a 2-word burst, the switching pair 84 rows after a regular pair and 169 before the next). 19 of the 39 such trials miss, and the worst at LANES=8 is 350. The receiver takes the last damaged word as the pair's first word, so the lane's word count and descrambler are one word off until its next regular pair, as Scrambling and alternation in the specification allows. In the worst trial B's NACK leaves 34 link cycles after the damage and A sends frame E again at 100, but that copy reaches B before the regular pair and fails its CRC-16 (CRC16_ERR 1), so a second NACK leaves at 206 and the copy sent at 283 is delivered. In every miss the next regular pair came 142 rows or more after the switching pair. Bursts that end one or two words before the pair, and every trial at ALIGN_INTERVAL 64, meet 234 |
 | a payload that follows a lane's scrambler output for 16 words forms a run and disconnects a healthy lane | the chance is 2^-480 for random data, and the lane reinitializes with nothing lost. Found by reasoning |
-| the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 281 at K 3 and 293 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
+| the far-end-quiet takeover depends on the PHY's loss-of-signal bound of 64 link cycles (budget 282 at K 3 and 294 at K 1, above the 280 aim) | the testbench PHY asserts loss of lock about one cycle after the far end goes quiet, so a slow PHY is not tested |
 | if a failure request replaces a commit's request that the far end had already accepted, the two ends can hold different committed sizes | their tables still agree. The lane-set model compares sizes only in runs without such a replacement |
 | the lane-set models keep one row in flight per direction, and the rejoin model is cut to one failing lane and no repair | models with more did not finish within five minutes (doc/model.rst). Every lane-set model was run again after the start bound of failure handling was added, and the dead-start model that checks the bound is cut to one dead lane, one row in flight per direction and no repair |
 | no test shows that the receive buffer's user side must wait for the taken flag to fall before it raises a drop-count offer | `vc_rx_reopen_*` reset the link domain a few link cycles after the ports open, so that the user side offers the packet ends it took while it still sees the last offer as taken, and they check the counts. A new offer follows the fall of the acknowledge, two link cycles or more after its rise, so in a two-state simulation the link side sees every withdrawn offer even without the wait. A fault that drops the wait passes every `vc_rx_*` test. Found by a fault applied to a copy of the receive read side |
