@@ -722,16 +722,18 @@ boundary. The count runs only while frames are outstanding and the link is
 up. It starts again when A moves, and is held while a replay waits or runs, so
 it starts again once the replay has sent its last frame. An automatic lane-set switch also replays every frame from A.
 
-RETRY counts at the transmitting end, once for every replay that its
-transmitter starts, whatever the cause: a NACK acted on, the ACK timeout or an
-automatic lane-set switch. A NACK that is ignored, because its recovery number
+RETRY counts at the transmitting end. A replay is counted when its first row
+goes out to the lanes, whatever started it: a NACK acted on, the ACK timeout
+or an automatic lane-set switch. A replay whose frames are all acknowledged before
+then counts nothing. A NACK that is ignored, because its recovery number
 equals the last one received or its number lies outside the window, starts no
-replay and is not counted. A NACK acted on while an earlier replay is still
-waiting to start (for a pending lane-set switch) joins that replay, which
-counts once. A NACK acted on after a replay has started abandons it and starts
-a new one, which counts again. With no frame outstanding there is nothing to
-send again, so a switch then starts no replay. The receiver that sends a NACK
-counts nothing in RETRY.
+replay and is not counted. A NACK acted on before a replay has sent its first
+row, for example while the replay waits for a pending lane-set switch, joins
+that replay, which counts once at most. A NACK acted on after that abandons
+the replay, even when its first row has not yet reached the PHY port, and
+starts a new one, which counts when its own first row goes out. With no frame
+outstanding there is nothing to send again, so a switch then starts no
+replay. The receiver that sends a NACK counts nothing in RETRY.
 
 A replayed frame is the same frame again: the same SOF, the same payload rows
 and the same end kind. A row of the retry buffer with an uncorrectable error

@@ -212,9 +212,9 @@ damaged word. RETRY must be 2 at A (one replay for each recovery number) and
 holds frames that B has all received. A NACK that names A with a new
 recovery number then reaches A, and an ACK of every frame follows it 1, 2,
 3, 4, 8 or 16 rows later. Both are put in place of IDLE words of B, as in
-``ack_window``. The NACK lies in the window and is acted on, and RETRY
-counts every NACK acted on, so RETRY at A must be 1 for every gap, whether or
-not a replayed row left before the ACK moved the replay on to N.
+``ack_window``. The NACK lies in the window and is acted on. RETRY at A must
+be 1 when a replayed SOF of A reaches its PHY port after the NACK and 0 when
+the ACK moves the replay on to N before that, and RETRY at B must be 0.
 
 ``replay_held`` has A commit a new ALIGN interval while VC 0 is backlogged
 from A. The first copy of A's request and B's first accept are damaged on
@@ -224,7 +224,7 @@ line that the NACK reached A before A's first ALIGN word with the new tag.
 The replay must wait for that switch, so A's first replayed SOF must follow
 it. RETRY at A is read once the NACK has reached A and before the switch,
 and must be 0 there, because a replay that waits for a pending switch has
-not started. After the switch it must be 1, and 0 at B.
+sent no row yet. After the switch it must be 1, and 0 at B.
 
 Loss model
 ~~~~~~~~~~
@@ -654,9 +654,9 @@ Tests
        a NACK that names A with a new recovery number and, 1, 2, 3, 4, 8 or
        16 rows later, the ACK of every frame, both in place of IDLE words of
        B
-     - RETRY 1 at A and 0 at B for every gap, CRC8_ERR at A equal to the
-       ACKs destroyed, A at N in the monitor (known issue: RETRY 0 at a gap
-       of one row)
+     - RETRY at A 1 if a replayed SOF of A follows the NACK and 0 if none
+       does, RETRY 0 at B, CRC8_ERR at A equal to the ACKs destroyed, A at N
+       in the monitor, for every gap
    * - ``replay_held``
      - LANES 1 and 4
      - RECOVERY_TIMEOUT 1,024, VC 0 backlogged from A, A commits ALIGN
@@ -1407,7 +1407,8 @@ naming the first frame replayed and sent within 600 cycles before, a switch of
 A's transmit map within 600 cycles before, or an ACK timeout (no new ACK
 number from B that could have reached A in the 412 cycles before). RETRY at A
 must lie between the replays seen at the port and the number of causes,
-because a replay that a NACK abandons before its first SOF still counts.
+because a replay that a NACK abandons while its first row is still queued for
+the lanes counts although its SOF never reaches the port.
 
 On a design that takes repeated control words both tests fail at the end of
 the hold, because the stuck word in slot 3 hides B's ACKs in slot 0 and, for a

@@ -3315,9 +3315,10 @@ endfunction
 // Give every replay that A started since from a cause of its own: a NACK of B with a new
 // recovery number that names the first replayed frame, a switch of A's lane map, or an ACK
 // timeout. A NACK of B that only repeats the recovery number of the one before is no cause.
-// A replay that a NACK abandons before its first SOF leaves no trace at the port but still
-// counts, so RETRY is bounded by the causes rather than by the replays seen. A restart that
-// steps forward looks like an ACK moving the replay on and is not seen either.
+// A replay that a NACK abandons while its first row is still queued for the lanes leaves no
+// trace at the port but counts, so RETRY is bounded by the causes rather than by the replays
+// seen. A restart that steps forward looks like an ACK moving the replay on and is not seen
+// either.
 function automatic void mlane_count_replays(input realtime from, input bit print,
                                             output mlane_replays_t count);
   frame_record_t frame;

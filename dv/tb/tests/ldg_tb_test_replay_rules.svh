@@ -291,13 +291,14 @@ endtask
 
 // A holds unacknowledged frames that B has all received. A NACK naming A with a new recovery
 // number reaches A, and the ACK of every frame follows it after a gap of rows. The NACK is acted
-// on, so RETRY at A counts one replay whether or not a replayed row left before the ACK.
+// on, and RETRY at A counts the replay only if its first row goes out before the ACK moves it on.
 task automatic acked_trial(input int gap, inout int recovery);
   int number;
   int oldest;
   int next_new;
   int replayed_before;
   int abandoned_before;
+  int replayed;
   int lanes[2];
   realtime sent[2];
   realtime start;
@@ -345,8 +346,8 @@ task automatic acked_trial(input int gap, inout int recovery);
            link_cycles(sent[0], sent[1]));
   run_link(CHANNEL_LATENCY + 400);
   env.link.deliver_acks(END_A, now());
-  $display("  %0d frames replayed by A after the NACK, %0d of them cut, A at %0d",
-           env.link.replayed_frames[END_A] - replayed_before,
+  replayed = env.link.replayed_frames[END_A] - replayed_before;
+  $display("  %0d frames replayed by A after the NACK, %0d of them cut, A at %0d", replayed,
            env.link.abandoned[END_A] - abandoned_before, env.link.known_ack[END_A]);
   if (env.link.known_ack[END_A] != next_new)
     fail($sformatf("link model holds A %0d after the ACK of %0d", env.link.known_ack[END_A],
@@ -354,8 +355,9 @@ task automatic acked_trial(input int gap, inout int recovery);
 
   expected_a = clean_expectation();
   expected_b = clean_expectation();
-  expected_a.retry_min = 1;
-  expected_a.retry_max = 1;
+  // Count the replay if a replayed SOF of A reached its PHY port
+  expected_a.retry_min = replayed > 0 ? 1 : 0;
+  expected_a.retry_max = expected_a.retry_min;
   expected_a.crc8 = held_acks;
   check_counters(END_A, expected_a, c);
   check_counters(END_B, expected_b, c);

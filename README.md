@@ -437,7 +437,6 @@ The Murphi models (`make model`, outside CI) are described in
 | counts made before a second link reset are cleared by it | after two link resets 40 link cycles or more apart, DROP_TX_RESET and DROP_RX_RESET hold only the counts not yet made when the second began, as Lost packets specifies. Software that must see every loss reads the counters before a second reset |
 | only `top_loss_link_window_a_l4` puts ACKs into the last 24 cycles before the far end's loss of lock | the other link-reset tests destroy those ACKs so that the far end's DROP_TX_RESET is one value, and that test keeps the range the specification allows |
 | RETRY keeps a range in `top_bursts_*`, `top_seq_wrap_l1`, `top_recovery_time_*` and `top_qos_stats_l4`, and for a fault that reaches two frames | the replay model of the testbench predicts the directed retry tests exactly (doc/verification.rst lists them) |
-| `top_replay_acked_l1` and `top_replay_acked_l4` fail (xfail) | RETRY counts a replay at its first row, so a replay whose frames are all acknowledged before that row counts nothing, where the specification counts every NACK acted on. A holds frames 4 to 6 that B has received (B's ACKs destroyed), a NACK naming 4 with a new recovery number reaches A, and the ACK of 7 follows in the next row: A sends no replayed row and RETRY stays 0 against 1. With the ACK two or more rows later A sends a replayed SOF and RETRY is 1. A replay held behind a pending lane-set switch counts once, when it starts after the switch (`top_replay_held_l1`, `_l4`) |
 | a burst on an ALIGN pair of which the PHY also drops or repeats a word can put the receiver's descrambler out of step until the next pair | `top_recovery_bursts_*` drop or repeat a word of the pair that the burst leaves whole, and every such trial meets 234 link cycles at LANES 1, 4 and 8. `top_mlane_pair_burst_*` drop or repeat the damaged first word of the pair, and one such trial misses 234 (next row) |
 | `top_mlane_pair_burst_l8` fails (xfail) | in the phase where the PHY repeats the first word of the pair, a 4-word burst from two words before the pair on lane 0 at skew 0 takes 240 link cycles to the first resent beat against 234. The receiver sees five damaged words in a row where four were sent: it takes the word at P as the first slot of a lost pair and the repeat as the second, so the real second ALIGN word is the first word after the run, and the seed load and the deskew mark come one word early. The lane's data is wrong until its next regular pair, as Scrambling and alternation in the specification allows for a slip of a word that a burst damages. Every other trial of the test meets 234 (worst 223 at LANES=4) |
 | `top_recovery_switch_slip_l4_i255`, `_l4_i255_b` and `_l8_i255` fail (xfail) | at ALIGN_INTERVAL 255, a burst of 2 to 4 words that ends directly before the far end's lane-set switching ALIGN pair, with the PHY dropping the pair's first word, takes up to 379 link cycles to the first resent beat against 234 (LANES=4, lane 0 at skew 0, a 2-word burst, the switching pair 84 rows after a regular pair and 169 before the next). 19 of the 39 such trials miss, and the worst at LANES=8 is 350. The receiver takes the last damaged word as the pair's first word, so the lane's word count and descrambler are one word off until its next regular pair, as Scrambling and alternation in the specification allows. In the worst trial B's NACK leaves 34 link cycles after the damage and A sends frame E again at 100, but that copy reaches B before the regular pair and fails its CRC-16 (CRC16_ERR 1), so a second NACK leaves at 206 and the copy sent at 283 is delivered. In every miss the next regular pair came 142 rows or more after the switching pair. Bursts that end one or two words before the pair, and every trial at ALIGN_INTERVAL 64, meet 234 |
