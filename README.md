@@ -109,12 +109,12 @@ tests run in parallel on the cores that `nproc` reports, and each build is
 reduced to its program once it is linked, so that the build folder stays
 below 1 GB. The aim is half an hour on 8 cores. On this machine's 8 cores,
 `.ci/run` on a clean clone of this revision's code with an empty home folder
-took 18 minutes with nothing else loading the machine: 16 minutes on the tests
-(6,469 CPU seconds: conversion 550, compilation 3,946 and test runs 1,973;
-316 passed, 9 of the 10 tests listed under Known issues failed as listed and
-1 of them passed), with lint (115 s), elaboration (114 s) and the proofs (the
-slowest 174 s) beside them, then coverage (28 s) and mutants (125 s). A
-2-core machine has not been timed. At the 6,500 CPU seconds of this run it
+took 16 minutes with nothing else loading the machine: 14 minutes on the tests
+(5,912 CPU seconds: conversion 484, compilation 3,544 and test runs 1,884;
+318 passed, 7 of the 8 tests listed under Known issues failed as listed and
+1 of them passed), with lint (103 s), elaboration (102 s) and the proofs (the
+slowest 140 s) beside them, then coverage (23 s) and mutants (94 s). A
+2-core machine has not been timed. At the 5,900 CPU seconds of this run it
 needs about an hour for the tests alone, and about an hour and a half on a
 slower host of the same size, which has taken 9,500 CPU seconds for nearly
 the same list, within the 120 minutes that CI allows.
@@ -184,8 +184,8 @@ compilation and 782 s for test runs, over the 168 tests of the list at that
 time. The nine top-level builds took 2,823 CPU s and the 71 unit builds 1,900
 CPU s. The longest runs were `top_recovery_time_l4` (146 s) and
 `top_mlane_recovery_l4` (122 s). In the clean-clone `.ci/run` above, with 326
-tests, the runner counted 550 s for conversion, 3,946 s for compilation and
-1,973 s for test runs.
+tests, the runner counted 484 s for conversion, 3,544 s for compilation and
+1,884 s for test runs.
 
 ## Measured results
 
@@ -398,14 +398,14 @@ The transmit credit's bound at the receive region needs the far end's region
 size and the frames still open, so its assertion is placed in the top-level
 testbench beside each end's credit unit (`a_in_region` in
 `dv/tb/ldg_tb_credit_check.sv`) and runs in every top-level test. In the
-clean-clone run the proofs took 2 s (arbiter), 9 s
-(retry window), 5 s (sequence acceptance), 31 s (scheduler), 335 s (credit)
-and 62 s (FIFO) beside the tests, against a time-out of 2,400 s each.
+clean-clone run the proofs took 2 s (arbiter), 6 s
+(retry window), 3 s (sequence acceptance), 15 s (scheduler), 140 s (credit)
+and 31 s (FIFO) beside the tests, against a time-out of 2,400 s each.
 
 `make coverage` counts each line and branch of the RTL once for its module,
 covered when any instance in any build reached it, and leaves out the
 behavioural SRAM models. The clean-clone run reached 99.6% of the lines (4,397
-of 4,416) and 99.4% of the branches (5,198 of 5,230). The test plan's cases are
+of 4,416) and 99.4% of the branches (5,199 of 5,230). The test plan's cases are
 covergroups in `dv/tb/ldg_tb_cover.sv`, sampled at the ports of both devices
 and in the testbench's models, and the run hit all 130 of their bins.
 
