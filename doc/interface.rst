@@ -724,10 +724,10 @@ it starts again once the replay has sent its last frame. An automatic lane-set s
 
 RETRY counts at the transmitting end. A replay is counted when its first row
 goes out to the lanes, whatever started it: a NACK acted on, the ACK timeout
-or an automatic lane-set switch. A replay whose frames are all acknowledged before
-then counts nothing. A NACK that is ignored, because its recovery number
-equals the last one received or its number lies outside the window, starts no
-replay and is not counted. A NACK acted on before a replay has sent its first
+or an automatic lane-set switch. A replay whose frames are all acknowledged
+before then counts nothing. A NACK that is ignored, because its recovery
+number equals the last one received or its number lies outside the window,
+starts no replay and is not counted. A NACK acted on before a replay has sent its first
 row, for example while the replay waits for a pending lane-set switch, joins
 that replay, which counts once at most. A NACK acted on after that abandons
 the replay, even when its first row has not yet reached the PHY port, and
