@@ -35,13 +35,6 @@ function automatic bit first_open_first_word(input int seq, output logic [31:0] 
   return 1'b0;
 endfunction
 
-// Length of a packet of A that B has not yet delivered, or -1
-function automatic int first_open_length(input int vc, input int number);
-  foreach (env.sb.expected[END_A][vc][i])
-  if (env.sb.expected[END_A][vc][i].number == number) return env.sb.expected[END_A][vc][i].length;
-  return -1;
-endfunction
-
 // Watch the rows of A at each negative edge, so that a replace armed there takes the word sent at
 // the next edge. The next packet that starts on the VC is P. One of its later frames, drawn
 // from the second to the last, gets the first bit in its SOF on the lane that carries it.
@@ -103,7 +96,7 @@ task automatic first_open_forge(inout first_open_case_t c);
           return;
         end
         c.packet = int'(first_word[27:16]);
-        length = first_open_length(c.vc, c.packet);
+        length = packet_length(END_A, c.vc, c.packet);
         if (first_word[31] != 1'b0 || int'(first_word[30:28]) != c.vc || length < 0) begin
           fail($sformatf("vc %0d: frame %0d of A starts with %08x (%s), no packet of A waiting",
                          c.vc, first_seq, first_word, describe_tag(first_word)));
